@@ -1,0 +1,17 @@
++incdir+rtl/include
+rtl/common/mch_rst_sync.v
+rtl/common/mch_ram_sp.v
+rtl/common/mch_ram_tp.v
+rtl/ctrl/mch_ctrl.v
+rtl/cond/mch_cond.v
+rtl/bbuf/mch_bbuf.v
+rtl/derot/mch_derot.v
+rtl/cdet/mch_cdet.v
+rtl/dcor/mch_dcor.v
+rtl/frac/mch_frac.v
+rtl/fft/mch_fft.v
+rtl/fft/mch_reorder.v
+rtl/ioff/mch_ioff.v
+rtl/chest/mch_chest.v
+rtl/track/mch_track.v
+rtl/core/mch_core.v

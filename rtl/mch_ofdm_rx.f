@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/eqdm/mch_eqdm.v
+rtl/top/mch_ofdm_rx.v
