@@ -1,0 +1,28 @@
+# Machias-OFDM build and test entry points
+BUILDS := mch_ofdm_rx mch_ofdm_sync
+BUILD_DIR ?= build
+
+include tools/flow.mk
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+lint:
+	@for top in $(BUILDS); do \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$top.f --top-module $$top || exit 1; \
+	  slang --quiet -Weverything -f rtl/$$top.f --top $$top || exit 1; \
+	done
+
+test:
+	@MCH_SIM=$(MCH_SIM) python3 dv/run_tests.py --build $(BUILD_DIR)/tests $(TESTS)
+
+elab:
+	@for top in $(BUILDS); do \
+	  echo "elab $$top"; \
+	  $(MCH_ELAB) $$top rtl/$$top.f || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)
