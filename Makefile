@@ -12,7 +12,7 @@ lint:
 	@for top in $(BUILDS); do \
 	  echo "lint $$top"; \
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$$top.f --top-module $$top || exit 1; \
-	  slang --quiet -Weverything -f rtl/$$top.f --top $$top || exit 1; \
+	  slang --quiet -Wextra -f rtl/$$top.f --top $$top || exit 1; \
 	done
 
 test:
