@@ -1,0 +1,186 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. They worked concrete
+cases through it and reported only faults they could show. A second review
+of the plan added cases S1 to S6. Each row gives the failing case, its
+severity, the fix, and the test or run that covers it. A row whose test does
+not exist yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The edge search was capped at CP. M ramps over about 3N/4, so S is
+       about 2N wide and the x and y crossings lie about 480 and 420 samples
+       from the peak at N = 1,024 (130 and 110 at N = 256, CP = 64). Timing
+       degenerated to the peak minus the back-off.
+     - high
+     - Span register up to N/2 + CP, curve RAM of 8,192 positions, right
+       edge found while streaming, left edge by a bounded backward scan.
+     - double correlator testbench, span case (not yet written)
+   * - R2
+     - The short and full-band preamble estimates were combined without the
+       integer offset's phase between their windows. At N = 1,024, CP = 128,
+       g = 1 the grid bins cancel.
+     - high
+     - Rotate the short preamble's estimate by the integer offset's phase
+       over N + CP samples before combining. The sign is settled by S2.
+     - top-level odd-g tests (not yet written)
+   * - R3
+     - One channel store per chain was shared by consecutive bursts. A burst
+       at N = 4,096 followed by one at N = 256 overwrote the estimate while
+       the first burst's last output pass still used it.
+     - high
+     - Two banks by burst parity for the channel store, snapshots, noise
+       variances and tracking state. A full-band preamble waits until its
+       bank is released.
+     - top-level back-to-back test (not yet written)
+   * - R4
+     - AGC hold started at detection, after the first data symbol at
+       N = 1,024 with W = 2,048, and ended about 3,000 samples after the
+       burst, so the next terminal's preamble ran at the wrong gain.
+     - high
+     - Hold from the first coarse crossing of the last pass (or window open
+       with a preset) until the burst's last sample is written. Holds are
+       ORed and steps inside any window are flagged.
+     - not yet written
+   * - R5
+     - Frequency smoothing on an estimate that still carries the timing
+       ramp. A window 64 samples into the CP at N = 1,024 turns the phase
+       22.5 degrees per bin, and a 5-tap smoother loses 10 % of H.
+     - medium
+     - Remove the known ramp (back-off and timing rounding) before smoothing
+       and restore it after.
+     - not yet written
+   * - R6
+     - Overlapping passes. At N = 256, CP = 32, S = 2 the passes are 576
+       apart but a window of 2,048 keeps four passes live.
+     - medium
+     - Descriptor rule W + 2 * span <= S * (N + CP) for K > 1, else INVALID.
+     - controller testbench, descriptor rules (not yet written)
+   * - R7
+     - The pilot phase was assumed ready when the symbol was written. With
+       the last pilot as the last bin out, the output pass started about 25
+       cycles late and the FFT stalled 25 cycles per symbol.
+     - high
+     - The output pass starts at once, the corrected data waits in a short
+       FIFO, and the bank is free N + 8 cycles after its write.
+     - top-level last-pilot test (not yet written)
+   * - R8
+     - Overflow was checked only at a window's first sample. A mid-window
+       stall of 4,400 cycles at N = 4,096 let the rest of the window be
+       overwritten and sent as good LLRs.
+     - high
+     - Check every cycle against the reader's next address, tag a damaged
+       window bad and drop it, end the burst at its last good symbol.
+     - burst buffer testbench, overflow case (not yet written)
+   * - R9
+     - A late window with K >= 2 left positions before the late opening
+       unwritten in pass 0, so later passes accumulated onto stale data.
+     - medium
+     - Pass 0 writes every position, with zero where the window opened late.
+     - not yet written
+   * - R10
+     - Arming had no free-slot check, and four slots ran out after a
+       4,096-point burst followed by short bursts.
+     - medium
+     - Eight slots, and arming waits for a free slot. S4 revisits the count.
+     - not yet written
+   * - R11
+     - The second-correlation delay needed 1.5 accesses per clock on a
+       single-port macro.
+     - medium
+     - A shift word {M(d - CP/2), M(d - CP)}, CP/2 deep, read-modify-written
+       once per sample.
+     - double correlator testbench (not yet written)
+   * - R12
+     - Warm-up was short by CP, and running sums cleared over a delay RAM
+       that still held old data.
+     - medium
+     - Warm-up N + CP plus the pipeline delay, sums cleared at
+       reconfiguration, subtracted terms gated until their taps are
+       rewritten.
+     - double correlator testbench, random initial state (not yet written)
+   * - R13
+     - The table-set size was understated.
+     - low
+     - About 53 kbit per set with 19-wide v words.
+     - no test needed (documentation)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - At N = 256, CP = 32 with short bursts every 1,472 samples, a burst's
+       fine-timing shift, slips and residual frequency arrive while later
+       bursts are being read, and two parity banks of tracking state let
+       burst 2 share burst 0's residual frequency.
+     - high
+     - Tracking state per context slot. Every shift, slip and frequency
+       correction carries its context, and the reader and derotator discard
+       a correction for a burst they are no longer reading.
+     - burst buffer testbench, shift discard case (not yet written)
+   * - S2
+     - The plan rotated the short preamble's estimate by exp(-j theta) with
+       theta = 2 pi 4g (N + CP)/N, where exp(+j theta) aligns it with the
+       full-band window. CP = N/8 and N/4 hide the error. At N = 1,024,
+       CP = 64, g = 1 it is pi.
+     - high
+     - The rotation sign is derived in the channel estimator document.
+       Noiseless tests with odd g of both signs at CP = N/16 and at a CP that
+       is not a power of two.
+     - not yet written
+   * - S3
+     - At N = 4,096, CP = 64, W = 2,048, back-to-back bursts of ten symbols
+       grow the backlog by 1,680 samples per burst through the channel-pass
+       pause, and the fifth burst overflows with the sink always ready.
+     - high
+     - A third reorder bank: data symbols are written during the channel
+       pass, and the output catches up while the next burst's preambles
+       pass.
+     - not yet written
+   * - S4
+     - Eight contexts are too few when short bursts (N = 256, every 1,472
+       samples) follow a long one whose slot is held until about 36,500.
+       The eighth short burst cannot be armed although the buffer holds its
+       samples.
+     - medium
+     - Under study in the controller document.
+     - not yet written
+   * - S5
+     - A 4,096-point burst armed right after a short 256-point window has
+       detector output only from arming plus warm-up, so the curve holds
+       zeros before the true left crossing and the timing is at least 344
+       samples late.
+     - high
+     - Record the metric from the first sample after arming, because the
+       gated running sums already treat earlier samples as zero.
+     - not yet written
+   * - S6
+     - With per-sample energy normalisation the timing midpoint moves by 70
+       samples between a burst after silence and one after another burst at
+       N = 1,024, CP = 32, so no back-off keeps both inside the CP.
+     - high
+     - Search the edges on a curve normalised by one energy value per pass,
+       and keep the per-sample normalisation for the detection threshold.
+     - not yet written
