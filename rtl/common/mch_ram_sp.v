@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with a registered read port (read latency MCH_RAM_LAT = 2).
-// Arrays over 4,096 bits map to the PDK's single-port macros when MCH_ASAP7_MACROS is
-// defined; otherwise, and for small arrays, the behavioural array below is used.
-// A write returns no read data; a read and a write never share a cycle.
+// With MCH_ASAP7_MACROS defined, an array over 4,096 bits is tiled from the PDK's
+// single-port macros: 2,048 x 39 for deep arrays, 256 x 32 otherwise. Without it,
+// and for small arrays, the behavioural array is used. A write returns no read data.
 module mch_ram_sp (
     clk,
     ram_en,
@@ -22,26 +22,102 @@ module mch_ram_sp (
   input wire [WIDTH-1:0] ram_wdata;
   output wire [WIDTH-1:0] ram_rdata;
 
-  reg [WIDTH-1:0] mem_array[0:DEPTH-1];
-  reg [WIDTH-1:0] ram_rdata_s1;
   reg [WIDTH-1:0] ram_rdata_s2;
 
-  // array access
-  always @(posedge clk) begin
-    if (ram_en) begin
-      if (ram_we) begin
-        mem_array[ram_addr] <= ram_wdata;
-      end else begin
-        ram_rdata_s1 <= mem_array[ram_addr];
+  assign ram_rdata = ram_rdata_s2;
+
+`ifdef MCH_ASAP7_MACROS
+  localparam integer UseMacros = (DEPTH * WIDTH > 4096) ? 1 : 0;
+`else
+  localparam integer UseMacros = 0;
+`endif
+
+  generate
+    if (UseMacros != 0) begin : g_macro
+      localparam integer TileDepth = (DEPTH > 256) ? 2048 : 256;
+      localparam integer TileWidth = (DEPTH > 256) ? 39 : 32;
+      localparam integer TileAw = (DEPTH > 256) ? 11 : 8;
+      localparam integer Rows = (DEPTH + TileDepth - 1) / TileDepth;
+      localparam integer Cols = (WIDTH + TileWidth - 1) / TileWidth;
+      localparam integer RowW = (Rows > 1) ? $clog2(Rows) : 1;
+      localparam integer PadW = Cols * TileWidth;
+
+      wire [PadW-1:0] wdata_pad;
+      wire [Rows*PadW-1:0] rdata_rows;
+      wire [TileAw-1:0] tile_addr;
+      wire [RowW-1:0] row_sel;
+      reg [RowW-1:0] row_sel_s1;
+
+      assign wdata_pad = {{(PadW - WIDTH) {1'b0}}, ram_wdata};
+
+      // tile address and row select
+      if (Rows > 1) begin : g_rows
+        assign tile_addr = ram_addr[TileAw-1:0];
+        assign row_sel   = ram_addr[AW-1:TileAw];
+      end else begin : g_one_row
+        assign tile_addr = {{(TileAw - AW) {1'b0}}, ram_addr};
+        assign row_sel   = 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (ram_en && !ram_we) begin
+          row_sel_s1 <= row_sel;
+        end
+      end
+
+      genvar row;
+      genvar col;
+      for (row = 0; row < Rows; row = row + 1) begin : g_row
+        for (col = 0; col < Cols; col = col + 1) begin : g_col
+          wire tile_ce;
+
+          assign tile_ce = ram_en && (row_sel == row);
+
+          if (DEPTH > 256) begin : g_deep
+            fakeram7_2048x39 u_macro (
+                .clk(clk),
+                .ce_in(tile_ce),
+                .we_in(ram_we),
+                .addr_in(tile_addr),
+                .wd_in(wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out(rdata_rows[row*PadW+col*TileWidth+:TileWidth])
+            );
+          end else begin : g_shallow
+            fakeram7_256x32 u_macro (
+                .clk(clk),
+                .ce_in(tile_ce),
+                .we_in(ram_we),
+                .addr_in(tile_addr),
+                .wd_in(wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out(rdata_rows[row*PadW+col*TileWidth+:TileWidth])
+            );
+          end
+        end
+      end
+
+      // output register
+      always @(posedge clk) begin
+        ram_rdata_s2 <= rdata_rows[row_sel_s1*PadW+:WIDTH];
+      end
+    end else begin : g_array
+      reg [WIDTH-1:0] mem_array[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rdata_s1;
+
+      always @(posedge clk) begin
+        if (ram_en) begin
+          if (ram_we) begin
+            mem_array[ram_addr] <= ram_wdata;
+          end else begin
+            ram_rdata_s1 <= mem_array[ram_addr];
+          end
+        end
+      end
+
+      // output register
+      always @(posedge clk) begin
+        ram_rdata_s2 <= ram_rdata_s1;
       end
     end
-  end
-
-  // output register
-  always @(posedge clk) begin
-    ram_rdata_s2 <= ram_rdata_s1;
-  end
-
-  assign ram_rdata = ram_rdata_s2;
+  endgenerate
 
 endmodule
