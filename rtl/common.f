@@ -9,6 +9,10 @@ rtl/derot/mch_derot.v
 rtl/cdet/mch_cdet.v
 rtl/dcor/mch_dcor.v
 rtl/frac/mch_frac.v
+rtl/fft/mch_fft_delay.v
+rtl/fft/mch_fft_bf.v
+rtl/fft/mch_fft_twiddle_rom.v
+rtl/fft/mch_fft_twiddle.v
 rtl/fft/mch_fft.v
 rtl/fft/mch_reorder.v
 rtl/ioff/mch_ioff.v

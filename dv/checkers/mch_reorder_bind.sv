@@ -1,0 +1,25 @@
+// Reorder buffer checker binding
+bind mch_reorder mch_reorder_chk u_reorder_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reo_in_take(reo_in_take),
+    .reo_in_ready(reo_in_ready),
+    .reo_in_first(reo_in_first),
+    .reo_in_tag(reo_in_tag),
+    .reo_out_valid(reo_out_valid),
+    .reo_out_ready(reo_out_ready),
+    .reo_out_data(reo_out_data),
+    .reo_out_bin(reo_out_bin),
+    .reo_out_first(reo_out_first),
+    .reo_out_last(reo_out_last),
+    .reo_out_tag(reo_out_tag),
+    .bank_state0(bank_state_q[0]),
+    .bank_state1(bank_state_q[1]),
+    .bank_state2(bank_state_q[2]),
+    .write_en(wr_store_q),
+    .write_bank(wr_slot_q),
+    .read_en(rd_issue & ~rd_bad_q),
+    .read_issue(rd_issue),
+    .read_bank(rd_bank_q),
+    .fifo_used(fifo_used_q)
+);

@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/common/mch_ram_sp.v
+rtl/fft/mch_fft_delay.v
+rtl/fft/mch_fft_bf.v
+rtl/fft/mch_fft_twiddle_rom.v
+rtl/fft/mch_fft_twiddle.v
+rtl/fft/mch_fft.v
+dv/unit/fft/tb_fft.sv
+dv/checkers/mch_fft_chk.sv
+dv/checkers/mch_fft_bind.sv

@@ -1,0 +1,9 @@
++define+MCH_ASAP7_MACROS
++incdir+rtl/include
+rtl/common/mch_ram_sp.v
+dv/models/fakeram7_2048x39.v
+dv/models/fakeram7_256x32.v
+rtl/fft/mch_reorder.v
+dv/checkers/mch_reorder_chk.sv
+dv/checkers/mch_reorder_bind.sv
+dv/unit/reorder/tb_reorder.sv
