@@ -1,4 +1,4 @@
-// Simulation model of the PDK's 256 x 32 single-port macro: one cycle read, no write mask
+// Pessimistic simulation model of the PDK's 256 x 32 single-port macro: one cycle read, no write mask
 module fakeram7_256x32 (
     clk,
     ce_in,
@@ -21,9 +21,10 @@ module fakeram7_256x32 (
     if (ce_in) begin
       if (we_in) begin
         mem_array[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem_array[addr_in];
       end
+      rd_out <= mem_array[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

@@ -1,7 +1,8 @@
 // Single-port RAM wrapper with a registered read port (read latency MCH_RAM_LAT = 2).
 // With MCH_ASAP7_MACROS defined, an array over 4,096 bits is tiled from the PDK's
 // single-port macros: 2,048 x 39 for deep arrays, 256 x 32 otherwise. Without it,
-// and for small arrays, the behavioural array is used. A write returns no read data.
+// and for small arrays, the behavioural array is used. A write returns no read data,
+// and the last word read stays on ram_rdata until the next read.
 module mch_ram_sp (
     clk,
     ram_en,
@@ -47,6 +48,7 @@ module mch_ram_sp (
       wire [TileAw-1:0] tile_addr;
       wire [RowW-1:0] row_sel;
       reg [RowW-1:0] row_sel_s1;
+      reg read_s1;
 
       assign wdata_pad = {{(PadW - WIDTH) {1'b0}}, ram_wdata};
 
@@ -60,6 +62,7 @@ module mch_ram_sp (
       end
 
       always @(posedge clk) begin
+        read_s1 <= ram_en && !ram_we;
         if (ram_en && !ram_we) begin
           row_sel_s1 <= row_sel;
         end
@@ -95,9 +98,11 @@ module mch_ram_sp (
         end
       end
 
-      // output register
+      // output register, loaded only after a read because an idle macro drives no data
       always @(posedge clk) begin
-        ram_rdata_s2 <= rdata_rows[row_sel_s1*PadW+:WIDTH];
+        if (read_s1) begin
+          ram_rdata_s2 <= rdata_rows[row_sel_s1*PadW+:WIDTH];
+        end
       end
     end else begin : g_array
       reg [WIDTH-1:0] mem_array[0:DEPTH-1];
