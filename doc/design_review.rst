@@ -28,7 +28,7 @@ First review
      - high
      - Span register up to N/2 + CP, curve RAM of 8,192 positions, right
        edge found while streaming, left edge by a bounded backward scan.
-     - double correlator testbench, span case (not yet written)
+     - ``dcor_span_n1024``, ``dcor_span_bound``, ``dcor_shiftword_cp1024``
    * - R2
      - The short and full-band preamble estimates were combined without the
        integer offset's phase between their windows. At N = 1,024, CP = 128,
@@ -89,8 +89,9 @@ First review
      - A late window with K >= 2 left positions before the late opening
        unwritten in pass 0, so later passes accumulated onto stale data.
      - medium
-     - Pass 0 writes every position, with zero where the window opened late.
-     - not yet written
+     - Pass 0 counts every position, with zero where the window opened late
+       (masked on read rather than written).
+     - ``dcor_late_k2``, ``dcor_k2_accum``
    * - R10
      - Arming had no free-slot check, and four slots ran out after a
        4,096-point burst followed by short bursts.
@@ -103,7 +104,7 @@ First review
      - medium
      - A shift word {M(d - CP/2), M(d - CP)}, CP/2 deep, read-modify-written
        once per sample.
-     - double correlator testbench (not yet written)
+     - ``dcor_shiftword_cp16``, ``dcor_shiftword_cp1024``
    * - R12
      - Warm-up was short by CP, and running sums cleared over a delay RAM
        that still held old data.
@@ -111,7 +112,8 @@ First review
      - Warm-up N + CP plus the pipeline delay, sums cleared at
        reconfiguration, subtracted terms gated until their taps are
        rewritten.
-     - double correlator testbench, random initial state (not yet written)
+     - every ``dcor_*`` test (random initial state, metric checked from the
+       first beat), ``dcor_abort_rearm``, ``dcor_reset_rearm``
    * - R13
      - The table-set size was understated.
      - low
@@ -155,10 +157,12 @@ Second review
        grow the backlog by 1,680 samples per burst through the channel-pass
        pause, and the fifth burst overflows with the sink always ready.
      - high
-     - A third reorder bank: data symbols are written during the channel
-       pass, and the output catches up while the next burst's preambles
-       pass.
-     - not yet written
+     - A third reorder bank. Data symbols are written during the channel
+       pass, so they never wait at the reorder input, and the output catches
+       up while the next burst's preambles pass. The budget is worked in the
+       reorder document.
+     - reorder testbench, ``reo_budget_256``, ``reo_budget_512``,
+       ``reo_budget_4096``
    * - S4
      - Eight contexts are too few when short bursts (N = 256, every 1,472
        samples) follow a long one whose slot is held until about 36,500.
@@ -175,12 +179,16 @@ Second review
      - high
      - Record the metric from the first sample after arming, because the
        gated running sums already treat earlier samples as zero.
-     - not yet written
+     - ``dcor_case5_late_arm``
    * - S6
      - With per-sample energy normalisation the timing midpoint moves by 70
        samples between a burst after silence and one after another burst at
        N = 1,024, CP = 32, so no back-off keeps both inside the CP.
      - high
-     - Search the edges on a curve normalised by one energy value per pass,
-       and keep the per-sample normalisation for the detection threshold.
-     - not yet written
+     - The detector divides by max(2 EH, EF), where EH is the energy of the
+       last N/2 samples. Within N/2 + CP of the peak that window holds the
+       burst alone, so the curve has one shape whatever precedes the burst
+       (midpoints 36 and 33 samples after the peak in the bit-true
+       reference, against -35 and 29 with EF alone). The same curve serves
+       the threshold.
+     - ``dcor_case6_silence``, ``dcor_case6_preceded``
