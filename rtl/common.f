@@ -2,6 +2,13 @@
 rtl/common/mch_rst_sync.v
 rtl/common/mch_ram_sp.v
 rtl/common/mch_ram_tp.v
+rtl/ctrl/mch_ctrl_fifo.v
+rtl/ctrl/mch_ctrl_regs.v
+rtl/ctrl/mch_ctrl_tables.v
+rtl/ctrl/mch_ctrl_ctx.v
+rtl/ctrl/mch_ctrl_arm.v
+rtl/ctrl/mch_ctrl_hold.v
+rtl/ctrl/mch_ctrl_report.v
 rtl/ctrl/mch_ctrl.v
 rtl/cond/mch_cond.v
 rtl/bbuf/mch_bbuf.v

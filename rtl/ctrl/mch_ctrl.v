@@ -1,4 +1,7 @@
-// Placeholder ports only: the unit body is not built yet.
+// Burst controller: register file, table sets, descriptor queue, context slots and reports.
+// Each descriptor takes a context slot when it leaves the queue, is checked and armed as the only
+// open window, is bound at detection and handed to the burst buffer as a read job, and frees its
+// slot when its report, sent strictly in descriptor order, is accepted.
 module mch_ctrl (
     clk,
     rst_n,
@@ -95,12 +98,16 @@ module mch_ctrl (
     ctrl_pn1_data,
     ctrl_pat_set,
     ctrl_pat_addr,
-    ctrl_pat_data
+    ctrl_pat_data,
+    ctrl_pat1_set,
+    ctrl_pat1_addr,
+    ctrl_pat1_data
 );
 
   parameter SYNC_ONLY = 0;
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
+  `include "mch_ctrl.vh"
 
   input wire clk;
   input wire rst_n;
@@ -159,7 +166,10 @@ module mch_ctrl (
   output wire [MCH_TIME_W-1:0] ctrl_job_start;
   input wire ctrl_rdone_valid;
   input wire [MCH_CTX_W-1:0] ctrl_rdone_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The report counts the symbols delivered at the output, not those read.
   input wire [MCH_SYM_W-1:0] ctrl_rdone_nsym;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MCH_STATUS_W-1:0] ctrl_rdone_status;
   input wire [MCH_FLAGS_W-1:0] ctrl_rdone_flags;
   input wire ctrl_g_valid;
@@ -198,39 +208,591 @@ module mch_ctrl (
   input wire ctrl_pat_set;
   input wire [MCH_TBL_PAT_AW-1:0] ctrl_pat_addr;
   output wire [MCH_PAT_W-1:0] ctrl_pat_data;
+  input wire ctrl_pat1_set;
+  input wire [MCH_TBL_PAT_AW-1:0] ctrl_pat1_addr;
+  output wire [MCH_PAT_W-1:0] ctrl_pat1_data;
 
-  assign s_axil_awready = 0;
-  assign s_axil_wready = 0;
-  assign s_axil_bresp = 0;
-  assign s_axil_bvalid = 0;
-  assign s_axil_arready = 0;
-  assign s_axil_rdata = 0;
-  assign s_axil_rresp = 0;
-  assign s_axil_rvalid = 0;
-  assign s_desc_tready = 0;
-  assign m_rpt_tdata = 0;
-  assign m_rpt_tvalid = 0;
-  assign irq = 0;
-  assign ctrl_chain_en = 0;
-  assign ctrl_cond_cfg = 0;
-  assign ctrl_hold = 0;
-  assign ctrl_preset_valid = 0;
-  assign ctrl_preset_gain = 0;
-  assign ctrl_arm_valid = 0;
-  assign ctrl_arm_ctx = 0;
-  assign ctrl_arm_open = 0;
-  assign ctrl_arm_late = 0;
-  assign ctrl_abort_valid = 0;
-  assign ctrl_abort_ctx = 0;
-  assign ctrl_job_valid = 0;
-  assign ctrl_job_ctx = 0;
-  assign ctrl_job_start = 0;
-  assign ctrl_ctx_rec = 0;
-  assign ctrl_v_data = 0;
-  assign ctrl_x1_data = 0;
-  assign ctrl_x2_data = 0;
-  assign ctrl_pn0_data = 0;
-  assign ctrl_pn1_data = 0;
-  assign ctrl_pat_data = 0;
+  localparam integer REC_W = MCH_CTX_REC_W;
+  localparam [MCH_ABORT_GUARD_W-1:0] ABORT_GUARD = MCH_ABORT_GUARD[MCH_ABORT_GUARD_W-1:0];
+
+  integer k;
+
+  // register file
+  wire [31:0] regs_ctrl;
+  wire [MCH_SHD_W-1:0] regs_shd;
+  wire [31:0] regs_status;
+  wire [MCH_TSET_NUM-1:0] tset_busy;
+  wire regs_abort_window;
+  wire regs_abort_burst;
+  wire tw_valid;
+  wire tw_set;
+  wire [MCH_TBL_SEL_W-1:0] tw_sel;
+  wire [MCH_TBL_IDX_W-1:0] tw_index;
+  wire [31:0] tw_data;
+  wire rpt_accept;
+
+  mch_ctrl_regs #(
+      .SYNC_ONLY(SYNC_ONLY)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .regs_ctrl(regs_ctrl),
+      .regs_cond_cfg(ctrl_cond_cfg),
+      .regs_cond_stat(ctrl_cond_stat),
+      .regs_shd(regs_shd),
+      .regs_status(regs_status),
+      .regs_tset_busy(tset_busy),
+      .regs_rpt_event(rpt_accept),
+      .regs_rpt_status(m_rpt_tdata[MCH_RPT_STATUS_LSB+:MCH_STATUS_W]),
+      .regs_tvalid_err(ctrl_tvalid_err),
+      .regs_time_err(ctrl_time_err),
+      .regs_irq(irq),
+      .regs_abort_window(regs_abort_window),
+      .regs_abort_burst(regs_abort_burst),
+      .regs_tw_valid(tw_valid),
+      .regs_tw_set(tw_set),
+      .regs_tw_sel(tw_sel),
+      .regs_tw_index(tw_index),
+      .regs_tw_data(tw_data)
+  );
+
+  assign ctrl_chain_en = regs_ctrl[MCH_CTRL_CHAIN_EN_LSB+:MCH_CHAINS];
+
+  // table sets
+  mch_ctrl_tables u_tables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tbl_wr_valid(tw_valid),
+      .tbl_wr_set(tw_set),
+      .tbl_wr_sel(tw_sel),
+      .tbl_wr_index(tw_index),
+      .tbl_wr_data(tw_data),
+      .tbl_v_set(ctrl_v_set),
+      .tbl_v_addr(ctrl_v_addr),
+      .tbl_v_data(ctrl_v_data),
+      .tbl_x1_set(ctrl_x1_set),
+      .tbl_x1_addr(ctrl_x1_addr),
+      .tbl_x1_data(ctrl_x1_data),
+      .tbl_x2_set(ctrl_x2_set),
+      .tbl_x2_addr(ctrl_x2_addr),
+      .tbl_x2_data(ctrl_x2_data),
+      .tbl_pn0_set(ctrl_pn0_set),
+      .tbl_pn0_addr(ctrl_pn0_addr),
+      .tbl_pn0_data(ctrl_pn0_data),
+      .tbl_pn1_set(ctrl_pn1_set),
+      .tbl_pn1_addr(ctrl_pn1_addr),
+      .tbl_pn1_data(ctrl_pn1_data),
+      .tbl_pat_set(ctrl_pat_set),
+      .tbl_pat_addr(ctrl_pat_addr),
+      .tbl_pat_data(ctrl_pat_data),
+      .tbl_pat1_set(ctrl_pat1_set),
+      .tbl_pat1_addr(ctrl_pat1_addr),
+      .tbl_pat1_data(ctrl_pat1_data)
+  );
+
+  // descriptor queue
+  wire capture;
+  wire descq_empty;
+  wire descq_full;
+  wire [MCH_DESCQ_AW:0] descq_level;
+  wire [MCH_DESC_W-1:0] descq_head;
+
+  assign s_desc_tready = rst_n & ~descq_full;
+
+  mch_ctrl_fifo #(
+      .WIDTH(MCH_DESC_W),
+      .DEPTH(MCH_DESCQ_DEPTH),
+      .AW(MCH_DESCQ_AW)
+  ) u_descq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(s_desc_tvalid & s_desc_tready),
+      .fifo_push_data(s_desc_tdata),
+      .fifo_pop(capture),
+      .fifo_head(descq_head),
+      .fifo_empty(descq_empty),
+      .fifo_full(descq_full),
+      .fifo_level(descq_level)
+  );
+
+  // context records
+  wire [MCH_CTX_NUM*REC_W-1:0] ctx_all;
+  reg [MCH_CTX_W-1:0] free_idx;
+  wire dec_hit;
+  wire dec_ok = (ctrl_dec_status == MCH_STATUS_OK);
+
+  mch_ctrl_ctx u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_cap_valid(capture),
+      .ctx_cap_slot(free_idx),
+      .ctx_cap_desc(descq_head),
+      .ctx_cap_shd(regs_shd),
+      .ctx_bind_valid(dec_hit),
+      .ctx_bind_slot(ctrl_dec_ctx),
+      .ctx_bind_ok(dec_ok),
+      .ctx_bind_timing(ctrl_dec_timing),
+      .ctx_bind_frac(ctrl_dec_frac),
+      .ctx_bind_peak(ctrl_dec_peak),
+      .ctx_bind_flags(ctrl_dec_flags),
+      .ctx_rd_id(ctrl_ctx_id),
+      .ctx_rd_rec(ctrl_ctx_rec),
+      .ctx_all(ctx_all)
+  );
+
+  // per-slot record fields
+  wire [REC_W-1:0] slot_rec[0:MCH_CTX_NUM-1];
+  wire [MCH_CTX_NUM-1:0] slot_tset;
+  wire [MCH_CTX_NUM*MCH_CHAINS-1:0] slot_chains;
+
+  genvar g;
+  generate
+    for (g = 0; g < MCH_CTX_NUM; g = g + 1) begin : g_slot_rec
+      assign slot_rec[g] = ctx_all[g*REC_W+:REC_W];
+      assign slot_tset[g] = slot_rec[g][MCH_CTX_DESC_LSB+MCH_DESC_TSET_BIT];
+      assign slot_chains[g*MCH_CHAINS+:MCH_CHAINS] = slot_rec[g][MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+    end
+  endgenerate
+
+  // slot states
+  reg [MCH_SLOT_W-1:0] state_q[0:MCH_CTX_NUM-1];
+  reg [MCH_CTX_NUM-1:0] slot_used;
+  reg [MCH_CTX_NUM-1:0] slot_live;
+  reg [MCH_CTX_NUM-1:0] slot_armed;
+  reg [MCH_CTX_NUM-1:0] slot_bound;
+  reg [MCH_CTX_NUM-1:0] slot_done;
+
+  always @(*) begin
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      slot_used[k]  = (state_q[k] != MCH_SLOT_FREE);
+      slot_armed[k] = (state_q[k] == MCH_SLOT_ARMED);
+      slot_bound[k] = (state_q[k] == MCH_SLOT_BOUND);
+      slot_done[k]  = (state_q[k] == MCH_SLOT_DONE);
+      slot_live[k]  = slot_used[k] & ~slot_done[k];
+    end
+  end
+
+  // lowest free slot, registered to keep the search off the capture path
+  reg free_any;
+  reg free_any_q;
+  reg [MCH_CTX_W-1:0] free_first;
+
+  always @(*) begin
+    free_any   = 1'b0;
+    free_first = {MCH_CTX_W{1'b0}};
+    for (k = MCH_CTX_NUM - 1; k >= 0; k = k - 1) begin
+      if (!slot_used[k]) begin
+        free_any   = 1'b1;
+        free_first = k[MCH_CTX_W-1:0];
+      end
+    end
+  end
+
+  // Captures are at least MCH_ARM_LAT cycles apart, so a choice one cycle old never names the
+  // slot taken by the previous capture.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_any_q <= 1'b0;
+      free_idx   <= {MCH_CTX_W{1'b0}};
+    end else begin
+      free_any_q <= free_any;
+      free_idx   <= free_first;
+    end
+  end
+
+  // arm time
+  reg [MCH_TIME_W-1:0] now_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_last_q <= {MCH_TIME_W{1'b0}};
+    end else if (ctrl_now_valid) begin
+      now_last_q <= ctrl_now;
+    end
+  end
+
+  wire [MCH_TIME_W-1:0] arm_now = ctrl_now_valid ? ctrl_now : now_last_q;
+
+  // window and capture
+  reg win_active_q;
+  reg [MCH_CTX_W-1:0] win_slot_q;
+  reg win_preset_q;
+  reg [MCH_CHAINS-1:0] win_chains_q;
+  reg [MCH_GAIN_W-1:0] win_gain_q;
+  reg [MCH_ABORT_GUARD_W-1:0] guard_q;
+
+  wire guard_idle = (guard_q == {MCH_ABORT_GUARD_W{1'b0}});
+
+  assign capture = ~descq_empty & regs_ctrl[MCH_CTRL_ENABLE_BIT] & ~win_active_q & guard_idle & free_any_q;
+
+  // checks and opening time
+  wire arm_done_valid;
+  wire arm_done_legal;
+  wire arm_done_fire;
+  wire [MCH_BIN_W:0] win_n;
+  wire [MCH_BIN_W:0] win_sym;
+  wire [MCH_SYM_W:0] win_len;
+
+  mch_ctrl_arm u_arm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arm_cap_valid(capture),
+      .arm_cap_desc(descq_head),
+      .arm_cap_span(regs_shd[MCH_SHD_SPAN*32+:MCH_SPAN_FIELD_W]),
+      .arm_cap_now(arm_now),
+      .arm_done_valid(arm_done_valid),
+      .arm_done_legal(arm_done_legal),
+      .arm_done_fire(arm_done_fire),
+      .arm_done_late(ctrl_arm_late),
+      .arm_done_open(ctrl_arm_open),
+      .arm_win_n(win_n),
+      .arm_win_sym(win_sym),
+      .arm_win_len(win_len)
+  );
+
+  assign ctrl_arm_valid = arm_done_fire;
+  assign ctrl_arm_ctx = win_slot_q;
+
+  // decision and window abort
+  assign dec_hit = ctrl_dec_valid & slot_armed[ctrl_dec_ctx];
+
+  wire abort_win_fire = regs_abort_window & win_active_q & slot_armed[win_slot_q] & ~dec_hit;
+  wire win_close = (arm_done_valid & ~arm_done_fire) | dec_hit | abort_win_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_active_q <= 1'b0;
+      win_slot_q <= {MCH_CTX_W{1'b0}};
+      win_preset_q <= 1'b0;
+      win_chains_q <= {MCH_CHAINS{1'b0}};
+      win_gain_q <= {MCH_GAIN_W{1'b0}};
+      guard_q <= {MCH_ABORT_GUARD_W{1'b0}};
+    end else begin
+      if (capture) begin
+        win_active_q <= 1'b1;
+        win_slot_q   <= free_idx;
+        win_preset_q <= descq_head[MCH_DESC_PRESET_EN_BIT];
+        win_chains_q <= descq_head[MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+        win_gain_q   <= descq_head[MCH_DESC_PRESET_LSB+:MCH_GAIN_W];
+      end else if (win_close) begin
+        win_active_q <= 1'b0;
+      end
+      if (abort_win_fire) begin
+        guard_q <= ABORT_GUARD;
+      end else if (!guard_idle) begin
+        guard_q <= guard_q - 1'b1;
+      end
+    end
+  end
+
+  // job queue
+  wire jobq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Full and level are observed by the bound checker only.
+  wire jobq_full;
+  wire [MCH_CTX_W:0] jobq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MCH_CTX_W-1:0] jobq_head;
+  reg job_valid_q;
+  reg [MCH_CTX_W-1:0] job_ctx_q;
+  reg [MCH_TIME_W-1:0] job_start_q;
+
+  wire job_load = ~jobq_empty & (~job_valid_q | ctrl_job_ready);
+  wire job_accept = job_valid_q & ctrl_job_ready;
+
+  mch_ctrl_fifo #(
+      .WIDTH(MCH_CTX_W),
+      .DEPTH(MCH_CTX_NUM),
+      .AW(MCH_CTX_W)
+  ) u_jobq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(dec_hit & dec_ok),
+      .fifo_push_data(ctrl_dec_ctx),
+      .fifo_pop(job_load),
+      .fifo_head(jobq_head),
+      .fifo_empty(jobq_empty),
+      .fifo_full(jobq_full),
+      .fifo_level(jobq_level)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q <= 1'b0;
+    end else begin
+      job_valid_q <= job_load | (job_valid_q & ~ctrl_job_ready);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_load) begin
+      job_ctx_q   <= jobq_head;
+      job_start_q <= slot_rec[jobq_head][MCH_BIND_TIMING_LSB+:MCH_TIME_W];
+    end
+  end
+
+  assign ctrl_job_valid = job_valid_q;
+  assign ctrl_job_ctx   = job_ctx_q;
+  assign ctrl_job_start = job_start_q;
+
+  // read queue: its head is the burst being read
+  wire readq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Full and level are observed by the bound checker only.
+  wire readq_full;
+  wire [MCH_CTX_W:0] readq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MCH_CTX_W-1:0] readq_head;
+
+  mch_ctrl_fifo #(
+      .WIDTH(MCH_CTX_W),
+      .DEPTH(MCH_CTX_NUM),
+      .AW(MCH_CTX_W)
+  ) u_readq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(job_accept),
+      .fifo_push_data(job_ctx_q),
+      .fifo_pop(ctrl_rdone_valid),
+      .fifo_head(readq_head),
+      .fifo_empty(readq_empty),
+      .fifo_full(readq_full),
+      .fifo_level(readq_level)
+  );
+
+  // burst abort
+  reg burst_defer_q;
+  reg abort_valid_q;
+  reg [MCH_CTX_W-1:0] abort_ctx_q;
+
+  wire burst_req = regs_abort_burst | burst_defer_q;
+  wire abort_burst_fire = burst_req & ~abort_win_fire & ~readq_empty
+      & ~(ctrl_rdone_valid & (ctrl_rdone_ctx == readq_head));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_defer_q <= 1'b0;
+      abort_valid_q <= 1'b0;
+      abort_ctx_q   <= {MCH_CTX_W{1'b0}};
+    end else begin
+      burst_defer_q <= burst_req & abort_win_fire;
+      abort_valid_q <= abort_win_fire | abort_burst_fire;
+      if (abort_win_fire) begin
+        abort_ctx_q <= win_slot_q;
+      end else if (abort_burst_fire) begin
+        abort_ctx_q <= readq_head;
+      end
+    end
+  end
+
+  assign ctrl_abort_valid = abort_valid_q;
+  assign ctrl_abort_ctx   = abort_ctx_q;
+
+  // results of bound bursts
+  wire g_hit = ctrl_g_valid & slot_bound[ctrl_g_ctx];
+  wire chres_hit = ctrl_chres_valid & slot_bound[ctrl_chres_ctx];
+  wire trres_hit = ctrl_trres_valid & slot_bound[ctrl_trres_ctx];
+  wire rdone_hit = ctrl_rdone_valid & slot_bound[ctrl_rdone_ctx];
+  wire odone_hit = ctrl_odone_valid & slot_bound[ctrl_odone_ctx];
+  wire err_tvalid = |ctrl_tvalid_err;
+
+  wire [MCH_CTX_W-1:0] rpt_slot_q;
+  reg [MCH_STATUS_W-1:0] status_q[0:MCH_CTX_NUM-1];
+  reg [MCH_FLAGS_W-1:0] flags_q[0:MCH_CTX_NUM-1];
+  reg [MCH_CTX_NUM-1:0] rdone_q;
+  reg [MCH_CTX_NUM-1:0] odone_q;
+
+  // slot control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+        state_q[k]  <= MCH_SLOT_FREE;
+        status_q[k] <= MCH_STATUS_OK;
+        flags_q[k]  <= {MCH_FLAGS_W{1'b0}};
+      end
+      rdone_q <= {MCH_CTX_NUM{1'b0}};
+      odone_q <= {MCH_CTX_NUM{1'b0}};
+    end else begin
+      for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+        if (capture & (free_idx == k[MCH_CTX_W-1:0])) begin
+          state_q[k]  <= MCH_SLOT_CHECK;
+          status_q[k] <= MCH_STATUS_OK;
+          flags_q[k]  <= {MCH_FLAGS_W{1'b0}};
+          rdone_q[k]  <= 1'b0;
+          odone_q[k]  <= 1'b0;
+        end else if (rpt_accept & (rpt_slot_q == k[MCH_CTX_W-1:0])) begin
+          state_q[k] <= MCH_SLOT_FREE;
+        end else begin
+          case (state_q[k])
+            MCH_SLOT_CHECK: begin
+              if (arm_done_valid & (win_slot_q == k[MCH_CTX_W-1:0])) begin
+                state_q[k] <= arm_done_fire ? MCH_SLOT_ARMED : MCH_SLOT_DONE;
+                if (!arm_done_legal) begin
+                  status_q[k] <= MCH_STATUS_INVALID;
+                end else if (!arm_done_fire) begin
+                  status_q[k] <= MCH_STATUS_LATE;
+                end
+                flags_q[k][MCH_FLAG_LATE_OPEN] <= arm_done_fire & ctrl_arm_late;
+              end
+            end
+            MCH_SLOT_ARMED: begin
+              if (dec_hit & (ctrl_dec_ctx == k[MCH_CTX_W-1:0])) begin
+                state_q[k]  <= dec_ok ? MCH_SLOT_BOUND : MCH_SLOT_DONE;
+                status_q[k] <= ctrl_dec_status;
+                flags_q[k]  <= flags_q[k] | ctrl_dec_flags;
+              end else if (abort_win_fire & (win_slot_q == k[MCH_CTX_W-1:0])) begin
+                state_q[k]  <= MCH_SLOT_DONE;
+                status_q[k] <= MCH_STATUS_ABORT;
+              end
+            end
+            MCH_SLOT_BOUND: begin
+              if (rdone_q[k] & odone_q[k]) begin
+                state_q[k] <= MCH_SLOT_DONE;
+              end
+              if (rdone_hit & (ctrl_rdone_ctx == k[MCH_CTX_W-1:0])) begin
+                rdone_q[k]  <= 1'b1;
+                status_q[k] <= ctrl_rdone_status;
+              end
+              if (odone_hit & (ctrl_odone_ctx == k[MCH_CTX_W-1:0])) begin
+                odone_q[k] <= 1'b1;
+              end
+              flags_q[k] <= flags_q[k]
+                  | ((g_hit & (ctrl_g_ctx == k[MCH_CTX_W-1:0])) ? ctrl_g_flags : {MCH_FLAGS_W{1'b0}})
+                  | ((chres_hit & (ctrl_chres_ctx == k[MCH_CTX_W-1:0])) ? ctrl_chres_flags : {MCH_FLAGS_W{1'b0}})
+                  | ((rdone_hit & (ctrl_rdone_ctx == k[MCH_CTX_W-1:0])) ? ctrl_rdone_flags : {MCH_FLAGS_W{1'b0}});
+            end
+            default: begin
+            end
+          endcase
+          if (slot_live[k] & err_tvalid) begin
+            flags_q[k][MCH_FLAG_TVALID_ERR] <= 1'b1;
+          end
+          if (slot_live[k] & ctrl_time_err) begin
+            flags_q[k][MCH_FLAG_TIME_ERR] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // result data and reports
+  wire [MCH_CTX_NUM*MCH_STATUS_W-1:0] status_flat;
+  wire [ MCH_CTX_NUM*MCH_FLAGS_W-1:0] flags_flat;
+
+  generate
+    for (g = 0; g < MCH_CTX_NUM; g = g + 1) begin : g_slot_flat
+      assign status_flat[g*MCH_STATUS_W+:MCH_STATUS_W] = status_q[g];
+      assign flags_flat[g*MCH_FLAGS_W+:MCH_FLAGS_W] = flags_q[g];
+    end
+  endgenerate
+
+  mch_ctrl_report u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rpt_capture(capture),
+      .rpt_capture_slot(free_idx),
+      .rpt_g_hit(g_hit),
+      .rpt_g_ctx(ctrl_g_ctx),
+      .rpt_g(ctrl_g),
+      .rpt_chres_hit(chres_hit),
+      .rpt_chres_ctx(ctrl_chres_ctx),
+      .rpt_chres_fine(ctrl_chres_fine),
+      .rpt_chres_nv(ctrl_chres_nv),
+      .rpt_trres_hit(trres_hit),
+      .rpt_trres_ctx(ctrl_trres_ctx),
+      .rpt_trres_slips(ctrl_trres_slips),
+      .rpt_trres_stuffs(ctrl_trres_stuffs),
+      .rpt_odone_hit(odone_hit),
+      .rpt_odone_ctx(ctrl_odone_ctx),
+      .rpt_odone_nsym(ctrl_odone_nsym),
+      .rpt_slot_done(slot_done),
+      .rpt_status(status_flat),
+      .rpt_flags(flags_flat),
+      .rpt_ctx_all(ctx_all),
+      .rpt_accept(rpt_accept),
+      .rpt_slot(rpt_slot_q),
+      .m_rpt_tdata(m_rpt_tdata),
+      .m_rpt_tvalid(m_rpt_tvalid),
+      .m_rpt_tready(m_rpt_tready)
+  );
+
+  // AGC hold and preset
+  reg [MCH_CTX_NUM-1:0] hold_set;
+  reg [MCH_CTX_NUM-1:0] hold_clear;
+  wire preset_load = arm_done_fire & win_preset_q;
+
+  always @(*) begin
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      hold_set[k] = (preset_load & (win_slot_q == k[MCH_CTX_W-1:0]))
+          | (ctrl_cross_valid & slot_armed[k] & (ctrl_cross_ctx == k[MCH_CTX_W-1:0]));
+      hold_clear[k] = (capture & (free_idx == k[MCH_CTX_W-1:0]))
+          | (dec_hit & ~dec_ok & (ctrl_dec_ctx == k[MCH_CTX_W-1:0]))
+          | (abort_win_fire & (win_slot_q == k[MCH_CTX_W-1:0]))
+          | (rpt_accept & (rpt_slot_q == k[MCH_CTX_W-1:0]));
+    end
+  end
+
+  mch_ctrl_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hold_set(hold_set),
+      .hold_clear(hold_clear),
+      .hold_mask(slot_chains),
+      .hold_bind_valid(dec_hit & dec_ok),
+      .hold_bind_slot(ctrl_dec_ctx),
+      .hold_bind_timing(ctrl_dec_timing),
+      .hold_win_n(win_n),
+      .hold_win_sym(win_sym),
+      .hold_win_len(win_len),
+      .hold_now_valid(ctrl_now_valid),
+      .hold_now(ctrl_now),
+      .hold_preset_load(preset_load),
+      .hold_preset_slot(win_slot_q),
+      .hold_preset_mask(win_chains_q),
+      .hold_preset_gain(win_gain_q),
+      .hold_chain(ctrl_hold),
+      .hold_preset_valid(ctrl_preset_valid),
+      .hold_preset_gain_out(ctrl_preset_gain)
+  );
+
+  // table use and status word
+  reg [MCH_TSET_NUM-1:0] tset_use;
+  reg [MCH_STATUS_SLOTS_W-1:0] slots_count;
+
+  always @(*) begin
+    tset_use = {MCH_TSET_NUM{1'b0}};
+    slots_count = {MCH_STATUS_SLOTS_W{1'b0}};
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      if (slot_used[k]) begin
+        tset_use[slot_tset[k]] = 1'b1;
+        slots_count = slots_count + 1'b1;
+      end
+    end
+    if (capture) begin
+      tset_use[descq_head[MCH_DESC_TSET_BIT]] = 1'b1;
+    end
+  end
+
+  assign tset_busy = tset_use;
+  assign regs_status = {
+    9'd0, slots_count, 6'd0, ~readq_empty, win_active_q | ~guard_idle, 4'd0, descq_level
+  };
 
 endmodule

@@ -1,0 +1,452 @@
+Burst controller
+================
+
+The burst controller (``mch_ctrl``) owns everything software sees: the
+AXI4-Lite register file, the two table sets, the descriptor queue and the
+burst reports. Between those two streams it keeps one context slot per
+descriptor in flight. A slot is taken when the descriptor leaves the queue,
+holds the descriptor, the shadow registers and later the binding, and is
+freed when the descriptor's report has been accepted. Windows are served one
+at a time in descriptor order, and reports leave in the same order.
+
+The register map, the table-set layout and the field definitions are in
+:doc:`../registers`. This document gives the controller's operation, its
+arithmetic and the order of events, cycle by cycle where verification needs
+it.
+
+Submodules
+----------
+
+==========================  ====================================================
+Module                      Contents
+==========================  ====================================================
+``mch_ctrl``                Unit top: descriptor queue, arming, slot states,
+                            jobs and aborts
+``mch_ctrl_regs``           AXI4-Lite slave, immediate and shadow registers,
+                            sticky status, interrupt, table-write decode
+``mch_ctrl_tables``         Both table sets and their read ports
+``mch_ctrl_ctx``            Context records and the registered read ports
+``mch_ctrl_arm``            Descriptor checks, window opening time
+``mch_ctrl_hold``           Per-slot AGC hold and gain preset
+``mch_ctrl_report``         Per-slot results, slot-order queue, report
+                            register
+``mch_ctrl_fifo``           Small flop FIFO used for the descriptor queue and
+                            the slot-order, job and read queues
+==========================  ====================================================
+
+Context slots
+-------------
+
+There are ``MCH_CTX_NUM`` slots. Each slot is in one of five states:
+
+==========  ===================================================================
+State       Meaning
+==========  ===================================================================
+FREE        Available for the next descriptor
+CHECK       The descriptor was taken from the queue and is being checked
+ARMED       The window is open (the detector and double correlator search it)
+BOUND       A burst was detected, and it is being read and demodulated
+DONE        The report is complete and waits for its turn
+==========  ===================================================================
+
+The record of a slot (``mch_ctx.vh``) is stored in flops: the whole
+256-bit descriptor, the 16 shadow words, and the binding (timing, fractional
+offset, peak, flags and the binding-valid bit). Each of the ``MCH_CTXP_NUM``
+read ports registers ``record[ctrl_ctx_id]``, so the record appears on
+``ctrl_ctx_rec`` exactly one cycle after the id. A record is readable in
+every state. Its descriptor and shadow part is written in the cycle the
+slot is taken, and the binding is cleared in that cycle and written at
+detection. We chose flops over a RAM because ten read ports with one cycle of
+latency cannot be served by a single-port macro.
+
+Besides the record, each slot keeps its report fields (status, g, fine
+timing, noise variances, slips, stuffs, delivered symbols, flags) and the
+flags ``rdone`` and ``odone``. These are cleared when the slot is taken.
+
+Descriptor queue
+----------------
+
+The queue holds 8 descriptors in flops. ``s_desc_tready`` is high when the
+queue holds fewer than 8, so a push and a pop in the same cycle on a full
+queue is refused (the pop frees the entry for the next cycle). A descriptor
+pushed in the cycle that the head is taken is stored behind the remaining
+entries and is never taken in that cycle, because the head is taken from the
+queue's registered head entry.
+
+Arming
+------
+
+The head descriptor is taken from the queue (the capture cycle) when all of
+these hold in the same cycle:
+
+* the queue is not empty and ``CTRL.ENABLE`` is one,
+* no window is open, which means no slot is in CHECK or ARMED and the abort
+  guard (see `Abort`_) has expired,
+* some slot was FREE in the previous cycle.
+
+The lowest-numbered slot that was FREE in the previous cycle is taken (the
+choice is registered), so a slot freed by a report's acceptance can be taken
+from the second cycle after it. In the capture cycle the slot's
+record latches the descriptor and the 16 shadow words as they are at the
+start of that cycle, so a register write accepted in the capture cycle is
+not seen by this slot and applies to the next window. The slot enters CHECK
+and its index is appended to the slot-order queue, which decides the order
+of reports. Every descriptor, legal or not, takes a slot, so INVALID and
+LATE reports keep their place in the report order.
+
+The report queue has room for every context in flight plus one by
+construction: reports are built from their slots, and the slot-order queue
+has ``MCH_CTX_NUM`` entries, one per slot.
+
+The checks and the opening time are computed in a pipeline. Its last
+cycle, the commit cycle, comes ``MCH_ARM_LAT`` = 6 cycles after the capture
+cycle, and in it the slot leaves CHECK:
+
+* to DONE with status INVALID if any rule below fails,
+* to DONE with status LATE if the window has nothing left,
+* otherwise to ARMED, and ``ctrl_arm_valid`` is high for the commit cycle
+  with ``ctrl_arm_ctx``, ``ctrl_arm_open`` and ``ctrl_arm_late``.
+
+The new state holds from the cycle after the commit cycle.
+
+Descriptor rules
+~~~~~~~~~~~~~~~~
+
+With N = 2^nlog2 and the fields of the descriptor, a descriptor is legal
+when all of these hold:
+
+#. 8 <= nlog2 <= 12.
+#. CP is a multiple of 8 and 16 <= CP <= N/4.
+#. 1 <= W <= 2,048.
+#. 1 <= K <= 5.
+#. S >= 2 when K > 1 (S is not checked when K = 1).
+#. The chain mask is not zero.
+#. 1 <= ndata (the 12-bit field cannot exceed 4,095).
+#. U is even and 2 <= U <= N - 2.
+#. 8 <= Df <= 32 and 1 <= P <= 16.
+#. Pass overlap, for K > 1 only: W + 2 * span <= S * (N + CP).
+#. Buffer backlog: N + CP + W + span + floor(span/2) + 192 + N/2 + 256
+   <= 14,336.
+
+The modulation and the table set have no illegal value. Reserved
+descriptor bits are not checked, and they are stored in the record as
+received.
+
+Note that the backlog rule cannot fail on its own. With the span limited to
+N/2 + CP and the other fields in range, its largest value is 14,272 (N =
+4,096, CP = 1,024, W = 2,048), so it is kept as a guard for a later change
+of the ranges.
+
+The span is taken from ``SPAN[11:0]`` as latched into the slot. When that
+value is zero, or larger than N/2 + CP, span = N/2 + CP. The double
+correlator uses the same effective span.
+
+Example: N = 256, CP = 32, W = 288, K = 2, S = 2 and ``SPAN`` = 0 give
+span = 160. The pass rule needs 288 + 320 = 608 <= 2 * 288 = 576, which
+fails, so the report is INVALID. With S = 3 it needs 608 <= 864 and passes.
+
+Opening time
+~~~~~~~~~~~~
+
+The arm time T is the most recent ``ctrl_now`` that was valid, up to and
+including the capture cycle (zero after reset if none was valid). With
+warm-up = N + CP + ``MCH_WARMUP_EXTRA`` and ``MCH_WARMUP_EXTRA`` = 64:
+
+* ``late`` = (T + warm-up > start)
+* ``open`` = T + warm-up if late, otherwise start
+* the window has nothing left when late and T + warm-up >= start + W.
+
+All sums are 64-bit and unsigned. ``MCH_WARMUP_EXTRA`` covers the 6 cycles
+from the capture to ``ctrl_arm_valid`` and leaves 58 samples for the
+detector's and double correlator's own pipelines after ``ctrl_arm_valid``.
+Those units must produce a valid metric for position ``open`` from that
+budget. The arm flag ``late`` becomes the report flag ``late_open``.
+
+Detection
+---------
+
+A decision (``ctrl_dec_valid``) counts only when ``ctrl_dec_ctx`` names a
+slot in ARMED. Any other decision is ignored. For a counted decision the
+binding fields (timing, fractional offset, peak, flags) are written into the
+record in that cycle, and then:
+
+* status OK: the binding-valid bit is set, the slot enters BOUND and the
+  slot is appended to the job queue.
+* any other status: the slot enters DONE with that status (TIMEOUT in
+  practice). Its report carries the tag, the status and the peak.
+
+Either way the window is closed from the next cycle, so the next descriptor
+can be captured one cycle after the decision.
+
+Jobs
+----
+
+The job queue holds bound slots in order. Its head is moved into the output
+register (``ctrl_job_valid``, ``ctrl_job_ctx``, ``ctrl_job_start``) when that
+register is empty or being accepted. ``ctrl_job_start`` is the bound timing.
+The output holds valid and data until ``ctrl_job_ready``. An accepted job is
+appended to the read queue, whose head is the burst being read. Each
+``ctrl_rdone_valid`` pops the read queue, so the burst buffer must finish
+its jobs in the order it accepted them.
+
+Results
+-------
+
+The result inputs are taken only when their context is BOUND. Any other
+result is ignored. The last value received wins.
+
+=================  =====================================================
+Input              Stored for the report
+=================  =====================================================
+``ctrl_g_*``       g, and ``ctrl_g_flags`` ORed into the flags
+``ctrl_chres_*``   fine timing, noise variances, flags ORed
+``ctrl_trres_*``   slips and stuffs
+``ctrl_rdone_*``   status (OK, OVERFLOW or ABORT), flags ORed, sets rdone;
+                   pops the read queue
+``ctrl_odone_*``   delivered symbols (``nsym``), sets odone
+=================  =====================================================
+
+A BOUND slot enters DONE in the cycle after both rdone and odone are set.
+Every job accepted by the burst buffer must therefore be followed by exactly
+one ``ctrl_rdone`` and one ``ctrl_odone`` for its context, including a burst
+cut short before it sent any output beat, and every other result of a burst
+must arrive before its ``ctrl_odone``.
+
+The conditioner's error pulses set ``time_err`` (``ctrl_time_err``) and
+``tvalid_err`` (any bit of ``ctrl_tvalid_err``) in the flags of every slot in
+CHECK, ARMED or BOUND.
+
+Reports
+-------
+
+The head of the slot-order queue is reported when its slot is DONE and the
+report register is empty or being accepted. The report is built from the
+slot in that cycle, the slot leaves the slot-order queue, and the report
+shows on ``m_rpt_tdata`` in the next cycle. The slot stays DONE until its
+report is accepted (``m_rpt_tvalid`` and ``m_rpt_tready``) and is FREE from
+the next cycle.
+
+=========  ==============================================================
+Status     Fields
+=========  ==============================================================
+OK         every field
+OVERFLOW   every field, ``nsym`` as delivered
+ABORT      every field that arrived; for an aborted window tag and
+           status
+TIMEOUT    tag, status, peak
+INVALID    tag, status
+LATE       tag, status
+=========  ==============================================================
+
+Fields not listed are zero. The flags of a report are the OR of the arm
+flag ``late_open``, the decision flags, ``ctrl_g_flags``,
+``ctrl_chres_flags``, ``ctrl_rdone_flags`` and the conditioner error flags.
+
+Abort
+-----
+
+A write to ``ABORT`` with bit 0 (``WINDOW``) set closes the open window. The
+request is acted on in the cycle after the write's acceptance. If a slot is
+ARMED in that cycle and no decision for it is counted in the same cycle, the
+slot enters DONE with status ABORT, the abort guard starts, and
+``ctrl_abort_valid`` is high with the slot's context in the next cycle, two
+cycles after the acceptance. A window still in CHECK is not aborted. While
+the guard runs (``MCH_ABORT_GUARD`` = 128 cycles) no descriptor is captured,
+which lets a decision already inside the fractional estimator drain. Such a
+decision is ignored because the slot is no longer ARMED. The first capture
+after a window abort can come 128 cycles after the ``ctrl_abort_valid``
+cycle, so the next ``ctrl_arm_valid`` is at least 134 cycles after it. The
+double correlator must send no decision for an aborted context once it has
+seen the abort, and the fractional estimator must not hold a decision longer
+than the guard.
+
+Bit 1 (``BURST``) ends the burst being read: if the read queue is not empty
+in the cycle after the write's acceptance, ``ctrl_abort_valid`` is high in
+the next cycle with the read queue's head context. The burst buffer ends
+that burst at its next symbol boundary and reports ABORT through
+``ctrl_rdone``. If the read queue is empty, or its head's ``ctrl_rdone``
+arrives in that same cycle, no pulse is sent and the write has no effect.
+
+When both bits are set, the window abort is sent first and the burst abort
+one cycle later. The burst buffer and double correlator share
+``ctrl_abort_*`` and must ignore a context they are not serving.
+
+Meeting events
+--------------
+
+===============================================  ==========================================================
+Events in one cycle                              Outcome
+===============================================  ==========================================================
+Shadow register write and capture                The slot latches the old value, the write applies to the
+                                                 next window
+Shadow register write and decision               No effect on the decided burst: its shadow copy was
+                                                 latched at capture
+Descriptor push and capture                      The head is taken, the new descriptor queues behind
+Descriptor push on a full queue and capture      Refused (``s_desc_tready`` low), pushed next cycle
+Table write and capture of a descriptor naming   SLVERR, nothing is written
+its set
+Table write and the acceptance of the last       SLVERR (the set is still in use in that cycle)
+report naming its set
+Window abort and counted decision                The decision wins, the abort does nothing
+Burst abort and ``ctrl_rdone`` of that burst     The burst ends with its own status, no abort pulse
+Burst abort and overflow                         The burst buffer's ``ctrl_rdone`` status is reported
+Completion of a later slot before an earlier     The later slot waits in DONE until the earlier report
+one                                              has been accepted
+===============================================  ==========================================================
+
+AGC hold
+--------
+
+Each slot has a hold bit. It is set:
+
+* in the commit cycle of an ARMED window whose descriptor sets ``preset``,
+* at ``ctrl_cross_valid`` when ``ctrl_cross_ctx`` is ARMED.
+
+The bit is set at the end of the cycle of the event, so ``ctrl_hold`` rises
+two cycles after ``ctrl_cross_valid``. A preset window is held from its
+arming, ahead of its opening, so the AGC loop cannot step away from the
+preset gain between the preset and the opening.
+
+It is cleared:
+
+* when the window closes without a detection (decision other than OK, or a
+  window abort),
+* when the slot becomes FREE,
+* for a bound burst, at the burst's end time. At the decision the
+  controller computes
+
+  end = timing + N + (1 + ndata) * (N + CP)
+
+  (the sample after the last data sample), with a registered 13 x 13
+  multiply and two 32-bit additions, in 4 cycles. The time is compared with
+  ``ctrl_now`` as two registered 32-bit halves. If cycle t is the first
+  cycle with ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is
+  cleared at the end of cycle t + 2 and ``ctrl_hold`` falls in cycle t + 4.
+  For example, timing 10,000 with N = 256, CP = 32 and ndata = 3 gives
+  end = 10,000 + 256 + 4 * 288 = 11,408.
+
+``ctrl_hold[c]`` is the registered OR over slots of the hold bit ANDed with
+the descriptor's chain-mask bit c, so it follows a slot's hold bit by one
+cycle. A decision without a preceding crossing binds the burst but sets no
+hold.
+
+A descriptor with ``preset`` set loads a pending preset in its commit cycle:
+gain = descriptor bits [183:176] and the chains of its mask. A later one
+replaces a pending preset that was not applied. From the cycle after the
+commit cycle, a pending chain c is released in the first cycle in which no
+other slot's hold bit covers it, and ``ctrl_preset_valid[c]`` is high for one
+cycle in the next cycle, with ``ctrl_preset_gain``. With no other hold this
+is two cycles after the commit cycle. When another burst holds the chain
+until the end of its cycle t + 2 above, the preset goes out in cycle t + 4,
+together with the fall of that burst's contribution to the hold. A pending
+preset is dropped if its slot closes without a detection or is freed. The
+conditioner must take a preset while its chain is held.
+
+Interrupt and sticky status
+---------------------------
+
+A report's acceptance sets ``IRQ_STATUS.REPORT`` and the bit of its status
+(TIMEOUT, INVALID, LATE, ABORT, OVERFLOW). The conditioner's pulses set
+``TVALID_ERR`` and ``TIME_ERR`` and the bits of ``CHAIN_ERR``. ``irq`` is
+registered: it is high in the cycle after any enabled bit is set.
+
+Reset
+-----
+
+Every control register, queue pointer, slot state, hold bit and sticky bit is
+reset by ``rst_n``. Records and table contents are not reset. While
+``rst_n`` is low, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``
+and ``s_desc_tready`` are forced low, and every valid output is a reset
+register, so nothing is accepted or offered. The first cycle with ``rst_n``
+high accepts an AXI4-Lite access and a descriptor.
+
+Number of contexts
+------------------
+
+We worked the design review's short-burst case through the arming rules
+above. Burst A (N = 4,096, CP = 512, W = 1,024, K = 1, two data symbols) is
+armed near sample 0 and keeps its slot until its report at about 36,500.
+Short bursts (N = 256, CP = 32, K = 1, three data symbols, 1,440 samples
+long) start every 1,472 samples from about 18,464, just after A. With
+W = 288 and span = 160, a short window is decided about W + N + CP + span +
+span/2 + 64 + 50, roughly 940 samples, after its start, and the next window
+is armed at that decision. Window k (k = 0, 1, ...) is therefore armed by
+18,464 + 1,472 (k - 1) + 940, and by sample 36,500 windows 0 to 12 have
+been armed. Reports leave in order, so none of them can leave before A's.
+That is 14 slots in use at sample 36,500 (A and 13 short ones).
+
+With eight slots the short window k = 7 finds no free slot at about 28,200
+and waits until A's report at 36,500. Windows 7 to 12 start between 28,768
+and 36,128, so they open late or are lost, although their samples are still
+in the 16,384-sample buffer. The review's finding holds.
+
+After A's report the short bursts leave at the rate of the bin pipeline
+(5 x (256 + 8) + 384 = 1,704 cycles each, against 1,472 samples), so the
+number in flight still grows by about one per 6 bursts until the buffer's
+backlog limit is met. That limit bounds the need: the buffer holds about
+16,384 / 1,472 = 11 short bursts that are not yet read, the pipeline after
+the reader (constant FFT latency of about 4,096 cycles, one reorder bank and
+the output) holds about 3 more, and one window is searched ahead. We
+therefore need ``MCH_CTX_NUM`` = 16 and ``MCH_CTX_W`` = 4. The RTL works
+for any ``MCH_CTX_NUM`` from 2 to 64. Every per-slot structure is sized by
+``MCH_CTX_NUM`` and every slot index by ``MCH_CTX_W``.
+
+The flop record costs about 880 bits per slot, 14 kbit at 16 slots, and ten
+16-to-1 read multiplexers. A RAM behind the wrapper would have two cycles of
+latency and one port, so it cannot serve the ten one-cycle ports. Most
+consumers read only a few fields of the record, and synthesis removes the
+port registers and multiplexer bits whose outputs nothing reads, and the
+record bits that no port and no controller logic reads. Synthesized alone,
+with every port bit loaded, the record block is about 142,000 cells at 16
+slots and meets the 2.22 ns clock at the slow corner by synthesis's own
+estimate, so that figure is an
+upper bound.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ctrl``) drives ``mch_ctrl`` alone. Simple
+models stand in for the detector chain (arm, crossing, decision), the burst
+buffer (jobs, ``ctrl_rdone``), the integer offset, channel estimator and
+tracking results, and the output stage (``ctrl_odone``). The expected
+reports, opening times, hold and preset cycles and descriptor verdicts are
+computed in the testbench from this document and the register document.
+The bound checker ``mch_ctrl_chk`` checks the AXI4-Lite and AXI4-Stream
+handshakes, the reset outputs, slot use and report order, and
+``mch_ctrl_fifo_chk`` checks every queue for overflow and underflow.
+
+==============  ===========================================================
+Test            Contents
+==============  ===========================================================
+basic           Descriptors to reports, record contents, BUILD, interrupt
+invalid         Every descriptor rule broken once, legal corners, span
+                register values 0, 16 and above N/2 + CP
+timeout         TIMEOUT report, hold from a crossing to the timeout
+hold            Hold until the burst's end time, preset held back by
+                another burst's hold
+shadow          Register write and descriptor push in the capture cycle,
+                register write in the decision cycle
+tables          Loads of both sets, SLVERR and nothing written on a set in
+                use, including a write in the capture cycle, free-set loads
+abort           Window abort and guard, burst abort, abort against the
+                decision and against the burst's own ``ctrl_rdone``
+order           Completions out of descriptor order, LATE and partly late
+                windows
+reset           Reset in mid-traffic, outputs in reset, a write and a
+                descriptor in the first cycle after release
+regs            Reset values, unmapped addresses, read-only words, W1C
+                and interrupt, conditioner words
+queue           Full descriptor queue, push against capture, every slot in
+                use
+errflags        Conditioner error flags in live slots only
+random          Random legal, illegal, late and timed-out descriptors with
+                random backpressure on jobs and reports, also with a sample
+                time that is valid in about three cycles of four
+==============  ===========================================================
+
+All tests pass with ``MCH_CTX_NUM`` = 8, the value in the shared
+definitions. With local copies of the definitions, every test also passed
+at 16 slots, and basic, queue, random, abort and reset at 64. The unit was
+linted and elaborated at 16 slots. In Verilator's coverage build the tests
+reach all 301 line and branch points of the controller's RTL. Toggle
+coverage and formal proofs have not been run.

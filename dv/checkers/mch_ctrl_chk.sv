@@ -1,0 +1,116 @@
+// Bound checker of the burst controller: handshakes, slot use and report order
+module mch_ctrl_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic [15:0] s_axil_awaddr,
+    input logic s_axil_wvalid,
+    input logic s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic [15:0] s_axil_araddr,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [1:0] s_axil_rresp,
+    input logic s_desc_tvalid,
+    input logic s_desc_tready,
+    input logic [255:0] s_desc_tdata,
+    input logic m_rpt_tvalid,
+    input logic m_rpt_tready,
+    input logic [255:0] m_rpt_tdata,
+    input logic ctrl_job_valid,
+    input logic ctrl_job_ready,
+    input logic [7:0] ctrl_job_ctx,
+    input logic [63:0] ctrl_job_start,
+    input logic ctrl_arm_valid,
+    input logic [7:0] ctrl_arm_ctx,
+    input logic capture,
+    input logic [7:0] free_idx,
+    input logic [255:0] descq_head,
+    input logic [63:0] slot_used,
+    input logic [63:0] slot_armed,
+    input logic [63:0] slot_bound,
+    input logic [63:0] slot_done,
+    input logic [63:0] slot_live,
+    input logic win_active_q
+);
+
+  // AXI4-Lite responses hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // AXI4-Lite requests from the master hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // streams hold valid and data until ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_desc_tvalid && !s_desc_tready |=> s_desc_tvalid && $stable(
+      s_desc_tdata
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rpt_tvalid && !m_rpt_tready |=> m_rpt_tvalid && $stable(
+      m_rpt_tdata
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_job_valid && !ctrl_job_ready |=> ctrl_job_valid && $stable(
+      ctrl_job_ctx
+  ) && $stable(
+      ctrl_job_start
+  ));
+
+  // nothing is accepted or offered in reset
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_desc_tready);
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axil_bvalid && !s_axil_rvalid && !m_rpt_tvalid && !ctrl_job_valid && !ctrl_arm_valid);
+
+  // a slot is taken only when free, and armed only from its check state
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> !slot_used[free_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_arm_valid |-> slot_live[ctrl_arm_ctx] && !slot_armed[ctrl_arm_ctx] && !slot_bound[ctrl_arm_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_armed));
+  assert property (@(posedge clk) disable iff (!rst_n) (|slot_armed) |-> win_active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_valid |-> slot_bound[ctrl_job_ctx]);
+
+  // reports leave in the order their descriptors were taken
+  logic [15:0] taken_tags[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_tags.delete();
+    end else begin
+      if (m_rpt_tvalid && m_rpt_tready) begin
+        assert (taken_tags.size() > 0 && taken_tags[0] == m_rpt_tdata[15:0])
+        else $error("report tag %0d out of descriptor order", m_rpt_tdata[15:0]);
+        if (taken_tags.size() > 0) void'(taken_tags.pop_front());
+      end
+      if (capture) taken_tags.push_back(descq_head[15:0]);
+    end
+  end
+
+endmodule

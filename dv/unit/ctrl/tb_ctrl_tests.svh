@@ -1,0 +1,796 @@
+// Directed and random tests of the burst controller testbench (included in tb_ctrl)
+
+task automatic test_basic();
+  plan_t p;
+  logic [31:0] data;
+  logic [1:0] resp;
+  expect_read(RegId, 32'h4D43_4801, Okay);
+  expect_read(RegCtrl, 32'h0000_00F1, Okay);
+  expect_read(RegShd + 4 * WordSpan, 32'h0, Okay);
+  expect_read(RegShd, 32'h0000_4000, Okay);
+  expect_read(RegIrqStatus, 32'h0, Okay);
+  axi_read(RegBuild, data, resp);
+  if (data[15:8] != MCH_CTX_NUM || data[23:16] != 8 || data[31:24] != 4 || data[0] != 1'b0)
+    fail($sformatf("BUILD = 0x%08h", data));
+  write_ok(RegIrqEnable, 32'h1);
+  write_ok(RegShd + 4 * WordThresh, 32'h0000_3000);
+  for (int i = 0; i < 4; i++) begin
+    p = quick_plan(100 + i, 3000 + 500 * i);
+    p.odone_delay = 10 + 7 * i;
+    push_desc(p);
+  end
+  wait_reports(4);
+  wait_cycles(3);
+  if (irq !== 1'b1) fail("irq low after reports with REPORT enabled");
+  axi_read(RegIrqStatus, data, resp);
+  if (data[0] !== 1'b1) fail($sformatf("IRQ_STATUS = 0x%08h", data));
+  write_ok(RegIrqStatus, 32'h1);
+  wait_cycles(2);
+  if (irq !== 1'b0) fail("irq high after clearing REPORT");
+  if (arms_seen != 4) fail($sformatf("%0d windows armed, expected 4", arms_seen));
+  expect_read(RegTableBusy, 32'h0, Okay);
+endtask
+
+task automatic test_invalid();
+  plan_t p;
+  int tag;
+  int legal_count;
+  logic [255:0] d;
+  logic [255:0] cases[$];
+  legal_count = 0;
+  tag = 200;
+  // one descriptor per broken rule, on top of a legal N = 256 descriptor
+  cases.push_back(make_desc(0, 7, 1, 0, 0, 1, 32, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 13, 1, 0, 0, 1, 32, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 36, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 8, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 72, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 0, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 2049, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 0, 32, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 6, 32, 288, 9, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 2, 32, 100, 1, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 0, 0, 0, 1, 32, 288, 0, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 0, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 201, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 0, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 256, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 200, 7, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 200, 33, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 200, 8, 0, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 1, 32, 288, 0, 0, 3, 200, 8, 17, 0));
+  // pass overlap just over the limit (257 + 320 > 576), and on it (256 + 320 = 576)
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 2, 32, 257, 2, 0, 3, 200, 8, 4, 0));
+  cases.push_back(make_desc(0, 8, 1, 0, 0, 2, 32, 256, 2, 0, 3, 200, 8, 4, 0));
+  // legal corners: CP = N/4, W = 2,048, K = 5, U = N - 2, Df = 32, P = 16, largest backlog
+  cases.push_back(make_desc(0, 8, 15, 1, 0, 1, 64, 2048, 0, 0, 4095, 254, 32, 16, 0));
+  cases.push_back(make_desc(0, 12, 1, 0, 0, 5, 1024, 2048, 4, 0, 1, 4094, 8, 1, 0));
+  cases.push_back(make_desc(0, 12, 1, 0, 0, 1, 1024, 2048, 0, 0, 1, 2, 8, 1, 0));
+  foreach (cases[i]) begin
+    d = cases[i];
+    d[15:0] = tag[15:0];
+    d[127:64] = future(20000 + 3000 * i);
+    p = default_plan(d);
+    p.legal = rules_ok(d, shd_model[WordSpan]);
+    p.dec_delay = 10;
+    p.rdone_delay = 5;
+    p.odone_delay = 3;
+    if (p.legal) legal_count++;
+    push_desc(p);
+    tag++;
+  end
+  // span register: 16 makes W = 544 pass at S = 2; 1,000 falls back to N/2 + CP
+  wait_reports(cases.size());
+  write_ok(RegShd + 4 * WordSpan, 32'd16);
+  for (int i = 0; i < 4; i++) begin
+    int width;
+    width = (i == 0) ? 544 : (i == 1) ? 545 : 256;
+    if (i == 2) write_ok(RegShd + 4 * WordSpan, 32'd1000);
+    d = make_desc(tag[15:0], 8, 1, 0, 0, 2, 32, (i == 3) ? 257 : width, 2, future(20000), 3, 200, 8,
+                  4, 0);
+    p = default_plan(d);
+    p.legal = rules_ok(d, shd_model[WordSpan]);
+    p.dec_delay = 10;
+    if (p.legal) legal_count++;
+    push_desc(p);
+    wait_reports(cases.size() + i + 1);
+    tag++;
+  end
+  if (legal_count != 6)
+    fail($sformatf("testbench rule count %0d, expected 6 legal cases", legal_count));
+  if (arms_seen != legal_count)
+    fail($sformatf("%0d windows armed, %0d legal descriptors", arms_seen, legal_count));
+endtask
+
+task automatic test_timeout();
+  plan_t p;
+  int tag;
+  longint unsigned d;
+  p = quick_plan(300, 2000);
+  p.dec_ok = 0;
+  p.dec_status = MCH_STATUS_TIMEOUT;
+  p.do_cross = 1;
+  p.cross_delay = 4;
+  p.dec_delay = 60;
+  p.desc[23:20] = 4'b0101;
+  push_desc(p);
+  tag = 300;
+  wait_armed(tag);
+  wait_cycles(12);
+  if (hold !== 4'b0101) fail($sformatf("hold 0x%h after the crossing, expected 0x5", hold));
+  while (!dec_cycle_of.exists(tag)) @(negedge clk);
+  d = dec_cycle_of[tag];
+  while (cyc < d + 1) @(negedge clk);
+  if (hold !== 4'b0101) fail("hold released pulses_before the decision took effect");
+  @(negedge clk);
+  if (hold !== 4'b0000) fail($sformatf("hold 0x%h two cycles after the timeout", hold));
+  wait_reports(1);
+  p = quick_plan(301, 3000);
+  push_desc(p);
+  wait_reports(2);
+endtask
+
+task automatic test_hold();
+  plan_t a;
+  plan_t b;
+  longint unsigned end_time;
+  longint unsigned t_end;
+  int n;
+  int cp;
+  // A holds chain 0 until its burst end, B presets chains 0 and 1
+  a = quick_plan(400, 2000);
+  a.do_cross = 1;
+  a.dec_delay = 30;
+  a.timing_ofs = -100;
+  a.desc[23:20] = 4'b0001;
+  a.rdone_delay = 2000;
+  b = quick_plan(401, 1200);
+  b.desc[27] = 1'b1;
+  b.desc[183:176] = 8'h5C;
+  b.desc[23:20] = 4'b0011;
+  b.dec_delay = 3000;
+  push_desc(a);
+  push_desc(b);
+  wait_armed(401);
+  // B's preset on chain 1 goes out two cycles after its arming
+  while (cyc < arm_cycle_of[401] + 2) @(negedge clk);
+  if (preset_valid !== 4'b0010 || preset_gain !== 8'h5C)
+    fail($sformatf("preset 0x%h gain 0x%h two cycles after arming", preset_valid, preset_gain));
+  @(negedge clk);
+  if (preset_valid !== 4'b0000) fail("preset longer than one cycle");
+  n = 256;
+  cp = 32;
+  end_time = plans[400].timing + n + (1 + 3) * (n + cp);
+  t_end = end_time - NowBase;
+  while (cyc < t_end + 3) begin
+    @(negedge clk);
+    if (preset_valid !== 4'b0000) fail("chain 0 preset while A still holds it");
+  end
+  if (hold[0] !== 1'b1) fail("chain 0 released early");
+  @(negedge clk);
+  if (preset_valid !== 4'b0001)
+    fail($sformatf("preset 0x%h at A's release, expected 0x1", preset_valid));
+  if (hold !== 4'b0011) fail($sformatf("hold 0x%h after A's release, B holds 0x3", hold));
+  wait_reports(2);
+  wait_cycles(3);
+  if (hold !== 4'b0000) fail("hold left after both reports");
+endtask
+
+task automatic test_shadow();
+  plan_t a;
+  plan_t b;
+  plan_t c;
+  logic [31:0] old_value;
+  logic [MCH_CTX_REC_W-1:0] rec;
+  longint unsigned x;
+  a = quick_plan(500, 2000);
+  a.dec_delay = 80;
+  b = quick_plan(501, 4000);
+  b.check_shd = 0;
+  b.dec_delay = 60;
+  c = quick_plan(502, 6000);
+  c.check_shd = 0;
+  push_desc(a);
+  push_desc(b);
+  wait_armed(500);
+  old_value = shd_model[WordThresh];
+  while (!dec_cycle_of.exists(
+      500
+  )) begin
+    @(negedge clk);
+    if (cyc == arm_cycle_of[500] + a.dec_delay) break;
+  end
+  // the decision of A is driven in cycle x; the write and a descriptor push meet B's capture in x + 1
+  x = arm_cycle_of[500] + a.dec_delay;
+  while (cyc < x + 1) @(negedge clk);
+  awaddr = RegShd + 4 * WordThresh;
+  wdata = 32'h0000_7777;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  desc_tdata = c.desc;
+  desc_tvalid = 1'b1;
+  plans[502] = c;
+  expect_tags.push_back(502);
+  #1;
+  if (!(awready && wready && desc_tready)) fail("write or push not ready in the capture cycle");
+  if (dec_cycle_of[500] != x)
+    fail($sformatf("decision of A in cycle %0d, expected %0d", dec_cycle_of[500], x));
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  desc_tvalid = 1'b0;
+  bready = 1'b1;
+  @(negedge clk);
+  bready = 1'b0;
+  shd_model[WordThresh] = 32'h0000_7777;
+  wait_armed(501);
+  if (arm_cycle_of[501] != x + 1 + ArmLat)
+    fail($sformatf("B armed in cycle %0d, expected %0d", arm_cycle_of[501], x + 1 + ArmLat));
+  ctx_id[MCH_CTX_W+:MCH_CTX_W] = arm_ctx_of[501];
+  @(negedge clk);
+  rec = rec_port1;
+  if (rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== old_value)
+    fail($sformatf(
+         "B latched 0x%08h, expected the old 0x%08h",
+         rec[MCH_CTX_SHD_LSB+32*WordThresh+:32],
+         old_value
+         ));
+  // a write in B's decision cycle leaves B's copy alone
+  while (!dec_cycle_of.exists(
+      501
+  )) begin
+    @(negedge clk);
+    if (cyc + 1 == arm_cycle_of[501] + b.dec_delay) break;
+  end
+  write_ok(RegShd + 4 * WordThresh, 32'h0000_8888);
+  @(negedge clk);
+  rec = rec_port1;
+  if (rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== old_value)
+    fail("B's shadow copy changed after arming");
+  wait_armed(502);
+  ctx_id[MCH_CTX_W+:MCH_CTX_W] = arm_ctx_of[502];
+  @(negedge clk);
+  @(negedge clk);
+  rec = rec_port1;
+  if (rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== 32'h0000_8888)
+    fail($sformatf("C latched 0x%08h, expected 0x00008888", rec[MCH_CTX_SHD_LSB+32*WordThresh+:32]
+         ));
+  if (rec[15:0] !== 16'd502) fail("C's record does not hold C");
+  wait_reports(3);
+endtask
+
+task automatic check_tables(input int set, input logic [31:0] x1w, input logic [31:0] x2w,
+                            input logic [31:0] pnw, input logic [4:0] patw, input logic [37:0] vw);
+  for (int j = 0; j < 16; j++) begin
+    x1_set  = set[0];
+    x1_addr = 10'(j);
+    wait_cycles(3);
+    if (x1_data !== x1w[2*j+:2]) fail($sformatf("set %0d x1 entry %0d = %0d", set, j, x1_data));
+  end
+  x2_set = set[0];
+  x2_addr = 8'd3;
+  pn0_set = set[0];
+  pn0_addr = 7'd5;
+  pn1_set = set[0];
+  pn1_addr = 7'd5;
+  pat_set = set[0];
+  pat_addr = 4'd2;
+  pat1_set = set[0];
+  pat1_addr = 4'd2;
+  v_set = set[0];
+  v_addr = 10'd7;
+  wait_cycles(3);
+  if (x2_data !== x2w) fail($sformatf("set %0d x2 word = 0x%08h", set, x2_data));
+  if (pn0_data !== pnw || pn1_data !== pnw)
+    fail($sformatf("set %0d pn words 0x%08h 0x%08h", set, pn0_data, pn1_data));
+  if (pat_data !== patw || pat1_data !== patw)
+    fail($sformatf("set %0d pattern entries 0x%0h 0x%0h", set, pat_data, pat1_data));
+  if (v_data !== vw) fail($sformatf("set %0d v word = 0x%0h", set, v_data));
+endtask
+
+task automatic load_tables(input int set, input logic [31:0] x1w, input logic [31:0] x2w,
+                           input logic [31:0] pnw, input logic [4:0] patw, input logic [37:0] vw,
+                           input logic [1:0] want);
+  logic [15:0] base;
+  logic [ 1:0] resp;
+  base = 16'h4000 * (set + 1);
+  axi_write(base + TblX1, x1w, resp);
+  if (resp !== want) fail($sformatf("x1 write resp %0d", resp));
+  axi_write(base + TblX2 + 4 * 3, x2w, resp);
+  if (resp !== want) fail($sformatf("x2 write resp %0d", resp));
+  axi_write(base + TblPn + 4 * 5, pnw, resp);
+  if (resp !== want) fail($sformatf("pn write resp %0d", resp));
+  axi_write(base + TblPat + 4 * 2, {27'd0, patw}, resp);
+  if (resp !== want) fail($sformatf("pattern write resp %0d", resp));
+  axi_write(base + TblV + 8 * 7, vw[31:0], resp);
+  if (resp !== want) fail($sformatf("v low write resp %0d", resp));
+  axi_write(base + TblV + 8 * 7 + 4, {26'd0, vw[37:32]}, resp);
+  if (resp !== want) fail($sformatf("v high write resp %0d", resp));
+endtask
+
+task automatic test_tables();
+  plan_t a;
+  plan_t b;
+  logic [1:0] resp;
+  longint unsigned x;
+  load_tables(0, 32'hE4E4_1B1B, 32'h1234_5678, 32'h8000_0001, 5'd19, 38'h2A_DEAD_BEEF, Okay);
+  load_tables(1, 32'h0F0F_F0F0, 32'hCAFE_F00D, 32'h0000_FFFF, 5'd7, 38'h15_0123_4567, Okay);
+  check_tables(0, 32'hE4E4_1B1B, 32'h1234_5678, 32'h8000_0001, 5'd19, 38'h2A_DEAD_BEEF);
+  check_tables(1, 32'h0F0F_F0F0, 32'hCAFE_F00D, 32'h0000_FFFF, 5'd7, 38'h15_0123_4567);
+  expect_read(16'h4000 + TblX2 + 4 * 3, 32'h0, Okay);
+  expect_read(16'h4100, 32'h0, SlvErr);
+  // A uses set 0 for a long time, B uses set 1 and is captured right after A's decision
+  a = quick_plan(600, 2000);
+  a.dec_delay = 200;
+  a.rdone_delay = 300;
+  b = quick_plan(601, 4000);
+  b.desc[26] = 1'b1;
+  push_desc(a);
+  push_desc(b);
+  wait_armed(600);
+  expect_read(RegTableBusy, 32'h1, Okay);
+  load_tables(0, 32'h1111_1111, 32'h2222_2222, 32'h3333_3333, 5'd1, 38'h0, SlvErr);
+  check_tables(0, 32'hE4E4_1B1B, 32'h1234_5678, 32'h8000_0001, 5'd19, 38'h2A_DEAD_BEEF);
+  axi_write(16'h4000 + 16'h0100, 32'h0, resp);
+  if (resp !== SlvErr) fail("unmapped table word accepted");
+  load_tables(1, 32'h5555_AAAA, 32'h6666_9999, 32'h7777_8888, 5'd30, 38'h3F_0000_0001, Okay);
+  check_tables(1, 32'h5555_AAAA, 32'h6666_9999, 32'h7777_8888, 5'd30, 38'h3F_0000_0001);
+  // a set-1 write whose acceptance meets B's capture is refused
+  x = arm_cycle_of[600] + a.dec_delay;
+  while (cyc < x + 1) @(negedge clk);
+  awaddr  = 16'h8000 + TblX2 + 4 * 3;
+  wdata   = 32'hDEAD_0000;
+  awvalid = 1'b1;
+  wvalid  = 1'b1;
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  bready  = 1'b1;
+  if (!bvalid || bresp !== SlvErr)
+    fail("table write in the capture cycle of its set was not refused");
+  @(negedge clk);
+  bready = 1'b0;
+  wait_armed(601);
+  if (arm_cycle_of[601] != x + 1 + ArmLat)
+    fail("B was not captured in the cycle after A's decision");
+  check_tables(1, 32'h5555_AAAA, 32'h6666_9999, 32'h7777_8888, 5'd30, 38'h3F_0000_0001);
+  expect_read(RegTableBusy, 32'h3, Okay);
+  wait_reports(2);
+  expect_read(RegTableBusy, 32'h0, Okay);
+  load_tables(0, 32'h1111_1111, 32'h2222_2222, 32'h3333_3333, 5'd1, 38'h0, Okay);
+  check_tables(0, 32'h1111_1111, 32'h2222_2222, 32'h3333_3333, 5'd1, 38'h0);
+endtask
+
+task automatic test_abort();
+  plan_t a;
+  plan_t b;
+  plan_t c;
+  longint unsigned pulse;
+  int pulses_before;
+  // window abort, then the guard delays the next capture
+  a = quick_plan(700, 3000);
+  a.window_abort = 1;
+  b = quick_plan(701, 5000);
+  b.burst_abort = 1;
+  b.rdone_delay = 0;
+  b.dec_delay = 20;
+  push_desc(a);
+  push_desc(b);
+  wait_armed(700);
+  write_ok(RegAbort, 32'h1);
+  wait_cycles(3);
+  if (abort_pulses.size() != 1 || abort_pulses[0] != arm_ctx_of[700])
+    fail("no window abort pulse for A");
+  pulse = abort_cycle_last;
+  wait_armed(701);
+  if (arm_cycle_of[701] != pulse + AbortGuard + ArmLat)
+    fail($sformatf(
+         "B armed in cycle %0d, expected %0d after the guard",
+         arm_cycle_of[701],
+         pulse + AbortGuard + ArmLat
+         ));
+  // burst abort of B while it is being read
+  while (!job_taken_of.exists(701)) @(negedge clk);
+  wait_cycles(3);
+  write_ok(RegAbort, 32'h2);
+  wait_cycles(2);
+  if (abort_pulses.size() != 2 || abort_pulses[1] != arm_ctx_of[701])
+    fail("no burst abort pulse for B");
+  wait_reports(2);
+  // a window abort that meets the decision: the decision wins
+  c = quick_plan(702, 3000);
+  c.dec_delay = 50;
+  push_desc(c);
+  wait_armed(702);
+  pulses_before = abort_pulses.size();
+  while (cyc + 1 < arm_cycle_of[702] + c.dec_delay) @(negedge clk);
+  awaddr  = RegAbort;
+  wdata   = 32'h1;
+  awvalid = 1'b1;
+  wvalid  = 1'b1;
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  bready  = 1'b1;
+  @(negedge clk);
+  bready = 1'b0;
+  wait_cycles(3);
+  if (dec_cycle_of[702] != arm_cycle_of[702] + c.dec_delay)
+    fail("decision of C not in the planned cycle");
+  if (abort_pulses.size() != pulses_before) fail("window abort in the decision cycle was sent");
+  // a burst abort that meets the burst's own rdone sends nothing
+  c = quick_plan(703, 3000);
+  c.rdone_delay = 40;
+  push_desc(c);
+  while (!rdone_cycle_of.exists(703)) @(negedge clk);
+  pulses_before = abort_pulses.size();
+  while (cyc + 1 < rdone_cycle_of[703]) @(negedge clk);
+  awaddr  = RegAbort;
+  wdata   = 32'h2;
+  awvalid = 1'b1;
+  wvalid  = 1'b1;
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  bready  = 1'b1;
+  if (!rdone_valid) fail("rdone of 703 not in the planned cycle");
+  @(negedge clk);
+  bready = 1'b0;
+  wait_reports(4);
+  if (abort_pulses.size() != pulses_before) fail("burst abort sent for a burst whose rdone met it");
+  // an abort with no window open and nothing being read has no effect
+  wait_reports(4);
+  wait_cycles(5);
+  pulses_before = abort_pulses.size();
+  write_ok(RegAbort, 32'h2);
+  write_ok(RegAbort, 32'h3);
+  wait_cycles(5);
+  if (abort_pulses.size() != pulses_before) fail("abort with no window and no burst was sent");
+endtask
+
+task automatic test_order();
+  plan_t p;
+  // A completes last at the output, B times out, C is illegal, D completes early, E is late
+  p = quick_plan(800, 2000);
+  p.odone_delay = 900;
+  push_desc(p);
+  p = quick_plan(801, 2600);
+  p.dec_ok = 0;
+  p.dec_status = MCH_STATUS_TIMEOUT;
+  push_desc(p);
+  p = quick_plan(802, 3000);
+  p.desc[19:16] = 4'd3;
+  p.legal = 0;
+  push_desc(p);
+  p = quick_plan(803, 3400);
+  p.odone_delay = 1;
+  p.rdone_delay = 1;
+  p.rstatus = MCH_STATUS_OVERFLOW;
+  p.nsym = 12'd1;
+  push_desc(p);
+  p = quick_plan(804, 0);
+  p.desc[127:64] = 64'd5;
+  p.late_report = 1;
+  push_desc(p);
+  p = quick_plan(805, 1500);
+  p.desc[127:64] = now + 200;
+  p.desc[55:44] = 12'd2048;
+  p.maybe_late = 1;
+  p.odone_delay = 2;
+  push_desc(p);
+  wait_reports(6);
+  if (!arm_ctx_of.exists(805) || !arm_late_of[805]) fail("partly late window not armed late");
+endtask
+
+task automatic test_reset();
+  plan_t p;
+  logic [1:0] resp;
+  rpt_ready_pct = 60;
+  job_ready_pct = 50;
+  for (int i = 0; i < 6; i++) begin
+    p = quick_plan(900 + i, 1500 + 400 * i);
+    p.odone_delay = 200;
+    push_desc(p);
+  end
+  write_ok(RegShd + 4 * WordThresh, 32'h0000_4444);
+  wait_reports(2);
+  wait_cycles(7);
+  #3 rst_n = 1'b0;
+  models_quiet = 1'b1;
+  scoreboard_reset();
+  repeat (6) begin
+    @(negedge clk);
+    if (awready || wready || arready || bvalid || rvalid || desc_tready || rpt_tvalid || job_valid ||
+        arm_valid || abort_valid || preset_valid != 0 || hold != 0 || irq)
+      fail("a ready or valid output is high in reset");
+  end
+  shd_model_reset();
+  models_quiet = 1'b0;
+  // release, and offer a write and a descriptor in the first cycle
+  p = quick_plan(950, 2000);
+  plans[950] = p;
+  expect_tags.push_back(950);
+  rst_n = 1'b1;
+  awaddr = RegShd + 4 * WordThresh;
+  wdata = 32'h0000_5555;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  desc_tdata = p.desc;
+  desc_tvalid = 1'b1;
+  #1;
+  if (!(awready && wready && desc_tready))
+    fail("write or descriptor not accepted in the first cycle after reset");
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  desc_tvalid = 1'b0;
+  bready = 1'b1;
+  if (!bvalid || bresp !== Okay) fail("no OKAY response to the first write after reset");
+  @(negedge clk);
+  bready = 1'b0;
+  shd_model[WordThresh] = 32'h0000_5555;
+  wait_reports(1);
+  expect_read(RegShd + 4 * WordThresh, 32'h0000_5555, Okay);
+  expect_read(RegStatus, 32'h0, Okay);
+endtask
+
+task automatic test_regs();
+  logic [31:0] data;
+  logic [ 1:0] resp;
+  logic [31:0] cond_reset[8];
+  cond_reset = '{
+      32'h0000_4009,
+      32'h0000_000A,
+      32'h0000_4000,
+      32'h4000_0000,
+      32'h0410_1200,
+      32'h0040_0400,
+      32'h0000_0040,
+      32'h0000_0010
+  };
+  for (int c = 0; c < 4; c++) begin
+    for (int w = 0; w < 8; w++) expect_read(RegCond + 16'h40 * c + 4 * w, cond_reset[w], Okay);
+  end
+  for (int w = 0; w < 16; w++) expect_read(RegShd + 4 * w, shd_model[w], Okay);
+  expect_read(RegStatus, 32'h0, Okay);
+  expect_read(RegChainErr, 32'h0, Okay);
+  // conditioner words reach the conditioner, read-only words come from it
+  write_ok(RegCond + 16'h40 * 2 + 4 * 5, 32'hA5A5_0102);
+  if (cond_cfg[(2*8+5)*32+:32] !== 32'hA5A5_0102) fail("conditioner word not on ctrl_cond_cfg");
+  for (int c = 0; c < 4; c++) begin
+    for (int w = 0; w < 5; w++) cond_stat[c*160+w*32+:32] = {8'(c), 8'(w), 16'hC0DE};
+  end
+  for (int c = 0; c < 4; c++) begin
+    for (int w = 0; w < 5; w++)
+    expect_read(RegCond + 16'h40 * c + 4 * (8 + w), {8'(c), 8'(w), 16'hC0DE}, Okay);
+  end
+  write_ok(RegCond + 4 * 8, 32'h0);
+  expect_read(RegCond + 4 * 8, {8'd0, 8'd0, 16'hC0DE}, Okay);
+  // CTRL fields
+  write_ok(RegCtrl, 32'hFFFF_FF5E);
+  expect_read(RegCtrl, 32'h0000_0050, Okay);
+  if (chain_en !== 4'b0101) fail("chain enables not on ctrl_chain_en");
+  write_ok(RegCtrl, 32'h0000_00F1);
+  // unmapped addresses
+  begin
+    logic [15:0] holes[$];
+    holes = '{
+        16'h0024,
+        16'h00FC,
+        16'h0134,
+        16'h01F8,
+        16'h0240,
+        16'h3FFC,
+        16'hC000,
+        16'hFFFC,
+        16'h4A40,
+        16'h8300
+    };
+    foreach (holes[i]) begin
+      expect_read(holes[i], 32'h0, SlvErr);
+      axi_write(holes[i], 32'hFFFF_FFFF, resp);
+      if (resp !== SlvErr) fail($sformatf("write to unmapped 0x%04h resp %0d", holes[i], resp));
+    end
+  end
+  expect_read(RegIrqEnable, 32'h0, Okay);
+  expect_read(RegAbort, 32'h0, Okay);
+  // read-only writes are ignored
+  write_ok(RegId, 32'h0);
+  expect_read(RegId, 32'h4D43_4801, Okay);
+  // sticky errors and the interrupt
+  write_ok(RegIrqEnable, 32'hC0);
+  @(negedge clk);
+  tvalid_err = 4'b0100;
+  @(negedge clk);
+  tvalid_err = 4'b0000;
+  wait_cycles(3);
+  if (irq !== 1'b1) fail("irq low after a tvalid error");
+  expect_read(RegChainErr, 32'h0000_0004, Okay);
+  expect_read(RegIrqStatus, 32'h40, Okay);
+  time_err = 1'b1;
+  @(negedge clk);
+  time_err = 1'b0;
+  expect_read(RegChainErr, 32'h0000_0104, Okay);
+  write_ok(RegChainErr, 32'h0000_0004);
+  expect_read(RegChainErr, 32'h0000_0100, Okay);
+  write_ok(RegIrqStatus, 32'hFF);
+  wait_cycles(2);
+  if (irq !== 1'b0) fail("irq high after clearing");
+  expect_read(RegIrqStatus, 32'h0, Okay);
+  // a W1C clear that meets a new event keeps the bit
+  awaddr = RegIrqStatus;
+  wdata = 32'h40;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  tvalid_err = 4'b0001;
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  tvalid_err = 4'b0000;
+  bready = 1'b1;
+  @(negedge clk);
+  bready = 1'b0;
+  expect_read(RegIrqStatus, 32'h40, Okay);
+endtask
+
+task automatic test_random();
+  plan_t p;
+  int tag;
+  int count;
+  if (!$value$plusargs("bursts=%d", count)) count = 40;
+  rpt_ready_pct = 40;
+  job_ready_pct = 30;
+  tag = 1000;
+  for (int i = 0; i < count; i++) begin
+    int kind;
+    int nlog2;
+    int cp;
+    nlog2 = 8 + ($urandom % 5);
+    cp = 8 * (2 + ($urandom % ((1 << nlog2) / 32 - 1)));
+    p = default_plan(
+        make_desc(
+            tag[15:0],
+            nlog2,
+            1 + ($urandom % 15),
+            $urandom % 2,
+            $urandom % 2,
+            1 + ($urandom % 3),
+            cp,
+            1 + ($urandom % 2048),
+            2 + ($urandom % 6),
+            future(
+                3000 + $urandom % 3000
+            ),
+            1 + ($urandom % 20),
+            2 * (1 + ($urandom % ((1 << nlog2) / 2 - 1))),
+            8 + ($urandom % 25),
+            1 + ($urandom % 16),
+            $urandom % 256)
+    );
+    p.legal = rules_ok(p.desc, shd_model[WordSpan]);
+    kind = $urandom % 10;
+    if (kind == 0) begin
+      p.desc[127:64] = now - 4000;
+      p.desc[55:44] = 12'd100;
+      p.legal = rules_ok(p.desc, shd_model[WordSpan]);
+      p.late_report = p.legal;
+    end else if (kind == 1) begin
+      p.dec_ok = 0;
+      p.dec_status = MCH_STATUS_TIMEOUT;
+    end else if (kind == 2) begin
+      p.rstatus = MCH_STATUS_OVERFLOW;
+    end
+    p.maybe_late = p.legal && !p.late_report;
+    p.do_cross = $urandom % 2;
+    p.dec_delay = 10 + ($urandom % 100);
+    p.rdone_delay = $urandom % 200;
+    p.odone_delay = $urandom % 300;
+    push_desc(p);
+    tag++;
+  end
+  wait_reports(count);
+endtask
+
+task automatic test_queue();
+  plan_t p;
+  logic [31:0] data;
+  logic [1:0] resp;
+  int tag;
+  // with arming off the queue fills to 8 and refuses the ninth
+  write_ok(RegCtrl, 32'h0000_00F0);
+  for (int i = 0; i < 8; i++) begin
+    p = quick_plan(1100 + i, 8000 + 700 * i);
+    p.odone_delay = 1000 + 100 * MCH_CTX_NUM;
+    push_desc(p);
+  end
+  expect_read(RegStatus, 32'h0000_0008, Okay);
+  p = quick_plan(1108, 15000);
+  p.odone_delay = 5;
+  plans[1108] = p;
+  expect_tags.push_back(1108);
+  @(negedge clk);
+  desc_tdata  = p.desc;
+  desc_tvalid = 1'b1;
+  wait_cycles(5);
+  if (desc_tready) fail("descriptor queue ready while full");
+  // arming on: the capture frees an entry, and the held ninth goes in one cycle later
+  awaddr  = RegCtrl;
+  wdata   = 32'h0000_00F1;
+  awvalid = 1'b1;
+  wvalid  = 1'b1;
+  #1;
+  if (desc_tready) fail("ready in the cycle the control write is accepted");
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  bready  = 1'b1;
+  if (desc_tready) fail("ready in the capture cycle of a full queue");
+  @(negedge clk);
+  bready = 1'b0;
+  if (!desc_tready) fail("not ready in the cycle after the capture");
+  @(negedge clk);
+  desc_tvalid = 1'b0;
+  // every slot fills, because no report can leave before the first output is done
+  for (int i = 9; i <= MCH_CTX_NUM; i++) begin
+    p = quick_plan(1100 + i, 15000 + 700 * i);
+    p.odone_delay = 1000 + 100 * MCH_CTX_NUM;
+    push_desc(p);
+  end
+  while (arms_seen < MCH_CTX_NUM) @(negedge clk);
+  wait_cycles(400);
+  axi_read(RegStatus, data, resp);
+  if (data[22:16] != MCH_CTX_NUM) fail($sformatf("STATUS 0x%08h with every slot in use", data));
+  if (data[3:0] != 1) fail($sformatf("STATUS queue level %0d", data[3:0]));
+  if (arms_seen != MCH_CTX_NUM) fail("a window was armed with no free slot");
+  wait_reports(MCH_CTX_NUM + 1);
+  expect_read(RegStatus, 32'h0, Okay);
+endtask
+
+task automatic test_errflags();
+  plan_t a;
+  plan_t b;
+  a = quick_plan(1200, 2000);
+  a.dec_delay = 40;
+  a.rdone_delay = 100;
+  a.extra_flags = 16'h00C0;
+  b = quick_plan(1201, 2000);
+  b.dec_ok = 0;
+  b.dec_status = MCH_STATUS_TIMEOUT;
+  push_desc(a);
+  wait_armed(1200);
+  tvalid_err = 4'b1000;
+  @(negedge clk);
+  tvalid_err = 4'b0000;
+  while (!job_taken_of.exists(1200)) @(negedge clk);
+  time_err = 1'b1;
+  @(negedge clk);
+  time_err = 1'b0;
+  wait_reports(1);
+  // a timeout report carries no flags even when an error hit its window
+  push_desc(b);
+  wait_armed(1201);
+  time_err = 1'b1;
+  @(negedge clk);
+  time_err = 1'b0;
+  wait_reports(2);
+  expect_read(RegChainErr, 32'h0000_0108, Okay);
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "basic": test_basic();
+    "invalid": test_invalid();
+    "timeout": test_timeout();
+    "hold": test_hold();
+    "shadow": test_shadow();
+    "tables": test_tables();
+    "abort": test_abort();
+    "order": test_order();
+    "reset": test_reset();
+    "regs": test_regs();
+    "random": test_random();
+    "queue": test_queue();
+    "errflags": test_errflags();
+    default: fail({"unknown test ", name});
+  endcase
+endtask

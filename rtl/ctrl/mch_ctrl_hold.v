@@ -1,0 +1,218 @@
+// AGC hold per context slot and the gain preset for the next window.
+// A bound burst's hold ends at its last written sample: the end time is computed once at
+// binding and compared with the sample time in two registered 32-bit halves per slot.
+module mch_ctrl_hold (
+    clk,
+    rst_n,
+    hold_set,
+    hold_clear,
+    hold_mask,
+    hold_bind_valid,
+    hold_bind_slot,
+    hold_bind_timing,
+    hold_win_n,
+    hold_win_sym,
+    hold_win_len,
+    hold_now_valid,
+    hold_now,
+    hold_preset_load,
+    hold_preset_slot,
+    hold_preset_mask,
+    hold_preset_gain,
+    hold_chain,
+    hold_preset_valid,
+    hold_preset_gain_out
+);
+
+  `include "mch_all.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MCH_CTX_NUM-1:0] hold_set;
+  input wire [MCH_CTX_NUM-1:0] hold_clear;
+  input wire [MCH_CTX_NUM*MCH_CHAINS-1:0] hold_mask;
+  input wire hold_bind_valid;
+  input wire [MCH_CTX_W-1:0] hold_bind_slot;
+  input wire [MCH_TIME_W-1:0] hold_bind_timing;
+  input wire [MCH_BIN_W:0] hold_win_n;
+  input wire [MCH_BIN_W:0] hold_win_sym;
+  input wire [MCH_SYM_W:0] hold_win_len;
+  input wire hold_now_valid;
+  input wire [MCH_TIME_W-1:0] hold_now;
+  input wire hold_preset_load;
+  input wire [MCH_CTX_W-1:0] hold_preset_slot;
+  input wire [MCH_CHAINS-1:0] hold_preset_mask;
+  input wire [MCH_GAIN_W-1:0] hold_preset_gain;
+  output wire [MCH_CHAINS-1:0] hold_chain;
+  output wire [MCH_CHAINS-1:0] hold_preset_valid;
+  output wire [MCH_GAIN_W-1:0] hold_preset_gain_out;
+
+  localparam integer LEN_W = MCH_BIN_W + 1;
+  localparam integer PROD_W = LEN_W + MCH_SYM_W + 1;
+
+  integer k;
+  integer ch;
+
+  // end time pipeline
+  reg [2:0] bind_pipe;
+  reg [MCH_CTX_W-1:0] bind_slot_q[0:2];
+  reg [MCH_TIME_W-1:0] bind_timing_q[0:2];
+  reg [LEN_W-1:0] bind_n_q[0:1];
+  reg [MCH_SYM_W:0] mul_a_q;
+  reg [LEN_W-1:0] mul_b_q;
+  reg [PROD_W-1:0] prod_q;
+  reg [32:0] end_lo_q;
+
+  wire [2:0] bind_cancel;
+  assign bind_cancel[0] = hold_clear[bind_slot_q[0]];
+  assign bind_cancel[1] = hold_clear[bind_slot_q[1]];
+  assign bind_cancel[2] = hold_clear[bind_slot_q[2]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_pipe <= 3'b000;
+    end else begin
+      bind_pipe <= {bind_pipe[1:0] & ~bind_cancel[1:0], hold_bind_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_bind_valid) begin
+      bind_slot_q[0] <= hold_bind_slot;
+      bind_timing_q[0] <= hold_bind_timing;
+      bind_n_q[0] <= hold_win_n;
+      mul_a_q <= hold_win_len;
+      mul_b_q <= hold_win_sym;
+    end
+    bind_slot_q[1] <= bind_slot_q[0];
+    bind_slot_q[2] <= bind_slot_q[1];
+    bind_timing_q[1] <= bind_timing_q[0];
+    bind_timing_q[2] <= bind_timing_q[1];
+    bind_n_q[1] <= bind_n_q[0];
+    prod_q <= mul_a_q * mul_b_q;
+    end_lo_q <= {1'b0, bind_timing_q[1][31:0]} + {{(33 - PROD_W) {1'b0}}, prod_q} + {20'd0, bind_n_q[1]};
+  end
+
+  wire end_write = bind_pipe[2] & ~bind_cancel[2];
+  wire [31:0] end_hi = bind_timing_q[2][63:32] + {31'd0, end_lo_q[32]};
+
+  // per-slot end times
+  reg [MCH_TIME_W-1:0] end_q[0:MCH_CTX_NUM-1];
+  reg [MCH_CTX_NUM-1:0] end_valid_q;
+
+  always @(posedge clk) begin
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      if (end_write & (bind_slot_q[2] == k[MCH_CTX_W-1:0])) begin
+        end_q[k] <= {end_hi, end_lo_q[31:0]};
+      end
+    end
+  end
+
+  // sample time compare
+  reg now_valid_q;
+  reg [MCH_TIME_W-1:0] now_q;
+  reg [MCH_CTX_NUM-1:0] cmp_lo_q;
+  reg [MCH_CTX_NUM-1:0] cmp_hi_gt_q;
+  reg [MCH_CTX_NUM-1:0] cmp_hi_eq_q;
+  reg [MCH_CTX_NUM-1:0] cmp_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_valid_q <= 1'b0;
+      cmp_valid_q <= {MCH_CTX_NUM{1'b0}};
+    end else begin
+      now_valid_q <= hold_now_valid;
+      cmp_valid_q <= {MCH_CTX_NUM{now_valid_q}} & end_valid_q & ~hold_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    now_q <= hold_now;
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      cmp_lo_q[k] <= now_q[31:0] >= end_q[k][31:0];
+      cmp_hi_gt_q[k] <= now_q[63:32] > end_q[k][63:32];
+      cmp_hi_eq_q[k] <= now_q[63:32] == end_q[k][63:32];
+    end
+  end
+
+  wire [MCH_CTX_NUM-1:0] release_now = cmp_valid_q & (cmp_hi_gt_q | (cmp_hi_eq_q & cmp_lo_q));
+
+  // hold bits
+  reg  [MCH_CTX_NUM-1:0] hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= {MCH_CTX_NUM{1'b0}};
+      end_valid_q <= {MCH_CTX_NUM{1'b0}};
+    end else begin
+      for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+        if (hold_clear[k]) begin
+          hold_q[k] <= 1'b0;
+          end_valid_q[k] <= 1'b0;
+        end else begin
+          if (hold_set[k]) begin
+            hold_q[k] <= 1'b1;
+          end else if (release_now[k]) begin
+            hold_q[k] <= 1'b0;
+          end
+          if (end_write & (bind_slot_q[2] == k[MCH_CTX_W-1:0])) begin
+            end_valid_q[k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // chain holds and gain preset
+  reg [MCH_CHAINS-1:0] preset_pend_q;
+  reg [ MCH_CTX_W-1:0] hold_preset_slot_q;
+  reg [MCH_GAIN_W-1:0] preset_gain_q;
+  reg [MCH_CHAINS-1:0] preset_valid_q;
+  reg [MCH_CHAINS-1:0] chain_q;
+  reg [MCH_CHAINS-1:0] other_hold;
+  reg [MCH_CHAINS-1:0] any_hold;
+
+  always @(*) begin
+    any_hold   = {MCH_CHAINS{1'b0}};
+    other_hold = {MCH_CHAINS{1'b0}};
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin
+        if (hold_q[k] & hold_mask[k*MCH_CHAINS+ch]) begin
+          any_hold[ch] = 1'b1;
+          if (hold_preset_slot_q != k[MCH_CTX_W-1:0]) begin
+            other_hold[ch] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  wire [MCH_CHAINS-1:0] preset_fire = preset_pend_q & ~other_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_q <= {MCH_CHAINS{1'b0}};
+      preset_pend_q <= {MCH_CHAINS{1'b0}};
+      hold_preset_slot_q <= {MCH_CTX_W{1'b0}};
+      preset_gain_q <= {MCH_GAIN_W{1'b0}};
+      preset_valid_q <= {MCH_CHAINS{1'b0}};
+    end else begin
+      chain_q <= any_hold;
+      preset_valid_q <= hold_preset_load ? {MCH_CHAINS{1'b0}} : preset_fire;
+      if (hold_preset_load) begin
+        preset_pend_q <= hold_preset_mask;
+        hold_preset_slot_q <= hold_preset_slot;
+        preset_gain_q <= hold_preset_gain;
+      end else if (hold_clear[hold_preset_slot_q]) begin
+        preset_pend_q <= {MCH_CHAINS{1'b0}};
+      end else begin
+        preset_pend_q <= preset_pend_q & ~preset_fire;
+      end
+    end
+  end
+
+  assign hold_chain = chain_q;
+  assign hold_preset_valid = preset_valid_q;
+  assign hold_preset_gain_out = preset_gain_q;
+
+endmodule
