@@ -169,8 +169,11 @@ Second review
        The eighth short burst cannot be armed although the buffer holds its
        samples.
      - medium
-     - Under study in the controller document.
-     - not yet written
+     - Sixteen context slots. At the case's numbers fourteen slots are in
+       use when the long burst's report leaves, and the buffer caps the need
+       at about sixteen. The controller works for up to 64 slots.
+     - controller testbench, ``ctrl_queue``, and the analysis in the
+       controller document
    * - S5
      - A 4,096-point burst armed right after a short 256-point window has
        detector output only from arming plus warm-up, so the curve holds

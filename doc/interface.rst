@@ -142,8 +142,10 @@ of its legal range, or when either of these budget rules fails:
   output stalls.
 
 Here span is the edge-search span latched from the ``SPAN`` register, or
-N/2 + CP where that register is zero. For example, N = 4,096, CP = 1,024,
-span = 3,072 and W = 2,048 give 14,272 and pass.
+N/2 + CP where that register is zero or larger. For example, N = 4,096,
+CP = 1,024, span = 3,072 and W = 2,048 give 14,272 and pass. Note that with
+the legal ranges and the clamped span the backlog rule cannot fail (14,272
+is its largest value), so it is kept as a check of the budget only.
 
 Reports
 -------
@@ -171,7 +173,8 @@ Bits       Name     Meaning
 =========  =======  ===========================================================
 
 Fields that a status leaves without meaning are zero: an INVALID or LATE
-report carries the tag and status only, and a TIMEOUT report adds the peak.
+report, and an ABORT report of a window that was still open, carry the tag,
+status and context only, and a TIMEOUT report adds the peak.
 
 ===  ==================  ====================================================
 Bit  Flag                Meaning
@@ -239,8 +242,8 @@ applies a new word after its own latency. The conditioner programs the
 expected latency and blanks the settle period that follows a step, so a
 blanked sample never reaches the detector. ``agc_hold`` is high while the
 gain of the chain must not change: from the first coarse-metric threshold
-crossing in the last pass of a window (or from the window's opening when the
-descriptor presets the gain) until the burst's last sample has been written
+crossing in the last pass of a window (or from arming when the descriptor
+presets the gain, so the loop cannot undo the preset) until the burst's last sample has been written
 into the burst buffer, or the window's close without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
