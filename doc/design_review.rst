@@ -182,7 +182,7 @@ Second review
      - high
      - Record the metric from the first sample after arming, because the
        gated running sums already treat earlier samples as zero.
-     - ``dcor_case5_late_arm``
+     - ``dcor_s5_late_arm``
    * - S6
      - With per-sample energy normalisation the timing midpoint moves by 70
        samples between a burst after silence and one after another burst at
@@ -194,4 +194,4 @@ Second review
        (midpoints 36 and 33 samples after the peak in the bit-true
        reference, against -35 and 29 with EF alone). The same curve serves
        the threshold.
-     - ``dcor_case6_silence``, ``dcor_case6_preceded``
+     - ``dcor_s6_silence``, ``dcor_s6_preceded``

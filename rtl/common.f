@@ -13,8 +13,18 @@ rtl/ctrl/mch_ctrl.v
 rtl/cond/mch_cond.v
 rtl/bbuf/mch_bbuf.v
 rtl/derot/mch_derot.v
+rtl/cdet/mch_acq_msb.v
+rtl/cdet/mch_acq_pairram.v
+rtl/cdet/mch_cdet_recip.v
+rtl/cdet/mch_cdet_corr.v
+rtl/cdet/mch_cdet_norm.v
 rtl/cdet/mch_cdet.v
+rtl/dcor/mch_dcor_scorr.v
+rtl/dcor/mch_dcor_div.v
+rtl/dcor/mch_dcor_pos.v
+rtl/dcor/mch_dcor_edge.v
 rtl/dcor/mch_dcor.v
+rtl/frac/mch_frac_cordic.v
 rtl/frac/mch_frac.v
 rtl/fft/mch_fft_delay.v
 rtl/fft/mch_fft_bf.v

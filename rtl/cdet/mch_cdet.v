@@ -1,4 +1,8 @@
-// Placeholder ports only: the unit body is not built yet.
+// Coarse detector: multi-lag Schmidl-Cox metric over the enabled chains.
+// Each chain keeps its taps at N/4, N/2, 3N/4 and N in one shift-word delay line; the taps
+// feed exact running sums of three lag correlations and two energies, which are then
+// normalised by a pipelined reciprocal. Arming clears the sums, and a tap not yet rewritten
+// since the arming reads as zero, so stale RAM contents never reach the metric.
 module mch_cdet (
     clk,
     rst_n,
@@ -12,11 +16,13 @@ module mch_cdet (
     cdet_ctx_rec,
     cdet_met_valid,
     cdet_met_time,
+    cdet_met_first,
     cdet_met_metric,
     cdet_met_lags
 );
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
+  `include "mch_acq.vh"
 
   input wire clk;
   input wire rst_n;
@@ -27,16 +33,217 @@ module mch_cdet (
   input wire cdet_arm_valid;
   input wire [MCH_CTX_W-1:0] cdet_arm_ctx;
   output wire [MCH_CTX_W-1:0] cdet_ctx_id;
+  // The detector takes only the FFT size and the chain mask from the record.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_CTX_REC_W-1:0] cdet_ctx_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire cdet_met_valid;
   output wire [MCH_TIME_W-1:0] cdet_met_time;
+  output wire cdet_met_first;
   output wire [MCH_MET_W-1:0] cdet_met_metric;
   output wire [3*MCH_CPLX_W-1:0] cdet_met_lags;
 
-  assign cdet_ctx_id = 0;
-  assign cdet_met_valid = 0;
-  assign cdet_met_time = 0;
-  assign cdet_met_metric = 0;
-  assign cdet_met_lags = 0;
+  localparam integer AlignDepth = 3;
+
+  reg arm_s1;
+  reg [MCH_NLOG2_W-1:0] cfg_nlog2_q;
+  reg [MCH_CHAINS-1:0] cfg_mask_q;
+  reg first_pend_q;
+
+  reg valid_a;
+  reg first_a;
+  reg [MCH_TIME_W-1:0] time_a;
+  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_a;
+  reg [MCH_ACQ_COUNT_W-1:0] count_q;
+  reg [MCH_ACQ_COUNT_W-1:0] pos_q;
+
+  reg [AlignDepth-1:0] first_align;
+  reg [MCH_TIME_W-1:0] time_align[0:AlignDepth-1];
+  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_align[0:AlignDepth-1];
+  reg [MCH_ACQ_COUNT_W-1:0] count_align[0:AlignDepth-1];
+
+  wire [MCH_ACQ_COUNT_W-1:0] size_n;
+  wire [MCH_ACQ_COUNT_W-1:0] size_quarter;
+  wire [MCH_ACQ_COUNT_W-1:0] pos_next;
+  wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_masked;
+
+  wire tap_valid;
+  wire [MCH_CHAINS*MCH_ACQ_TAP_ENTRY_W-1:0] tap_old;
+  wire [MCH_CHAINS*MCH_ACQ_TAP_ENTRY_W-1:0] tap_new;
+  wire [MCH_ACQ_COUNT_W-1:0] count_b;
+  wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_b;
+  wire [MCH_ACQ_TAPS-1:0] tap_live;
+  wire [MCH_CHAINS*MCH_ACQ_TAP_ENTRY_W-1:0] tap_gated;
+
+  wire sums_valid;
+  wire sums_first;
+  wire [MCH_TIME_W-1:0] sums_time;
+  wire [3*2*MCH_ACQ_ACC_W-1:0] sums_lags;
+  wire [MCH_ACQ_ACC_W-1:0] sums_full;
+  wire [MCH_ACQ_ACC_W-1:0] sums_half;
+
+  // arming
+  assign cdet_ctx_id = cdet_arm_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_s1 <= 1'b0;
+      cfg_nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
+      cfg_mask_q <= {MCH_CHAINS{1'b0}};
+    end else begin
+      arm_s1 <= cdet_arm_valid;
+      if (arm_s1) begin
+        cfg_nlog2_q <= cdet_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+        cfg_mask_q  <= cdet_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+      end
+    end
+  end
+
+  assign size_n = {{(MCH_ACQ_COUNT_W - 1) {1'b0}}, 1'b1} << cfg_nlog2_q;
+  assign size_quarter = size_n >> 2;
+  assign pos_next = (pos_q == size_quarter - 1'b1) ? {MCH_ACQ_COUNT_W{1'b0}} : pos_q + 1'b1;
+
+  // input stage
+  genvar chain;
+  generate
+    for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_mask
+      assign data_masked[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W] =
+          (cfg_mask_q[chain] && !cdet_in_blank[chain]) ?
+          cdet_in_data[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W] : {MCH_SAMPLE_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_a <= 1'b0;
+      first_a <= 1'b0;
+      first_pend_q <= 1'b0;
+      count_q <= {MCH_ACQ_COUNT_W{1'b0}};
+      pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
+    end else if (arm_s1) begin
+      valid_a <= 1'b0;
+      first_a <= 1'b0;
+      first_pend_q <= 1'b1;
+      count_q <= {MCH_ACQ_COUNT_W{1'b0}};
+      pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
+    end else begin
+      valid_a <= cdet_in_valid;
+      first_a <= cdet_in_valid & first_pend_q;
+      if (cdet_in_valid) begin
+        first_pend_q <= 1'b0;
+      end
+      if (valid_a) begin
+        pos_q <= pos_next;
+        if (count_q < size_n) begin
+          count_q <= count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    time_a <= cdet_in_time;
+    data_a <= data_masked;
+  end
+
+  // delay-line alignment
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_align <= {AlignDepth{1'b0}};
+    end else begin
+      first_align <= {first_align[AlignDepth-2:0], first_a & valid_a};
+    end
+  end
+
+  always @(posedge clk) begin
+    time_align[0]  <= time_a;
+    data_align[0]  <= data_a;
+    count_align[0] <= count_q;
+    for (stage = 1; stage < AlignDepth; stage = stage + 1) begin
+      time_align[stage]  <= time_align[stage-1];
+      data_align[stage]  <= data_align[stage-1];
+      count_align[stage] <= count_align[stage-1];
+    end
+  end
+
+  mch_acq_pairram #(
+      .ENTRY_W(MCH_ACQ_TAP_ENTRY_W),
+      .LANES(MCH_CHAINS),
+      .DEPTH(MCH_ACQ_TAP_DEPTH),
+      .AW(MCH_ACQ_TAP_AW)
+  ) u_taps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pr_restart(arm_s1),
+      .pr_req_valid(valid_a),
+      .pr_req_addr(pos_q[MCH_ACQ_TAP_AW:1]),
+      .pr_req_odd(pos_q[0]),
+      .pr_req_start(1'b0),
+      .pr_out_valid(tap_valid),
+      .pr_out_old(tap_old),
+      .pr_new(tap_new),
+      .pr_scan_valid(1'b0),
+      .pr_scan_addr({MCH_ACQ_TAP_AW{1'b0}}),
+      // The delay line is never scanned.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pr_scan_data(),
+      .pr_idle()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign count_b = count_align[AlignDepth-1];
+  assign data_b  = data_align[AlignDepth-1];
+
+  // tap gating
+  genvar tap;
+  generate
+    for (tap = 0; tap < MCH_ACQ_TAPS; tap = tap + 1) begin : g_live
+      assign tap_live[tap] = (count_b >= (size_quarter * (tap + 1)));
+    end
+    for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_tap
+      assign tap_new[chain*MCH_ACQ_TAP_ENTRY_W+:MCH_ACQ_TAP_ENTRY_W] = {
+        tap_old[chain*MCH_ACQ_TAP_ENTRY_W+:(MCH_ACQ_TAPS-1)*MCH_SAMPLE_W],
+        data_b[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W]
+      };
+      for (tap = 0; tap < MCH_ACQ_TAPS; tap = tap + 1) begin : g_gate
+        assign tap_gated[chain*MCH_ACQ_TAP_ENTRY_W+tap*MCH_SAMPLE_W+:MCH_SAMPLE_W] =
+            tap_live[tap] ? tap_old[chain*MCH_ACQ_TAP_ENTRY_W+tap*MCH_SAMPLE_W+:MCH_SAMPLE_W]
+                          : {MCH_SAMPLE_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  mch_cdet_corr u_corr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .corr_in_valid(tap_valid),
+      .corr_in_first(first_align[AlignDepth-1]),
+      .corr_in_time(time_align[AlignDepth-1]),
+      .corr_in_data(data_b),
+      .corr_in_taps(tap_gated),
+      .corr_out_valid(sums_valid),
+      .corr_out_first(sums_first),
+      .corr_out_time(sums_time),
+      .corr_out_lags(sums_lags),
+      .corr_out_full(sums_full),
+      .corr_out_half(sums_half)
+  );
+
+  mch_cdet_norm u_norm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .norm_in_valid(sums_valid),
+      .norm_in_first(sums_first),
+      .norm_in_time(sums_time),
+      .norm_in_lags(sums_lags),
+      .norm_in_full(sums_full),
+      .norm_in_half(sums_half),
+      .norm_out_valid(cdet_met_valid),
+      .norm_out_first(cdet_met_first),
+      .norm_out_time(cdet_met_time),
+      .norm_out_metric(cdet_met_metric),
+      .norm_out_lags(cdet_met_lags)
+  );
 
 endmodule

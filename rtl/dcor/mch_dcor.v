@@ -1,9 +1,14 @@
-// Placeholder ports only: the unit body is not built yet.
+// Double correlator: second correlation of the coarse metric, accumulated over the K passes
+// of an arrival window in a curve RAM, with the normalised lags accumulated alongside. The
+// last pass tracks the peak and the right edge as it streams; a backward scan of the stored
+// curve then finds the left edge, and the timing is the edge midpoint less the back-off.
+// Positions the stream never delivered are masked to zero instead of being written.
 module mch_dcor (
     clk,
     rst_n,
     dcor_met_valid,
     dcor_met_time,
+    dcor_met_first,
     dcor_met_metric,
     dcor_met_lags,
     dcor_arm_valid,
@@ -25,12 +30,14 @@ module mch_dcor (
     dcor_dec_flags
 );
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
+  `include "mch_acq.vh"
 
   input wire clk;
   input wire rst_n;
   input wire dcor_met_valid;
   input wire [MCH_TIME_W-1:0] dcor_met_time;
+  input wire dcor_met_first;
   input wire [MCH_MET_W-1:0] dcor_met_metric;
   input wire [3*MCH_CPLX_W-1:0] dcor_met_lags;
   input wire dcor_arm_valid;
@@ -40,7 +47,10 @@ module mch_dcor (
   input wire dcor_abort_valid;
   input wire [MCH_CTX_W-1:0] dcor_abort_ctx;
   output wire [MCH_CTX_W-1:0] dcor_ctx_id;
+  // The unit takes the numerology, the window and its own shadow words from the record.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_CTX_REC_W-1:0] dcor_ctx_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire dcor_hold_valid;
   output wire [MCH_CTX_W-1:0] dcor_hold_ctx;
   output wire dcor_dec_valid;
@@ -51,15 +61,685 @@ module mch_dcor (
   output wire [3*2*MCH_LAGACC_W-1:0] dcor_dec_lags;
   output wire [MCH_FLAGS_W-1:0] dcor_dec_flags;
 
-  assign dcor_ctx_id = 0;
-  assign dcor_hold_valid = 0;
-  assign dcor_hold_ctx = 0;
-  assign dcor_dec_valid = 0;
-  assign dcor_dec_ctx = 0;
-  assign dcor_dec_found = 0;
-  assign dcor_dec_timing = 0;
-  assign dcor_dec_peak = 0;
-  assign dcor_dec_lags = 0;
-  assign dcor_dec_flags = 0;
+  // window states
+  localparam [3:0] StIdle = 4'd0;
+  localparam [3:0] StArm = 4'd1;
+  localparam [3:0] StSetup = 4'd2;
+  localparam [3:0] StWait = 4'd3;
+  localparam [3:0] StStream = 4'd4;
+  localparam [3:0] StPrep = 4'd5;
+  localparam [3:0] StScan = 4'd6;
+  localparam [3:0] StMid = 4'd7;
+  localparam [3:0] StLag = 4'd8;
+  localparam [3:0] StFinish = 4'd9;
+
+  localparam [2:0] SetupLast = 3'd6;
+  localparam integer Passes = MCH_PAIRS_MAX;
+  localparam integer Parts = 6;
+  localparam integer IdxW = MCH_ACQ_IDX_W;
+  localparam integer RelW = MCH_ACQ_REL_W;
+  localparam integer DposW = MCH_ACQ_DELTA_POS_W;
+
+  reg [3:0] state_q;
+  reg [2:0] setup_count_q;
+
+  // configuration
+  reg [MCH_CTX_W-1:0] ctx_q;
+  reg late_q;
+  reg [MCH_TIME_W-1:0] open_q;
+  reg [MCH_CP_W-1:0] cp_q;
+  reg [MCH_WIN_W-1:0] win_q;
+  reg [MCH_PAIRS_W-1:0] pairs_q;
+  reg [MCH_SPACING_W-1:0] spacing_q;
+  reg [MCH_ACQ_FRAC_REG_W-1:0] edge_x_q;
+  reg [MCH_ACQ_FRAC_REG_W-1:0] edge_y_q;
+  reg signed [MCH_ACQ_FRAC_REG_W-1:0] backoff_q;
+  reg [MCH_SPAN_W-1:0] span_reg_q;
+  reg [MCH_ACQ_THRESH_W-1:0] thresh_q;
+
+  // derived geometry
+  reg [MCH_SPAN_W-1:0] span_q;
+  reg [IdxW-1:0] range_q;
+  reg [IdxW-1:0] win_end_q;
+  reg [MCH_ACQ_KCP_W-1:0] kcp_q;
+  reg [DposW-1:0] delta_q;
+  reg [DposW-1:0] pass_base_q[0:Passes-1];
+  reg [MCH_ACQ_T_W-1:0] thr_det_q;
+  reg [MCH_TIME_W-1:0] base_q;
+  reg [RelW-1:0] end_rel_q;
+  reg [MCH_TIME_W-1:0] timing_base_q;
+  reg [MCH_ACQ_SIZE_W-1:0] size_q;
+  reg [MCH_ACQ_SIZE_W-1:0] symbol_len_q;
+  reg base_borrow_q;
+  reg signed [DposW+1:0] setup_offset_q;
+  reg [32:0] setup_low_q;
+
+  // input beat
+  reg beat_valid_a;
+  reg beat_first_a;
+  reg [MCH_TIME_W-1:0] beat_time_a;
+  reg [MCH_MET_W-1:0] beat_metric_a;
+  reg [3*MCH_CPLX_W-1:0] beat_lags_a;
+  reg [3*MCH_CPLX_W-1:0] lags_delay[0:6];
+  wire beat_take;
+
+  // beat positions, in step with S
+  wire pos_valid;
+  wire pos_past;
+  wire pos_inrange;
+  wire pos_window;
+  wire pos_last;
+  wire pos_end;
+  wire pos_old_ok;
+  wire pos_curve_start;
+  wire pos_lag_start;
+  wire [IdxW-1:0] pos_index;
+  wire [IdxW-1:0] pos_index_span;
+  wire [MCH_ACQ_LAG_AW:0] pos_lag_index;
+  wire [MCH_ACQ_PASS_W-1:0] first_pass;
+  wire [IdxW-1:0] first_index;
+  wire [Passes*DposW-1:0] pass_base_flat;
+
+  // second correlation
+  wire sc_valid;
+  wire [MCH_ACQ_S_W-1:0] sc_value;
+
+  // curve and lag engines
+  wire curve_req;
+  wire curve_out_valid;
+  wire [MCH_ACQ_T_W-1:0] curve_old;
+  wire [MCH_ACQ_T_W-1:0] curve_new;
+  wire [2*MCH_ACQ_T_W-1:0] curve_scan_data;
+  wire curve_idle;
+  wire curve_scan_valid;
+  wire [MCH_ACQ_CURVE_AW-1:0] curve_scan_addr;
+  reg [2:0] cv_valid;
+  reg [2:0] cv_old_ok;
+  reg [2:0] cv_window;
+  reg [2:0] cv_last;
+  reg [2:0] cv_end;
+  reg [IdxW-1:0] cv_index[0:2];
+  reg [IdxW-1:0] cv_index_span[0:2];
+  reg [MCH_ACQ_S_W-1:0] cv_s[0:2];
+  reg [2:0] cv_past_only;
+
+  wire lag_req;
+  wire [MCH_ACQ_LAG_ENTRY_W-1:0] lag_old;
+  wire [MCH_ACQ_LAG_ENTRY_W-1:0] lag_new;
+  wire [2*MCH_ACQ_LAG_ENTRY_W-1:0] lag_scan_data;
+  reg lag_scan_valid;
+  reg [MCH_ACQ_LAG_AW-1:0] lag_scan_addr;
+  reg [2:0] lv_old_ok;
+  reg [3*MCH_CPLX_W-1:0] lv_lags[0:2];
+
+  // edges
+  wire prep_ready;
+  wire hold_valid;
+  wire pass_done;
+  wire have_peak;
+  wire [MCH_ACQ_T_W-1:0] peak;
+  wire [IdxW-1:0] right_index;
+  wire left_found;
+  wire [IdxW-1:0] left_index;
+
+  // decision
+  reg [2:0] mid_step_q;
+  // Only the upper bits of the low partial product and of the edge sum are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [IdxW:0] edge_sum_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [IdxW+1:0] decided_q;
+  reg signed [IdxW+1:0] lag_pos_q;
+  reg [MCH_ACQ_LAG_AW:0] lag_idx_q;
+  reg clamp_q;
+  reg [32:0] timing_low_q;
+  reg [MCH_TIME_W-1:0] timing_q;
+  reg [2:0] lag_wait_q;
+  reg lag_ok_q;
+  reg [3*2*MCH_LAGACC_W-1:0] dec_lags_q;
+  reg found_q;
+  reg dec_valid_q;
+  reg div_start_q;
+  wire div_done;
+  wire [MCH_PEAK_W-1:0] div_quotient;
+  reg div_ready_q;
+
+  integer stage;
+  integer part;
+
+  wire arm_hit;
+  wire abort_hit;
+  wire [MCH_CP_W-1:0] cp_half;
+  wire [MCH_SPAN_W:0] span_default;
+
+  assign dcor_ctx_id = dcor_arm_ctx;
+  assign arm_hit = dcor_arm_valid;
+  assign abort_hit = dcor_abort_valid && (dcor_abort_ctx == ctx_q) && (state_q != StIdle);
+  assign cp_half = {1'b0, cp_q[MCH_CP_W-1:1]};
+  assign span_default = {1'b0, size_q[MCH_ACQ_SIZE_W-1:1]} + {2'b00, cp_q};
+
+  // window state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      setup_count_q <= 3'd0;
+    end else if (arm_hit) begin
+      state_q <= StArm;
+      setup_count_q <= 3'd0;
+    end else if (abort_hit) begin
+      state_q <= StIdle;
+    end else begin
+      case (state_q)
+        StArm:   state_q <= StSetup;
+        StSetup: begin
+          setup_count_q <= setup_count_q + 1'b1;
+          if (setup_count_q == SetupLast) begin
+            state_q <= StWait;
+          end
+        end
+        StWait: begin
+          if (beat_valid_a && beat_first_a) begin
+            state_q <= StStream;
+          end
+        end
+        StStream: begin
+          if (pass_done) begin
+            state_q <= StPrep;
+          end
+        end
+        StPrep: begin
+          if (prep_ready && curve_idle) begin
+            state_q <= (have_peak && (peak >= thr_det_q)) ? StScan : StFinish;
+          end
+        end
+        StScan: begin
+          if (left_found) begin
+            state_q <= StMid;
+          end
+        end
+        StMid: begin
+          if (mid_step_q == 3'd3) begin
+            state_q <= StLag;
+          end
+        end
+        StLag: begin
+          if (lag_ok_q) begin
+            state_q <= StFinish;
+          end
+        end
+        StFinish: begin
+          if (div_ready_q) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // arming: the record arrives one cycle after the arm
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q <= {MCH_CTX_W{1'b0}};
+      late_q <= 1'b0;
+      open_q <= {MCH_TIME_W{1'b0}};
+      cp_q <= MCH_CP_MIN[MCH_CP_W-1:0];
+      win_q <= {{(MCH_WIN_W - 1) {1'b0}}, 1'b1};
+      pairs_q <= {{(MCH_PAIRS_W - 1) {1'b0}}, 1'b1};
+      spacing_q <= {MCH_SPACING_W{1'b0}};
+      edge_x_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
+      edge_y_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
+      backoff_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
+      span_reg_q <= {MCH_SPAN_W{1'b0}};
+      thresh_q <= {MCH_ACQ_THRESH_W{1'b0}};
+    end else if (arm_hit) begin
+      ctx_q  <= dcor_arm_ctx;
+      late_q <= dcor_arm_late;
+      open_q <= dcor_arm_open;
+    end else if (state_q == StArm) begin
+      cp_q  <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
+      win_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_WIN_LSB+:MCH_WIN_W];
+      if (dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] == 0) begin
+        pairs_q <= 3'd1;
+      end else if (dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] > 3'd5) begin
+        pairs_q <= 3'd5;
+      end else begin
+        pairs_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W];
+      end
+      spacing_q  <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
+      edge_x_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W];
+      edge_y_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W];
+      backoff_q  <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+:MCH_ACQ_FRAC_REG_W];
+      span_reg_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_SPAN+:MCH_SPAN_W];
+      thresh_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W];
+    end
+  end
+
+  // base of the last pass
+  reg [DposW-1:0] last_pass_base;
+  always @(*) begin
+    case (pairs_q)
+      3'd2: last_pass_base = pass_base_q[1];
+      3'd3: last_pass_base = pass_base_q[2];
+      3'd4: last_pass_base = pass_base_q[3];
+      3'd5: last_pass_base = pass_base_q[4];
+      default: last_pass_base = pass_base_q[0];
+    endcase
+  end
+
+  // derived geometry, over the setup cycles
+  always @(posedge clk) begin
+    if (state_q == StArm) begin
+      size_q <= {{(MCH_ACQ_SIZE_W - 1) {1'b0}}, 1'b1}
+                << dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+    end
+    if (state_q == StSetup) begin
+      case (setup_count_q)
+        3'd0: begin
+          if ((span_reg_q == 0) || ({1'b0, span_reg_q} > span_default)) begin
+            span_q <= span_default[MCH_SPAN_W-1:0];
+          end else begin
+            span_q <= span_reg_q;
+          end
+          kcp_q <= pairs_q * cp_half;
+          symbol_len_q <= size_q + {2'b00, cp_q};
+        end
+        3'd1: begin
+          range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
+          win_end_q <= {2'b00, win_q} + {2'b00, span_q};
+          thr_det_q <= thresh_q * kcp_q;
+          delta_q <= spacing_q * symbol_len_q;
+          {base_borrow_q, base_q[31:0]} <= {1'b0, open_q[31:0]} - {21'd0, span_q};
+        end
+        3'd2: begin
+          pass_base_q[0] <= {DposW{1'b0}};
+          pass_base_q[1] <= delta_q;
+          pass_base_q[2] <= {delta_q[DposW-2:0], 1'b0};
+          pass_base_q[4] <= {delta_q[DposW-3:0], 2'b00};
+          base_q[MCH_TIME_W-1:32] <= open_q[MCH_TIME_W-1:32] - {31'd0, base_borrow_q};
+        end
+        3'd3: begin
+          pass_base_q[3] <= pass_base_q[2] + delta_q;
+        end
+        3'd4: begin
+          end_rel_q <= {1'b0, last_pass_base} + {11'd0, range_q};
+          setup_offset_q <= $signed(
+              {2'b00, last_pass_base}
+          ) - $signed(
+              {13'd0, size_q}
+          ) + $signed(
+              26'd1
+          );
+        end
+        3'd5: begin
+          setup_low_q <= {1'b0, base_q[31:0]} +
+                         {1'b0, {(32 - DposW - 2) {setup_offset_q[DposW+1]}}, setup_offset_q};
+        end
+        default: begin
+          timing_base_q <= {
+            base_q[MCH_TIME_W-1:32] + {32{setup_offset_q[DposW+1]}} + {31'd0, setup_low_q[32]},
+            setup_low_q[31:0]
+          };
+        end
+      endcase
+    end
+  end
+
+  // input beats
+  assign beat_take = beat_valid_a && ((state_q == StStream) ||
+                                      ((state_q == StWait) && beat_first_a));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_a <= 1'b0;
+      beat_first_a <= 1'b0;
+    end else begin
+      beat_valid_a <= dcor_met_valid;
+      beat_first_a <= dcor_met_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_time_a   <= dcor_met_time;
+    beat_metric_a <= dcor_met_metric;
+    beat_lags_a   <= dcor_met_lags;
+  end
+
+  mch_dcor_scorr u_scorr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sc_restart(state_q == StArm),
+      .sc_cp_half(cp_half),
+      .sc_in_valid(beat_take),
+      .sc_in_first(beat_first_a && (state_q == StWait)),
+      .sc_in_metric(beat_metric_a),
+      .sc_out_valid(sc_valid),
+      .sc_out_value(sc_value)
+  );
+
+  // beat positions
+  genvar gb;
+  generate
+    for (gb = 0; gb < Passes; gb = gb + 1) begin : g_base
+      assign pass_base_flat[gb*DposW+:DposW] = pass_base_q[gb];
+    end
+  endgenerate
+
+  mch_dcor_pos u_pos (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pos_flush(state_q == StArm),
+      .pos_in_valid(beat_take),
+      .pos_in_time(beat_time_a),
+      .pos_base(base_q),
+      .pos_end_rel(end_rel_q),
+      .pos_pass_base(pass_base_flat),
+      .pos_pairs(pairs_q),
+      .pos_range(range_q),
+      .pos_span(span_q),
+      .pos_win_end(win_end_q),
+      .pos_out_valid(pos_valid),
+      .pos_out_past(pos_past),
+      .pos_out_inrange(pos_inrange),
+      .pos_out_window(pos_window),
+      .pos_out_last(pos_last),
+      .pos_out_end(pos_end),
+      .pos_out_old_ok(pos_old_ok),
+      .pos_out_curve_start(pos_curve_start),
+      .pos_out_lag_start(pos_lag_start),
+      .pos_out_index(pos_index),
+      .pos_out_index_span(pos_index_span),
+      .pos_out_lag_index(pos_lag_index),
+      .pos_first_pass(first_pass),
+      .pos_first_index(first_index)
+  );
+
+  always @(posedge clk) begin
+    lags_delay[0] <= beat_lags_a;
+    for (stage = 1; stage < 7; stage = stage + 1) begin
+      lags_delay[stage] <= lags_delay[stage-1];
+    end
+  end
+
+  // curve accumulation
+  assign curve_req = pos_valid && pos_inrange && sc_valid && (state_q == StStream);
+
+  mch_acq_pairram #(
+      .ENTRY_W(MCH_ACQ_T_W),
+      .LANES(1),
+      .DEPTH(MCH_ACQ_CURVE_WORDS),
+      .AW(MCH_ACQ_CURVE_AW)
+  ) u_curve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pr_restart(state_q == StArm),
+      .pr_req_valid(curve_req),
+      .pr_req_addr(pos_index[MCH_ACQ_CURVE_AW:1]),
+      .pr_req_odd(pos_index[0]),
+      .pr_req_start(pos_curve_start),
+      .pr_out_valid(curve_out_valid),
+      .pr_out_old(curve_old),
+      .pr_new(curve_new),
+      .pr_scan_valid(curve_scan_valid),
+      .pr_scan_addr(curve_scan_addr),
+      .pr_scan_data(curve_scan_data),
+      .pr_idle(curve_idle)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cv_valid <= 3'b000;
+      cv_past_only <= 3'b000;
+    end else if (state_q == StArm) begin
+      cv_valid <= 3'b000;
+      cv_past_only <= 3'b000;
+    end else begin
+      cv_valid <= {cv_valid[1:0], curve_req};
+      cv_past_only <= {cv_past_only[1:0], pos_valid && pos_past && (state_q == StStream)};
+    end
+  end
+
+  always @(posedge clk) begin
+    cv_old_ok <= {cv_old_ok[1:0], pos_old_ok};
+    cv_window <= {cv_window[1:0], pos_window};
+    cv_last <= {cv_last[1:0], pos_last};
+    cv_end <= {cv_end[1:0], pos_end};
+    cv_index[0] <= pos_index;
+    cv_index_span[0] <= pos_index_span;
+    cv_s[0] <= sc_value;
+    for (stage = 1; stage < 3; stage = stage + 1) begin
+      cv_index[stage] <= cv_index[stage-1];
+      cv_index_span[stage] <= cv_index_span[stage-1];
+      cv_s[stage] <= cv_s[stage-1];
+    end
+  end
+
+  assign curve_new = (cv_old_ok[2] ? curve_old : {MCH_ACQ_T_W{1'b0}}) +
+                     {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s[2]};
+
+  // lag accumulation over the window proper
+  assign lag_req = curve_req && pos_window;
+
+  mch_acq_pairram #(
+      .ENTRY_W(MCH_ACQ_LAG_ENTRY_W),
+      .LANES(1),
+      .DEPTH(MCH_ACQ_LAG_WORDS),
+      .AW(MCH_ACQ_LAG_AW)
+  ) u_lags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pr_restart(state_q == StArm),
+      .pr_req_valid(lag_req),
+      .pr_req_addr(pos_lag_index[MCH_ACQ_LAG_AW:1]),
+      .pr_req_odd(pos_lag_index[0]),
+      .pr_req_start(pos_lag_start),
+      .pr_out_old(lag_old),
+      .pr_new(lag_new),
+      .pr_scan_valid(lag_scan_valid),
+      .pr_scan_addr(lag_scan_addr),
+      .pr_scan_data(lag_scan_data),
+      // The lag RAM runs in step with the curve RAM, whose valid and idle flags serve both.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pr_out_valid(),
+      .pr_idle()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always @(posedge clk) begin
+    lv_old_ok  <= {lv_old_ok[1:0], pos_old_ok};
+    lv_lags[0] <= lags_delay[6];
+    lv_lags[1] <= lv_lags[0];
+    lv_lags[2] <= lv_lags[1];
+  end
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < Parts; gp = gp + 1) begin : g_lag_new
+      assign lag_new[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] =
+          (lv_old_ok[2] ? lag_old[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] :
+           {MCH_ACQ_LAGSUM_W{1'b0}}) +
+          {{(MCH_ACQ_LAGSUM_W - MCH_ACQ_LAG_PART_W) {lv_lags[2][gp*MCH_ACQ_LAG_PART_W+MCH_ACQ_LAG_PART_W-1]}},
+           lv_lags[2][gp*MCH_ACQ_LAG_PART_W+:MCH_ACQ_LAG_PART_W]};
+    end
+  endgenerate
+
+  mch_dcor_edge u_edge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .edge_flush(state_q == StArm),
+      .edge_stream(state_q == StStream),
+      .edge_prep(state_q == StPrep),
+      .edge_scan(state_q == StScan),
+      .edge_in_curve(curve_out_valid && cv_valid[2]),
+      .edge_in_past(cv_past_only[2]),
+      .edge_in_window(cv_window[2]),
+      .edge_in_last(cv_last[2]),
+      .edge_in_end(cv_end[2]),
+      .edge_in_index(cv_index[2]),
+      .edge_in_index_span(cv_index_span[2]),
+      .edge_in_value(curve_new),
+      .edge_x(edge_x_q),
+      .edge_y(edge_y_q),
+      .edge_thr_det(thr_det_q),
+      .edge_span(span_q),
+      .edge_pairs(pairs_q),
+      .edge_first_pass(first_pass),
+      .edge_first_index(first_index),
+      .edge_scan_data(curve_scan_data),
+      .edge_scan_valid(curve_scan_valid),
+      .edge_scan_addr(curve_scan_addr),
+      .edge_prep_ready(prep_ready),
+      .edge_hold(hold_valid),
+      .edge_pass_done(pass_done),
+      .edge_have_peak(have_peak),
+      .edge_peak(peak),
+      .edge_right(right_index),
+      .edge_left_found(left_found),
+      .edge_left(left_index)
+  );
+
+  // midpoint, back-off, lag position and timing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_step_q <= 3'd0;
+    end else if (state_q == StMid) begin
+      mid_step_q <= mid_step_q + 1'b1;
+    end else begin
+      mid_step_q <= 3'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    edge_sum_q <= {1'b0, left_index} + {1'b0, right_index};
+    decided_q <= $signed(
+        {2'b00, edge_sum_q[IdxW:1]}
+    ) - $signed(
+        {{(IdxW + 2 - MCH_ACQ_FRAC_REG_W) {backoff_q[MCH_ACQ_FRAC_REG_W-1]}}, backoff_q}
+    );
+    lag_pos_q <= decided_q - $signed({4'b0000, span_q});
+    if (lag_pos_q < 0) begin
+      lag_idx_q <= {(MCH_ACQ_LAG_AW + 1) {1'b0}};
+      clamp_q   <= 1'b1;
+    end else if (lag_pos_q >= $signed({4'b0000, win_q})) begin
+      lag_idx_q <= win_q[MCH_ACQ_LAG_AW:0] - 1'b1;
+      clamp_q   <= 1'b1;
+    end else begin
+      lag_idx_q <= lag_pos_q[MCH_ACQ_LAG_AW:0];
+      clamp_q   <= 1'b0;
+    end
+    timing_low_q <= {1'b0, timing_base_q[31:0]} +
+                    {{(33 - IdxW - 2) {decided_q[IdxW+1]}}, decided_q};
+    timing_q <= {
+      timing_base_q[MCH_TIME_W-1:32] + {32{decided_q[IdxW+1]}} + {31'd0, timing_low_q[32]},
+      timing_low_q[31:0]
+    };
+  end
+
+  // lag read at the clamped position
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_scan_valid <= 1'b0;
+      lag_scan_addr <= {MCH_ACQ_LAG_AW{1'b0}};
+      lag_wait_q <= 3'd0;
+      lag_ok_q <= 1'b0;
+    end else begin
+      lag_scan_valid <= 1'b0;
+      lag_ok_q <= 1'b0;
+      if (state_q == StLag) begin
+        lag_wait_q <= lag_wait_q + 1'b1;
+        if (lag_wait_q == 3'd0) begin
+          lag_scan_valid <= 1'b1;
+          lag_scan_addr  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
+        end
+        if (lag_wait_q == 3'd3) begin
+          lag_ok_q <= 1'b1;
+        end
+      end else begin
+        lag_wait_q <= 3'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_q == StLag && lag_wait_q == 3'd3) begin
+      for (part = 0; part < Parts; part = part + 1) begin
+        dec_lags_q[part*MCH_LAGACC_W+:MCH_LAGACC_W] <= lag_written(lag_idx_q) ? sext_lag(lag_idx_q[0] ?
+                     lag_scan_data[MCH_ACQ_LAG_ENTRY_W+part*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] :
+                     lag_scan_data[part*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W]) : {MCH_LAGACC_W{1'b0}};
+      end
+    end else if (state_q == StPrep) begin
+      dec_lags_q <= {(3 * 2 * MCH_LAGACC_W) {1'b0}};
+    end
+  end
+
+  function lag_written;
+    input [MCH_ACQ_LAG_AW:0] index;
+    begin
+      lag_written = (first_pass != pairs_q - 1'b1) ||
+                    ({2'b00, index} + {2'b00, span_q} >= first_index);
+    end
+  endfunction
+
+  function [MCH_LAGACC_W-1:0] sext_lag;
+    input [MCH_ACQ_LAGSUM_W-1:0] value;
+    begin
+      sext_lag = {{(MCH_LAGACC_W - MCH_ACQ_LAGSUM_W) {value[MCH_ACQ_LAGSUM_W-1]}}, value};
+    end
+  endfunction
+
+  // peak report
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_start_q <= 1'b0;
+      div_ready_q <= 1'b0;
+    end else begin
+      div_start_q <= pass_done;
+      if (state_q == StArm) begin
+        div_ready_q <= 1'b0;
+      end else if (div_done) begin
+        div_ready_q <= 1'b1;
+      end else if (dec_valid_q) begin
+        div_ready_q <= 1'b0;
+      end
+    end
+  end
+
+  mch_dcor_div u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .div_start(div_start_q),
+      .div_dividend(have_peak ? peak : {MCH_ACQ_T_W{1'b0}}),
+      .div_divisor({kcp_q[MCH_ACQ_DIV_W-5:0], 4'b0000}),
+      .div_done(div_done),
+      .div_quotient(div_quotient)
+  );
+
+  // decision
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= 1'b0;
+      found_q <= 1'b0;
+    end else begin
+      dec_valid_q <= (state_q == StFinish) && div_ready_q && !arm_hit && !abort_hit;
+      if (state_q == StPrep) begin
+        found_q <= have_peak && (peak >= thr_det_q);
+      end
+    end
+  end
+
+  assign dcor_hold_valid = hold_valid;
+  assign dcor_hold_ctx = ctx_q;
+  assign dcor_dec_valid = dec_valid_q;
+  assign dcor_dec_ctx = ctx_q;
+  assign dcor_dec_found = found_q;
+  assign dcor_dec_timing = found_q ? timing_q : {MCH_TIME_W{1'b0}};
+  assign dcor_dec_peak = div_quotient;
+  assign dcor_dec_lags = found_q ? dec_lags_q : {(3 * 2 * MCH_LAGACC_W) {1'b0}};
+  assign dcor_dec_flags = {
+    {(MCH_FLAGS_W - MCH_FLAG_WINDOW_CLAMP - 1) {1'b0}},
+    found_q & clamp_q,
+    {(MCH_FLAG_WINDOW_CLAMP - MCH_FLAG_LATE_OPEN - 1) {1'b0}},
+    late_q
+  };
 
 endmodule

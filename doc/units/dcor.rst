@@ -1,0 +1,246 @@
+Double correlator
+=================
+
+The double correlator (``mch_dcor``) finds the timing of a burst inside the
+arrival window of its descriptor. It correlates the coarse metric with
+itself across half a cyclic prefix, which turns the plateau of M into a
+single peak at the last sample of the short preamble, and accumulates that
+curve over the K preamble pairs of the burst. On the last pass it finds the
+peak, a right edge while the curve streams past and a left edge by a short
+backward scan of the stored curve. The timing is the midpoint of the two
+edges less a back-off. The method is the double Schmidl-Cox correlation with
+its fractional edge rule and the averaging over preambles of *Timing and
+frequency synchronization in ultra-high-speed OFDM links* (chapter 2,
+sections 2.2 and 2.3).
+
+Ports
+-----
+
+==================  ====  ==========  ========================================================
+Port                Dir   Width       Description
+==================  ====  ==========  ========================================================
+dcor_met_*          in    beat        Coarse detector output: valid, time, first, metric, lags
+dcor_arm_valid      in    1           Arm the window of ``dcor_arm_ctx``
+dcor_arm_ctx        in    3           Context of the window
+dcor_arm_open       in    64          O, first position of pass 0's window
+dcor_arm_late       in    1           The window opened after its start (copied to the flags)
+dcor_abort_valid    in    1           Abort ``dcor_abort_ctx``
+dcor_abort_ctx      in    3           Context to abort
+dcor_ctx_id/rec     out/in            Context read port (record one cycle after the id)
+dcor_hold_valid     out   1           Pulse at the first threshold crossing of the last pass
+dcor_hold_ctx       out   3           Its context
+dcor_dec_valid      out   1           Decision pulse, once per armed window
+dcor_dec_ctx        out   3           Context of the window
+dcor_dec_found      out   1           Peak at or above the threshold
+dcor_dec_timing     out   64          Timing (see Decision), zero when not found
+dcor_dec_peak       out   16          Mean product at the peak, 12 fraction bits
+dcor_dec_lags       out   3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
+dcor_dec_flags      out   16          ``late_open`` (bit 0) and ``window_clamp`` (bit 9)
+==================  ====  ==========  ========================================================
+
+Configuration
+-------------
+
+``dcor_arm_valid`` in cycle t drives ``dcor_ctx_id`` in the same cycle and
+the unit latches from the record, one cycle later:
+
+=========  =====================  ================================================
+Name       Source                 Meaning
+=========  =====================  ================================================
+N          descriptor [19:16]     FFT size 2^nlog2
+CP         descriptor [43:32]     Cyclic prefix, a multiple of 8 from 16 to N/4
+W          descriptor [55:44]     Window length, 1 to 2,048
+K          descriptor [30:28]     Preamble pairs, 1 to 5 (0 counts as 1, above 5 as 5)
+S          descriptor [63:56]     Pair spacing in symbols
+x          EDGE_X [15:0]          Left-edge fraction, unsigned, 16 fraction bits
+y          EDGE_Y [15:0]          Right-edge fraction, unsigned, 16 fraction bits
+z          BACKOFF [15:0]         Back-off in samples, signed
+span       SPAN [11:0]            Edge-search span, 0 or above N/2 + CP selects N/2 + CP
+thr        THRESH [17:0]          Detection threshold on the mean product, 16 fraction bits
+=========  =====================  ================================================
+
+DET_SCALE is not used by this unit.
+
+The window record starts with the beat marked ``dcor_met_first``. Beats
+before it, and every beat while no window is armed, are ignored. Arming a
+window while another is open replaces it without a decision.
+
+Geometry
+--------
+
+With Δ = S (N + CP), the base B = O - span and the range length
+L = W + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
+the positions B + kΔ + i for i = 0 .. L-1. Index i is the curve index. The
+window proper, where the peak may lie, is i = span .. span + W - 1, and the
+lag index is j = i - span. L is at most 8,192 and W at most 2,048. For K > 1
+the controller guarantees L <= Δ, so passes never overlap.
+
+Second correlation
+------------------
+
+Let M(d) be the metric beat of position d, and M(d) = 0 for every position
+before the beat marked first. The unit keeps::
+
+    prod(d) = (M(d) M(d - CP/2)) >> 16
+    S(d)    = sum of prod(d - n) for n = 0 .. CP/2 - 1
+
+as a running sum in 30 bits, cleared at the first beat, with the subtracted
+term prod(d - CP/2) recomputed from the taps. S has 16 fraction bits. On the
+plateau of a noiseless burst M = 1.5, so the peak of S is 2.25 CP/2.
+
+The taps come from a shift-word delay line in one ``mch_ram_sp`` of 256
+words of 72 bits. An entry is {M(d - CP/2), M(d - CP)}, a word holds two
+entries, and the depth used is CP/4 words. It is read once and written once
+per pair of samples (``mch_acq_pairram``).
+
+Accumulation
+------------
+
+The curve RAM (``mch_ram_sp``, 4,096 words of 2 x 32 bits) holds
+T_k(i) = T_(k-1)(i) + S(B + kΔ + i), with T_(-1) = 0. A position that the
+stream never delivered (before the first beat, or in passes before the
+first delivered one) counts as zero. The unit does not write those
+positions. It remembers the pass and index of the first delivered position
+and masks every read below it to zero, which gives the same result as
+writing zeros. T fits in 32 bits for K <= 5.
+
+The lag RAM (``mch_ram_sp``, 1,024 words of 2 x 120 bits) accumulates the
+three normalised lags over the window positions in the same way. Each part
+is kept as a 20-bit signed sum, which cannot overflow for K <= 5.
+
+Both RAMs take one read and one write per pair of positions, so the unit
+takes one beat per cycle. Positions come from the beat times. If the sample
+time jumps forward inside a range, the skipped positions keep whatever the
+RAMs held before. The controller flags such a burst with ``time_err``.
+
+Last pass
+---------
+
+The last pass (k = K-1) sees T(i) = T_(K-1)(i) as it is written. With
+``thr_det = thr K CP/2``:
+
+* **Hold.** At the first i of the pass with T(i) >= thr_det the unit pulses
+  ``dcor_hold_valid`` once.
+* **Peak.** The peak is the first maximum of T over the positions of the
+  window proper that the last pass delivers, at index ip.
+* **Right edge.** The right edge R is the first i in ip+1 .. ip + span with
+  T(i) < frac(y, T(ip)), or ip + span if there is none. The search runs as
+  the curve streams, and restarts whenever the peak moves.
+* **Left edge.** After the pass, a backward scan reads the curve from ip-1
+  down to ip - span, two positions per cycle. The left edge Lf is the last
+  i before the peak, that is the largest i in ip - span .. ip-1, with
+  T(i) < frac(x, T(ip)), or ip - span if there is none.
+
+Here ``frac(f, v) = f (v >> 16) + ((f (v & 0xFFFF)) >> 16)``, which equals
+floor(f v / 2^16) and is formed with two 16 x 16 products.
+
+Decision
+--------
+
+The window is found when T(ip) >= thr_det. Then::
+
+    mid    = (Lf + R) >> 1
+    pd     = mid - z
+    timing = B + (K-1)Δ + pd - (N - 1)
+
+The peak of S sits on the last sample of the short preamble, so pd is the
+decided position of that sample in the last pass and ``timing`` is the
+absolute sample index of the first sample of the last pair's short-preamble
+FFT window, which the burst buffer takes as the job start. A timing inside
+the CP means timing in [s, s + CP] for a short preamble whose CP starts at
+s.
+
+The lags are read at j = pd - span, clamped into 0 .. W-1. A clamp sets the
+``window_clamp`` flag. Each 20-bit part is sign-extended to 24 bits on
+``dcor_dec_lags``.
+
+``dcor_dec_peak`` is min(2^16 - 1, floor(T(ip) / (8 K CP))), the mean
+product M M at the peak per pass with 12 fraction bits. It is formed by a
+bit-serial divider.
+
+When the window is not found, the decision carries ``found`` = 0, the peak
+and the flags, and zero timing and lags. When the window proper received no
+beat at all in the last pass the peak is zero.
+
+The pass ends with the beat of index L-1 of the last pass, or with any beat
+past it. The left scan starts about 20 cycles after that beat reached the
+unit and stops at the first word that holds the edge, after at most
+span/2 + 1 reads. The midpoint and the lag read take 10 more cycles, and the
+divider, which starts with the scan, needs 34. The decision therefore leaves
+at most max(span/2 + 36, 50) cycles after the beat, and with the detector's
+23 cycles and one input register at most max(span/2 + 60, 74) cycles after
+the sample at the end of the range, that is the window end plus the right
+span. For every legal span (at least 28) this meets the budget of window end
++ right span + span/2 + 64.
+
+Choosing the back-off
+---------------------
+
+The midpoint of the edges does not fall on the CP of the short preamble by
+itself. Because y < x, the right edge lies further from the peak than the
+left one, and the back-off z moves the decision back. A noiseless burst after
+silence, with x = 0.25 and y = 0.15 and the default span, puts the timing in
+the middle of its CP with about these values of z (bit-true reference, mean
+over six burst contents):
+
+======  ======  ======
+N       CP      z
+======  ======  ======
+256     16      18
+256     32      23
+512     64      50
+1,024   32      64
+1,024   64      73
+1,024   128     99
+4,096   256     304
+4,096   1,024   675
+======  ======  ======
+
+The flanks of the curve carry products of the preamble with whatever follows
+it, so the noiseless timing still moves with the content of the burst, by
+about 5 samples either way at N = 256, 10 at N = 1,024 and 30 at N = 4,096. With
+the smallest CP that is most of the margin. Equal fractions x = y = 0.7 halve
+the spread and suit CP = N/16 better (z = 7 at N = 256, CP = 16).
+
+Abort
+-----
+
+``dcor_abort_valid`` for the armed context closes the window at once,
+including a left scan in progress, and no decision is sent. An abort for any
+other context is ignored.
+
+Why the record starts at the arming
+-----------------------------------
+
+The curve could start recording only once the metric had warmed up (N + CP
+samples after the arming). A large-FFT window armed right after a short
+small-FFT burst then gets a curve of zeros well inside its left span. For
+example, a burst at N = 256, CP = 32, W = 256 closes at about sample 720, and
+the next burst at N = 4,096, CP = 256 starting at 1,184 is armed there. Its
+metric is warm only from 5,072 while its peak is at 5,536, so the backward
+scan would stop at the first zero, 464 samples before the peak, while the
+true crossing lies at least N/4 + CP/2 = 1,152 before it. Because the
+detector's sums already treat every sample before the arming as zero, we
+record from the first beat instead. The curve then has the burst's own shape
+whenever the arming came before the burst.
+
+Why the metric uses the half-symbol energy
+------------------------------------------
+
+With the usual denominator EF(d), the energy of the last N samples, the left
+flank of the curve depends on what came before the burst. After silence EF
+falls along with the correlation, which widens the left flank. At N = 1,024,
+CP = 32, x = 0.25 and y = 0.15 the bit-true reference with EF alone puts the
+edges 427 before and 357 after the peak, but 299 before when an equally
+strong burst ends one CP earlier. The midpoint moves from 35 samples before
+the peak to 29 after it, more than the CP, so no back-off suits both. The
+detector therefore divides by max(2 EH, EF), where EH is the energy of the
+last N/2 samples. Within the largest span of N/2 + CP on either side of the
+peak that window holds samples of the burst only, so the curve of a
+noiseless burst has one shape whatever surrounds it. The same two bursts
+then give midpoints 36 and 33 samples after the peak, and one back-off suits
+both. The same normalised curve serves the threshold. EF only matters where
+EH collapses, after the end of a burst, and there it bounds the metric.
+
+A preceding burst that is stronger than the current one still raises EF
+over part of the left flank and moves the left edge towards the peak.

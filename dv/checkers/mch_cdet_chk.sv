@@ -1,0 +1,74 @@
+// Bound checker of the coarse detector: beat accounting, first marker, tap counter, metric bound
+module mch_cdet_chk (
+    clk,
+    rst_n,
+    cdet_in_valid,
+    cdet_arm_valid,
+    cdet_met_valid,
+    cdet_met_first,
+    cdet_met_time,
+    cdet_met_metric,
+    cdet_met_lags,
+    count_q,
+    size_n
+);
+
+  `include "mch_all.vh"
+  `include "mch_acq.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cdet_in_valid;
+  input wire cdet_arm_valid;
+  input wire cdet_met_valid;
+  input wire cdet_met_first;
+  input wire [MCH_TIME_W-1:0] cdet_met_time;
+  input wire [MCH_MET_W-1:0] cdet_met_metric;
+  input wire [3*MCH_CPLX_W-1:0] cdet_met_lags;
+  input wire [MCH_ACQ_COUNT_W-1:0] count_q;
+  input wire [MCH_ACQ_COUNT_W-1:0] size_n;
+
+  // largest metric: three lags of at most den each, less the magnitude error
+  localparam integer MetricBound = 198500;
+
+  reg armed;
+  reg [1:0] firsts;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed  <= 1'b0;
+      firsts <= 2'd0;
+    end else if (cdet_arm_valid) begin
+      armed  <= 1'b1;
+      firsts <= 2'd0;
+    end else if (cdet_met_valid && cdet_met_first && firsts != 2'd3) begin
+      firsts <= firsts + 1'b1;
+    end
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !cdet_met_valid);
+
+  a_beat_has_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) cdet_met_valid |-> $past(
+      cdet_in_valid, MCH_ACQ_CDET_LATENCY
+  ));
+
+  a_first_after_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) cdet_met_valid && cdet_met_first |-> armed);
+
+  a_one_first_per_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) firsts <= 2'd1);
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= size_n);
+
+  a_metric_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cdet_met_valid |-> cdet_met_metric <= MetricBound);
+
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cdet_met_valid |-> !$isunknown(
+      {cdet_met_first, cdet_met_time, cdet_met_metric, cdet_met_lags}
+  ));
+
+endmodule

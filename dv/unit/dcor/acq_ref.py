@@ -1,0 +1,234 @@
+"""Bit-true reference of the coarse detector, double correlator and fractional estimator.
+
+A plain NumPy transcription of the three unit documents, used for the expected values of
+the double correlator's own testbench.
+"""
+import math
+
+import numpy as np
+
+RECIP = [int(math.floor(2 ** 26 / (513 + 2 * i) + 0.5)) for i in range(256)]
+ATAN = [int(math.floor(math.atan(2.0 ** -i) * 2 ** 32 / (2 * math.pi) + 0.5)) for i in range(20)]
+MET_MAX = (1 << 18) - 1
+
+
+def wrap32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value & 0x80000000 else value
+
+
+# coarse detector
+
+def window_sum(terms, length):
+    """Sum of terms[d-length+1 .. d], with terms before index 0 taken as zero."""
+    cumulative = np.cumsum(terms, axis=0)
+    shifted = np.zeros_like(cumulative)
+    shifted[length:] = cumulative[:-length]
+    return cumulative - shifted
+
+
+def cdet(samples, nlog2, mask, blank=None):
+    """samples: int (4, T, 2) of (I, Q) from the first sample after the arming.
+
+    Returns M (T,) and lags (T, 3, 2) as the unit sends them.
+    """
+    n = 1 << nlog2
+    samples = np.array(samples, dtype=np.int64)
+    chains, length = samples.shape[0], samples.shape[1]
+    for chain in range(chains):
+        if not (mask >> chain) & 1:
+            samples[chain] = 0
+        elif blank is not None:
+            samples[chain][blank[chain].astype(bool)] = 0
+    re = samples[..., 0]
+    im = samples[..., 1]
+
+    def delayed(values, lag):
+        out = np.zeros_like(values)
+        out[:, lag:] = values[:, :length - lag]
+        return out
+
+    lags = []
+    for k in (1, 2, 3):
+        lag = k * n // 4
+        dre = delayed(re, lag)
+        dim = delayed(im, lag)
+        prod_re = (re * dre + im * dim).sum(axis=0)
+        prod_im = (im * dre - re * dim).sum(axis=0)
+        lags.append((window_sum(prod_re, n - lag), window_sum(prod_im, n - lag)))
+    power = (re * re + im * im).sum(axis=0)
+    full = window_sum(power, n)
+    half = window_sum(power, n // 2)
+
+    metric = np.zeros(length, dtype=np.int64)
+    norm = np.zeros((length, 3, 2), dtype=np.int64)
+    for d in range(length):
+        mags = []
+        for k in range(3):
+            a = abs(int(lags[k][0][d]))
+            b = abs(int(lags[k][1][d]))
+            h, l = max(a, b), min(a, b)
+            mags.append(max(h, h - (h >> 3) + (l >> 1)))
+        q = sum(mags)
+        den = max(2 * int(half[d]), int(full[d]))
+        if den == 0:
+            continue
+        k = den.bit_length() - 1
+        m = den >> (k - 17) if k >= 17 else den << (17 - k)
+        y0 = RECIP[(m >> 9) & 255]
+        t = (m * y0) >> 17
+        e = (1 << 18) - t
+        y = (y0 * e) >> 17
+        qs = q >> (k - 15) if k >= 15 else q << (15 - k)
+        qs = min(qs, MET_MAX)
+        metric[d] = min(MET_MAX, (qs * y + (1 << 15)) >> 16)
+        for lag in range(3):
+            for part in range(2):
+                v = int(lags[lag][part][d])
+                vs = v >> (k - 15) if k >= 15 else v << (15 - k)
+                vs = max(-(1 << 17), min((1 << 17) - 1, vs))
+                out = (vs * y + (1 << 17)) >> 18
+                norm[d, lag, part] = max(-(1 << 15), min((1 << 15) - 1, out))
+    return metric, norm
+
+
+# double correlator
+
+def second_correlation(metric, cp):
+    half = cp // 2
+    metric = np.asarray(metric, dtype=np.int64)
+    delayed = np.zeros_like(metric)
+    delayed[half:] = metric[:-half]
+    prod = (metric * delayed) >> 16
+    return window_sum(prod, half)
+
+
+def frac_of(fraction, value):
+    return fraction * (value >> 16) + ((fraction * (value & 0xFFFF)) >> 16)
+
+
+def dcor(first_time, metric, lags, cfg):
+    """Decision of one window.
+
+    first_time: sample time of the beat marked first; metric and lags run on from it.
+    cfg: dict with n, cp, win, pairs, spacing, open, edge_x, edge_y, backoff, span, thresh, late.
+    """
+    n, cp, win = cfg["n"], cfg["cp"], cfg["win"]
+    pairs = min(max(cfg["pairs"], 1), 5)
+    span_default = n // 2 + cp
+    span = cfg["span"]
+    if span == 0 or span > span_default:
+        span = span_default
+    delta = cfg["spacing"] * (n + cp)
+    base = cfg["open"] - span
+    length = win + 2 * span + (win & 1)
+    s_values = second_correlation(metric, cp)
+    stop = first_time + len(metric)
+
+    def s_at(position):
+        if first_time <= position < stop:
+            return int(s_values[position - first_time])
+        return 0
+
+    def lag_at(position):
+        if first_time <= position < stop:
+            return [int(v) for v in np.asarray(lags[position - first_time]).reshape(-1)]
+        return [0] * 6
+
+    curve = [0] * length
+    for k in range(pairs):
+        for i in range(length):
+            curve[i] += s_at(base + k * delta + i)
+    lag_acc = [[0] * 6 for _ in range(win)]
+    for k in range(pairs):
+        for j in range(win):
+            values = lag_at(base + k * delta + span + j)
+            for part in range(6):
+                lag_acc[j][part] += values[part]
+
+    kcp = pairs * (cp // 2)
+    thr_det = cfg["thresh"] * kcp
+    last_base = base + (pairs - 1) * delta
+    delivered = [first_time <= last_base + i < stop for i in range(length)]
+    window_delivered = any(delivered[span:span + win])
+    result = dict(span=span, base=base, delta=delta, length=length, curve=curve)
+    hold = any(delivered[i] and curve[i] >= thr_det for i in range(length))
+    if window_delivered:
+        peak_index = max((i for i in range(span, span + win) if delivered[i]),
+                         key=lambda i: (curve[i], -i))
+        peak = curve[peak_index]
+    else:
+        peak_index, peak = None, 0
+    found = window_delivered and peak >= thr_det
+    result.update(hold=hold, found=found, peak=peak, peak_index=peak_index,
+                  peak_report=min(0xFFFF, peak // (8 * pairs * cp)))
+    flags = 1 if cfg.get("late") else 0
+    if not found:
+        result.update(timing=0, lags=[0] * 6, flags=flags, left=None, right=None)
+        return result
+    right_limit = frac_of(cfg["edge_y"], peak)
+    right = peak_index + span
+    for i in range(peak_index + 1, peak_index + span + 1):
+        if curve[i] < right_limit:
+            right = i
+            break
+    left_limit = frac_of(cfg["edge_x"], peak)
+    left = peak_index - span
+    for i in range(peak_index - 1, peak_index - span - 1, -1):
+        if curve[i] < left_limit:
+            left = i
+            break
+    mid = (left + right) >> 1
+    decided = mid - cfg["backoff"]
+    timing = last_base + decided - (n - 1)
+    lag_index = decided - span
+    clamp = lag_index < 0 or lag_index >= win
+    lag_index = min(max(lag_index, 0), win - 1)
+    if clamp:
+        flags |= 1 << 9
+    result.update(timing=timing, lags=lag_acc[lag_index], flags=flags, left=left,
+                  right=right, decided=decided)
+    return result
+
+
+# fractional estimator
+
+def cordic_angle(x, y):
+    if x < 0:
+        x, y, z = -x, -y, 1 << 31
+    else:
+        z = 0
+    for i in range(20):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+    return wrap32(z)
+
+
+def frac(found, timing, lags, cfg):
+    """Fractional offset word (16-bit pattern) for one decision."""
+    if not found:
+        return 0
+    n, cp = cfg["n"], cfg["cp"]
+    pairs = min(max(cfg["pairs"], 1), 5)
+    tm = timing + n - 1 - (((pairs - 1) * cfg["spacing"] * (n + cp)) >> 1)
+    dt = wrap32(tm - cfg["start"])
+    ramp = wrap32(cfg.get("ramp", 0))
+    freq = wrap32(cfg["dopp"] + ((ramp * dt) >> 24))
+    angles = []
+    for k in (1, 2, 3):
+        angle = cordic_angle(lags[2 * (k - 1)], lags[2 * (k - 1) + 1])
+        angles.append(wrap32(angle - freq * k * (n // 4)))
+    a1, a2, a3 = angles
+    r2 = wrap32(2 * a1 - a2)
+    r3 = wrap32(3 * a1 - a3)
+    e1 = a1 >> 14
+    d2 = -(r2 >> 15)
+    d3 = -(((r3 >> 14) * 21845) >> 16)
+    w = cfg["weights"]
+    w1, w2, w3 = w & 0xFF, (w >> 8) & 0xFF, (w >> 16) & 0xFF
+    acc = (w1 + w2 + w3) * e1 + w2 * d2 + w3 * d3
+    e16 = acc >> 8
+    v = (e16 + 4) >> 3
+    return v & 0x7FFF | (0x8000 if v & 0x4000 else 0)

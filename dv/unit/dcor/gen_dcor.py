@@ -1,0 +1,453 @@
+#!/usr/bin/env python3
+"""Vectors for the double correlator testbench: stimulus, context records and expected values.
+
+Expected values come from the project reference model (mchmodel.fixed) and are checked
+against the plain transcription in acq_ref.py, so the two must agree bit for bit.
+
+Usage: gen_dcor.py CASE OUTDIR [SEED]
+"""
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+import acq_ref  # noqa: E402
+from mchmodel import burst as burstgen  # noqa: E402
+from mchmodel import tables  # noqa: E402
+from mchmodel.fixed import cdet as model_cdet  # noqa: E402
+from mchmodel.fixed import dcor as model_dcor  # noqa: E402
+from mchmodel.fixed import frac as model_frac  # noqa: E402
+
+# record layout (mch_desc.vh, mch_regs.vh, mch_ctx.vh)
+DESC_NLOG2, DESC_CHAINS, DESC_PAIRS, DESC_CP, DESC_WIN = 16, 20, 28, 32, 44
+DESC_SPACING, DESC_START, DESC_DOPPLER, DESC_RAMP = 56, 64, 192, 224
+SHD_LSB = 256
+SHD_EDGE_X, SHD_EDGE_Y, SHD_BACKOFF, SHD_SPAN, SHD_THRESH, SHD_WEIGHTS = 0, 1, 2, 3, 4, 5
+REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
+CONTEXTS = 16
+AMPLITUDE = 350.0
+WARMUP_EXTRA = 0
+
+
+class Window:
+    def __init__(self, ctx, nlog2, cp, win, start, arm, pairs=1, spacing=2, mask=1, dopp=0,
+                 ramp=0, edge_x=0x4000, edge_y=0x2666, backoff=8, span=0, thresh=0x2000,
+                 weights=0x00404080, late=None, open_time=None, truth=None, abort=None,
+                 reset=False):
+        self.__dict__.update(locals())
+        del self.__dict__["self"]
+
+
+def place_burst(signal, rng, table, nlog2, cp, start_index, pairs=1, spacing=2, ndata=2,
+                offset=0.0, dopp=0, chains=1, amplitude=AMPLITUDE, time0=0):
+    """Add one burst to signal (chains, T) complex, starting at sample index start_index."""
+    n = 1 << nlog2
+    numerology = burstgen.Numerology(nlog2=nlog2, cp=cp, used=int(n * 0.78) & ~1, pairs=pairs,
+                                     space=spacing, ndata=ndata)
+    burst = burstgen.generate(numerology, table, rng)
+    wave = burst.waveform() * amplitude
+    times = time0 + start_index + np.arange(len(wave))
+    cycles = offset / n + dopp / 2.0 ** 32
+    wave = wave * np.exp(2j * np.pi * cycles * times)
+    stop = min(signal.shape[1], start_index + len(wave))
+    for chain in range(chains):
+        phase = np.exp(1j * rng.uniform(0, 2 * np.pi))
+        signal[chain, start_index:stop] += wave[:stop - start_index] * phase
+    return len(wave)
+
+
+def record(window, time_window_start):
+    desc = 0
+    desc |= window.nlog2 << DESC_NLOG2
+    desc |= window.mask << DESC_CHAINS
+    desc |= window.pairs << DESC_PAIRS
+    desc |= window.cp << DESC_CP
+    desc |= window.win << DESC_WIN
+    desc |= window.spacing << DESC_SPACING
+    desc |= (time_window_start & ((1 << 64) - 1)) << DESC_START
+    desc |= (window.dopp & 0xFFFFFFFF) << DESC_DOPPLER
+    desc |= (window.ramp & 0xFFFFFFFF) << DESC_RAMP
+    shadow = 0
+    shadow |= window.edge_x << (32 * SHD_EDGE_X)
+    shadow |= window.edge_y << (32 * SHD_EDGE_Y)
+    shadow |= (window.backoff & 0xFFFF) << (32 * SHD_BACKOFF)
+    shadow |= window.span << (32 * SHD_SPAN)
+    shadow |= window.thresh << (32 * SHD_THRESH)
+    shadow |= window.weights << (32 * SHD_WEIGHTS)
+    return desc | (shadow << SHD_LSB)
+
+
+def quantize(signal, rng, noise_rms):
+    if noise_rms > 0:
+        signal = signal + (rng.normal(size=signal.shape) + 1j * rng.normal(size=signal.shape)) \
+            * noise_rms / np.sqrt(2)
+    re = np.clip(np.round(signal.real), -2048, 2047).astype(np.int64)
+    im = np.clip(np.round(signal.imag), -2048, 2047).astype(np.int64)
+    return np.stack([re, im], axis=-1)
+
+
+def build(case, seed):
+    rng = np.random.default_rng(seed)
+    table = tables.random_tables(seed)
+    time0 = (1 << 32) - 2500
+    noise = 0.0
+    gaps = 0
+    windows = []
+    if case == "noiseless_n256":
+        length = 3000
+        signal = np.zeros((4, length), complex)
+        s0 = 700
+        place_burst(signal, rng, table, 8, 32, s0, offset=0.37, time0=time0)
+        dp = time0 + s0 + 32 + 255
+        windows.append(Window(0, 8, 32, 256, dp - 100, 10, backoff=calibrated_backoff(8, 32, seed),
+                              truth=(time0 + s0, time0 + s0 + 32)))
+    elif case == "noisy_n1024":
+        length = 9000
+        signal = np.zeros((4, length), complex)
+        s0 = 3000
+        place_burst(signal, rng, table, 10, 128, s0, offset=-1.3, chains=4, time0=time0)
+        noise = AMPLITUDE
+        dp = time0 + s0 + 128 + 1023
+        windows.append(Window(5, 10, 128, 512, dp - 300, 20, mask=0xF, backoff=100,
+                              thresh=0x0800))
+    elif case == "timeout":
+        length = 4000
+        signal = np.zeros((4, length), complex)
+        noise = AMPLITUDE
+        windows.append(Window(2, 8, 32, 256, time0 + 1200, 10, mask=0x3))
+    elif case == "span_n1024":
+        length = 7000
+        signal = np.zeros((4, length), complex)
+        s0 = 2500
+        place_burst(signal, rng, table, 10, 64, s0, offset=0.8, time0=time0)
+        dp = time0 + s0 + 64 + 1023
+        windows.append(Window(1, 10, 64, 128, dp - 64, 30, backoff=calibrated_backoff(10, 64, seed),
+                              truth=(time0 + s0, time0 + s0 + 64)))
+    elif case == "span_bound":
+        # a short span register bounds both edges, and the backward scan runs its full length
+        length = 7000
+        signal = np.zeros((4, length), complex)
+        s0 = 2500
+        place_burst(signal, rng, table, 10, 64, s0, offset=-0.25, chains=3, time0=time0)
+        noise = AMPLITUDE / 2
+        dp = time0 + s0 + 64 + 1023
+        windows.append(Window(1, 10, 64, 300, dp - 150, 30, mask=0x7, span=100, backoff=32,
+                              edge_x=0x0800, edge_y=0x0800))
+    elif case == "k2_accum":
+        length = 6000
+        signal = np.zeros((4, length), complex)
+        s0 = 1500
+        place_burst(signal, rng, table, 8, 32, s0, pairs=2, spacing=3, ndata=1, offset=1.7,
+                    chains=2, dopp=1 << 22, time0=time0)
+        noise = AMPLITUDE / np.sqrt(2)
+        dp = time0 + s0 + 32 + 255
+        windows.append(Window(3, 8, 32, 128, dp - 40, 15, pairs=2, spacing=3, mask=0x3,
+                              dopp=1 << 22, backoff=calibrated_backoff(8, 32, seed), thresh=0x1000,
+                              truth=(time0 + s0 + 3 * 288, time0 + s0 + 3 * 288 + 32)))
+    elif case == "late_k2":
+        # the first sample after the arming lands inside pass 0's window (stale RAM masked)
+        length = 6000
+        signal = np.zeros((4, length), complex)
+        s0 = 600
+        place_burst(signal, rng, table, 8, 32, s0, pairs=2, spacing=4, ndata=1, offset=-0.6,
+                    time0=time0)
+        dp = time0 + s0 + 32 + 255
+        windows.append(Window(4, 8, 32, 256, dp - 128, 880, pairs=2, spacing=4,
+                              backoff=calibrated_backoff(8, 32, seed),
+                              late=1, open_time=dp - 128))
+    elif case == "shiftword_cp16":
+        length = 3000
+        signal = np.zeros((4, length), complex)
+        s0 = 900
+        place_burst(signal, rng, table, 8, 16, s0, offset=0.1, time0=time0)
+        dp = time0 + s0 + 16 + 255
+        # with CP = N/16 the default fractions leave too little margin, so use 0.7 on both sides
+        windows.append(Window(6, 8, 16, 64, dp - 30, 40, edge_x=0xB333, edge_y=0xB333,
+                              backoff=calibrated_backoff(8, 16, seed, 0xB333, 0xB333),
+                              truth=(time0 + s0, time0 + s0 + 16)))
+    elif case == "shiftword_cp1024":
+        length = 14000
+        signal = np.zeros((4, length), complex)
+        s0 = 2000
+        place_burst(signal, rng, table, 12, 1024, s0, ndata=1, offset=-1.9, time0=time0)
+        dp = time0 + s0 + 1024 + 4095
+        windows.append(Window(7, 12, 1024, 64, dp - 32, 50, backoff=calibrated_backoff(12, 1024, seed),
+                              truth=(time0 + s0, time0 + s0 + 1024)))
+    elif case == "s5_late_arm":
+        # a large-FFT window armed right after a short small-FFT burst
+        length = 9000
+        signal = np.zeros((4, length), complex)
+        place_burst(signal, rng, table, 8, 32, 0 + 200, ndata=2, offset=0.2, time0=time0)
+        place_burst(signal, rng, table, 12, 256, 1184 + 200, ndata=1, offset=0.5, time0=time0)
+        dp_a = time0 + 200 + 32 + 255
+        dp_b = time0 + 1384 + 256 + 4095
+        windows.append(Window(0, 8, 32, 256, dp_a - 128, 2, backoff=calibrated_backoff(8, 32, seed),
+                              truth=(time0 + 200, time0 + 232)))
+        windows.append(Window(1, 12, 256, 256, dp_b - 128, 720 + 200,
+                              backoff=calibrated_backoff(12, 256, seed),
+                              truth=(time0 + 1384, time0 + 1384 + 256)))
+    elif case in ("s6_silence", "s6_preceded"):
+        # one back-off for a burst after silence and after an equal burst one CP earlier
+        length = 8000
+        signal = np.zeros((4, length), complex)
+        s0 = 3000
+        if case == "s6_preceded":
+            n_prev = place_burst(signal, rng, table, 10, 32, 0, ndata=0, offset=0.0,
+                                 time0=time0)
+            s0 = n_prev + 32
+        place_burst(signal, rng, table, 10, 32, s0, ndata=2, offset=0.3, time0=time0)
+        dp = time0 + s0 + 32 + 1023
+        windows.append(Window(2, 10, 32, 128, dp - 64, 10,
+                              backoff=S6_BACKOFF, truth=(time0 + s0, time0 + s0 + 32)))
+    elif case == "abort_rearm":
+        length = 6000
+        signal = np.zeros((4, length), complex)
+        place_burst(signal, rng, table, 9, 64, 300, offset=0.9, chains=4, time0=time0)
+        place_burst(signal, rng, table, 8, 32, 3000, offset=-0.4, chains=4, time0=time0)
+        windows.append(Window(3, 9, 64, 256, time0 + 300 + 64 + 511 - 100, 5, mask=0xF,
+                              abort=900))
+        dp = time0 + 3000 + 32 + 255
+        windows.append(Window(4, 8, 32, 256, dp - 100, 1000, mask=0x5,
+                              backoff=calibrated_backoff(8, 32, seed),
+                              truth=(time0 + 3000, time0 + 3032)))
+    elif case == "reset_rearm":
+        # a reset in mid-window, then an arming in the first cycle after the reset
+        length = 6000
+        signal = np.zeros((4, length), complex)
+        place_burst(signal, rng, table, 10, 64, 200, offset=0.4, chains=2, time0=time0)
+        place_burst(signal, rng, table, 9, 32, 3000, offset=-1.1, chains=2, time0=time0)
+        noise = AMPLITUDE / 4
+        windows.append(Window(2, 10, 64, 256, time0 + 200 + 64 + 1023 - 100, 5, mask=0x3,
+                              abort=1400, reset=True))
+        dp = time0 + 3000 + 32 + 511
+        windows.append(Window(6, 9, 32, 256, dp - 100, 1400, mask=0x3,
+                              backoff=calibrated_backoff(9, 32, seed),
+                              truth=(time0 + 3000, time0 + 3032)))
+    elif case in ("target_0db", "target_m3db"):
+        # short versions of the timing targets: N = 1,024, CP = 128, offsets anywhere in range
+        if case == "target_0db":
+            bursts, slot, chains, pairs, snr_db = 6, 4000, 4, 1, 0.0
+        else:
+            bursts, slot, chains, pairs, snr_db = 2, 13500, 1, 5, -3.0
+        length = bursts * slot
+        signal = np.zeros((4, length), complex)
+        for index in range(bursts):
+            s0 = index * slot + 1200
+            place_burst(signal, rng, table, 10, 128, s0, pairs=pairs, spacing=2, ndata=1,
+                        offset=rng.uniform(-34, 34), chains=chains, time0=time0)
+            dp = time0 + s0 + 128 + 1023
+            last = s0 + (pairs - 1) * 2 * 1152
+            windows.append(Window(index, 10, 128, 256, dp - 128 + int(rng.integers(-60, 60)),
+                                  index * slot + 10, pairs=pairs, spacing=2,
+                                  mask=(1 << chains) - 1, backoff=99, thresh=0x0400,
+                                  truth=(time0 + last, time0 + last + 128)))
+        noise = AMPLITUDE / np.sqrt(10 ** (snr_db / 10))
+    elif case == "gaps_n512":
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0 = 1500
+        place_burst(signal, rng, table, 9, 64, s0, offset=1.95, chains=4, time0=time0)
+        noise = AMPLITUDE / 4
+        dp = time0 + s0 + 64 + 511
+        windows.append(Window(5, 9, 64, 200, dp - 77, 100, mask=0xB,
+                              backoff=calibrated_backoff(9, 64, seed),
+                              truth=(time0 + s0, time0 + s0 + 64)))
+        gaps = 1
+    else:
+        raise SystemExit(f"unknown case {case}")
+    samples = quantize(signal, rng, noise)
+    blank = np.zeros((4, length), dtype=bool)
+    if case == "gaps_n512":
+        # a settle period blanks chain 1 inside the short preamble
+        blank[1, s0 + 200:s0 + 260] = True
+    return time0, samples, windows, gaps, blank
+
+
+# one back-off for both S6 bursts: the one after silence centred in its CP
+S6_BACKOFF = None
+
+
+def calibrated_backoff(nlog2, cp, seed, edge_x=0x4000, edge_y=0x2666, span=0):
+    """Back-off that centres a noiseless burst of other content, alone after silence, in its CP."""
+    rng = np.random.default_rng(seed + 1000)
+    table = tables.random_tables(seed + 1000)
+    n = 1 << nlog2
+    length = 4 * n + 4 * cp + 200
+    signal = np.zeros((4, length), complex)
+    s0 = n + 100
+    place_burst(signal, rng, table, nlog2, cp, s0, ndata=1)
+    samples = quantize(signal, rng, 0.0)
+    dp = s0 + cp + n - 1
+    window = Window(0, nlog2, cp, 64, dp - 32, 0, backoff=0, edge_x=edge_x, edge_y=edge_y,
+                    span=span)
+    result = expected(0, samples, [window])[0]
+    return result["decision"]["timing"] - (s0 + cp // 2)
+
+
+def expected(time0, samples, windows, blank=None):
+    results = []
+    arms = [w.arm for w in windows] + [samples.shape[1]]
+    for index, window in enumerate(windows):
+        chunk = samples[:, arms[index]:arms[index + 1]]
+        chunk_blank = None if blank is None else blank[:, arms[index]:arms[index + 1]]
+        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_blank)
+        n = 1 << window.nlog2
+        arm_time = time0 + window.arm
+        open_time = max(window.start, arm_time + n + window.cp)
+        late = 1 if open_time > window.start else 0
+        if window.open_time is not None:
+            open_time = window.open_time
+        if window.late is not None:
+            late = window.late
+        cfg = dict(n=n, cp=window.cp, win=window.win, pairs=window.pairs,
+                   spacing=window.spacing, open=open_time, edge_x=window.edge_x,
+                   edge_y=window.edge_y, backoff=window.backoff, span=window.span,
+                   thresh=window.thresh, late=late, start=window.start, dopp=window.dopp,
+                   ramp=window.ramp, weights=window.weights)
+        decision = acq_ref.dcor(arm_time, metric, lags, cfg)
+        frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
+        cross_check(chunk, chunk_blank, window, cfg, arm_time, metric, lags, decision, frac)
+        results.append(dict(window=window, metric=metric, lags=lags, cfg=cfg,
+                            decision=decision, frac=frac, open=open_time, late=late))
+    return results
+
+
+def cross_check(chunk, blank, window, cfg, arm_time, metric, lags, decision, frac):
+    """The project's reference model must agree with this transcription bit for bit."""
+    model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank)
+    if not (np.array_equal(model_metric, metric) and np.array_equal(model_lags, lags)):
+        raise SystemExit("reference model and transcription differ on the coarse metric")
+    model = model_dcor.decide(model_metric, model_lags, arm_time, cfg["open"], window.nlog2,
+                              window.cp, window.win, window.pairs, window.spacing,
+                              decision["span"], window.edge_x, window.edge_y, window.backoff,
+                              window.thresh, late=bool(cfg["late"]))
+    same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
+            and model["flags"] == decision["flags"])
+    if same and model["found"]:
+        same = (model["timing"] == decision["timing"]
+                and list(np.asarray(model["lags"]).reshape(-1)) == decision["lags"])
+    model_frac_word = 0
+    if model["found"]:
+        model_frac_word = model_frac.estimate(np.asarray(model["lags"]).reshape(3, 2),
+                                              model["timing"], window.nlog2, window.cp,
+                                              window.pairs, window.spacing, cfg["start"],
+                                              window.dopp, window.ramp, window.weights) & 0xFFFF
+    if not same or model_frac_word != frac:
+        raise SystemExit("reference model and transcription differ on the decision")
+
+
+def calibrate_s6(seed):
+    global S6_BACKOFF
+    S6_BACKOFF = 0
+    time0, samples, windows, _, _ = build("s6_silence", seed)
+    result = expected(time0, samples, windows)[0]
+    lo, hi = windows[0].truth
+    centre = (lo + hi) // 2
+    S6_BACKOFF = result["decision"]["timing"] - centre
+
+
+def hexline(value, bits):
+    return format(value & ((1 << bits) - 1), "0{}x".format((bits + 3) // 4))
+
+
+def main():
+    case, out = sys.argv[1], sys.argv[2]
+    seed = int(sys.argv[3]) if len(sys.argv) > 3 else 1
+    os.makedirs(out, exist_ok=True)
+    if case.startswith("s6_"):
+        calibrate_s6(seed)
+    if case.startswith("thresh_"):
+        # the threshold one step above or exactly at the accumulated peak
+        time0, samples, windows, gaps, blank = build("noiseless_n256", seed)
+        first = expected(time0, samples, windows, blank)[0]
+        kcp = windows[0].pairs * (windows[0].cp // 2)
+        windows[0].thresh = first["decision"]["peak"] // kcp + (1 if case == "thresh_miss" else 0)
+    else:
+        time0, samples, windows, gaps, blank = build(case, seed)
+    results = expected(time0, samples, windows, blank)
+    length = samples.shape[1]
+
+    with open(os.path.join(out, "samples.hex"), "w") as handle:
+        for index in range(length):
+            word = 0
+            for chain in range(4):
+                re, im = samples[chain, index]
+                word |= ((int(im) & 0xFFF) << 12 | (int(re) & 0xFFF)) << (24 * chain)
+                word |= int(blank[chain, index]) << (96 + chain)
+            handle.write(hexline(word, 100) + "\n")
+
+    ctx_lines = ["0" * ((REC_W + 3) // 4)] * CONTEXTS
+    events = []
+    met_lines = []
+    win_lines = []
+    for index, result in enumerate(results):
+        window = result["window"]
+        ctx_lines[window.ctx] = hexline(record(window, window.start), REC_W)
+        events.append((window.arm, 1, window.ctx, result["late"], result["open"]))
+        if window.abort is not None:
+            events.append((window.abort, 3 if window.reset else 2, window.ctx, 0, 0))
+        met_start = len(met_lines)
+        for beat in range(len(result["metric"])):
+            word = (time0 + window.arm + beat) & ((1 << 64) - 1)
+            word |= int(result["metric"][beat]) << 64
+            lag_word = 0
+            for lag in range(3):
+                re, im = result["lags"][beat][lag]
+                lag_word |= ((int(im) & 0xFFFF) << 16 | (int(re) & 0xFFFF)) << (32 * lag)
+            word |= lag_word << 88
+            met_lines.append(hexline(word, 184))
+        decision = result["decision"]
+        status = 0 if decision["found"] else 1
+        word = decision["timing"] & ((1 << 64) - 1)
+        word |= decision["peak_report"] << 64
+        word |= decision["flags"] << 80
+        word |= result["frac"] << 96
+        word |= status << 112
+        word |= int(decision["found"]) << 116
+        word |= int(decision["hold"]) << 117
+        word |= int(window.truth is not None) << 118
+        word |= int(window.abort is not None) << 119
+        lag_word = 0
+        for part in range(6):
+            lag_word |= (decision["lags"][part] & 0xFFFFFF) << (24 * part)
+        word |= lag_word << 120
+        if window.truth is not None:
+            word |= (window.truth[0] & ((1 << 64) - 1)) << 264
+            word |= (window.truth[1] & ((1 << 64) - 1)) << 328
+        word |= met_start << 392
+        word |= len(result["metric"]) << 424
+        end = decision["base"] + (window.pairs - 1) * decision["delta"] + decision["length"] - 1
+        budget = decision["span"] // 2 + 64
+        word |= (end & ((1 << 64) - 1)) << 456
+        word |= budget << 520
+        win_lines.append(hexline(word, 552))
+        print(f"window {index}: found={decision['found']} peak={decision['peak']} "
+              f"ip={decision['peak_index']} left={decision['left']} right={decision['right']} "
+              f"timing={decision['timing'] - time0 if decision['found'] else None} "
+              f"truth={None if window.truth is None else (window.truth[0] - time0, window.truth[1] - time0)} "
+              f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff}")
+        if window.truth is not None and decision["found"]:
+            if not window.truth[0] <= decision["timing"] <= window.truth[1]:
+                print(f"reference timing of window {index} lies outside the CP")
+    events.sort(key=lambda event: (event[0], -event[1]))
+    with open(os.path.join(out, "ctx.hex"), "w") as handle:
+        handle.write("\n".join(ctx_lines) + "\n")
+    with open(os.path.join(out, "events.hex"), "w") as handle:
+        for sample, kind, ctx, late, open_time in events:
+            word = sample | kind << 32 | ctx << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40
+            handle.write(hexline(word, 104) + "\n")
+    with open(os.path.join(out, "met.hex"), "w") as handle:
+        handle.write("\n".join(met_lines) + "\n")
+    with open(os.path.join(out, "windows.hex"), "w") as handle:
+        handle.write("\n".join(win_lines) + "\n")
+    with open(os.path.join(out, "params.hex"), "w") as handle:
+        for value in (length, len(events), len(met_lines), len(results), time0, gaps, seed):
+            handle.write(hexline(value, 64) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,24 @@
++incdir+rtl/include
+rtl/common/mch_ram_sp.v
+rtl/cdet/mch_acq_msb.v
+rtl/cdet/mch_acq_pairram.v
+rtl/cdet/mch_cdet_recip.v
+rtl/cdet/mch_cdet_corr.v
+rtl/cdet/mch_cdet_norm.v
+rtl/cdet/mch_cdet.v
+rtl/dcor/mch_dcor_scorr.v
+rtl/dcor/mch_dcor_div.v
+rtl/dcor/mch_dcor_pos.v
+rtl/dcor/mch_dcor_edge.v
+rtl/dcor/mch_dcor.v
+rtl/frac/mch_frac_cordic.v
+rtl/frac/mch_frac.v
+dv/unit/dcor/tb_dcor.sv
+dv/checkers/mch_acq_pairram_chk.sv
+dv/checkers/mch_acq_pairram_bind.sv
+dv/checkers/mch_cdet_chk.sv
+dv/checkers/mch_cdet_bind.sv
+dv/checkers/mch_dcor_chk.sv
+dv/checkers/mch_dcor_bind.sv
+dv/checkers/mch_frac_chk.sv
+dv/checkers/mch_frac_bind.sv
