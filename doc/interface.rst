@@ -162,7 +162,7 @@ Bits       Name     Meaning
 [24:20]    g        Integer offset step g, signed, offset 4g spacings
 [30:25]    ctx      Context slot that served the descriptor
 [47:32]    flags    See the flag table
-[63:48]    peak     Peak of the accumulated second correlation divided by K
+[63:48]    peak     Mean second-correlation product at the peak, T/(K*CP/2), 12 fraction bits
 [127:64]   timing   Absolute sample index of the first sample of the last pair's short-preamble FFT window
 [143:128]  frac     Fractional offset, signed, spacings with 13 fraction bits
 [159:144]  fine     Fine timing, signed, samples with 8 fraction bits
