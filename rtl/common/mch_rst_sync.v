@@ -9,7 +9,10 @@ module mch_rst_sync (
   input wire rst_n_in;
   output wire rst_n_out;
 
+  // The last stage drives the asynchronous resets of the block, which is the purpose here.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

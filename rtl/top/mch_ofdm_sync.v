@@ -52,7 +52,10 @@ module mch_ofdm_sync (
 
   // register port
   input wire [MCH_AXI_AW-1:0] s_axil_awaddr;
+  // Protection attributes carry no meaning for this block.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] s_axil_awprot;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [MCH_AXI_DW-1:0] s_axil_wdata;
@@ -63,7 +66,9 @@ module mch_ofdm_sync (
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [MCH_AXI_AW-1:0] s_axil_araddr;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2:0] s_axil_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output wire [MCH_AXI_DW-1:0] s_axil_rdata;
