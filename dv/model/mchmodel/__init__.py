@@ -1,0 +1,1 @@
+"""Machias-OFDM reference model: burst generator, channel, bit-true units and floating twin."""

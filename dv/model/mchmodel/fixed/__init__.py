@@ -1,0 +1,1 @@
+"""Bit-true unit models, one module per unit document."""

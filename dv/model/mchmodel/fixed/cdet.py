@@ -1,0 +1,111 @@
+"""Coarse detector, bit-true to the coarse detector document (Per-sample arithmetic)."""
+import numpy as np
+
+RECIP = np.floor(2.0 ** 26 / (513 + 2 * np.arange(256)) + 0.5).astype(np.int64)
+METRIC_MAX = (1 << 18) - 1
+
+
+def _lag_sum(real, imag, lag, length):
+    """Windowed sum over n = 0..length-1 of r(d-n) conj(r(d-n-lag)), samples before index 0 zero."""
+    count = real.shape[-1]
+    product_re = np.zeros_like(real)
+    product_im = np.zeros_like(real)
+    if lag < count:
+        product_re[..., lag:] = real[..., lag:] * real[..., :-lag] + imag[..., lag:] * imag[..., :-lag]
+        product_im[..., lag:] = imag[..., lag:] * real[..., :-lag] - real[..., lag:] * imag[..., :-lag]
+    result = []
+    for product in (product_re, product_im):
+        total = np.cumsum(product.sum(axis=0))
+        windowed = total.copy()
+        windowed[length:] -= total[:-length]
+        result.append(windowed)
+    return result
+
+
+def _energy(real, imag, length):
+    total = np.cumsum((real * real + imag * imag).sum(axis=0))
+    windowed = total.copy()
+    windowed[length:] -= total[:-length]
+    return windowed
+
+
+def _shift(values, amount):
+    """values >> amount for amount >= 0, else values << -amount (floor shifts)."""
+    amount = np.asarray(amount)
+    left = np.maximum(-amount, 0)
+    right = np.maximum(amount, 0)
+    return (values << left) >> right
+
+
+def sums(samples, nlog2, chain_mask, blank=None):
+    """Exact sums from the first sample of the configuration (index 0).
+
+    samples: int (chains, T, 2) 12-bit {I, Q}; blank: bool (chains, T) or None.
+    Returns dict of int64 arrays: p1, p2, p3 (T, 2), ef, eh (T,).
+    """
+    samples = np.asarray(samples, dtype=np.int64)
+    chains = samples.shape[0]
+    enabled = np.array([(chain_mask >> chain) & 1 for chain in range(chains)], dtype=bool)
+    keep = np.repeat(enabled[:, None], samples.shape[1], axis=1)
+    if blank is not None:
+        keep &= ~np.asarray(blank, dtype=bool)
+    real = np.where(keep, samples[..., 0], 0)
+    imag = np.where(keep, samples[..., 1], 0)
+    n = 1 << nlog2
+    quarter = n // 4
+    result = {}
+    for name, lag, length in (("p1", quarter, 3 * quarter), ("p2", 2 * quarter, 2 * quarter),
+                              ("p3", 3 * quarter, quarter)):
+        re, im = _lag_sum(real, imag, lag, length)
+        result[name] = np.stack([re, im], axis=-1)
+    result["ef"] = _energy(real, imag, n)
+    result["eh"] = _energy(real, imag, n // 2)
+    return result
+
+
+def magnitude(pair):
+    a = np.abs(pair[..., 0])
+    b = np.abs(pair[..., 1])
+    high = np.maximum(a, b)
+    low = np.minimum(a, b)
+    return np.maximum(high, high - (high >> 3) + (low >> 1))
+
+
+def floor_log2(values):
+    values = np.asarray(values, dtype=np.int64)
+    result = np.zeros_like(values)
+    for bit in range(62, -1, -1):
+        result = np.where((result == 0) & ((values >> bit) != 0), bit, result)
+    return result
+
+
+def normalise(p1, p2, p3, ef, eh):
+    """Metric M (18 bits, 16 fraction) and the normalised lags (T, 3, 2) of 16 bits, 14 fraction."""
+    den = np.maximum(2 * eh, ef)
+    zero = den == 0
+    k = floor_log2(np.where(zero, 1, den))
+    m = _shift(np.where(zero, 1 << 17, den), k - 17)
+    y0 = RECIP[(m >> 9) & 255]
+    t = (m * y0) >> 17
+    e = (1 << 18) - t
+    y = (y0 * e) >> 17
+    q = magnitude(p1) + magnitude(p2) + magnitude(p3)
+    q_scaled = np.minimum(_shift(q, k - 15), METRIC_MAX)
+    metric = np.minimum(METRIC_MAX, (q_scaled * y + (1 << 15)) >> 16)
+    metric = np.where(zero, 0, metric)
+    lags = []
+    for p in (p1, p2, p3):
+        parts = []
+        for part in (p[..., 0], p[..., 1]):
+            scaled = np.clip(_shift(part, k - 15), -(1 << 17), (1 << 17) - 1)
+            value = np.clip((scaled * y + (1 << 17)) >> 18, -(1 << 15), (1 << 15) - 1)
+            parts.append(np.where(zero, 0, value))
+        lags.append(np.stack(parts, axis=-1))
+    return metric, np.stack(lags, axis=-2)
+
+
+def correlations(samples, nlog2, chain_mask, blank=None):
+    """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict)."""
+    result = sums(samples, nlog2, chain_mask, blank)
+    metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"])
+    return metric, lags, result

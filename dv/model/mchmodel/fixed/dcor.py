@@ -1,0 +1,106 @@
+"""Double correlator, bit-true to the double correlator document."""
+import numpy as np
+
+from .arith import wrap
+
+S_WIDTH = 30
+LAG_WIDTH = 20
+
+
+def second_correlation(metric, cp):
+    """S(d) over the beats from the first one (index 0), with M = 0 before it."""
+    metric = np.asarray(metric, dtype=np.int64)
+    half = cp // 2
+    delayed = np.zeros_like(metric)
+    delayed[half:] = metric[:-half]
+    product = (metric * delayed) >> 16
+    total = np.cumsum(product)
+    result = total.copy()
+    result[half:] -= total[:-half]
+    return wrap(result, S_WIDTH)
+
+
+def frac(fraction, value):
+    """floor(f v / 2^16) formed as the unit does, with two 16 x 16 products."""
+    return fraction * (value >> 16) + ((fraction * (value & 0xFFFF)) >> 16)
+
+
+def geometry(open_time, nlog2, cp, win, pairs, space, span):
+    pairs = min(max(pairs, 1), 5)
+    delta = space * ((1 << nlog2) + cp)
+    base = open_time - span
+    length = win + 2 * span
+    length += length & 1
+    return dict(base=base, delta=delta, length=length, pairs=pairs)
+
+
+def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, edge_x, edge_y, backoff,
+           threshold, late=False):
+    """The decision of one armed window.
+
+    metric: int (T,) beats from the first beat of the configuration, whose
+    position is first_time; lags: int (T, 3, 2) normalised lags of the same
+    beats. Register words are raw (EDGE_X, EDGE_Y, BACKOFF, THRESH); span is
+    the effective span. Returns a dict with found, timing, peak, lags (3, 2),
+    flags and, for checking, the curve, ip, left, right and hold index.
+    """
+    n = 1 << nlog2
+    shape = geometry(open_time, nlog2, cp, win, pairs, space, span)
+    base, delta, length, pairs = shape["base"], shape["delta"], shape["length"], shape["pairs"]
+    second = second_correlation(metric, cp)
+    lags = np.asarray(lags, dtype=np.int64)
+    curve = np.zeros(length, dtype=np.int64)
+    lag_sum = np.zeros((win, 3, 2), dtype=np.int64)
+    index = np.arange(length)
+    for k in range(pairs):
+        positions = base + k * delta + index - first_time
+        delivered = (positions >= 0) & (positions < len(second))
+        values = np.zeros(length, dtype=np.int64)
+        values[delivered] = second[positions[delivered]]
+        curve = wrap(curve + values, 32)
+        lag_positions = positions[span:span + win]
+        lag_delivered = delivered[span:span + win]
+        lag_values = np.zeros((win, 3, 2), dtype=np.int64)
+        lag_values[lag_delivered] = lags[lag_positions[lag_delivered]]
+        lag_sum = wrap(lag_sum + lag_values, LAG_WIDTH)
+
+    x = edge_x & 0xFFFF
+    y = edge_y & 0xFFFF
+    z = int(wrap(backoff & 0xFFFF, 16))
+    thr = threshold & 0x3FFFF
+    thr_det = thr * pairs * (cp // 2)
+    flags = 1 if late else 0
+
+    crossing = np.flatnonzero(curve >= thr_det)
+    hold_index = int(crossing[0]) if len(crossing) else None
+    window = curve[span:span + win]
+    ip = span + int(np.argmax(window))
+    peak_value = int(curve[ip])
+    peak_word = min((1 << 16) - 1, peak_value // (8 * pairs * cp))
+    result = dict(found=False, timing=0, peak=peak_word, lags=np.zeros((3, 2), dtype=np.int64), flags=flags,
+                  curve=curve, ip=ip, left=None, right=None, hold_index=hold_index, base=base, delta=delta)
+    if peak_value < thr_det:
+        return result
+
+    right_limit = frac(y, peak_value)
+    right = ip + span
+    for i in range(ip + 1, min(ip + span, length - 1) + 1):
+        if curve[i] < right_limit:
+            right = i
+            break
+    left_limit = frac(x, peak_value)
+    left = ip - span
+    for i in range(ip - 1, ip - span - 1, -1):
+        if i >= 0 and curve[i] < left_limit:
+            left = i
+            break
+    middle = (left + right) >> 1
+    decided = middle - z
+    timing = base + (pairs - 1) * delta + decided - (n - 1)
+    lag_index = decided - span
+    clamped = min(max(lag_index, 0), win - 1)
+    if clamped != lag_index:
+        flags |= 1 << 9
+    result.update(found=True, timing=timing, lags=lag_sum[clamped], flags=flags, left=left, right=right,
+                  decided=decided)
+    return result

@@ -1,0 +1,283 @@
+"""The floating twin of the bit-true chain: the same steps and rules, without quantization.
+
+Each function mirrors the unit document's arithmetic with real numbers, so
+that a target run can set the fixed chain's results against these on the
+same bursts.
+"""
+import numpy as np
+
+from .. import defs
+from ..fixed import ctrl, dcor as fixed_dcor, track as fixed_track
+from ..tables import G_STEPS, qpsk_point, rotation
+
+RAMP_SIGN = 1.0
+
+
+def metric_and_lags(samples, nlog2, chain_mask):
+    """M = sum of |P| over max(2 EH, EF) and the lags P/den, per sample from index 0 (zero before)."""
+    n = 1 << nlog2
+    enabled = [chain for chain in range(samples.shape[0]) if (chain_mask >> chain) & 1]
+    selected = np.asarray(samples[enabled], dtype=complex)
+    quarter = n // 4
+
+    def windowed(values, length):
+        total = np.cumsum(values, axis=-1)
+        result = total.copy()
+        result[..., length:] -= total[..., :-length]
+        return result
+
+    lags = []
+    for lag, length in ((quarter, 3 * quarter), (2 * quarter, 2 * quarter), (3 * quarter, quarter)):
+        product = np.zeros_like(selected)
+        product[:, lag:] = selected[:, lag:] * np.conj(selected[:, :-lag])
+        lags.append(windowed(product, length).sum(axis=0))
+    power = np.abs(selected) ** 2
+    ef = windowed(power, n).sum(axis=0)
+    eh = windowed(power, n // 2).sum(axis=0)
+    den = np.maximum(2 * eh, ef)
+    safe = np.where(den > 0, den, 1.0)
+    metric = np.where(den > 0, sum(np.abs(p) for p in lags) / safe, 0.0)
+    normalised = np.stack([np.where(den > 0, p / safe, 0) for p in lags], axis=-1)
+    return metric, normalised
+
+
+def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, x, y, backoff, threshold):
+    """The double correlator's rules on real values; threshold and fractions as real numbers."""
+    n = 1 << nlog2
+    shape = fixed_dcor.geometry(open_time, nlog2, cp, win, pairs, space, span)
+    base, delta, length, pairs = shape["base"], shape["delta"], shape["length"], shape["pairs"]
+    half = cp // 2
+    delayed = np.zeros_like(metric)
+    delayed[half:] = metric[:-half]
+    total = np.cumsum(metric * delayed)
+    second = total.copy()
+    second[half:] -= total[:-half]
+    curve = np.zeros(length)
+    lag_sum = np.zeros((win, 3), dtype=complex)
+    index = np.arange(length)
+    for k in range(pairs):
+        positions = base + k * delta + index - first_time
+        delivered = (positions >= 0) & (positions < len(second))
+        curve[delivered] += second[positions[delivered]]
+        window_positions = positions[span:span + win]
+        window_delivered = delivered[span:span + win]
+        lag_sum[window_delivered] += lags[window_positions[window_delivered]]
+    ip = span + int(np.argmax(curve[span:span + win]))
+    peak = curve[ip]
+    result = dict(found=peak >= threshold * pairs * half, peak=peak / (pairs * half), curve=curve, ip=ip)
+    if not result["found"]:
+        return result
+    right = ip + span
+    for i in range(ip + 1, min(ip + span, length - 1) + 1):
+        if curve[i] < y * peak:
+            right = i
+            break
+    left = ip - span
+    for i in range(ip - 1, ip - span - 1, -1):
+        if i >= 0 and curve[i] < x * peak:
+            left = i
+            break
+    decided = ((left + right) >> 1) - backoff
+    clamped = min(max(decided - span, 0), win - 1)
+    result.update(timing=base + (pairs - 1) * delta + decided - (n - 1), lags=lag_sum[clamped], left=left,
+                  right=right, decided=decided)
+    return result
+
+
+def fractional(lags, timing, nlog2, cp, pairs, space, start, dopp, ramp, weights):
+    """Fractional offset in spacings, [-2, 2), with the same unwrapping rule."""
+    n = 1 << nlog2
+    tm = timing + n - 1 - (((pairs - 1) * space * (n + cp)) >> 1)
+    frequency = dopp * 2.0 ** -32 + ramp * 2.0 ** -56 * (tm - start)
+    angles = [np.angle(lags[k] * np.exp(-2j * np.pi * frequency * (k + 1) * n / 4)) / (2 * np.pi)
+              for k in range(3)]
+    a1, a2, a3 = angles
+    r2 = (2 * a1 - a2) - np.round(2 * a1 - a2)
+    r3 = (3 * a1 - a3) - np.round(3 * a1 - a3)
+    e1 = 4 * a1
+    estimate = (sum(weights) * e1 + weights[1] * (-2 * r2) + weights[2] * (-4 * r3 / 3)) / 256.0
+    return ((estimate + 2.0) % 4.0) - 2.0
+
+
+def derotate(samples, rel, dopp, ramp, frac, nlog2):
+    n = 1 << nlog2
+    rel = np.asarray(rel, dtype=np.float64)
+    phase = (dopp * 2.0 ** -32 + frac / n) * rel + ramp * 2.0 ** -57 * rel * rel
+    return samples * np.exp(-2j * np.pi * phase)
+
+
+def spectrum(samples, nlog2):
+    return np.fft.fft(samples, axis=-1) / 2 ** int(np.ceil(nlog2 / 2))
+
+
+def integer_offset(short, full, v_codes, nlog2, chain_mask):
+    n = 1 << nlog2
+    grid = 4 * np.arange(n // 4)
+    enabled = [chain for chain in range(short.shape[0]) if (chain_mask >> chain) & 1]
+    z = (short[enabled][:, grid] * np.conj(full[enabled][:, grid])).sum(axis=0)
+    values = np.array([np.sum(z * np.conj(rotation(v_codes[:, position]))) for position in range(len(G_STEPS))])
+    metric = np.abs(values)
+    return int(G_STEPS[int(np.argmax(metric))]), values
+
+
+def used_mask(nlog2, used):
+    n = 1 << nlog2
+    signed = np.where(np.arange(n) < n // 2, np.arange(n), np.arange(n) - n)
+    return (signed != 0) & (np.abs(signed) <= used // 2)
+
+
+def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, backoff):
+    """LS, combination, smoothing with the ramp removed, noise and fine timing in real numbers."""
+    n = 1 << nlog2
+    quarter = n // 4
+    bins = np.arange(n)
+    is_used = used_mask(nlog2, used)
+    f = full[:, (bins + 4 * step) % n] * np.conj(qpsk_point(tables.x2[bins]))
+    grid = bins[bins % 4 == 0]
+    theta = 2 * np.pi * 4 * step * cp / n
+    received = 4 * ((grid // 4 + step) % quarter)
+    sh = short[:, received] * np.conj(qpsk_point(tables.x1[grid // 4])) * np.exp(1j * theta) / 2
+    hc = np.where(is_used[None, :], f, 0)
+    used_grid = is_used[grid]
+    hc[:, grid[used_grid]] = (f[:, grid[used_grid]] + sh[:, used_grid]) / 2
+
+    centre = 1024 - 2 * sum(taps)
+    signed = np.where(bins < n // 2, bins, bins - n)
+    ramp = np.exp(RAMP_SIGN * 2j * np.pi * signed * backoff / n)
+    flat = hc * np.conj(ramp)
+    quarter_of = bins >> (nlog2 - 2)
+    hs = np.zeros_like(hc)
+    weight = np.full(n, float(centre))
+    total = np.zeros_like(hc)
+    for index, tap in enumerate(taps, start=1):
+        for other in (bins + index, bins - index):
+            inside = (other >= 0) & (other < n)
+            clipped = np.clip(other, 0, n - 1)
+            counts = inside & is_used[clipped] & (quarter_of[clipped] == quarter_of)
+            total += np.where(counts[None, :], tap * flat[:, clipped], 0)
+            weight += np.where(counts, 0, tap)
+    total += weight[None, :] * flat
+    hs = np.where(is_used[None, :], total / 1024.0 * ramp, 0)
+    enabled = np.array([(chain_mask >> chain) & 1 for chain in range(hc.shape[0])], dtype=bool)
+    hs[~enabled] = 0
+    noise = np.where(enabled, np.maximum(1.0, np.sum(np.abs(hc - hs) ** 2 * is_used[None, :], axis=1) / (16.0 * n)),
+                     0)
+
+    previous = bins - 1
+    pairs_ok = is_used & (previous >= 0) & is_used[np.maximum(previous, 0)] & \
+        (quarter_of[np.maximum(previous, 0)] == quarter_of)
+    total_product = np.sum(f[enabled][:, pairs_ok] * np.conj(f[enabled][:, previous[pairs_ok]]))
+    tau = np.angle(total_product) / (2 * np.pi) * n
+    return dict(hs=hs, nv=noise, fine=tau - backoff)
+
+
+def pilot_estimate(received, snapshot, classes, pilot_pn, nlog2, used, chain_mask, predicted_slope, pspace, offset):
+    """th (cycles) and slope (cycles per bin) from the two half-band pilot sums."""
+    n = 1 << nlog2
+    signed = np.where(np.arange(n) < n // 2, np.arange(n), np.arange(n) - n)
+    pilots = np.flatnonzero(np.asarray(classes) == 2)
+    enabled = [chain for chain in range(received.shape[0]) if (chain_mask >> chain) & 1]
+    z = received[enabled][:, pilots] * np.exp(-2j * np.pi * signed[pilots] * predicted_slope)
+    products = (z * np.conj(snapshot[enabled][:, pilots])).sum(axis=0) * (1 - 2 * pilot_pn[pilots])
+    low = products[signed[pilots] < 0].sum()
+    high = products[signed[pilots] > 0].sum()
+    span, lower = fixed_track.pilot_geometry(nlog2, used, pspace, offset)
+    difference = (np.angle(high * np.conj(low))) / (2 * np.pi)
+    slope_measured = difference / (max(span, 17) / 2.0)
+    th = np.angle(low) / (2 * np.pi) - slope_measured * lower / 2.0
+    return th, predicted_slope + slope_measured
+
+
+def correct(values, th, slope, nlog2):
+    n = 1 << nlog2
+    signed = np.where(np.arange(n) < n // 2, np.arange(n), np.arange(n) - n)
+    return values * np.exp(-2j * np.pi * (th + signed * slope))[None, :]
+
+
+def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boost):
+    n = 1 << nlog2
+    classes = np.asarray(classes)
+    pilots = classes == 2
+    if update_shift == 0 or boost == 0:
+        return estimate.copy()
+    hp = corrected * (1 - 2 * pilot_pn[:n])[None, :] / boost
+    bins = np.arange(n)
+    last = np.where(pilots, bins, -1)
+    for half in (slice(0, n // 2), slice(n // 2, n)):
+        segment = last[half]
+        last[half] = np.maximum.accumulate(np.where(segment >= 0, segment, -1))
+    delta = np.where((last >= 0)[None, :], hp[:, np.maximum(last, 0)] - estimate[:, np.maximum(last, 0)], 0)
+    update = (classes == 1) | pilots
+    return np.where(update[None, :], estimate + delta / 2 ** update_shift, estimate)
+
+
+def equalize(spectra, estimates, noise, chain_mask):
+    enabled = [chain for chain in range(spectra.shape[0]) if (chain_mask >> chain) & 1]
+    sigma = 16.0 * np.maximum(np.asarray(noise, dtype=float)[enabled], 1e-9)[:, None]
+    numerator = np.sum(np.conj(estimates[enabled]) * spectra[enabled] / sigma, axis=0)
+    gain = np.sum(np.abs(estimates[enabled]) ** 2 / sigma, axis=0)
+    return numerator / (gain + 1), gain
+
+
+def receive(samples, first_time, descriptor, registers, tables, arm_time):
+    """One window through the floating chain. samples: (chains, T) complex conditioned samples."""
+    shadow = registers.shadow
+    n = descriptor.n
+    nlog2 = descriptor.nlog2
+    cp = descriptor.cp
+    pairs = min(max(descriptor.pairs, 1), 5)
+    span = ctrl.span_of(descriptor, shadow["SPAN"])
+    _late, open_time, _nothing = ctrl.opening(arm_time, descriptor)
+    begin = arm_time - first_time
+    metric, lags = metric_and_lags(samples[:, begin:], nlog2, descriptor.chains)
+    backoff = int(np.int16(shadow["BACKOFF"] & 0xFFFF))
+    decision = decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs, descriptor.space, span,
+                      (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
+                      (shadow["THRESH"] & 0x3FFFF) / 65536.0)
+    result = dict(status=defs.MCH_STATUS_TIMEOUT, peak=decision["peak"], decision=decision)
+    if not decision["found"]:
+        return result
+    weights = [(shadow["FRAC_WEIGHTS"] >> shift) & 0xFF for shift in (0, 8, 16)]
+    frac = fractional(decision["lags"], decision["timing"], nlog2, cp, pairs, descriptor.space, descriptor.start,
+                      int(np.int32(descriptor.dopp & 0xFFFFFFFF)), int(np.int32(descriptor.ramp & 0xFFFFFFFF)),
+                      weights)
+    timing = decision["timing"]
+    symbol = n + cp
+
+    def window(start):
+        column = start - first_time
+        rel = start - descriptor.start + np.arange(n)
+        rotated = derotate(samples[:, column:column + n], rel, descriptor.dopp, descriptor.ramp, frac, nlog2)
+        return spectrum(8 * rotated, nlog2)
+
+    short = window(timing)
+    full = window(timing + symbol)
+    written = getattr(tables, "v_nlog2", nlog2)
+    codes = np.array([[tables.v_code(p - g, written) for g in G_STEPS] for p in range(n // 4)])
+    step, _values = integer_offset(short, full, codes, nlog2, descriptor.chains)
+    fir0 = shadow["CE_FIR0"]
+    taps = [int(np.int16(((fir0 & 0xFFF) << 4) & 0xFFFF)) >> 4, int(np.int16((((fir0 >> 16) & 0xFFF) << 4) & 0xFFFF)) >> 4,
+            int(np.int16(((shadow["CE_FIR1"] & 0xFFF) << 4) & 0xFFFF)) >> 4]
+    estimate = channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, step, taps,
+                            backoff)
+    result.update(status=defs.MCH_STATUS_OK, timing=timing, frac=frac, g=step, fine=estimate["fine"],
+                  nv=estimate["nv"], symbols=[])
+    channel = estimate["hs"]
+    snapshots = [channel, channel]
+    bins = np.arange(n)
+    boost = (shadow["PILOT_BOOST"] & 0xFFFF) / 16384.0
+    for index in range(descriptor.ndata):
+        received = window(timing + (2 + index) * symbol)[:, (bins + 4 * step) % n]
+        classes = fixed_track.lattice(nlog2, descriptor.used, descriptor.pspace, tables.pattern, descriptor.pper,
+                                      index)
+        offset = fixed_track.lattice_offset(tables.pattern, descriptor.pper, descriptor.pspace, index)
+        th, slope = pilot_estimate(received, snapshots[index], classes, tables.pilot_pn, nlog2, descriptor.used,
+                                   descriptor.chains, 0.0, descriptor.pspace, offset)
+        corrected = correct(received, th, slope, nlog2)
+        snapshots.append(channel)
+        updated = output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"] & 0xF, boost)
+        data = np.flatnonzero(classes == 1)
+        points, gain = equalize(corrected[:, data], updated[:, data], estimate["nv"], descriptor.chains)
+        result["symbols"].append(dict(bins=data, points=points, gain=gain, y=corrected[:, data], h=updated[:, data]))
+        channel = updated
+    return result

@@ -1,0 +1,195 @@
+"""The bit-true receiver: the fixed units chained one burst at a time.
+
+Effects whose timing depends on the pipeline (a tracking frequency step, a
+slip or stuff, or a fine-timing shift reaching a window of the same burst)
+are not modelled. The result says whether the burst is short enough for
+none of them to land; only then are its expected beats exact.
+"""
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import defs
+from .fixed import cdet, chest, cond, ctrl, dcor, derot, eqdm, fft, frac, ioff, track
+from .fixed.arith import pack_word
+
+FFT_LATENCY = 4144
+
+
+@dataclass
+class FixedResult:
+    tag: int
+    status: int
+    flags: int = 0
+    peak: int = 0
+    timing: int = 0
+    frac: int = 0
+    g: int = 0
+    fine: int = 0
+    nsym: int = 0
+    slips: int = 0
+    stuffs: int = 0
+    noise: list = field(default_factory=lambda: [0] * defs.MCH_CHAINS)
+    symbols: list = field(default_factory=list)     # per data symbol: dict of data bins, y, h, llrs
+    requests: list = field(default_factory=list)    # (source, kind, value) of corrections made
+    exact: bool = True
+    decision: dict = None
+    ends: int = 0                                   # sample after the last data sample
+
+
+def conditioned(adc_i, adc_q, registers):
+    """Conditioner output of every chain: int (chains, T, 2); disabled chains are zero."""
+    samples = np.stack([adc_i, adc_q], axis=-1).astype(np.int64)
+    enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    out = np.zeros_like(samples)
+    for chain in range(samples.shape[0]):
+        if (enabled >> chain) & 1:
+            out[chain] = cond.condition(samples[chain], registers, chain)
+    return out
+
+
+def v_words_as_written(tables, nlog2):
+    """The V words a burst of size N reads: those written for the set's own size."""
+    written = getattr(tables, "v_nlog2", nlog2)
+    if written < nlog2:
+        raise ValueError("V words written for N=%d cannot serve N=%d" % (1 << written, 1 << nlog2))
+    return [tables.v_word(index, written) for index in range((1 << nlog2) // 4)]
+
+
+def corrections_can_land(descriptor):
+    """True when a correction made during the burst could reach one of its own later windows.
+
+    The FFT moves one step per window sample (and per empty slot between
+    windows), so the full-band preamble's results, the earliest corrections,
+    cannot come back before about FFT_LATENCY / (N + CP) more windows have
+    entered. The model is exact only for bursts with no more data windows.
+    """
+    return descriptor.ndata > FFT_LATENCY // (descriptor.n + descriptor.cp)
+
+
+def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx"):
+    """Receive one legal descriptor's window from conditioned samples (chains, T, 2)."""
+    shadow = registers.shadow
+    n = descriptor.n
+    nlog2 = descriptor.nlog2
+    cp = descriptor.cp
+    pairs = min(max(descriptor.pairs, 1), 5)
+    span = ctrl.span_of(descriptor, shadow["SPAN"])
+    late, open_time, nothing_left = ctrl.opening(arm_time, descriptor)
+    result = FixedResult(descriptor.tag, defs.MCH_STATUS_OK)
+    if nothing_left:
+        result.status = defs.MCH_STATUS_LATE
+        return result
+
+    # acquisition
+    begin = arm_time - first_time
+    metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains)
+    decision = dcor.decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs,
+                           descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
+                           shadow["THRESH"], late)
+    result.decision = decision
+    result.peak = decision["peak"]
+    if not decision["found"]:
+        result.status = defs.MCH_STATUS_TIMEOUT
+        return result
+    result.flags = decision["flags"]
+    result.timing = decision["timing"]
+    result.frac = frac.estimate(decision["lags"], decision["timing"], nlog2, cp, pairs, descriptor.space,
+                                descriptor.start, descriptor.dopp, descriptor.ramp, shadow["FRAC_WEIGHTS"])
+
+    # windows through the derotator and the FFT
+    rotator = derot.Derotator(descriptor.dopp, descriptor.ramp, result.frac, nlog2)
+    symbol = n + cp
+
+    def spectrum(start):
+        column = start - first_time
+        window = samples[:, column:column + n]
+        if window.shape[1] < n:
+            raise ValueError("tag %d: window at %d runs past the samples" % (descriptor.tag, start))
+        rotated, _epoch = rotator.window(window, start - descriptor.start)
+        return fft.fft_natural(rotated, nlog2)
+
+    short = spectrum(result.timing)
+    full = spectrum(result.timing + symbol)
+    words = v_words_as_written(tables, nlog2)
+    b_values = ioff.b_metric(short, full, words, nlog2, descriptor.chains)
+    result.g = ioff.decide(b_values)
+    result.flags |= ioff.flags(result.g, result.frac)
+
+    estimate = chest.channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, result.g,
+                                  shadow)
+    result.fine = estimate["fine"]
+    if estimate["fine_shift"]:
+        result.flags |= 1 << defs.MCH_FLAG_FINE_SHIFT
+        result.requests.append(("full", "fine", estimate["shift"]))
+    result.noise = [int(value) for value in estimate["nv"]] + [0] * (defs.MCH_CHAINS - len(estimate["nv"]))
+
+    # data symbols
+    channel = estimate["hs"]
+    snapshots = [channel, channel]
+    drift_history = []
+    state = track.LoopState()
+    bins = np.arange(n)
+    for index in range(descriptor.ndata):
+        start = result.timing + (2 + index) * symbol
+        received = spectrum(start)[:, (bins + 4 * result.g) % n]
+        classes = track.lattice(nlog2, descriptor.used, descriptor.pspace, tables.pattern, descriptor.pper, index)
+        drift_used = drift_history[index - 2] if index >= 2 else 0
+        slope = track.predicted_slope(drift_used, 0, nlog2)
+        offset = track.lattice_offset(tables.pattern, descriptor.pper, descriptor.pspace, index)
+        th, total_slope, r_m = track.pilot_estimate(received, snapshots[index], classes, tables.pilot_pn, nlog2,
+                                                    descriptor.used, descriptor.chains, slope, descriptor.pspace,
+                                                    offset)
+        corrected = track.correct(received, th, total_slope, nlog2)
+        frequency, request = track.loop_update(state, th, r_m, drift_used, 0, 0, nlog2, cp, result.g,
+                                               shadow["TRK_LOOP"], shadow["TRK_HYST"])
+        drift_history.append(state.drift)
+        if frequency is not None:
+            result.requests.append((index, "frequency", frequency))
+        if request is not None:
+            result.requests.append((index, "slip", request))
+        snapshots.append(channel)
+        updated = chest.output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"],
+                                    shadow["PILOT_BOOST"])
+        data = np.flatnonzero(classes == 1)
+        entry = dict(bins=data, y=corrected[:, data], h=updated[:, data])
+        if build == "rx":
+            entry["llrs"] = eqdm.llrs(corrected[:, data], updated[:, data], estimate["nv"], descriptor.chains,
+                                      descriptor.mod, shadow["LLR_SCALE"])
+        result.symbols.append(entry)
+        channel = updated
+    result.nsym = descriptor.ndata
+    result.slips = state.slips
+    result.stuffs = state.stuffs
+    result.ends = result.timing + n + (1 + descriptor.ndata) * symbol
+    if result.requests and corrections_can_land(descriptor):
+        result.exact = False
+    return result
+
+
+def output_beats(result, descriptor, build):
+    """(user, last, data word) beats of one burst on the LLR or symbol stream."""
+    if result.status != defs.MCH_STATUS_OK or not result.symbols:
+        return []
+    if build == "rx":
+        return eqdm.frame([entry["llrs"] for entry in result.symbols])
+    beats = []
+    header = 0
+    for chain in range(defs.MCH_CHAINS):
+        if (descriptor.chains >> chain) & 1:
+            header |= (result.noise[chain] & 0xFFFF) << (16 * chain)
+    beats.append(((1 << defs.MCH_OUT_USER_HEADER) | (1 << defs.MCH_OUT_USER_BURST_FIRST), 0, header))
+    for entry in result.symbols:
+        for position in range(len(entry["bins"])):
+            word = 0
+            for chain in range(defs.MCH_CHAINS):
+                if not (descriptor.chains >> chain) & 1:
+                    continue
+                y = int(pack_word(entry["y"][chain, position], defs.MCH_FFT_W))
+                h = int(pack_word(entry["h"][chain, position], defs.MCH_FFT_W))
+                word |= (y | (h << defs.MCH_CPLX_W)) << (2 * defs.MCH_CPLX_W * chain)
+            user = (1 << defs.MCH_OUT_USER_SYM_FIRST) if position == 0 else 0
+            beats.append((user, 0, word))
+    user, _last, word = beats[-1]
+    beats[-1] = (user, 1, word)
+    return beats

@@ -1,0 +1,123 @@
+"""Target measurements of the model: the bit-true chain and its floating twin on the same bursts.
+
+Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm [--bursts N] [--seed S] [--backoff Z]
+"""
+import argparse
+import sys
+
+import numpy as np
+
+from . import burst, channel, metrics, receiver_fixed, tables
+from .desc import Descriptor
+from .fixed import eqdm
+from .floating import chain as float_chain
+from .registers import Registers
+
+KINDS = {
+    # chains, snr, pairs, space, mod, taps, ppm
+    "timing4": dict(chains=4, snr=0.0, pairs=1, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
+    "timing1k5": dict(chains=1, snr=-3.0, pairs=5, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
+    "offset": dict(chains=1, snr=-3.0, pairs=1, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
+    "evm": dict(chains=1, snr=30.0, pairs=1, space=2, mod=3, taps=True, ppm=20.0, ndata=6),
+}
+
+
+def one_burst(kind, rng, seed, registers, nlog2=10):
+    """Draw one burst of the target's conditions and receive it with both chains."""
+    setting = KINDS[kind]
+    n = 1 << nlog2
+    cp = n // 8
+    table = tables.random_tables(seed, 8)
+    table.v_nlog2 = nlog2
+    numerology = burst.Numerology(nlog2=nlog2, cp=cp, used=n * 25 // 32 // 2 * 2, pairs=setting["pairs"],
+                                  space=setting["space"], ndata=setting["ndata"], mod=setting["mod"])
+    signal = burst.generate(numerology, table, rng)
+    mask = (1 << setting["chains"]) - 1
+    noise = 256.0 / 10 ** (setting["snr"] / 20)
+    length = (numerology.total_symbols() + 6) * (n + cp) + 4000
+    scene = channel.Scene(length, 0, 4, noise, seed)
+    arrival = 2000 + 2 * (n + cp)
+    position = arrival + signal.window_position()
+    window = 256
+    early = int(rng.integers(16, window - 16))
+    offset = float(rng.uniform(-34.0, 34.0))
+    descriptor = Descriptor(nlog2=nlog2, cp=cp, used=numerology.used, pairs=setting["pairs"],
+                            space=setting["space"] if setting["pairs"] > 1 else 0, ndata=setting["ndata"],
+                            mod=setting["mod"], win=window, start=position - early, chains=mask)
+    path = channel.Path(offset_spacings=offset, level=256.0, clock_ppm=setting["ppm"])
+    if setting["taps"]:
+        path.taps = channel.three_tap(rng)
+        path.chain_taps = {chain: channel.three_tap(rng) for chain in range(1, 4)}
+    scene.add_burst(signal, arrival, path, descriptor.start, mask)
+    real, imag = scene.digitize()
+    samples = receiver_fixed.conditioned(real, imag, registers)
+    fixed = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
+    floating = float_chain.receive(samples[..., 0] + 1j * samples[..., 1], 0, descriptor, registers, table, 0)
+    truth = dict(window=arrival + signal.last_short_window(), offset=offset, cp=cp, signal=signal,
+                 delay=max(delay for delay, _gain in path.taps))
+    return fixed, floating, truth
+
+
+def run(kind, bursts, seed, backoff=None):
+    registers = Registers()
+    for chain in range(4):
+        registers.cond[chain]["CTRL"] = 0x4008
+    if backoff is not None:
+        registers.shadow["BACKOFF"] = backoff
+    rng = np.random.default_rng(seed)
+    rows = []
+    for index in range(bursts):
+        rows.append(one_burst(kind, rng, seed * 100000 + index, registers))
+    return summarize(kind, rows)
+
+
+def summarize(kind, rows):
+    figures = {}
+    fixed_timing = [f.timing if f.status == 0 else None for f, _fl, _t in rows]
+    float_timing = [fl["timing"] if fl["status"] == 0 else None for _f, fl, _t in rows]
+    truths = [t for _f, _fl, t in rows]
+    figures["bursts"] = len(rows)
+    figures["fixed_timing_rate"] = np.mean([d is not None and metrics.timing_inside_cp(d, t["window"], t["cp"])
+                                            for d, t in zip(fixed_timing, truths)])
+    figures["float_timing_rate"] = np.mean([d is not None and metrics.timing_inside_cp(d, t["window"], t["cp"])
+                                            for d, t in zip(float_timing, truths)])
+    fixed_ok = [(f, t) for f, _fl, t in rows if f.status == 0]
+    figures["fixed_integer_correct"] = sum(metrics.integer_offset_correct(f.g, t["offset"], f.frac / 8192.0)
+                                           for f, t in fixed_ok)
+    fixed_fracs = [f.frac / 8192.0 for f, _t in fixed_ok]
+    float_rows = [(fl, t) for _f, fl, t in rows if fl["status"] == 0]
+    figures["fixed_frac_rms"] = metrics.fractional_rms_error(fixed_fracs, [t["offset"] for _f, t in fixed_ok])
+    figures["float_frac_rms"] = metrics.fractional_rms_error([fl["frac"] for fl, _t in float_rows],
+                                                             [t["offset"] for _fl, t in float_rows])
+    if kind == "evm":
+        fixed_points, float_points, references = [], [], []
+        for fixed, floating, truth in rows:
+            if fixed.status or floating["status"]:
+                continue
+            for index, entry in enumerate(fixed.symbols):
+                points, _gs, _lmax = eqdm.equalize(entry["y"], entry["h"], fixed.noise, 1)
+                fixed_points.append((points[:, 0] + 1j * points[:, 1]) / 8192.0)
+                float_points.append(floating["symbols"][index]["points"])
+                signal = truth["signal"]
+                references.append(signal.spectra[signal.numerology.first_data_symbol() + index,
+                                                 signal.data_bins[index]])
+        figures["fixed_evm_db"] = metrics.evm_db(fixed_points, references)
+        figures["float_evm_db"] = metrics.evm_db(float_points, references)
+    return figures
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m mchmodel.targets")
+    parser.add_argument("kind", choices=sorted(KINDS))
+    parser.add_argument("--bursts", type=int, default=20)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--backoff", type=int, default=None)
+    args = parser.parse_args(argv)
+    figures = run(args.kind, args.bursts, args.seed, args.backoff)
+    for key, value in figures.items():
+        print("%s=%s" % (key, value))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,440 @@
+"""Vector files for the testbenches, from a scenario file.
+
+Usage: python3 -m mchmodel.vectors SCENARIO --out DIR [--arith fixed|float] [--build rx|sync]
+"""
+import argparse
+import copy
+import json
+import os
+import sys
+
+import numpy as np
+
+from . import burst as burst_module
+from . import channel, defs, receiver_fixed, tables as tables_module
+from .desc import Descriptor, Report, to_hex
+from .fixed import ctrl, dcor
+from .floating import chain as float_chain, eqdm as float_eqdm
+from .registers import Registers
+from .tablewrites import table_writes
+
+BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndata=4, mod=0, pspace=8, pper=1,
+                      chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
+                      offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
+                      present=True, overrides={}, agc_steps=[], registers={})
+FRAC_TOLERANCE = 0.05
+
+
+def load_scenario(path):
+    with open(path) as handle:
+        return json.load(handle)
+
+
+class Built:
+    pass
+
+
+def _taps(spec, rng):
+    if spec is None:
+        return [(0, 1.0)]
+    if spec == "3tap":
+        return channel.three_tap(rng)
+    return [(int(delay), complex(gain[0], gain[1]) if isinstance(gain, list) else complex(gain))
+            for delay, gain in spec]
+
+
+def build(scenario):
+    """Place every burst, draw the tables and samples, and return the inputs and ground truth."""
+    rng = np.random.default_rng(scenario.get("seed", 1))
+    built = Built()
+    built.first_time = int(scenario.get("first_time", 1000))
+    built.registers = Registers()
+    for name, value in scenario.get("registers", {}).items():
+        built.registers.shadow[name] = int(value)
+    built.registers.ctrl = int(scenario.get("ctrl", defs.MCH_CTRL_RESET))
+    for chain in range(defs.MCH_CHAINS):
+        built.registers.cond[chain]["CTRL"] = int(scenario.get("cond_ctrl", 0x4008))
+
+    pattern_max = int(scenario.get("pattern_max", 8))
+    largest = [8, 8]
+    for spec in scenario["bursts"]:
+        tset = int(spec.get("tset", 0))
+        largest[tset] = max(largest[tset], int(spec.get("nlog2", BURST_DEFAULTS["nlog2"])))
+    built.table_nlog2 = [int(value) for value in scenario.get("table_nlog2", largest)]
+    built.tables = [tables_module.random_tables(scenario.get("tables_seed", 7) + tset, pattern_max)
+                    for tset in range(2)]
+    for tset in range(2):
+        built.tables[tset].v_nlog2 = built.table_nlog2[tset]
+    for tset, entries in scenario.get("patterns", {}).items():
+        built.tables[int(tset)].pattern[:len(entries)] = entries
+
+    time = built.first_time + int(scenario.get("lead", 2048))
+    placements = []
+    for index, spec in enumerate(scenario["bursts"]):
+        spec = dict(BURST_DEFAULTS, **spec)
+        numerology = burst_module.Numerology(
+            nlog2=spec["nlog2"], cp=spec["cp"], used=spec["used"], pairs=spec["pairs"], space=spec["space"],
+            ndata=spec["ndata"], mod=spec["mod"], pspace=spec["pspace"], pper=spec["pper"],
+            pilot_boost=built.registers.shadow["PILOT_BOOST"] / 16384.0)
+        signal = burst_module.generate(numerology, built.tables[spec["tset"]], rng)
+        if index:
+            time += spec["gap"]
+        arrival = time
+        position = arrival + signal.window_position()
+        descriptor = Descriptor(
+            tag=spec["tag"] if spec["tag"] is not None else index + 1, nlog2=spec["nlog2"],
+            chains=spec["chains"], mod=spec["mod"], tset=spec["tset"], preset=spec["preset"],
+            pairs=spec["pairs"], cp=spec["cp"], win=spec["win"], space=spec["space"] if spec["pairs"] > 1 else 0,
+            start=position - spec["early"], ndata=spec["ndata"], used=spec["used"], pspace=spec["pspace"],
+            pper=spec["pper"], gain=spec["gain"], dopp=spec["dopp"], ramp=spec["ramp"])
+        for name, value in spec["overrides"].items():
+            setattr(descriptor, name, value)
+        path = channel.Path(offset_spacings=spec["offset"], dopp=spec["dopp"], ramp=spec["ramp"],
+                            ramp_error=spec["ramp_error"], clock_ppm=spec["ppm"], taps=_taps(spec["taps"], rng),
+                            level=spec["level"])
+        if spec["taps"] == "3tap":
+            path.chain_taps = {chain: channel.three_tap(rng) for chain in range(1, defs.MCH_CHAINS)}
+        placements.append(dict(spec=spec, burst=signal, arrival=arrival, descriptor=descriptor, path=path))
+        time = arrival + signal.length
+
+    built.length = time + int(scenario.get("tail", 4096)) - built.first_time
+    # one noise floor for the scene, set by the weakest burst, and each noisy burst scaled to its own SNR
+    noisy = [p for p in placements if p["spec"]["snr_db"] is not None]
+    noise_rms = 0.0
+    if noisy:
+        weakest = min(noisy, key=lambda p: p["spec"]["snr_db"])
+        noise_rms = weakest["spec"]["level"] / 10 ** (weakest["spec"]["snr_db"] / 20)
+        for placement in noisy:
+            placement["path"].level = noise_rms * 10 ** (placement["spec"]["snr_db"] / 20)
+    scene = channel.Scene(built.length, built.first_time, defs.MCH_CHAINS, noise_rms, scenario.get("seed", 1))
+    for placement in placements:
+        if placement["spec"]["present"]:
+            scene.add_burst(placement["burst"], placement["arrival"], placement["path"],
+                            placement["descriptor"].start, placement["spec"]["chains"])
+        for offset, gain_db in placement["spec"]["agc_steps"]:
+            scene.add_gain_step(placement["arrival"] + offset, gain_db)
+    built.adc_i, built.adc_q = scene.digitize()
+    built.placements = placements
+    return built
+
+
+ARM_LATENCY = ctrl.ARM_LATENCY + 1
+FRAC_LATENCY = 33
+OUTPUT_LATENCY = 4144 + 600
+SLOT_MARGIN = 2000
+
+
+def decision_time(descriptor, registers, open_time):
+    """Estimated sample time of the window's decision at the controller."""
+    span = ctrl.span_of(descriptor, registers.shadow["SPAN"])
+    shape = dcor.geometry(open_time, descriptor.nlog2, descriptor.cp, descriptor.win, descriptor.pairs,
+                          descriptor.space, span)
+    return (shape["base"] + (shape["pairs"] - 1) * shape["delta"] + shape["length"] - 1
+            + max(span // 2 + 60, 74) + FRAC_LATENCY + 2)
+
+
+class Outcome:
+    """One descriptor's model result with the controller's timing estimates."""
+
+    def __init__(self, placement, result, capture, ready):
+        self.placement = placement
+        self.result = result
+        self.capture = capture
+        self.ready = ready          # estimated time the report is complete
+        self.accepted = None
+        self.ctx = None
+        self.ctx_certain = True
+
+
+def run_model(built, arith, build_name="rx"):
+    """Receive every descriptor in order, the way the controller serves them."""
+    registers = copy.deepcopy(built.registers)
+    samples = receiver_fixed.conditioned(built.adc_i, built.adc_q, registers)
+    complex_samples = samples[..., 0] + 1j * samples[..., 1]
+    outcomes = []
+    capture = built.first_time
+    previous_capture = None
+    built.timed_writes = []
+    for placement in built.placements:
+        descriptor = placement["descriptor"]
+        updates = placement["spec"]["registers"]
+        if updates:
+            if previous_capture is None:
+                raise ValueError("tag %d: put the first window's registers at the top level" % descriptor.tag)
+            registers = copy.deepcopy(registers)
+            when = previous_capture + TIMED_WRITE_DELAY
+            if capture - when < TIMED_WRITE_DELAY:
+                raise ValueError("tag %d: no safe time for its register writes" % descriptor.tag)
+            for name, value in updates.items():
+                registers.shadow[name] = int(value)
+                built.timed_writes.append((when, registers.shadow_address(name), int(value)))
+        previous_capture = capture
+        tables = built.tables[descriptor.tset]
+        arm = capture + ARM_LATENCY
+        if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
+            result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_INVALID)
+            outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
+            capture += ARM_LATENCY + 1
+            continue
+        late, open_time, nothing_left = ctrl.opening(arm, descriptor)
+        span = ctrl.span_of(descriptor, registers.shadow["SPAN"])
+        if nothing_left:
+            result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_LATE)
+            outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
+            capture += ARM_LATENCY + 1
+            continue
+        if late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
+            raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
+                             % (descriptor.tag, descriptor.start, arm))
+        if arith == "fixed":
+            result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
+                                            build_name)
+        else:
+            result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
+                                                      tables, arm), descriptor)
+        decided = decision_time(descriptor, registers, open_time)
+        if result.status == defs.MCH_STATUS_OK:
+            ready = result.ends + OUTPUT_LATENCY + descriptor.n
+        else:
+            ready = decided
+        outcomes.append(Outcome(placement, result, capture, ready))
+        capture = decided + 1
+    assign_slots(outcomes)
+    return outcomes
+
+
+SAFE_ARMING = 64
+TIMED_WRITE_DELAY = 256
+
+
+def assign_slots(outcomes):
+    """Lowest free slot at each capture; a slot frees when its report is accepted, reports in order."""
+    free_at = [None] * defs.MCH_CTX_NUM
+    previous = 0
+    for outcome in outcomes:
+        choices = []
+        for slot in range(defs.MCH_CTX_NUM):
+            if free_at[slot] is None or free_at[slot] < outcome.capture:
+                choices.append(slot)
+        if not choices:
+            raise ValueError("tag %d: no free context slot in the model" % outcome.result.tag)
+        outcome.ctx = choices[0]
+        for slot in range(outcome.ctx + 1):
+            if free_at[slot] is not None and abs(free_at[slot] - outcome.capture) < SLOT_MARGIN:
+                outcome.ctx_certain = False
+        outcome.accepted = max(outcome.ready, previous) + 2
+        previous = outcome.accepted
+        free_at[outcome.ctx] = outcome.accepted
+
+
+def float_result(result, descriptor):
+    """The floating twin's results in the fixed result's form, rounded to report words."""
+    fixed = receiver_fixed.FixedResult(descriptor.tag, result["status"])
+    fixed.exact = False
+    fixed.peak = min(0xFFFF, int(round(result["peak"] * 4096)))
+    if result["status"] != defs.MCH_STATUS_OK:
+        return fixed
+    fixed.timing = int(result["timing"])
+    fixed.frac = int(round(result["frac"] * (1 << defs.MCH_FRAC_FRAC)))
+    fixed.g = result["g"]
+    fixed.fine = int(round(result["fine"] * (1 << defs.MCH_FINE_FRAC)))
+    fixed.nsym = descriptor.ndata
+    fixed.noise = [min(0xFFFF, int(round(value))) for value in result["nv"]]
+    fixed.ends = fixed.timing + descriptor.n + (1 + descriptor.ndata) * (descriptor.n + descriptor.cp)
+    for entry in result["symbols"]:
+        llrs = float_eqdm.llrs_linear(entry["points"], entry["gain"], descriptor.mod)
+        rows = np.zeros((len(entry["points"]), 8), dtype=np.int64)
+        rows[:, :llrs.shape[1]] = np.clip(np.round(llrs), -31, 31)
+        fixed.symbols.append(dict(bins=entry["bins"], llrs=rows,
+                                  y=np.zeros((4, len(entry["bins"]), 2), dtype=np.int64),
+                                  h=np.zeros((4, len(entry["bins"]), 2), dtype=np.int64)))
+    return fixed
+
+
+REPORT_ALL = (1 << 256) - 1
+
+
+def report_of(outcome):
+    """The report word and the mask of bits the model vouches for."""
+    result = outcome.result
+    descriptor = outcome.placement["descriptor"]
+    report = Report(tag=descriptor.tag, status=result.status)
+    if result.status == defs.MCH_STATUS_TIMEOUT:
+        report.peak = result.peak
+    elif result.status == defs.MCH_STATUS_OK:
+        report.ctx = outcome.ctx
+        report.g = result.g
+        report.flags = result.flags
+        report.peak = result.peak
+        report.timing = result.timing
+        report.frac = result.frac
+        report.fine = result.fine
+        report.nsym = result.nsym
+        report.slips = result.slips
+        report.stuffs = result.stuffs
+        report.nv = list(result.noise)
+    mask = REPORT_ALL
+    if not outcome.ctx_certain and result.status == defs.MCH_STATUS_OK:
+        mask &= ~field_mask("ctx")
+    if not result.exact:
+        for name in ("flags", "peak", "timing", "frac", "fine", "slips", "stuffs", "g"):
+            mask &= ~field_mask(name)
+        for chain in range(defs.MCH_CHAINS):
+            mask &= ~field_mask("nv%d" % chain)
+    return report, mask
+
+
+def truth_split(offset, result):
+    """(g, fractional part in [-2, 2)) of a true offset.
+
+    Within the tolerance of the wrap at +-2 both splits are right, and the
+    model's own g picks the one to expect.
+    """
+    fraction = ((offset + 2.0) % 4.0) - 2.0
+    step = int(round((offset - fraction) / 4))
+    near_wrap = abs(abs(fraction) - 2.0) < FRAC_TOLERANCE
+    if near_wrap and result.status == defs.MCH_STATUS_OK and result.g != step:
+        fraction = offset - 4 * result.g
+        step = result.g
+    return step, fraction
+
+
+def field_mask(name):
+    from .desc import RPT_FIELDS
+    lsb, width, _signed = RPT_FIELDS[name]
+    return ((1 << width) - 1) << lsb
+
+
+def write(built, outcomes, out, arith, build_name):
+    os.makedirs(out, exist_ok=True)
+
+    with open(os.path.join(out, "adc.txt"), "w") as handle:
+        handle.write("# time valid c0_i c0_q c1_i c1_q c2_i c2_q c3_i c3_q\n")
+        valid = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+        columns = np.stack([built.adc_i, built.adc_q], axis=1).reshape(2 * defs.MCH_CHAINS, -1).T
+        lines = ["%d %d %s\n" % (built.first_time + offset, valid, " ".join(str(v) for v in row))
+                 for offset, row in enumerate(columns.tolist())]
+        handle.writelines(lines)
+
+    with open(os.path.join(out, "regs.txt"), "w") as handle:
+        handle.write("# addr data\n")
+        writes = []
+        for tset in range(2):
+            writes += table_writes(built.tables[tset], tset, built.table_nlog2[tset])
+        writes += built.registers.writes()
+        for address, data in writes:
+            handle.write("%04x %08x\n" % (address, data))
+
+    with open(os.path.join(out, "regs_timed.txt"), "w") as handle:
+        handle.write("# time addr data\n")
+        for when, address, data in getattr(built, "timed_writes", []):
+            handle.write("%d %04x %08x\n" % (when, address, data))
+
+    with open(os.path.join(out, "desc.txt"), "w") as handle:
+        handle.write("# time desc\n")
+        for placement in built.placements:
+            handle.write("0 %s\n" % placement["descriptor"].hex())
+
+    exact = all(outcome.result.exact for outcome in outcomes) and arith == "fixed"
+    with open(os.path.join(out, "rpt.txt"), "w") as handle:
+        handle.write("# report mask\n")
+        for outcome in outcomes:
+            report, mask = report_of(outcome)
+            handle.write("%s %s\n" % (report.hex(), to_hex(mask)))
+
+    checks = []
+    for outcome in outcomes:
+        placement = outcome.placement
+        descriptor = placement["descriptor"]
+        result = outcome.result
+        signal = placement["burst"]
+        true_window = placement["arrival"] + signal.last_short_window()
+        step, fraction = truth_split(placement["spec"]["offset"], result)
+        if result.status == defs.MCH_STATUS_OK and placement["spec"]["present"]:
+            checks.append("%d %d %d %d %d %d %.4f %.4f" % (
+                descriptor.tag, result.status, step, descriptor.ndata, true_window - descriptor.cp + 1,
+                true_window, fraction - FRAC_TOLERANCE, fraction + FRAC_TOLERANCE))
+        else:
+            checks.append("%d %d 0 0 0 0 0 0" % (descriptor.tag, result.status))
+    with open(os.path.join(out, "rpt_check.txt"), "w") as handle:
+        handle.write("# tag status g nsym timing_lo timing_hi frac_lo frac_hi\n")
+        handle.write("\n".join(checks) + "\n")
+
+    name = "llr.txt" if build_name == "rx" else "sym.txt"
+    with open(os.path.join(out, name), "w") as out_handle, \
+            open(os.path.join(out, "bits.txt"), "w") as bit_handle:
+        if build_name == "rx":
+            out_handle.write("# user last data llr0 llr1 llr2 llr3 llr4 llr5 llr6 llr7\n")
+        else:
+            out_handle.write("# user last data\n")
+        bit_handle.write("# b0 b1 b2 b3 b4 b5 b6 b7 (-1 unused)\n")
+        for outcome in outcomes:
+            descriptor = outcome.placement["descriptor"]
+            signal = outcome.placement["burst"]
+            beats = receiver_fixed.output_beats(outcome.result, descriptor, build_name)
+            if not beats:
+                continue
+            bit_rows = []
+            if build_name == "sync":
+                bit_rows.append([-1] * 8)
+            for symbol_index, entry in enumerate(outcome.result.symbols):
+                for position in range(len(entry["bins"])):
+                    bits = [-1] * 8
+                    if outcome.placement["spec"]["present"] and symbol_index < len(signal.data_bits):
+                        row = signal.data_bits[symbol_index][position]
+                        bits[:len(row)] = [int(b) for b in row]
+                    bit_rows.append(bits)
+            for (user, last, word), bits in zip(beats, bit_rows):
+                if build_name == "rx":
+                    llrs = [int(((word >> (6 * i)) & 63) - (64 if (word >> (6 * i + 5)) & 1 else 0))
+                            for i in range(8)]
+                    out_handle.write("%d %d %012x %s\n" % (user, last, word, " ".join(str(v) for v in llrs)))
+                else:
+                    out_handle.write("%d %d %064x\n" % (user, last, word))
+                bit_handle.write(" ".join(str(b) for b in bits) + "\n")
+
+    truth = []
+    for outcome in outcomes:
+        placement = outcome.placement
+        signal = placement["burst"]
+        result = outcome.result
+        truth.append(dict(tag=placement["descriptor"].tag, present=placement["spec"]["present"],
+                          arrival=placement["arrival"],
+                          position=placement["arrival"] + signal.window_position(),
+                          last_short_window=placement["arrival"] + signal.last_short_window(),
+                          offset=placement["spec"]["offset"], cp=signal.numerology.cp,
+                          status=result.status, timing=result.timing, frac=result.frac, g=result.g,
+                          model_frac=result.frac / float(1 << defs.MCH_FRAC_FRAC), model_timing=result.timing,
+                          model_g=result.g,
+                          fine=result.fine, exact=result.exact, ctx=outcome.ctx, ctx_certain=outcome.ctx_certain,
+                          capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests]))
+    with open(os.path.join(out, "truth.json"), "w") as handle:
+        json.dump(truth, handle, indent=1)
+
+    last_time = built.first_time + built.length
+    with open(os.path.join(out, "meta.txt"), "w") as handle:
+        handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
+                     % (built.first_time, built.length, len(outcomes), build_name, int(exact),
+                        max([o.accepted for o in outcomes] + [last_time])))
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m mchmodel.vectors")
+    parser.add_argument("scenario")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--arith", choices=("fixed", "float"), default="fixed")
+    parser.add_argument("--build", choices=("rx", "sync"), default=None)
+    args = parser.parse_args(argv)
+    scenario = load_scenario(args.scenario)
+    build_name = args.build or scenario.get("build", "rx")
+    built = build(scenario)
+    try:
+        outcomes = run_model(built, args.arith, build_name)
+    except NotImplementedError as error:
+        sys.exit("vectors: the bit-true model cannot produce exact expectations yet (%s); "
+                 "use --arith float for approximate ones" % error)
+    write(built, outcomes, args.out, args.arith, build_name)
+
+
+if __name__ == "__main__":
+    main()
