@@ -33,6 +33,13 @@ rtl/fft/mch_fft_twiddle.v
 rtl/fft/mch_fft.v
 rtl/fft/mch_reorder.v
 rtl/ioff/mch_ioff.v
+rtl/chest/mch_chest_trig_rom.v
+rtl/chest/mch_chest_trig.v
+rtl/chest/mch_chest_setup.v
+rtl/chest/mch_chest_lane.v
+rtl/chest/mch_chest_pass.v
+rtl/chest/mch_chest_cordic.v
+rtl/chest/mch_chest_outp.v
 rtl/chest/mch_chest.v
 rtl/track/mch_track.v
 rtl/core/mch_core.v

@@ -1,4 +1,7 @@
-// Placeholder ports only: the unit body is not built yet.
+// Channel estimator: stores the full-band preamble, runs the channel pass once g
+// is known, reports fine timing and noise, and then serves the data symbols'
+// output passes. Channel store and per-burst state have two banks by burst
+// parity; a full-band preamble waits until its bank is free again.
 module mch_chest (
     clk,
     rst_n,
@@ -15,6 +18,7 @@ module mch_chest (
     chest_grid_rd_en,
     chest_grid_rd_addr,
     chest_grid_rd_data,
+    chest_grid_release,
     chest_x1_set,
     chest_x1_addr,
     chest_x1_data,
@@ -24,6 +28,9 @@ module mch_chest (
     chest_pn_set,
     chest_pn_addr,
     chest_pn_data,
+    chest_pat_set,
+    chest_pat_addr,
+    chest_pat_data,
     chest_ctx_id,
     chest_ctx_rec,
     chest_go_valid,
@@ -61,7 +68,8 @@ module mch_chest (
     chest_res_flags
 );
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -78,6 +86,7 @@ module mch_chest (
   output wire chest_grid_rd_en;
   output wire [MCH_GRID_W-1:0] chest_grid_rd_addr;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_grid_rd_data;
+  output reg chest_grid_release;
   output wire chest_x1_set;
   output wire [MCH_TBL_X1_AW-1:0] chest_x1_addr;
   input wire [MCH_QPSK_W-1:0] chest_x1_data;
@@ -87,13 +96,16 @@ module mch_chest (
   output wire chest_pn_set;
   output wire [MCH_TBL_PN_AW-1:0] chest_pn_addr;
   input wire [MCH_TBL_PN_DW-1:0] chest_pn_data;
+  output wire chest_pat_set;
+  output wire [MCH_TBL_PAT_AW-1:0] chest_pat_addr;
+  input wire [MCH_PAT_W-1:0] chest_pat_data;
   output wire [MCH_CTX_W-1:0] chest_ctx_id;
   input wire [MCH_CTX_REC_W-1:0] chest_ctx_rec;
-  output wire chest_go_valid;
-  output wire [MCH_CTX_W-1:0] chest_go_ctx;
-  output wire chest_fine_valid;
-  output wire [MCH_CTX_W-1:0] chest_fine_ctx;
-  output wire [MCH_SHIFT_W-1:0] chest_fine_delta;
+  output reg chest_go_valid;
+  output reg [MCH_CTX_W-1:0] chest_go_ctx;
+  output reg chest_fine_valid;
+  output reg [MCH_CTX_W-1:0] chest_fine_ctx;
+  output reg [MCH_SHIFT_W-1:0] chest_fine_delta;
   output wire chest_snap_valid;
   output wire chest_snap_bank;
   output wire chest_snap_odd;
@@ -117,46 +129,648 @@ module mch_chest (
   output wire chest_out_first;
   output wire chest_out_last;
   output wire [MCH_TAG_W-1:0] chest_out_tag;
-  output wire chest_res_valid;
-  output wire [MCH_CTX_W-1:0] chest_res_ctx;
-  output wire [MCH_FINE_W-1:0] chest_res_fine;
-  output wire [MCH_CHAINS*MCH_NV_W-1:0] chest_res_nv;
-  output wire [MCH_FLAGS_W-1:0] chest_res_flags;
+  output reg chest_res_valid;
+  output reg [MCH_CTX_W-1:0] chest_res_ctx;
+  output reg [MCH_FINE_W-1:0] chest_res_fine;
+  output reg [MCH_CHAINS*MCH_NV_W-1:0] chest_res_nv;
+  output reg [MCH_FLAGS_W-1:0] chest_res_flags;
 
-  assign chest_in_ready = 0;
-  assign chest_grid_rd_en = 0;
-  assign chest_grid_rd_addr = 0;
-  assign chest_x1_set = 0;
-  assign chest_x1_addr = 0;
-  assign chest_x2_set = 0;
-  assign chest_x2_addr = 0;
-  assign chest_pn_set = 0;
-  assign chest_pn_addr = 0;
-  assign chest_ctx_id = 0;
-  assign chest_go_valid = 0;
-  assign chest_go_ctx = 0;
-  assign chest_fine_valid = 0;
-  assign chest_fine_ctx = 0;
-  assign chest_fine_delta = 0;
-  assign chest_snap_valid = 0;
-  assign chest_snap_bank = 0;
-  assign chest_snap_odd = 0;
-  assign chest_snap_idx = 0;
-  assign chest_snap_data = 0;
-  assign chest_cy_ready = 0;
-  assign chest_out_valid = 0;
-  assign chest_out_y = 0;
-  assign chest_out_h = 0;
-  assign chest_out_nv = 0;
-  assign chest_out_class = 0;
-  assign chest_out_bin = 0;
-  assign chest_out_first = 0;
-  assign chest_out_last = 0;
-  assign chest_out_tag = 0;
-  assign chest_res_valid = 0;
-  assign chest_res_ctx = 0;
-  assign chest_res_fine = 0;
-  assign chest_res_nv = 0;
-  assign chest_res_flags = 0;
+  localparam integer DESC = MCH_CTX_DESC_LSB;
+  localparam integer SHD = MCH_CTX_SHD_LSB;
+  localparam [1:0] BS_IDLE = 2'd0;
+  localparam [1:0] BS_KICK = 2'd1;
+  localparam [1:0] BS_PASS = 2'd2;
+  localparam [1:0] BS_FINE = 2'd3;
+
+  integer c;
+
+  // beat decode
+  wire [MCH_CTX_W-1:0] in_ctx = chest_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  wire [MCH_KIND_W-1:0] in_kind = chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W];
+  wire in_bad = chest_in_tag[MCH_TAG_BAD_BIT];
+  wire in_agc = chest_in_tag[MCH_TAG_AGC_BIT];
+  wire in_short = (in_kind == MCH_KIND_SHORT);
+  wire in_full = (in_kind == MCH_KIND_FULL);
+
+  // burst and bank state
+  reg parity_q;
+  reg [MCH_CTX_NUM-1:0] bank_of_ctx_q;
+  reg [1:0] bank_busy_q;
+  reg y_busy_q;
+  reg term_pend_q;
+  reg term_release_q;
+  reg term_bank_q;
+  reg [MCH_TAG_W-1:0] term_tag_q;
+  reg [1:0] out_count_q;
+
+  reg next_bank_q;
+  reg next_agc_q;
+  reg [MCH_CTX_REC_W-1:0] next_rec_q;
+  reg rec_grab_q;
+
+  wire short_first = chest_in_take & in_short & chest_in_first;
+  wire full_first = chest_in_take & in_full & chest_in_first & ~in_bad;
+  wire full_last = chest_in_take & in_full & chest_in_last & ~in_bad;
+  wire bad_end = chest_in_take & (in_short | in_full) & in_bad & chest_in_last;
+
+  assign chest_in_ready = rst_n & ~((in_short & chest_in_first & term_pend_q) |
+      (in_full & chest_in_first & (bank_busy_q[next_bank_q] | y_busy_q | term_pend_q)));
+
+  assign chest_ctx_id = in_ctx;
+
+  // active burst, taken over at its full-band preamble
+  reg [MCH_CTX_W-1:0] act_ctx_q;
+  reg act_bank_q;
+  reg act_short_ok_q;
+  reg act_full_agc_q;
+  reg act_stored_q;
+  reg act_have_g_q;
+  reg [MCH_G_W-1:0] act_g_q;
+  reg [MCH_NLOG2_W-1:0] act_nlog2_q;
+  reg [MCH_CP_W-1:0] act_cp_q;
+  reg [MCH_USED_W-1:0] act_used_q;
+  reg [MCH_CHAINS-1:0] act_mask_q;
+  reg act_tset_q;
+  reg [MCH_CHEST_DF_W-1:0] act_df_q;
+  reg [MCH_DESC_PPERIOD_W-1:0] act_period_q;
+  reg [MCH_CHEST_Z_W-1:0] act_z_q;
+  reg [MCH_BIN_W-1:0] act_thresh_q;
+  reg [MCH_CHEST_TAP_W-1:0] act_c1_q;
+  reg [MCH_CHEST_TAP_W-1:0] act_c2_q;
+  reg [MCH_CHEST_TAP_W-1:0] act_c3_q;
+  reg [MCH_CHEST_SHIFT_W-1:0] act_shift_q;
+  reg [MCH_CHEST_RHO_W-1:0] act_boost_q;
+  reg [1:0] bstate_q;
+
+  wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
+
+  // per-bank state read by the output pass
+  reg [2*MCH_NLOG2_W-1:0] bank_nlog2_q;
+  reg [2*MCH_CHEST_DF_W-1:0] bank_df_q;
+  reg [2*MCH_DESC_PPERIOD_W-1:0] bank_period_q;
+  reg [2*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] bank_pattern_q;
+  reg [2*MCH_CHEST_RHO_W-1:0] bank_rho_q;
+  reg [2*MCH_CHEST_SHIFT_W-1:0] bank_shift_q;
+  reg [2*MCH_CHAINS*MCH_NV_W-1:0] bank_nv_q;
+  reg [1:0] bank_tset_q;
+
+  // setup, pass and fine timing
+  wire setup_done;
+  wire setup_k_done;
+  wire signed [MCH_CHEST_W0_W-1:0] tap_c0;
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_a1;
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_a2;
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_a3;
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_b1;
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_b2;
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_b3;
+  wire signed [MCH_CHEST_K_W-1:0] rot_kr;
+  wire signed [MCH_CHEST_K_W-1:0] rot_ki;
+  wire [MCH_CHEST_RHO_W-1:0] setup_rho;
+  wire [3*MCH_CHEST_DF_W-1:0] lat_mod;
+  wire [3*MCH_CHEST_IDX_W-1:0] lat_div;
+  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] pattern;
+  reg setup_start_q;
+  reg g_start_q;
+  reg pass_start_q;
+  wire pass_busy;
+  wire pass_done;
+  wire [MCH_CHAINS*MCH_CHEST_NVACC_W-1:0] nv_acc;
+  wire signed [MCH_CHEST_T_W-1:0] slope_re;
+  wire signed [MCH_CHEST_T_W-1:0] slope_im;
+  wire cordic_done;
+  wire [MCH_FINE_W-1:0] cordic_fine;
+  wire cordic_shift;
+  wire [MCH_SHIFT_W-1:0] cordic_delta;
+  reg [MCH_CHAINS*MCH_NV_W-1:0] nv_q;
+
+  // output pass
+  wire outp_term_ack;
+  wire outp_end_valid;
+  wire outp_end_bank;
+  reg outp_init_q;
+
+  wire term_req = term_pend_q & (out_count_q == 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_q <= 1'b0;
+      bank_of_ctx_q <= {MCH_CTX_NUM{1'b0}};
+      bank_busy_q <= 2'b00;
+      y_busy_q <= 1'b0;
+      term_pend_q <= 1'b0;
+      term_release_q <= 1'b0;
+      term_bank_q <= 1'b0;
+      term_tag_q <= {MCH_TAG_W{1'b0}};
+      out_count_q <= 2'd0;
+      next_bank_q <= 1'b0;
+      next_agc_q <= 1'b0;
+      next_rec_q <= {MCH_CTX_REC_W{1'b0}};
+      rec_grab_q <= 1'b0;
+    end else begin
+      rec_grab_q <= short_first;
+      if (rec_grab_q) begin
+        next_rec_q <= chest_ctx_rec;
+      end
+
+      if (short_first) begin
+        next_bank_q <= parity_q;
+        next_agc_q <= in_agc;
+        parity_q <= ~parity_q;
+        bank_of_ctx_q[in_ctx] <= parity_q;
+      end
+
+      if (full_first) begin
+        bank_busy_q[next_bank_q] <= 1'b1;
+        y_busy_q <= 1'b1;
+      end
+
+      if (bad_end) begin
+        term_pend_q <= 1'b1;
+        term_tag_q <= chest_in_tag;
+        term_bank_q <= next_bank_q;
+        term_release_q <= in_full;
+        if (in_full) begin
+          bank_busy_q[next_bank_q] <= 1'b1;
+        end
+      end
+
+      if (outp_term_ack) begin
+        term_pend_q <= 1'b0;
+        if (term_release_q) begin
+          bank_busy_q[term_bank_q] <= 1'b0;
+        end
+      end
+
+      if (outp_end_valid) begin
+        bank_busy_q[outp_end_bank] <= 1'b0;
+      end
+
+      if (cordic_done & ~outp_end_valid) begin
+        out_count_q <= out_count_q + 2'd1;
+      end else if (outp_end_valid & ~cordic_done) begin
+        out_count_q <= out_count_q - 2'd1;
+      end
+
+      if (cordic_done) begin
+        y_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // active burst registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_ctx_q <= {MCH_CTX_W{1'b0}};
+      act_bank_q <= 1'b0;
+      act_short_ok_q <= 1'b0;
+      act_full_agc_q <= 1'b0;
+      act_stored_q <= 1'b0;
+      act_have_g_q <= 1'b0;
+      act_g_q <= {MCH_G_W{1'b0}};
+      act_nlog2_q <= 4'd8;
+      act_cp_q <= {MCH_CP_W{1'b0}};
+      act_used_q <= {MCH_USED_W{1'b0}};
+      act_mask_q <= {MCH_CHAINS{1'b0}};
+      act_tset_q <= 1'b0;
+      act_df_q <= {MCH_CHEST_DF_W{1'b0}};
+      act_period_q <= {MCH_DESC_PPERIOD_W{1'b0}};
+      act_z_q <= {MCH_CHEST_Z_W{1'b0}};
+      act_thresh_q <= {MCH_BIN_W{1'b0}};
+      act_c1_q <= {MCH_CHEST_TAP_W{1'b0}};
+      act_c2_q <= {MCH_CHEST_TAP_W{1'b0}};
+      act_c3_q <= {MCH_CHEST_TAP_W{1'b0}};
+      act_shift_q <= {MCH_CHEST_SHIFT_W{1'b0}};
+      act_boost_q <= {MCH_CHEST_RHO_W{1'b0}};
+      setup_start_q <= 1'b0;
+    end else begin
+      setup_start_q <= full_first;
+      if (full_first) begin
+        act_ctx_q <= in_ctx;
+        act_bank_q <= next_bank_q;
+        act_short_ok_q <= ~next_agc_q;
+        act_full_agc_q <= in_agc;
+        act_stored_q <= 1'b0;
+        act_have_g_q <= 1'b0;
+        act_nlog2_q <= nrec[DESC+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+        act_cp_q <= nrec[DESC+MCH_DESC_CP_LSB+:MCH_CP_W];
+        act_used_q <= nrec[DESC+MCH_DESC_USED_LSB+:MCH_USED_W];
+        act_mask_q <= nrec[DESC+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+        act_tset_q <= nrec[DESC+MCH_DESC_TSET_BIT];
+        act_df_q <= nrec[DESC+MCH_DESC_PSPACE_LSB+:MCH_CHEST_DF_W];
+        act_period_q <= nrec[DESC+MCH_DESC_PPERIOD_LSB+:MCH_DESC_PPERIOD_W];
+        act_z_q <= nrec[SHD+32*MCH_SHD_BACKOFF+:MCH_CHEST_Z_W];
+        act_thresh_q <= nrec[SHD+32*MCH_SHD_FINE_THRESH+:MCH_BIN_W];
+        act_c1_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+:MCH_CHEST_TAP_W];
+        act_c2_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+16+:MCH_CHEST_TAP_W];
+        act_c3_q <= nrec[SHD+32*MCH_SHD_CE_FIR1+:MCH_CHEST_TAP_W];
+        act_shift_q <= nrec[SHD+32*MCH_SHD_CE_UPDATE+:MCH_CHEST_SHIFT_W];
+        act_boost_q <= nrec[SHD+32*MCH_SHD_PILOT_BOOST+:MCH_CHEST_RHO_W];
+      end
+      if (full_last) begin
+        act_stored_q <= 1'b1;
+      end
+      if (chest_g_valid && (chest_g_ctx == act_ctx_q) && y_busy_q && !act_have_g_q) begin
+        act_have_g_q <= 1'b1;
+        act_g_q <= chest_g;
+      end
+    end
+  end
+
+  // preamble store write, four beats a word
+  reg [1:0] beat_q;
+  reg [MCH_CHEST_WORD_W-1:0] coll_q[0:MCH_CHAINS-1];
+  wire full_beat = chest_in_take & in_full & ~in_bad;
+  wire [3:0] in_nlog2 = chest_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
+  wire [3:0] beat_lane_shift = in_nlog2 - 4'd2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_BIN_W-1:0] beat_lane_full = chest_in_bin >> beat_lane_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] beat_lane = beat_lane_full[1:0];
+  wire [MCH_CHEST_STORE_AW-1:0] beat_qmask = (10'd1 << beat_lane_shift) - 10'd1;
+  wire [MCH_CHEST_STORE_AW-1:0] beat_addr = chest_in_bin[MCH_CHEST_STORE_AW-1:0] & beat_qmask;
+  wire y_wr = full_beat & (beat_q == 2'd3);
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] y_wdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= 2'd0;
+    end else if (full_beat) begin
+      beat_q <= chest_in_first ? 2'd1 : beat_q + 2'd1;
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+      y_wdata[c*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W] = coll_q[c];
+      y_wdata[c*MCH_CHEST_WORD_W+beat_lane*MCH_CPLX_W+:MCH_CPLX_W] = chest_in_data[c*MCH_CPLX_W+:MCH_CPLX_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (full_beat) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        coll_q[c][beat_lane*MCH_CPLX_W+:MCH_CPLX_W] <= chest_in_data[c*MCH_CPLX_W+:MCH_CPLX_W];
+      end
+    end
+  end
+
+  wire pass_y_rd_en;
+  wire [MCH_CHEST_STORE_AW-1:0] pass_y_rd_addr;
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] y_rdata;
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_ystore
+      mch_ram_sp #(
+          .DEPTH(MCH_CHEST_STORE_DEPTH),
+          .WIDTH(MCH_CHEST_WORD_W),
+          .AW(MCH_CHEST_STORE_AW)
+      ) u_ystore (
+          .clk(clk),
+          .ram_en(y_wr | pass_y_rd_en),
+          .ram_we(y_wr),
+          .ram_addr(y_wr ? beat_addr : pass_y_rd_addr),
+          .ram_wdata(y_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
+          .ram_rdata(y_rdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
+      );
+    end
+  endgenerate
+
+  // burst setup
+  mch_chest_setup u_setup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .setup_start(setup_start_q),
+      .setup_nlog2(act_nlog2_q),
+      .setup_z(act_z_q[MCH_BIN_W-1:0]),
+      .setup_cp(act_cp_q),
+      .setup_df(act_df_q),
+      .setup_boost(act_boost_q),
+      .setup_c1(act_c1_q),
+      .setup_c2(act_c2_q),
+      .setup_c3(act_c3_q),
+      .setup_tset(act_tset_q),
+      .setup_pat_set(chest_pat_set),
+      .setup_pat_addr(chest_pat_addr),
+      .setup_pat_data(chest_pat_data),
+      .setup_g_start(g_start_q),
+      .setup_g(act_g_q),
+      .setup_done(setup_done),
+      .setup_k_done(setup_k_done),
+      .setup_c0(tap_c0),
+      .setup_a1(tap_a1),
+      .setup_a2(tap_a2),
+      .setup_a3(tap_a3),
+      .setup_b1(tap_b1),
+      .setup_b2(tap_b2),
+      .setup_b3(tap_b3),
+      .setup_kr(rot_kr),
+      .setup_ki(rot_ki),
+      .setup_rho(setup_rho),
+      .setup_lat_mod(lat_mod),
+      .setup_lat_div(lat_div),
+      .setup_pattern(pattern)
+  );
+
+  // burst sequencing: rotation, pass, fine timing
+  wire [MCH_PAT_W-1:0] off0 = pattern[0+:MCH_PAT_W];
+  wire [MCH_PAT_W-1:0] off1 = (act_period_q == 5'd1) ? pattern[0+:MCH_PAT_W] : pattern[MCH_PAT_W+:MCH_PAT_W];
+  wire [3:0] nv_shift = act_nlog2_q - 4'd4;
+
+  genvar nc;
+  generate
+    for (nc = 0; nc < MCH_CHAINS; nc = nc + 1) begin : g_nv
+      wire [MCH_CHEST_NVACC_W-1:0] nv_scaled = nv_acc[nc*MCH_CHEST_NVACC_W+:MCH_CHEST_NVACC_W] >> nv_shift;
+      always @(*) begin
+        if (!act_mask_q[nc]) begin
+          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {MCH_NV_W{1'b0}};
+        end else if (nv_scaled[MCH_CHEST_NVACC_W-1:MCH_NV_W] != {(MCH_CHEST_NVACC_W - MCH_NV_W) {1'b0}}) begin
+          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {MCH_NV_W{1'b1}};
+        end else if (nv_scaled[MCH_NV_W-1:0] == {MCH_NV_W{1'b0}}) begin
+          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {{(MCH_NV_W - 1) {1'b0}}, 1'b1};
+        end else begin
+          nv_q[nc*MCH_NV_W+:MCH_NV_W] = nv_scaled[MCH_NV_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bstate_q <= BS_IDLE;
+      g_start_q <= 1'b0;
+      pass_start_q <= 1'b0;
+      outp_init_q <= 1'b0;
+      chest_grid_release <= 1'b0;
+      chest_go_valid <= 1'b0;
+      chest_go_ctx <= {MCH_CTX_W{1'b0}};
+      chest_fine_valid <= 1'b0;
+      chest_fine_ctx <= {MCH_CTX_W{1'b0}};
+      chest_fine_delta <= {MCH_SHIFT_W{1'b0}};
+      chest_res_valid <= 1'b0;
+      chest_res_ctx <= {MCH_CTX_W{1'b0}};
+      chest_res_fine <= {MCH_FINE_W{1'b0}};
+      chest_res_nv <= {(MCH_CHAINS * MCH_NV_W) {1'b0}};
+      chest_res_flags <= {MCH_FLAGS_W{1'b0}};
+      bank_nlog2_q <= {(2 * MCH_NLOG2_W) {1'b0}};
+      bank_df_q <= {(2 * MCH_CHEST_DF_W) {1'b0}};
+      bank_period_q <= {(2 * MCH_DESC_PPERIOD_W) {1'b0}};
+      bank_pattern_q <= {(2 * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
+      bank_rho_q <= {(2 * MCH_CHEST_RHO_W) {1'b0}};
+      bank_shift_q <= {(2 * MCH_CHEST_SHIFT_W) {1'b0}};
+      bank_nv_q <= {(2 * MCH_CHAINS * MCH_NV_W) {1'b0}};
+      bank_tset_q <= 2'b00;
+    end else begin
+      g_start_q <= 1'b0;
+      pass_start_q <= 1'b0;
+      outp_init_q <= 1'b0;
+      chest_grid_release <= 1'b0;
+      chest_go_valid <= 1'b0;
+      chest_fine_valid <= 1'b0;
+      chest_res_valid <= 1'b0;
+      case (bstate_q)
+        BS_IDLE: begin
+          if (y_busy_q & act_stored_q & act_have_g_q & setup_done) begin
+            g_start_q <= 1'b1;
+            bstate_q  <= BS_KICK;
+          end
+        end
+        BS_KICK: begin
+          if (setup_k_done & ~g_start_q) begin
+            pass_start_q <= 1'b1;
+            bstate_q <= BS_PASS;
+            bank_nlog2_q[act_bank_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
+            bank_df_q[act_bank_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
+            bank_period_q[act_bank_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
+            bank_pattern_q[act_bank_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
+            bank_rho_q[act_bank_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
+            bank_shift_q[act_bank_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
+            bank_tset_q[act_bank_q] <= act_tset_q;
+          end
+        end
+        BS_PASS: begin
+          if (pass_done) begin
+            bstate_q <= BS_FINE;
+            chest_grid_release <= 1'b1;
+            bank_nv_q[act_bank_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= nv_q;
+            chest_res_nv <= nv_q;
+          end
+        end
+        default: begin
+          if (cordic_done) begin
+            bstate_q <= BS_IDLE;
+            outp_init_q <= 1'b1;
+            chest_go_valid <= 1'b1;
+            chest_go_ctx <= act_ctx_q;
+            chest_res_valid <= 1'b1;
+            chest_res_ctx <= act_ctx_q;
+            chest_res_fine <= cordic_fine;
+            chest_res_flags <= {MCH_FLAGS_W{1'b0}};
+            chest_res_flags[MCH_FLAG_AGC_SHORT_DROP] <= ~act_short_ok_q;
+            chest_res_flags[MCH_FLAG_AGC_FULL_INVALID] <= act_full_agc_q;
+            chest_res_flags[MCH_FLAG_FINE_SHIFT] <= cordic_shift;
+            chest_fine_valid <= cordic_shift;
+            chest_fine_ctx <= act_ctx_q;
+            chest_fine_delta <= cordic_delta;
+          end
+        end
+      endcase
+    end
+  end
+
+  // channel pass
+  wire outp_snap_next;
+  wire pass_h_wr_en;
+  wire [MCH_CHEST_STORE_AW-1:0] pass_h_wr_addr;
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] pass_h_wr_data;
+  wire pass_snap_valid;
+  wire pass_snap_odd;
+  wire [MCH_LATTICE_W-1:0] pass_snap_idx;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] pass_snap_data;
+
+  mch_chest_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass_start(pass_start_q),
+      .pass_nlog2(act_nlog2_q),
+      .pass_used(act_used_q),
+      .pass_mask(act_mask_q),
+      .pass_g(act_g_q),
+      .pass_short_ok(act_short_ok_q),
+      .pass_df(act_df_q),
+      .pass_off0(off0),
+      .pass_off1(off1),
+      .pass_lat_mod(lat_mod),
+      .pass_lat_div(lat_div),
+      .pass_c0(tap_c0),
+      .pass_c1(act_c1_q),
+      .pass_c2(act_c2_q),
+      .pass_c3(act_c3_q),
+      .pass_a1(tap_a1),
+      .pass_a2(tap_a2),
+      .pass_a3(tap_a3),
+      .pass_b1(tap_b1),
+      .pass_b2(tap_b2),
+      .pass_b3(tap_b3),
+      .pass_kr(rot_kr),
+      .pass_ki(rot_ki),
+      .pass_y_rd_en(pass_y_rd_en),
+      .pass_y_rd_addr(pass_y_rd_addr),
+      .pass_y_rd_data(y_rdata),
+      .pass_grid_rd_en(chest_grid_rd_en),
+      .pass_grid_rd_addr(chest_grid_rd_addr),
+      .pass_grid_rd_data(chest_grid_rd_data),
+      .pass_x1_addr(chest_x1_addr),
+      .pass_x1_data(chest_x1_data),
+      .pass_x2_addr(chest_x2_addr),
+      .pass_x2_data(chest_x2_data),
+      .pass_h_wr_en(pass_h_wr_en),
+      .pass_h_wr_addr(pass_h_wr_addr),
+      .pass_h_wr_data(pass_h_wr_data),
+      .pass_snap_block(outp_snap_next),
+      .pass_snap_valid(pass_snap_valid),
+      .pass_snap_odd(pass_snap_odd),
+      .pass_snap_idx(pass_snap_idx),
+      .pass_snap_data(pass_snap_data),
+      .pass_busy(pass_busy),
+      .pass_done(pass_done),
+      .pass_nv_acc(nv_acc),
+      .pass_slope_re(slope_re),
+      .pass_slope_im(slope_im)
+  );
+
+  assign chest_x1_set = act_tset_q;
+  assign chest_x2_set = act_tset_q;
+
+  mch_chest_cordic u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cordic_start(pass_done),
+      .cordic_re(slope_re),
+      .cordic_im(slope_im),
+      .cordic_nlog2(act_nlog2_q),
+      .cordic_z(act_z_q),
+      .cordic_thresh(act_thresh_q),
+      .cordic_done(cordic_done),
+      .cordic_fine(cordic_fine),
+      .cordic_shift(cordic_shift),
+      .cordic_delta(cordic_delta)
+  );
+
+  // channel store banks
+  wire outp_h_en;
+  wire outp_h_we;
+  wire outp_h_bank;
+  wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:1];
+  reg [1:0] rd_bank_pipe;
+
+  // The wrapper holds its read data until the next read, so the bank select
+  // follows reads only and lags them by the read latency.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_pipe <= 2'b00;
+    end else begin
+      rd_bank_pipe[0] <= (outp_h_en & ~outp_h_we) ? outp_h_bank : rd_bank_pipe[0];
+      rd_bank_pipe[1] <= rd_bank_pipe[0];
+    end
+  end
+
+  genvar bk;
+  generate
+    for (bk = 0; bk < 2; bk = bk + 1) begin : g_bank
+      wire pass_owns = pass_busy & (act_bank_q == bk);
+      wire outp_hits = outp_h_en & (outp_h_bank == bk);
+      wire bank_en = pass_owns ? pass_h_wr_en : outp_hits;
+      wire bank_we = pass_owns ? 1'b1 : outp_h_we;
+      wire [MCH_CHEST_STORE_AW-1:0] bank_addr = pass_owns ? pass_h_wr_addr : outp_h_addr;
+      wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] bank_wdata = pass_owns ? pass_h_wr_data : outp_h_wdata;
+      for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_chain
+        mch_ram_sp #(
+            .DEPTH(MCH_CHEST_STORE_DEPTH),
+            .WIDTH(MCH_CHEST_WORD_W),
+            .AW(MCH_CHEST_STORE_AW)
+        ) u_hstore (
+            .clk(clk),
+            .ram_en(bank_en),
+            .ram_we(bank_we),
+            .ram_addr(bank_addr),
+            .ram_wdata(bank_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
+            .ram_rdata(h_rdata[bk][ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
+        );
+      end
+    end
+  endgenerate
+
+  // output pass
+  wire outp_snap_valid;
+  wire outp_snap_bank;
+  wire outp_snap_odd;
+  wire [MCH_LATTICE_W-1:0] outp_snap_idx;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
+
+  mch_chest_outp u_outp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .outp_cy_valid(chest_cy_valid),
+      .outp_cy_ready(chest_cy_ready),
+      .outp_cy_data(chest_cy_data),
+      .outp_cy_bin(chest_cy_bin),
+      .outp_cy_class(chest_cy_class),
+      .outp_cy_first(chest_cy_first),
+      .outp_cy_last(chest_cy_last),
+      .outp_cy_tag(chest_cy_tag),
+      .outp_term_req(term_req),
+      .outp_term_tag(term_tag_q),
+      .outp_term_bank(term_bank_q),
+      .outp_term_ack(outp_term_ack),
+      .outp_bank_of_ctx(bank_of_ctx_q),
+      .outp_init_valid(outp_init_q),
+      .outp_init_bank(act_bank_q),
+      .outp_bank_nlog2(bank_nlog2_q),
+      .outp_bank_df(bank_df_q),
+      .outp_bank_period(bank_period_q),
+      .outp_bank_pattern(bank_pattern_q),
+      .outp_bank_rho(bank_rho_q),
+      .outp_bank_shift(bank_shift_q),
+      .outp_bank_nv(bank_nv_q),
+      .outp_bank_tset(bank_tset_q),
+      .outp_h_en(outp_h_en),
+      .outp_h_we(outp_h_we),
+      .outp_h_bank(outp_h_bank),
+      .outp_h_addr(outp_h_addr),
+      .outp_h_wdata(outp_h_wdata),
+      .outp_h_rdata(h_rdata[rd_bank_pipe[1]]),
+      .outp_pn_set(chest_pn_set),
+      .outp_pn_addr(chest_pn_addr),
+      .outp_pn_data(chest_pn_data),
+      .outp_snap_next(outp_snap_next),
+      .outp_snap_valid(outp_snap_valid),
+      .outp_snap_bank(outp_snap_bank),
+      .outp_snap_odd(outp_snap_odd),
+      .outp_snap_idx(outp_snap_idx),
+      .outp_snap_data(outp_snap_data),
+      .outp_end_valid(outp_end_valid),
+      .outp_end_bank(outp_end_bank),
+      .outp_out_valid(chest_out_valid),
+      .outp_out_ready(chest_out_ready),
+      .outp_out_y(chest_out_y),
+      .outp_out_h(chest_out_h),
+      .outp_out_nv(chest_out_nv),
+      .outp_out_class(chest_out_class),
+      .outp_out_bin(chest_out_bin),
+      .outp_out_first(chest_out_first),
+      .outp_out_last(chest_out_last),
+      .outp_out_tag(chest_out_tag)
+  );
+
+  // snapshot port: the channel pass waits while the output pass sends one
+  assign chest_snap_valid = outp_snap_valid | pass_snap_valid;
+  assign chest_snap_bank  = outp_snap_valid ? outp_snap_bank : act_bank_q;
+  assign chest_snap_odd   = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
+  assign chest_snap_idx   = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
+  assign chest_snap_data  = outp_snap_valid ? outp_snap_data : pass_snap_data;
 
 endmodule

@@ -1,0 +1,407 @@
+Channel estimator
+=================
+
+The channel estimator (``mch_chest``) turns the last preamble pair of a burst
+into a smoothed channel estimate H per chain and bin, estimates each chain's
+noise variance and the fine timing, and then keeps H up to date from the
+pilots of every data symbol while it hands each corrected data bin, with its
+H, to the equalizer or the sync-only formatter.
+
+We keep the full-band preamble in a preamble store as it leaves the FFT.
+Once the integer offset unit has found g, one channel pass over the band
+forms the least-squares estimate, combines it with the short preamble's at
+the grid bins, smooths it across frequency and writes it into the channel
+store. Data symbols then come back from tracking in natural order, and each
+one's output pass reads H, updates it from the symbol's pilots and writes it
+back. The channel store and the per-burst state have two banks, one per
+burst parity, so a new burst's channel pass never touches the estimate that
+the burst before it is still using.
+
+Conventions
+-----------
+
+Bin numbering, the FFT sign, the direction of the integer offset and the
+meaning of a QPSK table code are those of the integer offset document. In
+short, the subcarrier transmitted at bin k is received at bin (k + 4g) mod N,
+and a code b1 b0 is the point ((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2). All bins
+in this document are transmitted bins. A bin is used when its signed index
+s satisfies 1 <= abs(s) <= U/2, with U the descriptor's used band. The quarter
+of bin k is k >> (n - 2), with N = 2^n.
+
+H is referenced to the level of the full-band preamble, whose points have
+unit modulus. The short preamble's grid points carry twice that amplitude,
+because it puts the same power into a quarter of the bins, so its estimate
+is halved. Data points at unit average power are then equalized by H
+directly.
+
+Arithmetic helpers: ``>>`` is an arithmetic shift (floor), ``rnd(x, s)`` is
+``(x + 2^(s-1)) >> s``, and ``sat(x, w)`` clamps x to w-bit two's complement.
+Complex values are (re, im) = (I, Q), and every operation on them is done per
+component unless a product is written out.
+
+Per-burst setup
+---------------
+
+At the first beat of a burst's SHORT window the unit reads the burst's
+context record and keeps:
+
+==========  ==================================================================
+Value       Source
+==========  ==================================================================
+n, N        Descriptor ``nlog2``
+CP          Descriptor ``cp``
+U           Descriptor ``used``
+mask        Descriptor ``chains``
+Df          Descriptor ``pspace``
+P           Descriptor ``pper``
+tset        Descriptor ``tset``
+z           ``BACKOFF[15:0]``, signed, the timing back-off in samples
+c1, c2, c3  ``CE_FIR0[11:0]``, ``CE_FIR0[27:16]``, ``CE_FIR1[11:0]``, signed
+s           ``CE_UPDATE[3:0]``, the pilot update shift
+B           ``PILOT_BOOST[15:0]``, unsigned, the pilot level in units of 2^-14
+T           ``FINE_THRESH[11:0]``, unsigned
+==========  ==================================================================
+
+From these it derives, before the channel pass, the smoothing taps, the
+rotation of the short preamble, the reciprocal of the pilot level and the
+first two pilot offsets, as defined in the sections below.
+
+**Sine table.** Wherever this document needs cos and sin of an angle
+2*pi*e/4096 (e = 0 to 4,095), it uses the first-octant table, for i = 0 to
+512:
+
+* C[i] = floor(65536 * cos(2*pi*i/4096) + 0.5)
+* S[i] = floor(65536 * sin(2*pi*i/4096) + 0.5)
+
+With q = e >> 10 and r = e mod 1,024, take (c, t) = (C[r], S[r]) if
+r <= 512 and (S[1024 - r], C[1024 - r]) otherwise. Then (cos, sin) is
+(c, t), (-t, c), (-c, -t) or (t, -c) for q = 0, 1, 2 or 3. Both are 18-bit
+signed values with 16 fraction bits.
+
+Flow and banks
+--------------
+
+Bursts are numbered in the order their SHORT windows reach the FFT output,
+and burst number i uses bank b = i mod 2 (the first burst after reset uses
+bank 0). Each bank holds, per chain, a channel store of 4,096 bins and a
+noise variance, and the bank records which context uses it.
+
+A bank is busy from the first beat of its burst's FULL window until the
+burst's last output pass ends. The FULL window waits at the FFT output
+(``chest_in_ready`` low on its first beat) while any of these holds:
+
+* its bank is still busy, that is, the burst two before has not finished
+  its output, or
+* the channel pass of the previous burst has not finished, because there is
+  only one preamble store, or
+* a terminator beat of an earlier burst (see `Bad windows`_) has not been
+  sent yet.
+
+The first beat of a SHORT window also waits while such a terminator is
+pending, so at most one is ever queued.
+
+Every other beat is taken at once. The data symbols of a burst wait in the
+reorder buffer until ``chest_go_valid`` for the burst, so the output passes
+of one burst never overlap the channel pass of the same bank.
+
+Example: burst A (N = 4,096, bank 0) is followed by burst B (N = 256, bank
+1) and C (bank 0). B's FULL window enters at once and B's channel pass runs
+while A's last symbols are still leaving. C's FULL window waits until A's
+last output pass has ended, and then C's channel pass rewrites bank 0.
+
+Full-band preamble store
+------------------------
+
+The preamble store is a single-port RAM of 1,024 words per chain, four bins a
+word. Bin k of the FULL window goes to word k mod (N/4), lane k >> (n - 2)
+(lane l at bits [32l +: 32], {Q, I}). In the FFT's bit-reversed order the
+four bins of a word leave in four consecutive beats, so the unit collects
+them and writes one word every four beats. It relies on that order: the beats
+of a FULL window at output positions 4q to 4q + 3 must carry bins with one
+value of k mod (N/4). The window is stored as received, before g is known.
+
+Channel pass
+------------
+
+The pass starts when the burst's g has arrived (``chest_g_valid`` for its
+context) and the FULL window has been stored. It visits every transmitted
+bin k once, two bins per cycle, in two sweeps of N/4 steps. In sweep p and
+step w (0 to N/4 - 1) stream 0 takes bin k = w + p*N/4 and stream 1 takes bin
+k = w + (p + 2)*N/4, so each stream runs through one quarter in increasing
+order. For bin k the received bin is r = (k + 4g) mod N, read from word
+r mod (N/4), lane r >> (n - 2) of the preamble store.
+
+For every chain c in the mask and every bin k the pass computes, in order:
+
+**1. Full-band LS.** With Y2 the stored bin r and b1 b0 the X2 code of bin
+k:
+
+* u.re = (1 - 2 b0) Y2.re + (1 - 2 b1) Y2.im
+* u.im = (1 - 2 b0) Y2.im - (1 - 2 b1) Y2.re
+* F = rnd(u * 23170, 15), 17-bit
+
+**2. Short-preamble LS** (grid bins k = 4m only). With Y1 the grid store's
+bin for received grid index (m + g) mod (N/4) and b1 b0 the X1 code of grid
+index m, form v from Y1 as u was formed from Y2, and then
+
+* Sh.re = rnd(v.re * Kr - v.im * Ki, 16)
+* Sh.im = rnd(v.re * Ki + v.im * Kr, 16)
+
+with the burst's rotation K = exp(+j*theta) / (2 sqrt(2)):
+
+* e = (g * CP * 2^(14 - n)) mod 4,096, which is theta in units of
+  2*pi/4096
+* Kr = rnd(cos(e) * 23170, 16), Ki = rnd(sin(e) * 23170, 16)
+
+**3. Combined LS.** Hc = rnd(F + Sh, 1) at a used grid bin when the short
+preamble is not dropped (see `AGC steps`_), Hc = F at any other used bin,
+and Hc = 0 at unused bins. Hc is 17-bit.
+
+**4. Smoothing.** The centre tap is c0 = 1024 - 2 (c1 + c2 + c3), so the
+smoother has unit gain at DC. With phi = 2*pi*z/N and e_i = (i * z *
+2^(12 - n)) mod 4,096 for i = 1, 2, 3, the burst's rotated taps are
+
+* a_i = rnd(c_i * cos(e_i), 16), b_i = rnd(c_i * sin(e_i), 16)
+
+A neighbour k + i (i = -3 to 3, i not 0) counts when it is a used bin in
+the same quarter as k. A neighbour that does not count is taken as zero, and
+its c_abs(i) is added to the centre weight w0, which starts at c0. For the
+three pairs, with Hp = Hc[k + i] and Hm = Hc[k - i] (zero where they do not
+count), A = Hp + Hm and D = Hp - Hm:
+
+* acc.re = w0 * Hc.re + sum over i of (a_i * A.re + b_i * D.im)
+* acc.im = w0 * Hc.im + sum over i of (a_i * A.im - b_i * D.re)
+* Hs = sat(rnd(acc, 10), 16) at a used bin, and Hs = 0 elsewhere
+
+This is the FIR with taps c_i / 1024 applied after removing the timing ramp
+exp(+j*2*pi*k*z/N) and before restoring it: removal, smoothing and
+restoration together equal taps c_i * exp(-j*i*phi). The ramp comes from
+the window starting z samples inside the cyclic prefix. A missing neighbour
+replaced by the centre value in the ramp-free domain is the centre value
+with weight c_abs(i) here, which keeps the gain at the band edges, at DC and at
+the quarter boundaries, which the smoother never crosses. The default taps
+(c1, c2, c3) = (128, 64, 32) give c0 = 576, that is
+(32, 64, 128, 576, 128, 64, 32) / 1024.
+
+**5. Channel store.** Hs is written into the channel store of the burst's
+bank at bin k (word k >> 2, lane k mod 4, 1,024 words of four bins per chain).
+Chains outside the mask are written as zero.
+
+**6. Noise.** With e = sat(Hc - Hs, 16) at a used bin, the chain's sum
+acc_c gains (e.re^2 + e.im^2) >> 8 (36-bit sum). After the pass
+
+* nv_c = min(65535, max(1, acc_c >> (n - 4))) for chains in the mask and 0
+  for the others.
+
+nv_c is the residual power per bin, sum of abs(e)^2 over N, in units of 16 LSB^2. It
+is not corrected for the noise the smoother keeps, nor for the unused bins,
+so with the default taps it reads about 0.23 U/N of the noise variance of Y.
+
+**7. Fine timing.** For every chain in the mask and every bin k whose
+neighbour k - 1 is a used bin in the same quarter (k itself used), the
+40-bit sum T gains
+
+* ((F[k].re F[k-1].re + F[k].im F[k-1].im) >> 12,
+  (F[k].im F[k-1].re - F[k].re F[k-1].im) >> 12)
+
+After the pass the angle of T is found by a vectoring CORDIC:
+
+1. m = max(abs(T.re), abs(T.im)). If m = 0 the angle is 0. Otherwise with L the
+   bit length of m and sh = max(0, L - 15), x = T.re >> sh and
+   y = T.im >> sh.
+2. If x < 0, then x = -x, y = -y and a = -32768, otherwise a = 0.
+3. For i = 0 to 13, using the values before the step: if y >= 0 then
+   x = x + (y >> i), y = y - (x >> i), a = a + A[i], else
+   x = x - (y >> i), y = y + (x >> i), a = a - A[i], with
+   A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1
+   (A[i] = floor(65536 atan(2^-i) / (2 pi) + 0.5)).
+4. The angle is a wrapped to 16-bit two's complement, in 2^-16 cycles.
+
+The window lead is tau = angle * 2^(n - 8) (samples, 8 fraction bits),
+because a window that starts tau samples early gives H a ramp of
+exp(+j*2*pi*k*tau/N). The fine timing is fine = sat(tau - 256 z, 16), the
+amount by which the windows should move later. With r = rnd(fine, 8), the
+data windows are shifted when abs(r) > T: ``chest_fine_valid`` pulses with
+``chest_fine_delta`` = r (positive: later) and the flag ``fine_shift`` is
+set.
+
+**8. First snapshots.** The pilots of data symbol j sit at the used bins k
+with k mod Df = o_j, where o_j is the pattern table's entry j mod P taken
+modulo Df, and the lattice position of such a bin is k div Df. For j = 0 and
+1 the pass sends ``chest_snap`` with bank b, ``odd`` = j, ``idx`` = k div Df
+and the four chains' Hs. Snapshots leave in no particular order.
+
+**9. Results.** When the pass has ended, the last word has been written and
+the angle is known, the unit pulses ``chest_res_valid`` (fine, nv, flags),
+``chest_go_valid`` and, if the windows shift, ``chest_fine_valid``, all in
+the same cycle. The grid store is released to the integer offset unit
+(``ioff_grid_release``) in the cycle the pass ends. The pass takes N/2 + 12
+cycles of steps (a four-cycle prologue and a four-cycle flush after each
+sweep), and the results follow its last step by less than 64 cycles.
+
+Rotation of the short preamble
+------------------------------
+
+After fractional derotation a residual offset of +4g spacings is left, and
+the derotator's phase follows the absolute sample index, so the samples of
+a window starting at index t0 carry exp(+j*2*pi*4g*(t0 + n')/N). With the
+forward FFT the whole window gains exp(+j*2*pi*4g*t0/N). The FULL window
+starts N + CP samples after the SHORT one, so its phase leads by
+theta = 2*pi*4g*(N + CP)/N = 2*pi*4g*CP/N modulo 2*pi, and the short estimate
+is multiplied by exp(+j*theta) to align it with the full-band window. The
+mismatch of the opposite sign, 16*pi*g*CP/N, vanishes for CP = N/8 and N/4,
+but at N = 1,024, CP = 64 and g = 1 it is pi.
+
+Because CP is a multiple of 8, theta is a multiple of 2*pi/128 and e above
+is exact.
+
+Output pass
+-----------
+
+Each data symbol arrives from tracking on ``chest_cy`` with all its bins
+k = 0 to N-1 in order, already corrected for phase and timing, with class
+DATA, PILOT or NULL. The unit reads H of the burst's bank four bins at a
+time, and for each bin, per chain:
+
+1. Hr = the stored H[k].
+2. Snapshot. When k is used and k mod Df = o_(j+2), the unit sends
+   ``chest_snap`` with bank b, ``odd`` = j mod 2, ``idx`` = k div Df and Hr.
+   This is the snapshot tracking uses two symbols later, taken before this
+   symbol's own update. The write leaves three cycles after the bin was taken
+   on ``chest_cy``, whatever the backpressure on ``chest_out``, so the last
+   write for symbol j + 2 ends three cycles after the last bin of symbol j
+   was taken.
+3. Pilot delta. A running delta d, 17-bit, is set to zero at k = 0 and at
+   k = N/2. At a PILOT bin, with p = 1 - 2 PN[k] and the pilot reciprocal
+   rho:
+
+   * Hp = sat(rnd(Y * p * rho, 14), 17)
+   * d = sat(Hp - Hr, 17)
+
+4. Update. At a DATA or PILOT bin, Hn = sat(Hr + rnd(d, s), 16) when
+   s >= 1, and Hn = Hr when s = 0. At a NULL bin Hn = Hr.
+5. Output and write-back. The beat leaves on ``chest_out`` with Y, Hn, the
+   bank's nv, class, bin, first, last and tag, and Hn is written back.
+
+The pilot reciprocal is rho = min(65535, floor(2^28 / B)) for B >= 1, and
+rho = 0 for B = 0. It is found once per burst by a restoring division, 16
+quotient bits, one per cycle. With the default B = 0x5A82 (sqrt(2)) it is
+11,585.
+
+The delta holds from one pilot to the next in natural order, so every bin
+takes the correction of the nearest pilot at or below it in its half of the
+band, scaled by 2^-s. Bins below the first pilot of a half are not updated.
+
+A burst's output ends with the beat whose ``last`` is set and whose tag has
+the last-symbol bit or the bad bit. The bank is then released.
+
+AGC steps
+---------
+
+A SHORT window whose tag has the ``agc`` bit is dropped from the estimate
+(step 3 uses Hc = F at every bin) and the result carries
+``agc_short_drop``. A FULL window with the ``agc`` bit is used as it is,
+and the result carries ``agc_full_invalid``.
+
+Bad windows
+-----------
+
+A SHORT or FULL window whose tag has the bad bit ends its burst: nothing is
+stored and there is no pass, go or result. When every burst before it has
+ended its output, the unit sends one terminator beat on ``chest_out`` with
+that window's tag, class NULL, bin 0, first and last set, and zero data, and
+then releases the bank. A ``chest_cy`` beat whose tag has the bad bit passes
+to the output unchanged, with H and nv zero, and without touching the
+channel store.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``chest_in_ready`` and ``chest_cy_ready`` are low
+and no valid or pulse output is raised, so nothing is taken or sent. Reset
+clears every control register: the burst count starts again at bank 0, both
+banks are free and a pass, a pending terminator or a queued result is
+dropped. The RAM contents are kept, but a bank is always rewritten by a
+channel pass before an output pass reads it. The first cycle after release
+takes beats.
+
+Ports
+-----
+
+=========================  ======  =====  ==============================================
+Port                       Dir     Width  Meaning
+=========================  ======  =====  ==============================================
+``chest_in_*``             in             FFT beat, taken on ``chest_in_take``
+``chest_in_ready``         out     1      Low on a window's first beat that must wait
+``chest_g_valid/ctx/g``    in             Integer offset of a burst
+``chest_grid_rd_en/addr``  out     1/10   Grid store read (received grid index)
+``chest_grid_rd_data``     in      128    Grid word, two cycles later
+``chest_grid_release``     out     1      Pulse: done with the grid store
+``chest_x1_*``             out/in         X1 table read, grid index, 2-bit code
+``chest_x2_*``             out/in         X2 table read, word index, 32-bit word
+``chest_pn_*``             out/in         PN table read, word index, 32-bit word
+``chest_pat_*``            out/in         Pattern table read, entry, 5-bit offset
+``chest_ctx_id/rec``       out/in         Context read port
+``chest_go_*``             out            Pulse: the burst's data may flow
+``chest_fine_*``           out            Pulse: window shift, 12-bit signed
+``chest_snap_*``           out            Snapshot write: bank, odd, idx, four chains' H
+``chest_cy_*``             in/out         Corrected data bins, valid/ready
+``chest_out_*``            out/in         Output bins, valid/ready
+``chest_res_*``            out            Pulse: fine (16-bit), nv (4 x 16), flags
+=========================  ======  =====  ==============================================
+
+``chest_in_ready`` depends only on the offered beat's tag and first bit and
+on internal state. ``chest_snap`` has no ready: tracking takes every write.
+``chest_cy_ready`` is high when the output pipeline can take a beat.
+
+Memories
+--------
+
+========================  ============  =========  ===========
+Memory                    Words x bits  Instances  Wrapper
+========================  ============  =========  ===========
+Preamble store            1,024 x 128   4          single-port
+Channel store, two banks  1,024 x 128   8          single-port
+========================  ============  =========  ===========
+
+The preamble store is separate from the channel store because the two are
+written in different orders. A single-port RAM without a write mask can take
+the bit-reversed preamble only as words of bins k mod (N/4), while the output
+passes need words of four adjacent bins, so the pass reads one layout and
+writes the other.
+
+The channel pass writes one channel-store word per four cycles per stream,
+never more than one a cycle. An output pass reads one word per four bins and
+writes it back after its fourth bin, so reads and writes share the single
+port with a one-cycle write buffer.
+
+Limits
+------
+
+* Only the back-off z is removed before smoothing. The half sample that the
+  timing decision may round away is not in the context record, so it stays
+  on H as a small residual ramp.
+* The smoother does not reach across the quarter boundaries at N/4 and 3N/4,
+  so three bins on each side of them are smoothed one-sided.
+* The noise variance is not corrected for the smoother (see step 6).
+* The controller has one pattern read port, which tracking uses, so the core
+  ties ``chest_pat_data`` to zero for now. Every pattern entry then reads as
+  offset 0 in this unit, and the snapshots sit at k mod Df = 0 whatever the
+  pattern table holds. The unit bench drives the port from a real table.
+
+Tests
+-----
+
+The unit bench (``dv/unit/chest``) drives both units with the preamble
+windows in bit-reversed order and the data bins in natural order, under
+random stalls on every port, and compares every result bit for bit with the
+verification model. The noiseless cases that check the rotation use odd g of
+both signs at CP = N/16 and at a CP that is not a power of two (N = 256 with
+CP = 16 and g = 3, N = 1,024 with CP = 64 and g = ±1, and CP = 200 with
+g = 3 and -1). With a flat channel and no noise every used bin of H then
+equals the channel gain times the back-off ramp exp(+j*2*pi*(k + 4g)*z/N)
+within 1%, and the generator refuses vectors that do not, while the opposite
+rotation turns the grid bins' combined estimate by about 16*pi*g*CP/N. The
+hand-over case runs a burst of 1,024 points, then one of 256 points whose
+full-band preamble enters while the first burst is still leaving, and a third
+one that must wait for the first burst's bank.

@@ -1,0 +1,159 @@
+Integer offset search
+=====================
+
+The integer offset unit (``mch_ioff``) finds the integer part 4g of the
+carrier offset, in steps of four subcarrier spacings, from the last preamble
+pair of a burst. It follows the differential-PN search of 'Timing and
+frequency synchronization in ultra-high-speed OFDM links', section 3.1. The
+short preamble's grid bins are kept in a grid store as they leave the FFT.
+While the full-band preamble leaves the FFT, each of its grid bins is
+multiplied by the stored short-preamble bin, and the product is correlated
+against the relative sequence v for all 19 steps g = -9 to 9 at once. The
+step with the largest correlation is sent to the reorder buffer, the channel
+estimator, tracking and the burst controller.
+
+The unit sees every FFT output beat, but only windows of kind SHORT and FULL
+concern it. Data windows pass with ``ioff_in_ready`` high.
+
+Conventions
+-----------
+
+Bins are numbered by the natural FFT index k = 0 to N-1, and the signed index
+is k for k < N/2 and k - N otherwise. The FFT is the forward transform (the
+kernel is exp(-j*2*pi*k*n/N)). A residual carrier offset of +4g spacings
+moves the subcarrier transmitted at bin k to the received bin (k + 4g) mod N.
+The grid index of a bin k = 4m is m (0 to N/4 - 1).
+
+A QPSK table code is two bits b1 b0. It stands for the unit-modulus point
+((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2), so code 0 is (1 + j)/sqrt(2) and
+code 3 is (-1 - j)/sqrt(2). Bit 0 gives the sign of I and bit 1 the sign of Q.
+
+The quarter-turn index of a QPSK code is 0 for code 0, 1 for code 1, 2 for
+code 3 and 3 for code 2, so that a point equals exp(j*pi/4) * j^index.
+
+The relative sequence of grid index m is v[m] = x1[m] * conj(x2[4m]), where
+x1 is the short preamble's table (by grid index) and x2 the full-band table
+(by bin). Because both are QPSK, v[m] is one of 1, j, -1 and -j, and its
+2-bit code is the quarter-turn count c with v[m] = j^c, that is
+c = (index(x1[m]) - index(x2[4m])) mod 4.
+
+V table words
+-------------
+
+The V table of a table set holds one 38-bit word per received grid index p
+(0 to N/4 - 1). Its 2-bit field for step g (bits [2(g+9)+1 : 2(g+9)], as
+the register map gives) holds the code of v[(p - g) mod N/4]. The word
+therefore lists the 19 transmitted grid indices that can land on the
+received grid bin p, and one read per grid bin serves every hypothesis.
+Since the wrap is taken modulo N/4, a table set is written for one FFT size.
+Software may write any code where bin 4m is DC or a guard bin; those terms
+only add noise.
+
+Example: at N = 256 the word of p = 0 holds v[9] at g = -9, v[0] at g = 0
+and v[55] at g = 9.
+
+Operation
+---------
+
+**Short preamble.** Each beat of a SHORT window whose bin k is a multiple of
+four is written into the grid store at address m = k/4, all four chains in
+one 128-bit word (chain c at bits [32c +: 32] as {Q, I}). The grid store is
+a 1,024 x 128 single-port RAM. Beats of the other bins are ignored. A SHORT
+window waits at the FFT output (``ioff_in_ready`` low) while the grid store
+still holds the previous burst's short preamble for the channel estimator,
+that is from the last beat of a good FULL window until the channel estimator
+pulses ``ioff_grid_release``.
+
+At the first beat of a SHORT window the unit reads the burst's context
+record (through ``ioff_ctx_id``) and keeps its table set, chain mask and
+fractional offset for the FULL window that follows.
+
+**Full-band preamble.** For each beat of a FULL window with k = 4p, the unit
+reads the grid store at p and the V table at p (both return two cycles
+later) and forms, exactly:
+
+* P_c = Y1_c * conj(Y2_c) for every chain c in the burst's chain mask, with
+  Y1 the stored short-preamble bin and Y2 the beat's bin, 16-bit components,
+  and P_c = 0 for chains outside the mask. P_c.re = Y1.re*Y2.re +
+  Y1.im*Y2.im and P_c.im = Y1.im*Y2.re - Y1.re*Y2.im.
+* Z = (P_0 + P_1 + P_2 + P_3) >> 6, componentwise, where >> is an
+  arithmetic shift (floor). Z fits in 29 bits.
+* For every step g: B(g) = B(g) + Z * conj(j^c_g), with c_g the V field of
+  step g. Multiplying by conj(j^c) is exact: c = 0 keeps Z, c = 1 gives
+  (Z.im, -Z.re), c = 2 gives (-Z.re, -Z.im) and c = 3 gives (-Z.im, Z.re).
+
+B(g) is 40-bit signed per component and is cleared at the first beat of the
+FULL window. Every grid bin of the window contributes, including DC and guard
+bins. N/4 terms of 29 bits cannot overflow it.
+
+**Decision.** The grid bins are the first N/4 beats of the FULL window in
+bit-reversed order. Once the last of them (the N/4-th grid beat of the
+window) has been accumulated, the unit scans the 19 hypotheses in order
+g = -9, -8, ..., 9, one per cycle, with the metric
+
+    M(g) = max(abs(B.re), abs(B.im)) + (min(abs(B.re), abs(B.im)) >> 1)
+
+(41-bit unsigned). A hypothesis replaces the best one only if its metric is
+strictly larger, so a tie goes to the lower g. The result leaves as one
+``ioff_g_valid`` pulse within 40 cycles after the last grid beat was taken.
+That is before the FULL window's last beat, because 3N/4 beats of it remain,
+so g always reaches the reorder buffer, tracking and the channel estimator
+before any data symbol of the burst leaves the FFT.
+
+**Flags.** ``MCH_FLAG_G_EDGE`` is set when g is -9 or 9.
+``MCH_FLAG_OFFSET_RANGE`` is set when the total offset lies strictly
+outside ±34 spacings, computed exactly on the binding's fractional offset f
+(16-bit signed, 13 fraction bits) as abs(f + 4g * 2^13) > 34 * 2^13. No other
+flag bit is set.
+
+**Bad windows.** A SHORT or FULL window whose tag has the bad bit is taken
+at full rate and changes nothing: no grid write, no accumulation, no result.
+The channel estimator ends such a burst. An AGC step inside the windows
+(tag bit ``agc``) does not change the search.
+
+Reset
+-----
+
+While ``rst_n`` is low ``ioff_in_ready`` and ``ioff_g_valid`` are low.
+Reset drops a search in progress and returns the grid store from the
+channel estimator, whose own reset ends its pass. The first cycle after
+release takes beats.
+
+Ports
+-----
+
+========================  ======  =====  ===================================================
+Port                      Dir     Width  Meaning
+========================  ======  =====  ===================================================
+``ioff_in_take``          in      1      The FFT beat is taken by all four consumers
+``ioff_in_ready``         out     1      Low while a SHORT beat must wait for the grid store
+``ioff_in_data``          in      128    Four chains of {Q, I}, 16-bit
+``ioff_in_bin``           in      12     Natural bin index
+``ioff_in_first/last``    in      1      First and last beat of a window
+``ioff_in_tag``           in      tag    Window tag
+``ioff_v_set/addr``       out     1/10   V table read: table set and grid index
+``ioff_v_data``           in      38     V word, two cycles after the address
+``ioff_ctx_id/rec``       out/in         Context read port
+``ioff_grid_rd_en/addr``  in      1/10   Grid store read by the channel estimator
+``ioff_grid_rd_data``     out     128    Grid word, two cycles after the address
+``ioff_grid_release``     in      1      The channel estimator is done with the grid store
+``ioff_g_valid``          out     1      Result pulse
+``ioff_g_ctx``            out     ctx    Context of the burst
+``ioff_g``                out     5      g, two's complement, -9 to 9
+``ioff_g_flags``          out     16     ``g_edge`` and ``offset_range`` at their flag bits
+========================  ======  =====  ===================================================
+
+``ioff_in_ready`` depends only on the kind field of ``ioff_in_tag`` and on
+internal state, never on ``ioff_in_take``. The grid store's single port is
+shared: the channel estimator reads it only between ``ioff_g_valid`` and
+``ioff_grid_release`` of a burst, while the unit itself neither writes nor
+reads it. The checker asserts this.
+
+Timing
+------
+
+A read of the grid store by the channel estimator returns data exactly two
+cycles after ``ioff_grid_rd_en``. The FULL window's accumulation runs at one
+beat per cycle with no stall of its own. The decision takes 19 cycles of
+scan plus the pipeline, well inside the 3N/4 beats of non-grid bins that
+follow in the same window, so the unit never stalls a FULL window.

@@ -1,0 +1,59 @@
+// Bound checker of the integer offset unit: grid store sharing, lending and results
+module mch_ioff_chk (
+    clk,
+    rst_n,
+    ioff_in_take,
+    ioff_in_ready,
+    ioff_in_tag,
+    ioff_g_valid,
+    ioff_g,
+    grid_write,
+    grid_own_read,
+    grid_lend_read,
+    grid_held
+);
+
+  `include "mch_all.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ioff_in_take;
+  input wire ioff_in_ready;
+  input wire [MCH_TAG_W-1:0] ioff_in_tag;
+  input wire ioff_g_valid;
+  input wire [MCH_G_W-1:0] ioff_g;
+  input wire grid_write;
+  input wire grid_own_read;
+  input wire grid_lend_read;
+  input wire grid_held;
+
+  wire in_short = (ioff_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
+
+  // one user of the single-port grid store a cycle
+  a_grid_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(grid_write && grid_own_read) && !(grid_write && grid_lend_read) && !(grid_own_read && grid_lend_read));
+
+  // a short preamble never overwrites a lent grid store
+  a_short_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) (ioff_in_take && in_short) |-> !grid_held);
+
+  // the channel estimator reads only while the store is lent
+  a_lend_read :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_lend_read |-> grid_held);
+
+  // results are single pulses inside the search range
+  a_g_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ioff_g_valid |-> ($signed(
+      ioff_g
+  ) >= -9 && $signed(
+      ioff_g
+  ) <= 9));
+  a_g_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ioff_g_valid |=> !ioff_g_valid);
+
+  // nothing is taken and nothing leaves while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> (!ioff_g_valid && !ioff_in_ready));
+
+endmodule

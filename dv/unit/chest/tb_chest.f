@@ -1,0 +1,16 @@
++incdir+rtl/include
+rtl/common/mch_ram_sp.v
+rtl/ioff/mch_ioff.v
+rtl/chest/mch_chest_trig_rom.v
+rtl/chest/mch_chest_trig.v
+rtl/chest/mch_chest_setup.v
+rtl/chest/mch_chest_lane.v
+rtl/chest/mch_chest_pass.v
+rtl/chest/mch_chest_cordic.v
+rtl/chest/mch_chest_outp.v
+rtl/chest/mch_chest.v
+dv/checkers/mch_ioff_chk.sv
+dv/checkers/mch_ioff_bind.sv
+dv/checkers/mch_chest_chk.sv
+dv/checkers/mch_chest_bind.sv
+dv/unit/chest/tb_chest.sv

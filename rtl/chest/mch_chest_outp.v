@@ -1,0 +1,592 @@
+// Output pass: each corrected data bin reads H from its burst's bank (one word per
+// four bins), raises the snapshot for symbol j+2 from the value read, updates H
+// with the held pilot delta and leaves with Y, H and the noise variances. The
+// updated word is written back after its fourth bin; a read wins the port and
+// the write waits one cycle in a buffer. The pipeline stalls as a whole.
+module mch_chest_outp (
+    clk,
+    rst_n,
+    outp_cy_valid,
+    outp_cy_ready,
+    outp_cy_data,
+    outp_cy_bin,
+    outp_cy_class,
+    outp_cy_first,
+    outp_cy_last,
+    outp_cy_tag,
+    outp_term_req,
+    outp_term_tag,
+    outp_term_bank,
+    outp_term_ack,
+    outp_bank_of_ctx,
+    outp_init_valid,
+    outp_init_bank,
+    outp_bank_nlog2,
+    outp_bank_df,
+    outp_bank_period,
+    outp_bank_pattern,
+    outp_bank_rho,
+    outp_bank_shift,
+    outp_bank_nv,
+    outp_bank_tset,
+    outp_h_en,
+    outp_h_we,
+    outp_h_bank,
+    outp_h_addr,
+    outp_h_wdata,
+    outp_h_rdata,
+    outp_pn_set,
+    outp_pn_addr,
+    outp_pn_data,
+    outp_snap_next,
+    outp_snap_valid,
+    outp_snap_bank,
+    outp_snap_odd,
+    outp_snap_idx,
+    outp_snap_data,
+    outp_end_valid,
+    outp_end_bank,
+    outp_out_valid,
+    outp_out_ready,
+    outp_out_y,
+    outp_out_h,
+    outp_out_nv,
+    outp_out_class,
+    outp_out_bin,
+    outp_out_first,
+    outp_out_last,
+    outp_out_tag
+);
+
+  `include "mch_all.vh"
+  `include "mch_chest.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire outp_cy_valid;
+  output wire outp_cy_ready;
+  input wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_cy_data;
+  input wire [MCH_BIN_W-1:0] outp_cy_bin;
+  input wire [MCH_CLASS_W-1:0] outp_cy_class;
+  input wire outp_cy_first;
+  input wire outp_cy_last;
+  input wire [MCH_TAG_W-1:0] outp_cy_tag;
+  input wire outp_term_req;
+  input wire [MCH_TAG_W-1:0] outp_term_tag;
+  input wire outp_term_bank;
+  output wire outp_term_ack;
+  input wire [MCH_CTX_NUM-1:0] outp_bank_of_ctx;
+  input wire outp_init_valid;
+  input wire outp_init_bank;
+  input wire [2*MCH_NLOG2_W-1:0] outp_bank_nlog2;
+  input wire [2*MCH_CHEST_DF_W-1:0] outp_bank_df;
+  input wire [2*MCH_DESC_PPERIOD_W-1:0] outp_bank_period;
+  input wire [2*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_bank_pattern;
+  input wire [2*MCH_CHEST_RHO_W-1:0] outp_bank_rho;
+  input wire [2*MCH_CHEST_SHIFT_W-1:0] outp_bank_shift;
+  input wire [2*MCH_CHAINS*MCH_NV_W-1:0] outp_bank_nv;
+  input wire [1:0] outp_bank_tset;
+  output wire outp_h_en;
+  output wire outp_h_we;
+  output wire outp_h_bank;
+  output wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
+  output wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
+  input wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_rdata;
+  output wire outp_pn_set;
+  output wire [MCH_TBL_PN_AW-1:0] outp_pn_addr;
+  input wire [MCH_TBL_PN_DW-1:0] outp_pn_data;
+  output wire outp_snap_next;
+  output reg outp_snap_valid;
+  output reg outp_snap_bank;
+  output reg outp_snap_odd;
+  output reg [MCH_LATTICE_W-1:0] outp_snap_idx;
+  output reg [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
+  output reg outp_end_valid;
+  output reg outp_end_bank;
+  output wire outp_out_valid;
+  input wire outp_out_ready;
+  output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_y;
+  output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_h;
+  output wire [MCH_CHAINS*MCH_NV_W-1:0] outp_out_nv;
+  output wire [MCH_CLASS_W-1:0] outp_out_class;
+  output wire [MCH_BIN_W-1:0] outp_out_bin;
+  output wire outp_out_first;
+  output wire outp_out_last;
+  output wire [MCH_TAG_W-1:0] outp_out_tag;
+
+  localparam integer STAGES = 8;
+  localparam integer YP_W = MCH_FFT_W + 1;
+  localparam integer PR_W = YP_W + MCH_CHEST_RHO_W + 1;
+  localparam integer D_W = MCH_CHEST_DELTA_W;
+  localparam signed [PR_W-1:0] RND_P = {{(PR_W - 14) {1'b0}}, 1'b1, 13'd0};
+  localparam signed [D_W-1:0] D_MAX = 17'sh0FFFF;
+  localparam signed [D_W-1:0] D_MIN = -17'sh10000;
+  localparam signed [MCH_FFT_W-1:0] H_MAX = 16'sh7FFF;
+  localparam signed [MCH_FFT_W-1:0] H_MIN = 16'sh8000;
+
+  integer c;
+  integer st;
+
+  // pipeline registers, stage 0 to 7
+  reg vld_q[0:STAGES-1];
+  reg bad_q[0:STAGES-1];
+  reg bank_q[0:STAGES-1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] y_q[0:STAGES-1];
+  reg [MCH_BIN_W-1:0] bin_q[0:STAGES-1];
+  reg [MCH_CLASS_W-1:0] cls_q[0:STAGES-1];
+  reg first_q[0:STAGES-1];
+  reg last_q[0:STAGES-1];
+  reg [MCH_TAG_W-1:0] tag_q[0:STAGES-1];
+  reg term_q[0:STAGES-1];
+
+  wire advance = ~vld_q[STAGES-1] | outp_out_ready;
+
+  // beat entering stage 0
+  wire in_bad = outp_cy_tag[MCH_TAG_BAD_BIT];
+  wire [MCH_CTX_W-1:0] in_ctx = outp_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  wire in_bank = outp_bank_of_ctx[in_ctx];
+  wire term_take = rst_n & advance & outp_term_req;
+  wire cy_take = outp_cy_ready & outp_cy_valid;
+
+  assign outp_cy_ready = rst_n & advance & ~outp_term_req;
+  assign outp_term_ack = term_take;
+
+  // lattice position and pattern pointer
+  reg [MCH_CHEST_DF_W-1:0] lat_mod_q;
+  reg [MCH_CHEST_IDX_W-1:0] lat_div_q;
+  reg [3:0] pat_ptr_q[0:1];
+  wire [MCH_CHEST_DF_W-1:0] in_df = outp_bank_df[in_bank*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
+  wire [MCH_CHEST_DF_W-1:0] mod_now = outp_cy_first ? {MCH_CHEST_DF_W{1'b0}} : lat_mod_q;
+  wire [MCH_CHEST_IDX_W-1:0] div_now = outp_cy_first ? {MCH_CHEST_IDX_W{1'b0}} : lat_div_q;
+  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_bank_pattern[in_bank*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
+  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_bank]*MCH_PAT_W+:MCH_PAT_W];
+  wire in_snap = ~in_bad & (outp_cy_class != MCH_CLASS_NULL) & (mod_now == {1'b0, in_offset});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lat_mod_q <= {MCH_CHEST_DF_W{1'b0}};
+      lat_div_q <= {MCH_CHEST_IDX_W{1'b0}};
+    end else if (cy_take) begin
+      if (mod_now + 1'b1 == in_df) begin
+        lat_mod_q <= {MCH_CHEST_DF_W{1'b0}};
+        lat_div_q <= div_now + 1'b1;
+      end else begin
+        lat_mod_q <= mod_now + 1'b1;
+        lat_div_q <= div_now;
+      end
+    end
+  end
+
+  // RAM and PN reads at stage 0
+  wire rd_word = cy_take & ~in_bad & (outp_cy_bin[1:0] == 2'b00);
+  reg wb_pend_q;
+  reg wb_bank_q;
+  reg [MCH_CHEST_STORE_AW-1:0] wb_addr_q;
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_data_q;
+
+  assign outp_h_en = rd_word | wb_pend_q;
+  assign outp_h_we = ~rd_word;
+  assign outp_h_bank = rd_word ? in_bank : wb_bank_q;
+  assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
+  assign outp_h_wdata = wb_data_q;
+  assign outp_pn_set = outp_bank_tset[in_bank];
+  assign outp_pn_addr = outp_cy_bin[MCH_BIN_W-1:5];
+
+  // pipeline shift
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (st = 0; st < STAGES; st = st + 1) begin
+        vld_q[st]   <= 1'b0;
+        bad_q[st]   <= 1'b0;
+        bank_q[st]  <= 1'b0;
+        first_q[st] <= 1'b0;
+        last_q[st]  <= 1'b0;
+        term_q[st]  <= 1'b0;
+        cls_q[st]   <= {MCH_CLASS_W{1'b0}};
+        bin_q[st]   <= {MCH_BIN_W{1'b0}};
+        tag_q[st]   <= {MCH_TAG_W{1'b0}};
+      end
+    end else if (advance) begin
+      vld_q[0]   <= cy_take | term_take;
+      bad_q[0]   <= term_take | in_bad;
+      bank_q[0]  <= term_take ? outp_term_bank : in_bank;
+      first_q[0] <= term_take | outp_cy_first;
+      last_q[0]  <= term_take | outp_cy_last;
+      term_q[0]  <= term_take;
+      cls_q[0]   <= term_take ? MCH_CLASS_NULL : outp_cy_class;
+      bin_q[0]   <= term_take ? {MCH_BIN_W{1'b0}} : outp_cy_bin;
+      tag_q[0]   <= term_take ? outp_term_tag : outp_cy_tag;
+      for (st = 1; st < STAGES; st = st + 1) begin
+        vld_q[st]   <= vld_q[st-1];
+        bad_q[st]   <= bad_q[st-1];
+        bank_q[st]  <= bank_q[st-1];
+        first_q[st] <= first_q[st-1];
+        last_q[st]  <= last_q[st-1];
+        term_q[st]  <= term_q[st-1];
+        cls_q[st]   <= cls_q[st-1];
+        bin_q[st]   <= bin_q[st-1];
+        tag_q[st]   <= tag_q[st-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      y_q[0] <= term_take ? {(MCH_CHAINS * MCH_CPLX_W) {1'b0}} : outp_cy_data;
+      for (st = 1; st < STAGES; st = st + 1) begin
+        y_q[st] <= y_q[st-1];
+      end
+    end
+  end
+
+  // stage 2 to 3: word and PN capture
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_q;
+  reg [MCH_TBL_PN_DW-1:0] pn_q;
+  wire cap_word = advance & vld_q[2] & ~bad_q[2] & (bin_q[2][1:0] == 2'b00);
+  wire cap_pn = advance & vld_q[2] & ~bad_q[2] & (bin_q[2][4:0] == 5'd0);
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_now = cap_word ? outp_h_rdata : word_q;
+  wire [MCH_TBL_PN_DW-1:0] pn_now = cap_pn ? outp_pn_data : pn_q;
+
+  always @(posedge clk) begin
+    if (cap_word) begin
+      word_q <= outp_h_rdata;
+    end
+    if (cap_pn) begin
+      pn_q <= outp_pn_data;
+    end
+  end
+
+  // stage 3: stored H and pilot products
+  reg [MCH_CPLX_W-1:0] hr_s3[0:MCH_CHAINS-1];
+  reg signed [PR_W-1:0] pre_s3[0:MCH_CHAINS-1];
+  reg signed [PR_W-1:0] pim_s3[0:MCH_CHAINS-1];
+  reg pn_s3;
+  wire [MCH_CHEST_RHO_W-1:0] rho2 = outp_bank_rho[bank_q[2]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
+  wire signed [MCH_CHEST_RHO_W:0] rho_s = {1'b0, rho2};
+  wire signed [YP_W-1:0] y2_re[0:MCH_CHAINS-1];
+  wire signed [YP_W-1:0] y2_im[0:MCH_CHAINS-1];
+
+  genvar pc;
+  generate
+    for (pc = 0; pc < MCH_CHAINS; pc = pc + 1) begin : g_sign
+      assign y2_re[pc] = {y_q[2][pc*MCH_CPLX_W+MCH_FFT_W-1], y_q[2][pc*MCH_CPLX_W+:MCH_FFT_W]};
+      assign y2_im[pc] = {
+        y_q[2][pc*MCH_CPLX_W+MCH_CPLX_W-1], y_q[2][pc*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (advance) begin
+      pn_s3 <= pn_now[bin_q[2][4:0]];
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        hr_s3[c] <= bad_q[2] ? {MCH_CPLX_W{1'b0}} :
+            word_now[c*MCH_CHEST_WORD_W+bin_q[2][1:0]*MCH_CPLX_W+:MCH_CPLX_W];
+        pre_s3[c] <= y2_re[c] * rho_s;
+        pim_s3[c] <= y2_im[c] * rho_s;
+      end
+    end
+  end
+
+  // Snapshot for symbol j+2, from the value read. It runs beside the stalling
+  // pipeline and picks the lane off the RAM output exactly two cycles after the
+  // beat was taken, so every write of a symbol ends three cycles after its last
+  // beat was taken, whatever the output backpressure. The word is still on the
+  // RAM output then, because the next read is issued one beat later at the earliest.
+  reg [1:0] sn_vld_q;
+  reg [1:0] sn_lane_q[0:1];
+  reg [1:0] sn_bank_q;
+  reg [1:0] sn_odd_q;
+  reg [MCH_LATTICE_W-1:0] sn_idx_q[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_vld_q <= 2'b00;
+      sn_bank_q <= 2'b00;
+      sn_odd_q <= 2'b00;
+      sn_lane_q[0] <= 2'd0;
+      sn_lane_q[1] <= 2'd0;
+      sn_idx_q[0] <= {MCH_LATTICE_W{1'b0}};
+      sn_idx_q[1] <= {MCH_LATTICE_W{1'b0}};
+    end else begin
+      sn_vld_q <= {sn_vld_q[0], cy_take & in_snap};
+      sn_bank_q <= {sn_bank_q[0], in_bank};
+      sn_odd_q <= {sn_odd_q[0], outp_cy_tag[MCH_TAG_SYM_LSB]};
+      sn_lane_q[0] <= outp_cy_bin[1:0];
+      sn_lane_q[1] <= sn_lane_q[0];
+      sn_idx_q[0] <= div_now[MCH_LATTICE_W-1:0];
+      sn_idx_q[1] <= sn_idx_q[0];
+    end
+  end
+
+  assign outp_snap_next = sn_vld_q[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outp_snap_valid <= 1'b0;
+      outp_snap_bank  <= 1'b0;
+      outp_snap_odd   <= 1'b0;
+      outp_snap_idx   <= {MCH_LATTICE_W{1'b0}};
+    end else begin
+      outp_snap_valid <= outp_snap_next;
+      outp_snap_bank  <= sn_bank_q[1];
+      outp_snap_odd   <= sn_odd_q[1];
+      outp_snap_idx   <= sn_idx_q[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+      outp_snap_data[c*MCH_CPLX_W+:MCH_CPLX_W] <=
+          outp_h_rdata[c*MCH_CHEST_WORD_W+sn_lane_q[1]*MCH_CPLX_W+:MCH_CPLX_W];
+    end
+  end
+
+  // stage 4: signed and rounded pilot estimate
+  function signed [D_W-1:0] sat_delta;
+    input signed [D_W+2:0] value;
+    begin
+      if (value > $signed({{3{1'b0}}, D_MAX})) begin
+        sat_delta = D_MAX;
+      end else if (value < $signed({{3{1'b1}}, D_MIN})) begin
+        sat_delta = D_MIN;
+      end else begin
+        sat_delta = value[D_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [D_W+2:0] sat_ext;
+    input signed [D_W-1:0] value;
+    begin
+      sat_ext = {{3{value[D_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [D_W+2:0] hr_ext;
+    input [MCH_FFT_W-1:0] value;
+    begin
+      hr_ext = {{(D_W + 3 - MCH_FFT_W) {value[MCH_FFT_W-1]}}, value};
+    end
+  endfunction
+
+  // A negative pilot sign takes -x + r as ~x + r + 1, so one adder rounds and negates.
+  wire [PR_W-1:0] rnd_add = pn_s3 ? (RND_P + 1'b1) : RND_P;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PR_W-1:0] pre_rnd[0:MCH_CHAINS-1];
+  wire signed [PR_W-1:0] pim_rnd[0:MCH_CHAINS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [D_W+2:0] hp_re[0:MCH_CHAINS-1];
+  wire signed [D_W+2:0] hp_im[0:MCH_CHAINS-1];
+  reg [MCH_CPLX_W-1:0] hr_s4[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] hpre_s4[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] hpim_s4[0:MCH_CHAINS-1];
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_delta
+      assign pre_rnd[ch] = (pn_s3 ? ~pre_s3[ch] : pre_s3[ch]) + rnd_add;
+      assign pim_rnd[ch] = (pn_s3 ? ~pim_s3[ch] : pim_s3[ch]) + rnd_add;
+      assign hp_re[ch] = {{(D_W + 3 - (PR_W - 14)) {pre_rnd[ch][PR_W-1]}}, pre_rnd[ch][PR_W-1:14]};
+      assign hp_im[ch] = {{(D_W + 3 - (PR_W - 14)) {pim_rnd[ch][PR_W-1]}}, pim_rnd[ch][PR_W-1:14]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        hr_s4[c]   <= hr_s3[c];
+        hpre_s4[c] <= sat_delta(hp_re[c]);
+        hpim_s4[c] <= sat_delta(hp_im[c]);
+      end
+    end
+  end
+
+  // stage 5: pilot delta
+  reg [MCH_CPLX_W-1:0] hr_s5[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] dre_s5[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] dim_s5[0:MCH_CHAINS-1];
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        hr_s5[c]  <= hr_s4[c];
+        dre_s5[c] <= sat_delta(sat_ext(hpre_s4[c]) - hr_ext(hr_s4[c][MCH_FFT_W-1:0]));
+        dim_s5[c] <= sat_delta(sat_ext(hpim_s4[c]) - hr_ext(hr_s4[c][MCH_CPLX_W-1:MCH_FFT_W]));
+      end
+    end
+  end
+
+  // stage 6: held delta and its scaled step
+  reg signed [D_W-1:0] held_re_q[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] held_im_q[0:MCH_CHAINS-1];
+  reg [MCH_CPLX_W-1:0] hr_s6[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] step_re_s6[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] step_im_s6[0:MCH_CHAINS-1];
+  wire [MCH_NLOG2_W-1:0] nlog2_5 = outp_bank_nlog2[bank_q[5]*MCH_NLOG2_W+:MCH_NLOG2_W];
+  wire [MCH_BIN_W-1:0] half_bin = 12'd2048 >> (4'd12 - nlog2_5);
+  wire held_clear = (bin_q[5] == 12'd0) | (bin_q[5] == half_bin);
+  wire is_pilot5 = (cls_q[5] == MCH_CLASS_PILOT);
+  wire is_live5 = (cls_q[5] != MCH_CLASS_NULL) & ~bad_q[5];
+  wire [MCH_CHEST_SHIFT_W-1:0] shift5 = outp_bank_shift[bank_q[5]*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W];
+  reg signed [D_W-1:0] eff_re[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] eff_im[0:MCH_CHAINS-1];
+  reg signed [D_W:0] rnd_re[0:MCH_CHAINS-1];
+  reg signed [D_W:0] rnd_im[0:MCH_CHAINS-1];
+  wire signed [D_W:0] half_step = (shift5 == 4'd0) ? {(D_W + 1) {1'b0}} :
+      ({{D_W{1'b0}}, 1'b1} <<< (shift5 - 4'd1));
+
+  always @(*) begin
+    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+      if (is_pilot5) begin
+        eff_re[c] = dre_s5[c];
+        eff_im[c] = dim_s5[c];
+      end else if (held_clear) begin
+        eff_re[c] = {D_W{1'b0}};
+        eff_im[c] = {D_W{1'b0}};
+      end else begin
+        eff_re[c] = held_re_q[c];
+        eff_im[c] = held_im_q[c];
+      end
+      rnd_re[c] = $signed({eff_re[c][D_W-1], eff_re[c]} + half_step) >>> shift5;
+      rnd_im[c] = $signed({eff_im[c][D_W-1], eff_im[c]} + half_step) >>> shift5;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        held_re_q[c] <= {D_W{1'b0}};
+        held_im_q[c] <= {D_W{1'b0}};
+      end
+    end else if (advance & vld_q[5] & ~bad_q[5]) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        held_re_q[c] <= eff_re[c];
+        held_im_q[c] <= eff_im[c];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        hr_s6[c] <= hr_s5[c];
+        if (is_live5 && (shift5 != 4'd0)) begin
+          step_re_s6[c] <= rnd_re[c][D_W-1:0];
+          step_im_s6[c] <= rnd_im[c][D_W-1:0];
+        end else begin
+          step_re_s6[c] <= {D_W{1'b0}};
+          step_im_s6[c] <= {D_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // stage 7: updated H, output and write-back
+  function [MCH_FFT_W-1:0] sat_h;
+    input signed [D_W:0] value;
+    begin
+      if (value > $signed({{(D_W + 1 - MCH_FFT_W) {1'b0}}, H_MAX})) begin
+        sat_h = H_MAX;
+      end else if (value < $signed({{(D_W + 1 - MCH_FFT_W) {1'b1}}, H_MIN})) begin
+        sat_h = H_MIN;
+      end else begin
+        sat_h = value[MCH_FFT_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [MCH_CPLX_W-1:0] hn_s7[0:MCH_CHAINS-1];
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_word_q;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        hn_s7[c] <= {
+          sat_h(
+              {{2{hr_s6[c][MCH_CPLX_W-1]}}, hr_s6[c][MCH_CPLX_W-1:MCH_FFT_W]} +
+                           {step_im_s6[c][D_W-1], step_im_s6[c]}
+          ),
+          sat_h(
+              {{2{hr_s6[c][MCH_FFT_W-1]}}, hr_s6[c][MCH_FFT_W-1:0]} +
+                           {step_re_s6[c][D_W-1], step_re_s6[c]}
+          )
+        };
+      end
+    end
+  end
+
+  wire leave = vld_q[STAGES-1] & outp_out_ready;
+  wire out_bank = bank_q[STAGES-1];
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_next;
+
+  always @(*) begin
+    wb_next = wb_word_q;
+    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+      wb_next[c*MCH_CHEST_WORD_W+bin_q[STAGES-1][1:0]*MCH_CPLX_W+:MCH_CPLX_W] = hn_s7[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (leave & ~bad_q[STAGES-1]) begin
+      wb_word_q <= wb_next;
+    end
+    if (leave & ~bad_q[STAGES-1] & (bin_q[STAGES-1][1:0] == 2'b11)) begin
+      wb_data_q <= wb_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_pend_q <= 1'b0;
+      wb_bank_q <= 1'b0;
+      wb_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
+      outp_end_valid <= 1'b0;
+      outp_end_bank <= 1'b0;
+      pat_ptr_q[0] <= 4'd0;
+      pat_ptr_q[1] <= 4'd0;
+    end else begin
+      if (wb_pend_q & ~rd_word) begin
+        wb_pend_q <= 1'b0;
+      end
+      if (leave & ~bad_q[STAGES-1] & (bin_q[STAGES-1][1:0] == 2'b11)) begin
+        wb_pend_q <= 1'b1;
+        wb_bank_q <= out_bank;
+        wb_addr_q <= bin_q[STAGES-1][MCH_BIN_W-1:2];
+      end
+      // A terminator's bank is released when it is sent, not here.
+      outp_end_valid <= leave & last_q[STAGES-1] & ~term_q[STAGES-1] &
+          (bad_q[STAGES-1] | tag_q[STAGES-1][MCH_TAG_LAST_BIT]);
+      outp_end_bank <= out_bank;
+      if (cy_take & outp_cy_last & ~in_bad) begin
+        if ({1'b0, pat_ptr_q[in_bank]} + 5'd1 == outp_bank_period[in_bank*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
+          pat_ptr_q[in_bank] <= 4'd0;
+        end else begin
+          pat_ptr_q[in_bank] <= pat_ptr_q[in_bank] + 4'd1;
+        end
+      end
+      if (outp_init_valid) begin
+        pat_ptr_q[outp_init_bank] <= (outp_bank_period[outp_init_bank*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] > 5'd2) ? 4'd2 : 4'd0;
+      end
+    end
+  end
+
+  // output
+  genvar oc;
+  generate
+    for (oc = 0; oc < MCH_CHAINS; oc = oc + 1) begin : g_out
+      assign outp_out_h[oc*MCH_CPLX_W+:MCH_CPLX_W] = bad_q[STAGES-1] ? {MCH_CPLX_W{1'b0}} : hn_s7[oc];
+    end
+  endgenerate
+
+  assign outp_out_valid = vld_q[STAGES-1];
+  assign outp_out_y = y_q[STAGES-1];
+  assign outp_out_nv = bad_q[STAGES-1] ? {(MCH_CHAINS * MCH_NV_W) {1'b0}} :
+      outp_bank_nv[out_bank*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W];
+  assign outp_out_class = cls_q[STAGES-1];
+  assign outp_out_bin = bin_q[STAGES-1];
+  assign outp_out_first = first_q[STAGES-1];
+  assign outp_out_last = last_q[STAGES-1];
+  assign outp_out_tag = tag_q[STAGES-1];
+
+endmodule

@@ -1,0 +1,36 @@
+// Channel estimator constants (include after mch_all.vh)
+
+localparam integer MCH_CHEST_LS_W = 17;
+localparam integer MCH_CHEST_SUM_W = 18;
+localparam integer MCH_CHEST_TAP_W = 12;
+localparam integer MCH_CHEST_RTAP_W = 13;
+localparam integer MCH_CHEST_W0_W = 16;
+localparam integer MCH_CHEST_TRIG_W = 18;
+localparam integer MCH_CHEST_K_W = 16;
+localparam integer MCH_CHEST_PROD_W = 34;
+localparam integer MCH_CHEST_ACC_W = 36;
+localparam integer MCH_CHEST_POW_W = 24;
+localparam integer MCH_CHEST_NVACC_W = 36;
+localparam integer MCH_CHEST_SLOPE_W = 23;
+localparam integer MCH_CHEST_T_W = 40;
+localparam integer MCH_CHEST_DELTA_W = 17;
+localparam integer MCH_CHEST_RHO_W = 16;
+localparam integer MCH_CHEST_SHIFT_W = 4;
+localparam integer MCH_CHEST_STORE_DEPTH = 1024;
+localparam integer MCH_CHEST_STORE_AW = 10;
+localparam integer MCH_CHEST_WORD_W = 4 * MCH_CPLX_W;
+localparam integer MCH_CHEST_PAT_NUM = 16;
+localparam integer MCH_CHEST_DF_W = 6;
+localparam integer MCH_CHEST_Z_W = 16;
+localparam integer MCH_CHEST_IDX_W = 10;
+localparam integer MCH_CHEST_ANGLE_W = 16;
+localparam integer MCH_CHEST_CORDIC_STEPS = 14;
+
+// fixed-point constants
+localparam signed [15:0] MCH_CHEST_INV_SQRT2 = 16'sd23170;
+localparam signed [15:0] MCH_CHEST_FIR_UNITY = 16'sd1024;
+
+// lane pipeline: cycles from the lane inputs to each output
+localparam integer MCH_CHEST_LANE_HS_LAT = 14;
+localparam integer MCH_CHEST_LANE_POW_LAT = 16;
+localparam integer MCH_CHEST_LANE_SLOPE_LAT = 7;
