@@ -384,10 +384,6 @@ Limits
 * The smoother does not reach across the quarter boundaries at N/4 and 3N/4,
   so three bins on each side of them are smoothed one-sided.
 * The noise variance is not corrected for the smoother (see step 6).
-* The controller has one pattern read port, which tracking uses, so the core
-  ties ``chest_pat_data`` to zero for now. Every pattern entry then reads as
-  offset 0 in this unit, and the snapshots sit at k mod Df = 0 whatever the
-  pattern table holds. The unit bench drives the port from a real table.
 
 Tests
 -----

@@ -297,6 +297,9 @@ module mch_core (
   wire track_pat_set;
   wire [MCH_TBL_PAT_AW-1:0] track_pat_addr;
   wire [MCH_PAT_W-1:0] ctrl_pat_data;
+  wire chest_pat_set;
+  wire [MCH_TBL_PAT_AW-1:0] chest_pat_addr;
+  wire [MCH_PAT_W-1:0] ctrl_chest_pat_data;
 
   // BEGIN ctrl
   mch_ctrl #(
@@ -397,7 +400,10 @@ module mch_core (
       .ctrl_pn1_data(ctrl_track_pn_data),
       .ctrl_pat_set(track_pat_set),
       .ctrl_pat_addr(track_pat_addr),
-      .ctrl_pat_data(ctrl_pat_data)
+      .ctrl_pat_data(ctrl_pat_data),
+      .ctrl_pat1_set(chest_pat_set),
+      .ctrl_pat1_addr(chest_pat_addr),
+      .ctrl_pat1_data(ctrl_chest_pat_data)
   );
   // END ctrl
 
@@ -485,6 +491,8 @@ module mch_core (
   // END acq-front
 
   // BEGIN acq-sync
+  wire cdet_met_first;
+
   mch_cdet u_cdet (
       .clk(clk),
       .rst_n(rst_n),
@@ -498,6 +506,7 @@ module mch_core (
       .cdet_ctx_rec(ctx_rd_rec[MCH_CTXP_CDET*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .cdet_met_valid(cdet_met_valid),
       .cdet_met_time(cdet_met_time),
+      .cdet_met_first(cdet_met_first),
       .cdet_met_metric(cdet_met_metric),
       .cdet_met_lags(cdet_met_lags)
   );
@@ -507,6 +516,7 @@ module mch_core (
       .rst_n(rst_n),
       .dcor_met_valid(cdet_met_valid),
       .dcor_met_time(cdet_met_time),
+      .dcor_met_first(cdet_met_first),
       .dcor_met_metric(cdet_met_metric),
       .dcor_met_lags(cdet_met_lags),
       .dcor_arm_valid(ctrl_arm_valid),
@@ -597,6 +607,8 @@ module mch_core (
   // END fft
 
   // BEGIN demod-est
+  wire chest_grid_release;
+
   mch_ioff u_ioff (
       .clk(clk),
       .rst_n(rst_n),
@@ -615,6 +627,7 @@ module mch_core (
       .ioff_grid_rd_en(chest_grid_rd_en),
       .ioff_grid_rd_addr(chest_grid_rd_addr),
       .ioff_grid_rd_data(ioff_grid_rd_data),
+      .ioff_grid_release(chest_grid_release),
       .ioff_g_valid(ioff_g_valid),
       .ioff_g_ctx(ioff_g_ctx),
       .ioff_g(ioff_g),
@@ -637,6 +650,7 @@ module mch_core (
       .chest_grid_rd_en(chest_grid_rd_en),
       .chest_grid_rd_addr(chest_grid_rd_addr),
       .chest_grid_rd_data(ioff_grid_rd_data),
+      .chest_grid_release(chest_grid_release),
       .chest_x1_set(chest_x1_set),
       .chest_x1_addr(chest_x1_addr),
       .chest_x1_data(ctrl_x1_data),
@@ -646,6 +660,9 @@ module mch_core (
       .chest_pn_set(chest_pn_set),
       .chest_pn_addr(chest_pn_addr),
       .chest_pn_data(ctrl_chest_pn_data),
+      .chest_pat_set(chest_pat_set),
+      .chest_pat_addr(chest_pat_addr),
+      .chest_pat_data(ctrl_chest_pat_data),
       .chest_ctx_id(chest_ctx_id),
       .chest_ctx_rec(ctx_rd_rec[MCH_CTXP_CHEST*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .chest_go_valid(chest_go_valid),
@@ -705,6 +722,8 @@ module mch_core (
       .track_g_valid(ioff_g_valid),
       .track_g_ctx(ioff_g_ctx),
       .track_g(ioff_g),
+      .track_go_valid(chest_go_valid),
+      .track_go_ctx(chest_go_ctx),
       .track_pn_set(track_pn_set),
       .track_pn_addr(track_pn_addr),
       .track_pn_data(ctrl_track_pn_data),
