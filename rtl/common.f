@@ -10,8 +10,14 @@ rtl/ctrl/mch_ctrl_arm.v
 rtl/ctrl/mch_ctrl_hold.v
 rtl/ctrl/mch_ctrl_report.v
 rtl/ctrl/mch_ctrl.v
+rtl/cond/mch_cond_agc.v
+rtl/cond/mch_cond_chain.v
 rtl/cond/mch_cond.v
+rtl/bbuf/mch_bbuf_seq.v
+rtl/bbuf/mch_bbuf_steps.v
 rtl/bbuf/mch_bbuf.v
+rtl/derot/mch_derot_sin.v
+rtl/derot/mch_derot_nco.v
 rtl/derot/mch_derot.v
 rtl/cdet/mch_acq_msb.v
 rtl/cdet/mch_acq_pairram.v
@@ -41,5 +47,17 @@ rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
 rtl/chest/mch_chest_outp.v
 rtl/chest/mch_chest.v
+rtl/track/mch_track_sine.v
+rtl/track/mch_track_lrcp.v
+rtl/track/mch_track_sincos.v
+rtl/track/mch_track_rot.v
+rtl/track/mch_track_lattice.v
+rtl/track/mch_track_cordic.v
+rtl/track/mch_track_div.v
+rtl/track/mch_track_fifo.v
+rtl/track/mch_track_geom.v
+rtl/track/mch_track_loop.v
+rtl/track/mch_track_est.v
+rtl/track/mch_track_out.v
 rtl/track/mch_track.v
 rtl/core/mch_core.v

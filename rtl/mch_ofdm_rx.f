@@ -1,3 +1,11 @@
 -f rtl/common.f
+rtl/eqdm/mch_eqdm_delay.v
+rtl/eqdm/mch_eqdm_frame.v
+rtl/eqdm/mch_eqdm_outq.v
+rtl/eqdm/mch_eqdm_seed.v
+rtl/eqdm/mch_eqdm_recip.v
+rtl/eqdm/mch_eqdm_axis.v
+rtl/eqdm/mch_eqdm_pick.v
+rtl/eqdm/mch_eqdm_gain.v
 rtl/eqdm/mch_eqdm.v
 rtl/top/mch_ofdm_rx.v

@@ -1,0 +1,104 @@
+// Bound checker of tracking: reset, output handshake, queues, snapshot bank use, loop outputs
+module mch_track_chk (
+    clk,
+    rst_n,
+    track_in_ready,
+    track_nat_valid,
+    track_nat_ready,
+    track_cy_valid,
+    track_cy_ready,
+    track_cy_data,
+    track_cy_bin,
+    track_cy_class,
+    track_cy_first,
+    track_cy_last,
+    track_cy_tag,
+    track_freq_valid,
+    track_slip_valid,
+    track_slip_delta,
+    track_res_valid,
+    track_snap_valid,
+    track_snap_bank,
+    track_snap_odd,
+    snap_rd_en,
+    snap_rd_bank,
+    beat_count,
+    rec_count,
+    rec_pop,
+    rec_empty,
+    outstanding
+);
+
+  `include "mch_all.vh"
+  `include "mch_track.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire track_in_ready;
+  input wire track_nat_valid;
+  input wire track_nat_ready;
+  input wire track_cy_valid;
+  input wire track_cy_ready;
+  input wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_cy_data;
+  input wire [MCH_BIN_W-1:0] track_cy_bin;
+  input wire [MCH_CLASS_W-1:0] track_cy_class;
+  input wire track_cy_first;
+  input wire track_cy_last;
+  input wire [MCH_TAG_W-1:0] track_cy_tag;
+  input wire track_freq_valid;
+  input wire track_slip_valid;
+  input wire [MCH_DELTA_W-1:0] track_slip_delta;
+  input wire track_res_valid;
+  input wire track_snap_valid;
+  input wire track_snap_bank;
+  input wire track_snap_odd;
+  input wire snap_rd_en;
+  input wire [1:0] snap_rd_bank;
+  input wire [MCH_TRK_NAT_AW:0] beat_count;
+  input wire [MCH_TRK_EST_AW:0] rec_count;
+  input wire rec_pop;
+  input wire rec_empty;
+  input wire [MCH_TRK_EST_AW+1:0] outstanding;
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !track_in_ready && !track_nat_ready &&
+      !track_cy_valid && !track_freq_valid && !track_slip_valid && !track_res_valid);
+
+  cy_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_cy_valid && !track_cy_ready |=> track_cy_valid && $stable(track_cy_data) &&
+      $stable(track_cy_bin) && $stable(track_cy_class) && $stable(track_cy_first) &&
+      $stable(track_cy_last) && $stable(track_cy_tag));
+
+  cy_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_cy_valid |-> !$isunknown({track_cy_data, track_cy_bin, track_cy_class, track_cy_tag}));
+
+  // a bad window's beat is never classified as a bin to use
+  bad_is_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_cy_valid && track_cy_tag[MCH_TAG_BAD_BIT] |-> track_cy_class == MCH_CLASS_NULL);
+
+  // the channel estimator's snapshot writes never meet a read of the same bank
+  snapshot_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(track_snap_valid && snap_rd_en && ({track_snap_bank, track_snap_odd} == snap_rd_bank)));
+
+  // queues
+  beat_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= MCH_TRK_NAT_DEPTH);
+
+  record_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_count <= MCH_TRK_EST_DEPTH);
+
+  record_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> !rec_empty);
+
+  outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= MCH_TRK_EST_DEPTH);
+
+  slip_is_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_slip_valid |-> track_slip_delta == 2'b01 || track_slip_delta == 2'b11);
+
+endmodule

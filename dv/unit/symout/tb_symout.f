@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/track/mch_track_fifo.v
+rtl/eqdm/mch_eqdm_delay.v
+rtl/eqdm/mch_eqdm_frame.v
+rtl/eqdm/mch_eqdm_outq.v
+rtl/eqdm/mch_symout.v
+dv/unit/symout/tb_symout.sv
+dv/checkers/mch_eqdm_chk.sv
+dv/checkers/mch_eqdm_bind.sv

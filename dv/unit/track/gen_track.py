@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+"""Bursts for the bit-exact tracking testbench, with the reference model's corrected bins and loop outputs."""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+from mchmodel import defs  # noqa: E402
+from mchmodel.fixed import track  # noqa: E402
+
+D = defs.load()
+CHAINS = D["MCH_CHAINS"]
+
+
+def tag_word(ctx, kind, sym, last, shift, epoch, nlog2):
+    word = ctx << D["MCH_TAG_CTX_LSB"]
+    word |= kind << D["MCH_TAG_KIND_LSB"]
+    word |= sym << D["MCH_TAG_SYM_LSB"]
+    word |= last << D["MCH_TAG_LAST_BIT"]
+    word |= (shift & 0xFFF) << D["MCH_TAG_SHIFT_LSB"]
+    word |= epoch << D["MCH_TAG_EPOCH_LSB"]
+    word |= nlog2 << D["MCH_TAG_NLOG2_LSB"]
+    return word
+
+
+def pack(values):
+    """(chains, 2) int to {Q, I} per chain."""
+    word = 0
+    for c in range(CHAINS):
+        word |= (int(values[c, 0]) & 0xFFFF) << (32 * c)
+        word |= (int(values[c, 1]) & 0xFFFF) << (32 * c + 16)
+    return word
+
+
+def bit_reverse(value, bits):
+    return int(format(value, f"0{bits}b")[::-1], 2)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--bursts", type=int, default=2)
+    parser.add_argument("--nlog2", type=int, default=8)
+    parser.add_argument("--nsym", type=int, default=6)
+    parser.add_argument("--shift", type=int, default=0, help="window shift of the data symbols")
+    parser.add_argument("--tau-step", type=float, default=0.05)
+    parser.add_argument("--snr", type=float, default=30.0)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    nlog2 = args.nlog2
+    n = 1 << nlog2
+    k = track.signed_bins(nlog2)
+
+    pattern = rng.integers(0, 32, 16)
+    pn_bits = rng.integers(0, 2, 4096)
+    pn_words = [int(sum(int(pn_bits[32 * w + j]) << j for j in range(32))) for w in range(128)]
+
+    lines = {name: [] for name in ("in", "nat", "exp", "freq", "slip", "res", "ctx")}
+    for burst in range(args.bursts):
+        ctx = (2 * burst + 1) % D["MCH_CTX_NUM"]
+        used = 2 * int(rng.integers(n // 4, n // 2 - 4))
+        pspace = int(rng.integers(8, 33))
+        pper = int(rng.integers(1, 17))
+        cp = 8 * int(rng.integers(2, n // 32 + 1))
+        mask = int(rng.integers(1, 16))
+        loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8)
+        hyst_word = int(rng.integers(0, 64))
+        g = int(rng.integers(-9, 10))
+        lines["ctx"].append(f"{ctx} {used} {pspace} {pper} {cp} {mask} {loop_word} {hyst_word} {g}")
+
+        # channel: constant within each lattice cell, so one snapshot serves every offset
+        cells = (n + pspace - 1) // pspace
+        cell_h = (rng.normal(size=(CHAINS, cells)) + 1j * rng.normal(size=(CHAINS, cells))) * 3000
+        h_bins = cell_h[:, np.arange(n) // pspace]
+        h_int = np.stack([np.round(h_bins.real), np.round(h_bins.imag)], -1).astype(np.int64)
+        snap = [pack(h_int[:, m * pspace if m * pspace < n else n - 1]) for m in range(cells)]
+
+        state = track.LoopState()
+        drift_history = []
+        theta = rng.uniform(-3, 3)
+        tau = rng.uniform(-0.3, 0.3)
+        shift = args.shift
+        for j in range(args.nsym):
+            last = 1 if j == args.nsym - 1 else 0
+            offset = track.lattice_offset(pattern, pper, pspace, j)
+            classes = track.lattice(nlog2, used, pspace, pattern, pper, j)
+            points = (rng.choice([-1, 1], n) + 1j * rng.choice([-1, 1], n)) / np.sqrt(2)
+            points = np.where(classes == 2, (1 - 2 * pn_bits[np.arange(n)]) * np.sqrt(2), points)
+            points = np.where(classes == 0, 0, points)
+            theta += rng.uniform(-0.2, 0.2)
+            tau += args.tau_step
+            ramp = np.exp(1j * (theta + 2 * np.pi * k * (shift - tau) / n))
+            noise = (rng.normal(size=(CHAINS, n)) + 1j * rng.normal(size=(CHAINS, n))) * 3000 * 10 ** (-args.snr / 20)
+            y = h_bins * points[None, :] * ramp[None, :] + noise
+            received = np.stack([np.clip(np.round(y.real), -32768, 32767), np.clip(np.round(y.imag), -32768, 32767)],
+                                -1).astype(np.int64)
+
+            drift_used = drift_history[j - 2] if j >= 2 else 0
+            slope = track.predicted_slope(drift_used, shift, nlog2)
+            th, total, r_m = track.pilot_estimate(received, h_int, classes, pn_bits[:n], nlog2, used, mask, slope,
+                                                  pspace, offset)
+            corrected = track.correct(received, th, total, nlog2)
+            frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
+                                                   loop_word, hyst_word)
+            drift_history.append(state.drift)
+            if frequency is not None:
+                lines["freq"].append(f"{ctx} {frequency & 0xFFFFFFFF:08x}")
+            if request is not None:
+                lines["slip"].append(f"{ctx} {request & 3}")
+
+            tag = tag_word(ctx, D["MCH_KIND_DATA"], j, last, shift, 0, nlog2)
+            for i in range(n):
+                b = bit_reverse(i, nlog2)
+                bin_n = (b - 4 * g) % n
+                lines["in"].append(f"{int(i == 0)} {int(i == n - 1)} {b:03x} {tag:011x} {pack(received[:, bin_n]):032x}")
+            for bin_n in range(n):
+                lines["nat"].append(f"{int(bin_n == 0)} {int(bin_n == n - 1)} {bin_n:03x} {tag:011x} "
+                                    f"{pack(received[:, bin_n]):032x}")
+                lines["exp"].append(f"{int(classes[bin_n])} {pack(corrected[:, bin_n]):032x}")
+        lines["res"].append(f"{ctx} {state.slips} {state.stuffs}")
+        with open(os.path.join(args.out, f"snap{burst}.hex"), "w") as handle:
+            handle.write("\n".join(f"{w:032x}" for w in snap) + "\n")
+
+    with open(os.path.join(args.out, "tables.hex"), "w") as handle:
+        handle.write("\n".join(f"{w:08x}" for w in pn_words) + "\n")
+        handle.write("\n".join(f"{int(p):02x}" for p in pattern) + "\n")
+    for name, content in lines.items():
+        with open(os.path.join(args.out, f"{name}.txt"), "w") as handle:
+            handle.write("\n".join(content) + ("\n" if content else ""))
+    with open(os.path.join(args.out, "count.txt"), "w") as handle:
+        handle.write(f"{args.bursts} {args.nsym} {nlog2} {len(lines['freq'])} {len(lines['slip'])}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,18 @@
++incdir+rtl/include
+rtl/common/mch_ram_sp.v
+rtl/track/mch_track_sine.v
+rtl/track/mch_track_lrcp.v
+rtl/track/mch_track_sincos.v
+rtl/track/mch_track_rot.v
+rtl/track/mch_track_lattice.v
+rtl/track/mch_track_cordic.v
+rtl/track/mch_track_div.v
+rtl/track/mch_track_fifo.v
+rtl/track/mch_track_geom.v
+rtl/track/mch_track_loop.v
+rtl/track/mch_track_est.v
+rtl/track/mch_track_out.v
+rtl/track/mch_track.v
+dv/unit/track/tb_track.sv
+dv/checkers/mch_track_chk.sv
+dv/checkers/mch_track_bind.sv

@@ -1,0 +1,405 @@
+// Bit-exact tracking testbench: bursts from gen_track.py go in at the FFT output and back from
+// a reorder stand-in; every corrected bin, class, frequency step, slip request and burst result
+// must equal the reference model's.
+module tb_track_exact;
+
+  `include "mch_all.vh"
+
+  localparam integer DATA_W = MCH_CHAINS * MCH_CPLX_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1 clk = ~clk;
+
+  logic in_valid;
+  logic in_ready;
+  logic in_take;
+  logic [DATA_W-1:0] in_data;
+  logic [MCH_BIN_W-1:0] in_bin;
+  logic in_first;
+  logic in_last;
+  logic [MCH_TAG_W-1:0] in_tag;
+  logic nat_valid;
+  logic nat_ready;
+  logic [DATA_W-1:0] nat_data;
+  logic [MCH_BIN_W-1:0] nat_bin;
+  logic nat_first;
+  logic nat_last;
+  logic [MCH_TAG_W-1:0] nat_tag;
+  logic g_valid;
+  logic [MCH_CTX_W-1:0] g_ctx;
+  logic [MCH_G_W-1:0] g_value;
+  logic go_valid;
+  logic [MCH_CTX_W-1:0] go_ctx;
+  logic pn_set;
+  logic pat_set;
+  logic [MCH_TBL_PN_AW-1:0] pn_addr;
+  logic [MCH_TBL_PN_DW-1:0] pn_q1;
+  logic [MCH_TBL_PN_DW-1:0] pn_data;
+  logic [MCH_TBL_PAT_AW-1:0] pat_addr;
+  logic [MCH_PAT_W-1:0] pat_q1;
+  logic [MCH_PAT_W-1:0] pat_data;
+  logic snap_valid;
+  logic snap_bank;
+  logic snap_odd;
+  logic [MCH_LATTICE_W-1:0] snap_idx;
+  logic [DATA_W-1:0] snap_data;
+  logic [MCH_CTX_W-1:0] ctx_id;
+  logic [MCH_CTX_REC_W-1:0] ctx_rec;
+  logic [MCH_CTX_REC_W-1:0] ctx_table[MCH_CTX_NUM];
+  logic cy_valid;
+  logic cy_ready;
+  logic cy_first;
+  logic cy_last;
+  logic [DATA_W-1:0] cy_data;
+  logic [MCH_BIN_W-1:0] cy_bin;
+  logic [MCH_CLASS_W-1:0] cy_class;
+  logic [MCH_TAG_W-1:0] cy_tag;
+  logic freq_valid;
+  logic slip_valid;
+  logic res_valid;
+  logic [MCH_CTX_W-1:0] freq_ctx;
+  logic [MCH_CTX_W-1:0] slip_ctx;
+  logic [MCH_CTX_W-1:0] res_ctx;
+  logic [MCH_PHASE_W-1:0] freq_delta;
+  logic [MCH_DELTA_W-1:0] slip_delta;
+  logic [MCH_RPT_COUNT_W-1:0] res_slips;
+  logic [MCH_RPT_COUNT_W-1:0] res_stuffs;
+
+  mch_track dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .track_in_take(in_take),
+      .track_in_ready(in_ready),
+      .track_in_data(in_data),
+      .track_in_bin(in_bin),
+      .track_in_first(in_first),
+      .track_in_last(in_last),
+      .track_in_tag(in_tag),
+      .track_nat_valid(nat_valid),
+      .track_nat_ready(nat_ready),
+      .track_nat_data(nat_data),
+      .track_nat_bin(nat_bin),
+      .track_nat_first(nat_first),
+      .track_nat_last(nat_last),
+      .track_nat_tag(nat_tag),
+      .track_g_valid(g_valid),
+      .track_g_ctx(g_ctx),
+      .track_g(g_value),
+      .track_go_valid(go_valid),
+      .track_go_ctx(go_ctx),
+      .track_pn_set(pn_set),
+      .track_pn_addr(pn_addr),
+      .track_pn_data(pn_data),
+      .track_pat_set(pat_set),
+      .track_pat_addr(pat_addr),
+      .track_pat_data(pat_data),
+      .track_snap_valid(snap_valid),
+      .track_snap_bank(snap_bank),
+      .track_snap_odd(snap_odd),
+      .track_snap_idx(snap_idx),
+      .track_snap_data(snap_data),
+      .track_ctx_id(ctx_id),
+      .track_ctx_rec(ctx_rec),
+      .track_cy_valid(cy_valid),
+      .track_cy_ready(cy_ready),
+      .track_cy_data(cy_data),
+      .track_cy_bin(cy_bin),
+      .track_cy_class(cy_class),
+      .track_cy_first(cy_first),
+      .track_cy_last(cy_last),
+      .track_cy_tag(cy_tag),
+      .track_freq_valid(freq_valid),
+      .track_freq_ctx(freq_ctx),
+      .track_freq_delta(freq_delta),
+      .track_slip_valid(slip_valid),
+      .track_slip_ctx(slip_ctx),
+      .track_slip_delta(slip_delta),
+      .track_res_valid(res_valid),
+      .track_res_ctx(res_ctx),
+      .track_res_slips(res_slips),
+      .track_res_stuffs(res_stuffs)
+  );
+
+  string vectors;
+  int bursts;
+  int nsym;
+  int nlog2;
+  int n_size;
+  int freq_count;
+  int slip_count;
+  int cy_stall;
+  int in_gap;
+  int errors;
+  int cy_seen;
+  int symbols_done;
+  int freq_seen;
+  int slip_seen;
+  int res_seen;
+  logic [31:0] tables[0:143];
+  int in_file;
+  int nat_file;
+  int exp_file;
+  int freq_file;
+  int slip_file;
+  int res_file;
+  int ctx_file;
+  int burst_ctx[16];
+  int burst_g[16];
+  int nat_pending;
+  int nat_burst_symbols;
+
+  assign in_take = in_valid & in_ready;
+
+  always @(posedge clk) begin
+    pn_q1 <= tables[pn_addr];
+    pn_data <= pn_q1;
+    pat_q1 <= tables[128+pat_addr][MCH_PAT_W-1:0];
+    pat_data <= pat_q1;
+    ctx_rec <= ctx_table[ctx_id];
+    #0.1 cy_ready = ($urandom % 100) >= cy_stall;
+  end
+
+  initial begin
+    int handle;
+    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "TEST FAILED: no +vectors");
+    if (!$value$plusargs("cy_stall=%d", cy_stall)) cy_stall = 0;
+    if (!$value$plusargs("in_gap=%d", in_gap)) in_gap = 0;
+    handle = $fopen({vectors, "/count.txt"}, "r");
+    if (handle == 0 ||
+        $fscanf(handle, "%d %d %d %d %d", bursts, nsym, nlog2, freq_count, slip_count) != 5) begin
+      $fatal(1, "TEST FAILED: cannot read the counts");
+    end
+    $fclose(handle);
+    n_size = 1 << nlog2;
+    $readmemh({vectors, "/tables.hex"}, tables);
+    in_file = $fopen({vectors, "/in.txt"}, "r");
+    nat_file = $fopen({vectors, "/nat.txt"}, "r");
+    exp_file = $fopen({vectors, "/exp.txt"}, "r");
+    freq_file = $fopen({vectors, "/freq.txt"}, "r");
+    slip_file = $fopen({vectors, "/slip.txt"}, "r");
+    res_file = $fopen({vectors, "/res.txt"}, "r");
+    ctx_file = $fopen({vectors, "/ctx.txt"}, "r");
+    if (in_file == 0 || nat_file == 0 || exp_file == 0 || freq_file == 0 || slip_file == 0 ||
+        res_file == 0 || ctx_file == 0) begin
+      $fatal(1, "TEST FAILED: missing vector files");
+    end
+  end
+
+  function automatic logic [MCH_TAG_W-1:0] preamble_tag(int ctx, int kind);
+    logic [MCH_TAG_W-1:0] tag;
+    tag = '0;
+    tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] = ctx;
+    tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] = kind;
+    tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] = nlog2;
+    return tag;
+  endfunction
+
+  task automatic beat(input logic first, input logic last, input int bin,
+                      input logic [MCH_TAG_W-1:0] tag, input logic [DATA_W-1:0] data);
+    while (($urandom % 100) < in_gap) begin
+      in_valid = 1'b0;
+      @(posedge clk);
+      #0.1;
+    end
+    in_valid = 1'b1;
+    in_first = first;
+    in_last = last;
+    in_bin = bin;
+    in_tag = tag;
+    in_data = data;
+    @(posedge clk);
+    while (!in_ready) @(posedge clk);
+    #0.1;
+    in_valid = 1'b0;
+  endtask
+
+  // stimulus: per burst the snapshot, the binding, both preambles and the data windows
+  initial begin
+    logic [DATA_W-1:0] snap_mem[0:511];
+    logic [MCH_CTX_REC_W-1:0] record;
+    in_valid = 1'b0;
+    g_valid = 1'b0;
+    go_valid = 1'b0;
+    snap_valid = 1'b0;
+    nat_pending = 0;
+    #0.5 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.2 rst_n = 1'b1;
+    @(posedge clk);
+    #0.1;
+    for (int b = 0; b < bursts; b++) begin
+      int ctx, used, spacing, period, cp, mask, loop_word, hyst_word, g;
+      if ($fscanf(ctx_file, "%d %d %d %d %d %d %d %d %d", ctx, used, spacing, period, cp, mask,
+                  loop_word, hyst_word, g) != 9) begin
+        $fatal(1, "TEST FAILED: short context list");
+      end
+      burst_ctx[b] = ctx;
+      burst_g[b] = g;
+      record = '0;
+      for (int i = 0; i < MCH_CTX_REC_W; i += 32) record[i+:32] = $urandom;
+      record[MCH_CTX_DESC_LSB+MCH_DESC_USED_LSB+:12] = used;
+      record[MCH_CTX_DESC_LSB+MCH_DESC_PSPACE_LSB+:6] = spacing;
+      record[MCH_CTX_DESC_LSB+MCH_DESC_PPERIOD_LSB+:5] = period;
+      record[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:11] = cp;
+      record[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:4] = mask;
+      record[MCH_CTX_DESC_LSB+MCH_DESC_TSET_BIT] = 1'b0;
+      record[MCH_CTX_SHD_LSB+32*MCH_SHD_TRK_LOOP+:32] = loop_word;
+      record[MCH_CTX_SHD_LSB+32*MCH_SHD_TRK_HYST+:32] = hyst_word;
+      // the previous burst's symbols leave before this burst's bank is written
+      while (symbols_done < b * nsym) @(posedge clk);
+      #0.1;
+      ctx_table[ctx] = record;
+      $readmemh($sformatf("%s/snap%0d.hex", vectors, b), snap_mem);
+      for (int odd = 0; odd < 2; odd++) begin
+        for (int m = 0; m < (n_size + spacing - 1) / spacing; m++) begin
+          snap_valid = 1'b1;
+          snap_bank = b % 2;
+          snap_odd = odd;
+          snap_idx = m;
+          snap_data = snap_mem[m];
+          @(posedge clk);
+          #0.1;
+        end
+      end
+      snap_valid = 1'b0;
+      g_valid = 1'b1;
+      g_ctx = ctx;
+      g_value = g;
+      @(posedge clk);
+      #0.1 g_valid = 1'b0;
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int i = 0; i < n_size; i++) begin
+          beat(i == 0, i == n_size - 1, i, preamble_tag(ctx, kind), '0);
+        end
+      end
+      go_valid = 1'b1;
+      go_ctx = ctx;
+      @(posedge clk);
+      #0.1 go_valid = 1'b0;
+      for (int j = 0; j < nsym; j++) begin
+        for (int i = 0; i < n_size; i++) begin
+          int first, last, bin;
+          logic [MCH_TAG_W-1:0] tag;
+          logic [DATA_W-1:0] data;
+          if ($fscanf(in_file, "%d %d %h %h %h", first, last, bin, tag, data) != 5) begin
+            $fatal(1, "TEST FAILED: short input vectors");
+          end
+          beat(first, last, bin, tag, data);
+        end
+        nat_pending++;
+      end
+    end
+  end
+
+  // reorder stand-in: each finished symbol in natural order
+  initial begin
+    nat_valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      #0.2;
+      if (nat_pending > 0) begin
+        nat_pending--;
+        for (int i = 0; i < n_size; i++) begin
+          int first, last, bin;
+          logic [MCH_TAG_W-1:0] tag;
+          logic [DATA_W-1:0] data;
+          if ($fscanf(nat_file, "%d %d %h %h %h", first, last, bin, tag, data) != 5) begin
+            $fatal(1, "TEST FAILED: short natural-order vectors");
+          end
+          nat_valid = 1'b1;
+          nat_first = first;
+          nat_last = last;
+          nat_bin = bin;
+          nat_tag = tag;
+          nat_data = data;
+          @(posedge clk);
+          while (!nat_ready) @(posedge clk);
+          #0.2;
+        end
+        nat_valid = 1'b0;
+      end
+    end
+  end
+
+  // every corrected bin and every loop output against the model
+  always @(posedge clk) begin
+    if (rst_n && cy_valid && cy_ready) begin
+      int expected_class;
+      logic [DATA_W-1:0] expected_data;
+      if ($fscanf(exp_file, "%d %h", expected_class, expected_data) != 2) begin
+        errors++;
+        $display("extra corrected bin");
+      end else if (cy_class != expected_class || cy_data !== expected_data) begin
+        errors++;
+        if (errors < 10) begin
+          $display("bin %0d of symbol %0d: class %0d data %h, expected class %0d data %h", cy_bin,
+                   cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W], cy_class, cy_data, expected_class,
+                   expected_data);
+        end
+      end
+      cy_seen++;
+      if (cy_last) symbols_done++;
+    end
+    if (rst_n && freq_valid) begin
+      int ctx;
+      logic [31:0] delta;
+      if ($fscanf(freq_file, "%d %h", ctx, delta) != 2 || ctx != freq_ctx || delta != freq_delta) begin
+        errors++;
+        $display("frequency step ctx %0d delta %h not expected", freq_ctx, freq_delta);
+      end
+      freq_seen++;
+    end
+    if (rst_n && slip_valid) begin
+      int ctx, delta;
+      if ($fscanf(slip_file, "%d %d", ctx, delta) != 2 || ctx != slip_ctx || delta != slip_delta) begin
+        errors++;
+        $display("slip request ctx %0d delta %b not expected", slip_ctx, slip_delta);
+      end
+      slip_seen++;
+    end
+    if (rst_n && res_valid) begin
+      int ctx, slips, stuffs;
+      if ($fscanf(res_file, "%d %d %d", ctx, slips, stuffs) != 3 || ctx != res_ctx ||
+          slips != res_slips || stuffs != res_stuffs) begin
+        errors++;
+        $display("burst result ctx %0d slips %0d stuffs %0d not expected", res_ctx, res_slips,
+                 res_stuffs);
+      end
+      res_seen++;
+    end
+  end
+
+  initial begin
+    int cycles;
+    errors = 0;
+    cy_seen = 0;
+    symbols_done = 0;
+    freq_seen = 0;
+    slip_seen = 0;
+    res_seen = 0;
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (bursts > 0 && symbols_done == bursts * nsym) begin
+        repeat (100) @(posedge clk);
+        $display("%0d bins, %0d frequency steps, %0d slips, %0d burst results checked", cy_seen,
+                 freq_seen, slip_seen, res_seen);
+        if (freq_seen != freq_count || slip_seen != slip_count || res_seen != bursts) begin
+          errors++;
+          $display("expected %0d frequency steps, %0d slips, %0d burst results", freq_count,
+                   slip_count, bursts);
+        end
+        if (errors == 0) $display("TEST PASSED");
+        else $display("TEST FAILED: %0d errors", errors);
+        $finish;
+      end
+      if (cycles > 2000000) begin
+        $display("TEST FAILED: watchdog after %0d symbols", symbols_done);
+        $finish;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,58 @@
+// Tracking local parameters (include after mch_all.vh)
+
+// context record fields
+localparam integer MCH_TRK_USED_LSB = MCH_CTX_DESC_LSB + MCH_DESC_USED_LSB;
+localparam integer MCH_TRK_PSPACE_LSB = MCH_CTX_DESC_LSB + MCH_DESC_PSPACE_LSB;
+localparam integer MCH_TRK_PPER_LSB = MCH_CTX_DESC_LSB + MCH_DESC_PPERIOD_LSB;
+localparam integer MCH_TRK_CP_LSB = MCH_CTX_DESC_LSB + MCH_DESC_CP_LSB;
+localparam integer MCH_TRK_MASK_LSB = MCH_CTX_DESC_LSB + MCH_DESC_CHAINS_LSB;
+localparam integer MCH_TRK_TSET_BIT = MCH_CTX_DESC_LSB + MCH_DESC_TSET_BIT;
+localparam integer MCH_TRK_LOOP_LSB = MCH_CTX_SHD_LSB + 32 * MCH_SHD_TRK_LOOP;
+localparam integer MCH_TRK_HYST_LSB = MCH_CTX_SHD_LSB + 32 * MCH_SHD_TRK_HYST;
+
+// pilot lattice: m = floor(n R / 2^20) with R = ceil(2^20 / Df)
+localparam integer MCH_TRK_LRCP_W = 18;
+localparam integer MCH_TRK_LRCP_SHIFT = 20;
+localparam integer MCH_TRK_K_W = 13;
+
+// phases: ramps in 2^-24 cycles, table index 10 bits, angles 2^-16 cycles
+localparam integer MCH_TRK_RAMP_W = 24;
+localparam integer MCH_TRK_HALF_W = 12;
+localparam integer MCH_TRK_IDX_W = 10;
+localparam integer MCH_TRK_ANG_W = 16;
+localparam integer MCH_TRK_SINE_AW = 9;
+localparam integer MCH_TRK_SINE_W = 15;
+localparam integer MCH_TRK_TRIG_W = 16;
+
+// pilot sums and the angle unit
+localparam integer MCH_TRK_ACC_W = 40;
+localparam integer MCH_TRK_PROD_W = 33;
+localparam integer MCH_TRK_TERM_W = 31;
+localparam integer MCH_TRK_CORDIC_W = 20;
+localparam integer MCH_TRK_CORDIC_IN_W = 17;
+localparam integer MCH_TRK_CORDIC_STEPS = 14;
+localparam integer MCH_TRK_CORDIC_LAT = MCH_TRK_CORDIC_STEPS + 4;
+
+// loop
+localparam integer MCH_TRK_DRIFT_W = 16;
+localparam integer MCH_TRK_RU_W = 17;
+localparam integer MCH_TRK_RS_W = 17;
+localparam integer MCH_TRK_COUNT_W = 16;
+localparam integer MCH_TRK_SNAP_LAG = 32;
+
+// queues
+localparam integer MCH_TRK_NAT_DEPTH = 32;
+localparam integer MCH_TRK_NAT_AW = 5;
+localparam integer MCH_TRK_EST_DEPTH = 8;
+localparam integer MCH_TRK_EST_AW = 3;
+localparam integer MCH_TRK_EST_LIMIT = 6;
+
+// snapshot banks: burst parity and data-symbol parity
+localparam integer MCH_TRK_SNAP_BANKS = 4;
+localparam integer MCH_TRK_SNAP_DEPTH = 512;
+localparam integer MCH_TRK_SNAP_W = MCH_CHAINS * MCH_CPLX_W;
+
+// symbol parameters handed from the estimate half to the loop half
+localparam integer MCH_TRK_SYM_W = MCH_TAG_W + MCH_SHIFT_W + MCH_TRK_RU_W + MCH_TRK_RS_W +
+    MCH_TRK_RAMP_W + MCH_TRK_DRIFT_W + MCH_TRK_K_W + 2 + MCH_G_W + MCH_CP_W + MCH_NLOG2_W + 4 + 4 + 8 +
+    MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;

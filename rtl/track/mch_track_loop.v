@@ -1,0 +1,474 @@
+// Angles and loops of tracking: the half-band pilot sums of each finished symbol go through
+// the angle unit, and a short sequence of steps forms the slope and the CPE at k = 0, pushes
+// the symbol's estimate to the output pass and updates the context's drift, frequency and
+// slip state. The context state lives here; the estimate half reads the drift it predicts with.
+module mch_track_loop (
+    clk,
+    rst_n,
+    lp_sum_end,
+    lp_sum_bank,
+    lp_acc_lo_r,
+    lp_acc_lo_i,
+    lp_acc_hi_r,
+    lp_acc_hi_i,
+    lp_bank0,
+    lp_bank1,
+    lp_short_start,
+    lp_bad_end,
+    lp_event_ctx,
+    lp_query_sym,
+    lp_drift_used,
+    lp_drop,
+    lp_rec_valid,
+    lp_rec_data,
+    lp_freq_valid,
+    lp_freq_ctx,
+    lp_freq_delta,
+    lp_slip_valid,
+    lp_slip_ctx,
+    lp_slip_delta,
+    lp_res_valid,
+    lp_res_ctx,
+    lp_res_slips,
+    lp_res_stuffs
+);
+
+  `include "mch_all.vh"
+  `include "mch_track.vh"
+
+  localparam integer REC_W = MCH_TRK_ANG_W + MCH_TRK_RAMP_W + MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;
+  localparam integer CTXN = MCH_CTX_NUM;
+  localparam integer DM_W = 18;
+  localparam integer CENTER_W = 25;
+  localparam integer SLOPE_W = MCH_TRK_ANG_W + MCH_TRK_RU_W - 11;
+  localparam integer SAMPLES_W = SLOPE_W + 14;
+
+  input wire clk;
+  input wire rst_n;
+  input wire lp_sum_end;
+  input wire lp_sum_bank;
+  input wire [MCH_TRK_ACC_W-1:0] lp_acc_lo_r;
+  input wire [MCH_TRK_ACC_W-1:0] lp_acc_lo_i;
+  input wire [MCH_TRK_ACC_W-1:0] lp_acc_hi_r;
+  input wire [MCH_TRK_ACC_W-1:0] lp_acc_hi_i;
+  input wire [MCH_TRK_SYM_W-1:0] lp_bank0;
+  input wire [MCH_TRK_SYM_W-1:0] lp_bank1;
+  input wire lp_short_start;
+  input wire lp_bad_end;
+  input wire [MCH_CTX_W-1:0] lp_event_ctx;
+  input wire [MCH_SYM_W-1:0] lp_query_sym;
+  output wire [MCH_TRK_DRIFT_W-1:0] lp_drift_used;
+  output wire lp_drop;
+  output reg lp_rec_valid;
+  output reg [REC_W-1:0] lp_rec_data;
+  output reg lp_freq_valid;
+  output reg [MCH_CTX_W-1:0] lp_freq_ctx;
+  output reg [MCH_PHASE_W-1:0] lp_freq_delta;
+  output reg lp_slip_valid;
+  output reg [MCH_CTX_W-1:0] lp_slip_ctx;
+  output reg [MCH_DELTA_W-1:0] lp_slip_delta;
+  output reg lp_res_valid;
+  output reg [MCH_CTX_W-1:0] lp_res_ctx;
+  output reg [MCH_RPT_COUNT_W-1:0] lp_res_slips;
+  output reg [MCH_RPT_COUNT_W-1:0] lp_res_stuffs;
+
+  // per-context loop state
+  reg [MCH_TRK_DRIFT_W-1:0] ctx_drift[0:CTXN-1];
+  reg [MCH_TRK_DRIFT_W-1:0] ctx_drift_old[0:CTXN-1];
+  reg [MCH_SYM_W-1:0] ctx_upd_sym[0:CTXN-1];
+  reg ctx_upd_any[0:CTXN-1];
+  reg [MCH_TRK_ANG_W-1:0] ctx_prev_angle[0:CTXN-1];
+  reg [MCH_EPOCH_W-1:0] ctx_prev_epoch[0:CTXN-1];
+  reg [MCH_SHIFT_W-1:0] ctx_prev_shift[0:CTXN-1];
+  reg ctx_has_prev[0:CTXN-1];
+  reg ctx_freq_pend[0:CTXN-1];
+  reg [MCH_EPOCH_W-1:0] ctx_freq_epoch[0:CTXN-1];
+  reg ctx_slip_pend[0:CTXN-1];
+  reg [MCH_SHIFT_W-1:0] ctx_slip_shift[0:CTXN-1];
+  reg [MCH_RPT_COUNT_W-1:0] ctx_slips[0:CTXN-1];
+  reg [MCH_RPT_COUNT_W-1:0] ctx_stuffs[0:CTXN-1];
+
+  // the drift a new symbol is predicted with: after the update of the symbol two before
+  assign lp_drift_used = (ctx_upd_any[lp_event_ctx] && (ctx_upd_sym[lp_event_ctx] == lp_query_sym - 1'b1)) ?
+      ctx_drift_old[lp_event_ctx] : ctx_drift[lp_event_ctx];
+
+  // symbol parameters of both banks
+  wire [MCH_TAG_W-1:0] bank_tag[0:1];
+  wire [MCH_SHIFT_W-1:0] bank_shift[0:1];
+  wire [MCH_TRK_RU_W-1:0] bank_ru[0:1];
+  wire [MCH_TRK_RS_W-1:0] bank_rs[0:1];
+  wire [MCH_TRK_RAMP_W-1:0] bank_ramp[0:1];
+  wire [MCH_TRK_DRIFT_W-1:0] bank_drift[0:1];
+  wire [MCH_TRK_K_W+1:0] bank_clo[0:1];
+  wire [MCH_G_W-1:0] bank_g[0:1];
+  wire [MCH_CP_W-1:0] bank_cp[0:1];
+  wire [MCH_NLOG2_W-1:0] bank_nlog2[0:1];
+  wire [3:0] bank_kf[0:1];
+  wire [3:0] bank_kt[0:1];
+  wire [7:0] bank_hyst[0:1];
+  wire [MCH_USED_W-1:0] bank_used[0:1];
+  wire [MCH_DESC_PSPACE_W-1:0] bank_spacing[0:1];
+  wire [MCH_PAT_W-1:0] bank_offset[0:1];
+
+  assign {bank_tag[0], bank_shift[0], bank_ru[0], bank_rs[0], bank_ramp[0], bank_drift[0], bank_clo[0],
+          bank_g[0], bank_cp[0], bank_nlog2[0], bank_kf[0], bank_kt[0], bank_hyst[0], bank_used[0],
+          bank_spacing[0], bank_offset[0]} = lp_bank0;
+  assign {bank_tag[1], bank_shift[1], bank_ru[1], bank_rs[1], bank_ramp[1], bank_drift[1], bank_clo[1],
+          bank_g[1], bank_cp[1], bank_nlog2[1], bank_kf[1], bank_kt[1], bank_hyst[1], bank_used[1],
+          bank_spacing[1], bank_offset[1]} = lp_bank1;
+
+  // ---------------------------------------------------------------------------------------
+  // symbol end: hold the sums and take both angles
+  reg sums_valid;
+  reg sums_bank;
+  reg signed [MCH_TRK_ACC_W-1:0] hold_lo_r;
+  reg signed [MCH_TRK_ACC_W-1:0] hold_lo_i;
+  reg signed [MCH_TRK_ACC_W-1:0] hold_hi_r;
+  reg signed [MCH_TRK_ACC_W-1:0] hold_hi_i;
+  reg [1:0] launch_step;
+  reg launch_bank;
+  reg [MCH_TRK_ACC_W-1:0] angle_x;
+  reg [MCH_TRK_ACC_W-1:0] angle_y;
+  reg angle_valid;
+  wire [MCH_TAG_W-1:0] sums_tag;
+  wire sums_bad;
+  wire cor_valid;
+  wire [MCH_TRK_ANG_W-1:0] cor_angle;
+
+  assign sums_tag = bank_tag[sums_bank];
+  assign sums_bad = sums_tag[MCH_TAG_BAD_BIT];
+  assign lp_drop  = sums_valid & sums_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sums_valid  <= 1'b0;
+      sums_bank   <= 1'b0;
+      launch_step <= 2'd0;
+      launch_bank <= 1'b0;
+      angle_valid <= 1'b0;
+    end else begin
+      sums_valid  <= lp_sum_end;
+      sums_bank   <= lp_sum_bank;
+      angle_valid <= 1'b0;
+      if (sums_valid && !sums_bad) begin
+        launch_step <= 2'd1;
+        launch_bank <= sums_bank;
+      end else if (launch_step != 2'd0) begin
+        launch_step <= (launch_step == 2'd2) ? 2'd0 : launch_step + 1'b1;
+      end
+      if (launch_step != 2'd0) begin
+        angle_valid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sums_valid) begin
+      hold_lo_r <= lp_acc_lo_r;
+      hold_lo_i <= lp_acc_lo_i;
+      hold_hi_r <= lp_acc_hi_r;
+      hold_hi_i <= lp_acc_hi_i;
+    end
+    case (launch_step)
+      2'd1: begin
+        angle_x <= hold_lo_r;
+        angle_y <= hold_lo_i;
+      end
+      default: begin
+        angle_x <= hold_hi_r;
+        angle_y <= hold_hi_i;
+      end
+    endcase
+  end
+
+  mch_track_cordic u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cor_in_valid(angle_valid),
+      .cor_in_x(angle_x),
+      .cor_in_y(angle_y),
+      .cor_out_valid(cor_valid),
+      .cor_out_angle(cor_angle)
+  );
+
+  reg [1:0] result_count;
+  reg [MCH_TRK_ANG_W-1:0] angle_zero;
+  reg [MCH_TRK_ANG_W-1:0] angle_lo;
+  reg loop_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_count <= 2'd0;
+      loop_go <= 1'b0;
+    end else begin
+      loop_go <= 1'b0;
+      if (cor_valid) begin
+        result_count <= (result_count == 2'd1) ? 2'd0 : result_count + 1'b1;
+        loop_go <= (result_count == 2'd1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // loop update, one step per cycle
+  reg [MCH_TRK_ANG_W-1:0] angle_hi;
+  reg [7:0] loop_step;
+  reg [MCH_TAG_W-1:0] loop_tag;
+  reg loop_bank;
+  // the slope is the product over 2^12
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [MCH_TRK_ANG_W+MCH_TRK_RU_W:0] slope_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [MCH_TRK_ANG_W-1:0] phase_int;
+  reg signed [SLOPE_W-1:0] slope_meas;
+  reg [MCH_TRK_ANG_W-1:0] freq_err;
+  reg signed [MCH_TRK_ANG_W+MCH_TRK_RS_W:0] freq_prod;
+  reg [MCH_TRK_RAMP_W-1:0] ramp_total;
+  reg signed [DM_W-1:0] drift_meas;
+  reg signed [MCH_TRK_ANG_W+MCH_TRK_RS_W:0] freq_step;
+  reg signed [DM_W-1:0] drift_next;
+  reg pair_ok;
+  // the products are kept modulo 2^25
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [MCH_TRK_HALF_W+MCH_TRK_K_W+2:0] center_lo;
+  reg signed [SLOPE_W-MCH_TRK_HALF_W+MCH_TRK_K_W+1:0] center_hi;
+  wire [CENTER_W-1:0] center_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [MCH_CTX_W-1:0] loop_ctx;
+  wire [MCH_SYM_W-1:0] loop_sym;
+  wire [MCH_EPOCH_W-1:0] loop_epoch;
+  wire [MCH_SHIFT_W-1:0] loop_shift;
+  wire signed [MCH_TRK_DRIFT_W-1:0] drift_now;
+  // the drift takes bits 16 and up of the scaled slope
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SAMPLES_W-1:0] slope_samples;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DM_W+4:0] window_err;
+  wire signed [DM_W+4:0] slip_limit;
+  wire freq_hold;
+  wire slip_hold;
+  // the phase is kept modulo 2^16
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_G_W+MCH_CP_W+2:0] phase_g_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign loop_ctx = loop_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  assign loop_sym = loop_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
+  assign loop_epoch = loop_tag[MCH_TAG_EPOCH_LSB+:MCH_EPOCH_W];
+  assign loop_shift = bank_shift[loop_bank];
+  assign drift_now = ctx_drift[loop_ctx];
+  assign slope_samples = {{(SAMPLES_W - SLOPE_W) {slope_meas[SLOPE_W-1]}}, slope_meas} <<<
+      bank_nlog2[loop_bank];
+  assign phase_g_full = $signed({bank_g[loop_bank], 2'b00}) * $signed({1'b0, bank_cp[loop_bank]});
+  assign window_err = $signed(
+      {{(DM_W + 5 - MCH_TRK_DRIFT_W) {drift_next[MCH_TRK_DRIFT_W-1]}},
+      drift_next[MCH_TRK_DRIFT_W-1:0]}
+  ) - $signed(
+      {{3{loop_shift[MCH_SHIFT_W-1]}}, loop_shift, 8'd0}
+  );
+  assign slip_limit = $signed(
+      {{(DM_W - 3) {1'b0}}, 8'd128}
+  ) + $signed(
+      {{(DM_W - 3) {1'b0}}, bank_hyst[loop_bank]}
+  );
+  assign freq_hold = ctx_freq_pend[loop_ctx] & (ctx_freq_epoch[loop_ctx] == loop_epoch);
+  assign slip_hold = ctx_slip_pend[loop_ctx] & (ctx_slip_shift[loop_ctx] == loop_shift);
+
+  always @(posedge clk) begin
+    if (cor_valid) begin
+      if (result_count == 2'd0) begin
+        angle_lo <= cor_angle;
+      end else begin
+        angle_hi <= cor_angle;
+      end
+    end
+    if (loop_go) begin
+      loop_tag  <= bank_tag[launch_bank];
+      loop_bank <= launch_bank;
+    end
+    if (loop_step[0]) begin
+      slope_prod <= $signed(angle_hi - angle_lo) * $signed({1'b0, bank_ru[loop_bank]});
+      phase_int <= phase_g_full[MCH_TRK_ANG_W-1:0] << (5'd16 - {1'b0, bank_nlog2[loop_bank]});
+      pair_ok <= ctx_has_prev[loop_ctx] && (ctx_prev_epoch[loop_ctx] == loop_epoch) &&
+          (ctx_prev_shift[loop_ctx] == loop_shift);
+    end
+    if (loop_step[1]) begin
+      slope_meas <= slope_prod[12+:SLOPE_W];
+    end
+    if (loop_step[2]) begin
+      center_lo <= $signed({1'b0, slope_meas[MCH_TRK_HALF_W-1:0]}) * $signed(bank_clo[loop_bank]);
+      center_hi <= $signed(slope_meas[SLOPE_W-1:MCH_TRK_HALF_W]) * $signed(bank_clo[loop_bank]);
+      ramp_total <= bank_ramp[loop_bank] +
+          {{(MCH_TRK_RAMP_W - SLOPE_W) {slope_meas[SLOPE_W-1]}}, slope_meas};
+      drift_meas <= $signed(
+          {{(DM_W - MCH_TRK_DRIFT_W) {bank_drift[loop_bank][MCH_TRK_DRIFT_W-1]}},
+          bank_drift[loop_bank]}
+      ) - $signed(
+          slope_samples[16+:DM_W]
+      );
+    end
+    if (loop_step[3]) begin
+      angle_zero <= angle_lo - center_sum[CENTER_W-1:9];
+      drift_next <= $signed(
+          {{(DM_W - MCH_TRK_DRIFT_W) {drift_now[MCH_TRK_DRIFT_W-1]}}, drift_now}
+      ) + ((drift_meas - $signed(
+          {{(DM_W - MCH_TRK_DRIFT_W) {drift_now[MCH_TRK_DRIFT_W-1]}}, drift_now}
+      )) >>> bank_kt[loop_bank]);
+    end
+    if (loop_step[4]) begin
+      freq_err <= angle_zero - ctx_prev_angle[loop_ctx] - phase_int;
+    end
+    if (loop_step[5]) begin
+      freq_prod <= $signed(freq_err) * $signed({1'b0, bank_rs[loop_bank]});
+    end
+    if (loop_step[6]) begin
+      freq_step <= freq_prod >>> (5'd9 + {1'b0, bank_kf[loop_bank]});
+    end
+  end
+
+  // the CPE at k = 0 is th_lo less the slope times the lower centroid, kept modulo 2^16
+  assign center_sum = center_lo[CENTER_W-1:0] + {center_hi[CENTER_W-MCH_TRK_HALF_W-1:0], {MCH_TRK_HALF_W{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step <= 8'd0;
+    end else begin
+      loop_step <= {loop_step[6:0], loop_go};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // context state: burst start and loop results
+  wire loop_write;
+  wire send_freq;
+  wire send_slip;
+  wire send_stuff;
+  reg bad_res_pend;
+  reg [MCH_CTX_W-1:0] bad_res_ctx;
+  integer x;
+
+  assign loop_write = loop_step[7];
+  assign send_freq  = pair_ok & ~freq_hold & (freq_step != 0);
+  assign send_slip  = ~slip_hold & (window_err > slip_limit);
+  assign send_stuff = ~slip_hold & (window_err < -slip_limit);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (x = 0; x < CTXN; x = x + 1) begin
+        ctx_drift[x] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_drift_old[x] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_upd_sym[x] <= {MCH_SYM_W{1'b0}};
+        ctx_upd_any[x] <= 1'b0;
+        ctx_prev_angle[x] <= {MCH_TRK_ANG_W{1'b0}};
+        ctx_prev_epoch[x] <= {MCH_EPOCH_W{1'b0}};
+        ctx_prev_shift[x] <= {MCH_SHIFT_W{1'b0}};
+        ctx_has_prev[x] <= 1'b0;
+        ctx_freq_pend[x] <= 1'b0;
+        ctx_freq_epoch[x] <= {MCH_EPOCH_W{1'b0}};
+        ctx_slip_pend[x] <= 1'b0;
+        ctx_slip_shift[x] <= {MCH_SHIFT_W{1'b0}};
+        ctx_slips[x] <= {MCH_RPT_COUNT_W{1'b0}};
+        ctx_stuffs[x] <= {MCH_RPT_COUNT_W{1'b0}};
+      end
+    end else begin
+      if (lp_short_start) begin
+        ctx_drift[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_drift_old[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_upd_any[lp_event_ctx] <= 1'b0;
+        ctx_has_prev[lp_event_ctx] <= 1'b0;
+        ctx_freq_pend[lp_event_ctx] <= 1'b0;
+        ctx_slip_pend[lp_event_ctx] <= 1'b0;
+        ctx_slips[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
+        ctx_stuffs[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
+      end
+      if (loop_write) begin
+        ctx_drift_old[loop_ctx] <= ctx_drift[loop_ctx];
+        ctx_drift[loop_ctx] <= drift_next[MCH_TRK_DRIFT_W-1:0];
+        ctx_upd_sym[loop_ctx] <= loop_sym;
+        ctx_upd_any[loop_ctx] <= 1'b1;
+        ctx_prev_angle[loop_ctx] <= angle_zero;
+        ctx_prev_epoch[loop_ctx] <= loop_epoch;
+        ctx_prev_shift[loop_ctx] <= loop_shift;
+        ctx_has_prev[loop_ctx] <= 1'b1;
+        if (send_freq) begin
+          ctx_freq_pend[loop_ctx]  <= 1'b1;
+          ctx_freq_epoch[loop_ctx] <= loop_epoch;
+        end else begin
+          ctx_freq_pend[loop_ctx] <= freq_hold;
+        end
+        if (send_slip || send_stuff) begin
+          ctx_slip_pend[loop_ctx]  <= 1'b1;
+          ctx_slip_shift[loop_ctx] <= loop_shift;
+        end else begin
+          ctx_slip_pend[loop_ctx] <= slip_hold;
+        end
+        if (send_slip && (ctx_slips[loop_ctx] != {MCH_RPT_COUNT_W{1'b1}})) begin
+          ctx_slips[loop_ctx] <= ctx_slips[loop_ctx] + 1'b1;
+        end
+        if (send_stuff && (ctx_stuffs[loop_ctx] != {MCH_RPT_COUNT_W{1'b1}})) begin
+          ctx_stuffs[loop_ctx] <= ctx_stuffs[loop_ctx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // outputs of the loop
+  wire loop_res;
+  wire [MCH_RPT_COUNT_W-1:0] slips_next;
+  wire [MCH_RPT_COUNT_W-1:0] stuffs_next;
+
+  assign loop_res = loop_write & loop_tag[MCH_TAG_LAST_BIT];
+  assign slips_next = (send_slip && (ctx_slips[loop_ctx] != {MCH_RPT_COUNT_W{1'b1}})) ?
+      ctx_slips[loop_ctx] + 1'b1 : ctx_slips[loop_ctx];
+  assign stuffs_next = (send_stuff && (ctx_stuffs[loop_ctx] != {MCH_RPT_COUNT_W{1'b1}})) ?
+      ctx_stuffs[loop_ctx] + 1'b1 : ctx_stuffs[loop_ctx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_rec_valid <= 1'b0;
+      lp_rec_data <= {REC_W{1'b0}};
+      lp_freq_valid <= 1'b0;
+      lp_freq_ctx <= {MCH_CTX_W{1'b0}};
+      lp_freq_delta <= {MCH_PHASE_W{1'b0}};
+      lp_slip_valid <= 1'b0;
+      lp_slip_ctx <= {MCH_CTX_W{1'b0}};
+      lp_slip_delta <= {MCH_DELTA_W{1'b0}};
+      lp_res_valid <= 1'b0;
+      lp_res_ctx <= {MCH_CTX_W{1'b0}};
+      lp_res_slips <= {MCH_RPT_COUNT_W{1'b0}};
+      lp_res_stuffs <= {MCH_RPT_COUNT_W{1'b0}};
+      bad_res_pend <= 1'b0;
+      bad_res_ctx <= {MCH_CTX_W{1'b0}};
+    end else begin
+      // the estimate leaves as soon as the CPE is known, ahead of the loop results
+      lp_rec_valid <= loop_step[4];
+      lp_rec_data <= {
+        angle_zero,
+        ramp_total,
+        bank_used[loop_bank],
+        bank_spacing[loop_bank],
+        bank_offset[loop_bank]
+      };
+      lp_freq_valid <= loop_write & send_freq;
+      lp_freq_ctx <= loop_ctx;
+      lp_freq_delta <= freq_step[MCH_PHASE_W-1:0];
+      lp_slip_valid <= loop_write & (send_slip | send_stuff);
+      lp_slip_ctx <= loop_ctx;
+      lp_slip_delta <= send_slip ? 2'b01 : 2'b11;
+
+      // a bad window ends its burst: the counts go out after any loop result
+      if (lp_bad_end || lp_drop) begin
+        bad_res_pend <= 1'b1;
+        bad_res_ctx  <= lp_bad_end ? lp_event_ctx : sums_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+      end else if (!loop_res) begin
+        bad_res_pend <= 1'b0;
+      end
+      lp_res_valid <= loop_res | (bad_res_pend & ~loop_res);
+      lp_res_ctx <= loop_res ? loop_ctx : bad_res_ctx;
+      lp_res_slips <= loop_res ? slips_next : ctx_slips[bad_res_ctx];
+      lp_res_stuffs <= loop_res ? stuffs_next : ctx_stuffs[bad_res_ctx];
+    end
+  end
+
+endmodule
