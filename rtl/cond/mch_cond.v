@@ -1,4 +1,7 @@
-// Placeholder ports only: the unit body is not built yet.
+// Input conditioner: checks the four ADC streams against each other and against the sample-time
+// input, then runs each chain through DC removal, IQ correction, blanking, the power meter and
+// the AGC loop. Every slot in which an enabled chain is valid leaves the unit a fixed five
+// cycles later, with its sample time, as one beat for all four chains.
 module mch_cond (
     clk,
     rst_n,
@@ -20,7 +23,8 @@ module mch_cond (
     cond_stat
 );
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
+  `include "mch_cond.vh"
 
   input wire clk;
   input wire rst_n;
@@ -41,13 +45,103 @@ module mch_cond (
   output wire cond_time_err;
   output wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] cond_stat;
 
-  assign cond_agc_gain = 0;
-  assign cond_out_valid = 0;
-  assign cond_out_time = 0;
-  assign cond_out_data = 0;
-  assign cond_out_blank = 0;
-  assign cond_tvalid_err = 0;
-  assign cond_time_err = 0;
-  assign cond_stat = 0;
+  localparam integer HalfW = MCH_TIME_W / 2;
+  localparam integer Stages = MCH_COND_LATENCY - 1;
+
+  // input slot and checks
+  wire [MCH_CHAINS-1:0] present = cond_adc_valid & cond_chain_en;
+  wire slot = (present != {MCH_CHAINS{1'b0}});
+
+  reg s1_valid_q;
+  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] s1_data_q;
+  reg [MCH_TIME_W-1:0] s1_time_q;
+  reg [MCH_CHAINS-1:0] tvalid_err_q;
+  reg time_err_q;
+  reg seen_q;
+  reg [HalfW-1:0] expect_lo_q;
+  reg [HalfW-1:0] expect_hi_q;
+
+  wire time_match = (s1_time_q[HalfW-1:0] == expect_lo_q)
+                    & (s1_time_q[MCH_TIME_W-1:HalfW] == expect_hi_q);
+  wire lo_wrap = (s1_time_q[HalfW-1:0] == {HalfW{1'b1}});
+
+  integer c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_data_q <= {(MCH_CHAINS * MCH_SAMPLE_W) {1'b0}};
+      s1_time_q <= {MCH_TIME_W{1'b0}};
+      tvalid_err_q <= {MCH_CHAINS{1'b0}};
+      time_err_q <= 1'b0;
+      seen_q <= 1'b0;
+      expect_lo_q <= {HalfW{1'b0}};
+      expect_hi_q <= {HalfW{1'b0}};
+    end else begin
+      s1_valid_q   <= slot;
+      tvalid_err_q <= {MCH_CHAINS{slot}} & cond_chain_en & ~cond_adc_valid;
+      time_err_q   <= s1_valid_q & seen_q & ~time_match;
+      if (s1_valid_q) begin
+        seen_q <= 1'b1;
+        expect_lo_q <= s1_time_q[HalfW-1:0] + 1'b1;
+        expect_hi_q <= s1_time_q[MCH_TIME_W-1:HalfW] + {{(HalfW - 1) {1'b0}}, lo_wrap};
+      end
+      if (slot) begin
+        for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+          s1_data_q[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] <= present[c]
+              ? cond_adc_data[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] : {MCH_SAMPLE_W{1'b0}};
+        end
+        s1_time_q <= cond_adc_time;
+      end
+    end
+  end
+
+  // sample time alongside the chains
+  reg [Stages-1:0] valid_pipe_q;
+  reg [MCH_TIME_W-1:0] time_pipe_q[0:Stages-1];
+
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe_q <= {Stages{1'b0}};
+      for (s = 0; s < Stages; s = s + 1) begin
+        time_pipe_q[s] <= {MCH_TIME_W{1'b0}};
+      end
+    end else begin
+      valid_pipe_q   <= {valid_pipe_q[Stages-2:0], s1_valid_q};
+      time_pipe_q[0] <= s1_time_q;
+      for (s = 1; s < Stages; s = s + 1) begin
+        time_pipe_q[s] <= time_pipe_q[s-1];
+      end
+    end
+  end
+
+  // chains
+  genvar g;
+  generate
+    for (g = 0; g < MCH_CHAINS; g = g + 1) begin : g_chain
+      mch_cond_chain u_chain (
+          .clk(clk),
+          .rst_n(rst_n),
+          .chain_en(cond_chain_en[g]),
+          .chain_cfg(cond_cfg[g*MCH_COND_CFG_W+:MCH_COND_CFG_W]),
+          .chain_hold(cond_hold[g]),
+          .chain_preset_valid(cond_preset_valid[g]),
+          .chain_preset_gain(cond_preset_gain),
+          .chain_in_valid(s1_valid_q),
+          .chain_in_data(s1_data_q[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
+          .chain_out_data(cond_out_data[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
+          .chain_out_blank(cond_out_blank[g]),
+          .chain_gain(cond_agc_gain[g*MCH_GAIN_W+:MCH_GAIN_W]),
+          .chain_stat(cond_stat[g*MCH_COND_STAT_W+:MCH_COND_STAT_W])
+      );
+    end
+  endgenerate
+
+  assign cond_out_valid  = valid_pipe_q[Stages-1];
+  assign cond_out_time   = time_pipe_q[Stages-1];
+  assign cond_tvalid_err = tvalid_err_q;
+  assign cond_time_err   = time_err_q;
 
 endmodule

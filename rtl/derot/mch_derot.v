@@ -1,4 +1,7 @@
-// Placeholder ports only: the unit body is not built yet.
+// Derotator: multiplies every beat read from the burst buffer by exp(-j*phase), with the phase
+// computed from the beat's rel by the NCO pipeline. The burst state (residual correction, phase
+// offset and epoch) changes only at a window's first beat. The pipeline never stalls; beats
+// wait for the FFT in an output queue, and the input takes a beat only when the queue has room.
 module mch_derot (
     clk,
     rst_n,
@@ -22,7 +25,8 @@ module mch_derot (
     derot_out_tag
 );
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
+  `include "mch_derot.vh"
 
   input wire clk;
   input wire rst_n;
@@ -37,7 +41,10 @@ module mch_derot (
   input wire [MCH_CTX_W-1:0] derot_corr_ctx;
   input wire [MCH_PHASE_W-1:0] derot_corr_freq;
   output wire [MCH_CTX_W-1:0] derot_ctx_id;
+  // The derotator reads only the Doppler, ramp, FFT size and fractional offset of the record.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_CTX_REC_W-1:0] derot_ctx_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire derot_out_valid;
   input wire derot_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] derot_out_data;
@@ -45,12 +52,342 @@ module mch_derot (
   output wire derot_out_last;
   output wire [MCH_TAG_W-1:0] derot_out_tag;
 
-  assign derot_in_ready = 0;
-  assign derot_ctx_id = 0;
-  assign derot_out_valid = 0;
-  assign derot_out_data = 0;
-  assign derot_out_first = 0;
-  assign derot_out_last = 0;
-  assign derot_out_tag = 0;
+  localparam integer DataW = MCH_CHAINS * MCH_SAMPLE_W;
+  localparam integer OutW = MCH_CHAINS * MCH_CPLX_W;
+  localparam integer S = MCH_DEROT_STAGES;
+  localparam integer P = MCH_PHASE_W;
+  localparam integer XW = MCH_ADC_W;
+  localparam integer TW = MCH_DEROT_TABLE_W;
+  localparam integer MW = XW + TW;
+  localparam integer EntryW = MCH_TAG_W + 2 + OutW;
+  localparam integer OccW = MCH_DEROT_QUEUE_AW + 1;
+
+  // beat pipeline: valid, markers and tag travel to the end, samples to the multipliers
+  reg [S-1:0] valid_q;
+  reg [S-1:0] first_q;
+  reg [S-1:0] last_q;
+  reg [MCH_TAG_W-1:0] tag_q[0:S-1];
+  reg [DataW-1:0] data_q[0:10];
+  reg [MCH_REL_W-1:0] rel0_q;
+  reg [MCH_REL_W-1:0] rel1_q;
+  reg [OccW-1:0] occ_q;
+
+  wire accept = derot_in_valid & derot_in_ready;
+  wire pop = derot_out_valid & derot_out_ready;
+
+  // corrections, registered on arrival
+  reg corr_valid_q;
+  reg [MCH_CTX_W-1:0] corr_ctx_q;
+  reg [P-1:0] corr_freq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_q <= 1'b0;
+      corr_ctx_q   <= {MCH_CTX_W{1'b0}};
+      corr_freq_q  <= {P{1'b0}};
+    end else begin
+      corr_valid_q <= derot_corr_valid;
+      corr_ctx_q   <= derot_corr_ctx;
+      corr_freq_q  <= derot_corr_freq;
+    end
+  end
+
+  // burst state
+  reg active_q;
+  reg [MCH_CTX_W-1:0] cur_ctx_q;
+  reg [P-1:0] fc_q;
+  reg [MCH_EPOCH_W-1:0] epoch_q;
+  reg [P-1:0] pend_q;
+  reg [MCH_EPOCH_W-1:0] pend_count_q;
+  reg pend_any_q;
+
+  wire [MCH_TAG_W-1:0] tag1 = tag_q[1];
+  wire new_burst = valid_q[1] & first_q[1] & (tag1[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
+  wire apply = valid_q[1] & first_q[1] & ~new_burst & pend_any_q;
+  wire end_burst = valid_q[1] & last_q[1] & tag1[MCH_TAG_LAST_BIT];
+  wire corr_take = corr_valid_q & active_q & (corr_ctx_q == cur_ctx_q);
+  wire [P-1:0] fc_beat = new_burst ? {P{1'b0}} : (apply ? fc_q + pend_q : fc_q);
+  wire [MCH_EPOCH_W-1:0] epoch_beat = new_burst ? {MCH_EPOCH_W{1'b0}}
+                                    : (apply ? epoch_q + pend_count_q : epoch_q);
+  wire [P-1:0] corr_in = corr_take ? corr_freq_q : {P{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      cur_ctx_q <= {MCH_CTX_W{1'b0}};
+      fc_q <= {P{1'b0}};
+      epoch_q <= {MCH_EPOCH_W{1'b0}};
+      pend_q <= {P{1'b0}};
+      pend_count_q <= {MCH_EPOCH_W{1'b0}};
+      pend_any_q <= 1'b0;
+    end else begin
+      if (new_burst) begin
+        active_q <= 1'b1;
+        cur_ctx_q <= tag1[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+        fc_q <= {P{1'b0}};
+        epoch_q <= {MCH_EPOCH_W{1'b0}};
+        pend_q <= {P{1'b0}};
+        pend_count_q <= {MCH_EPOCH_W{1'b0}};
+        pend_any_q <= 1'b0;
+      end else begin
+        if (end_burst) begin
+          active_q <= 1'b0;
+        end
+        if (apply) begin
+          fc_q <= fc_beat;
+          epoch_q <= epoch_beat;
+          pend_q <= corr_in;
+          pend_count_q <= {{(MCH_EPOCH_W - 1) {1'b0}}, corr_take};
+          pend_any_q <= corr_take;
+        end else begin
+          pend_q <= pend_q + corr_in;
+          pend_count_q <= pend_count_q + {{(MCH_EPOCH_W - 1) {1'b0}}, corr_take};
+          pend_any_q <= pend_any_q | corr_take;
+        end
+      end
+    end
+  end
+
+  // context fields of the beat in stage 1
+  wire [P-1:0] rec_fd = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:P];
+  wire [MCH_RAMP_W-1:0] rec_ramp = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:MCH_RAMP_W];
+  wire [MCH_NLOG2_W-1:0] rec_nlog2 = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+  wire [MCH_FRAC_W-1:0] rec_frac = derot_ctx_rec[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
+  wire [P-1:0] frac_ext = {{(P - MCH_FRAC_W) {rec_frac[MCH_FRAC_W-1]}}, rec_frac};
+  wire [MCH_NLOG2_W:0] frac_shift = MCH_DEROT_FRAC_BASE[MCH_NLOG2_W:0] - {1'b0, rec_nlog2};
+  wire [P-1:0] frac_incr = frac_ext << frac_shift;
+
+  // |rel| as a signed 26-bit number, saturated to 25 bits
+  wire [MCH_DEROT_REL_S_W-1:0] rel_s = rel1_q[MCH_DEROT_REL_S_W-1:0];
+  wire [MCH_DEROT_REL_S_W-1:0] rel_neg = {MCH_DEROT_REL_S_W{1'b0}} - rel_s;
+  wire [MCH_DEROT_REL_S_W-1:0] rel_abs = rel_s[MCH_DEROT_REL_S_W-1] ? rel_neg : rel_s;
+  wire [MCH_DEROT_MAG_W-1:0] mag = rel_abs[MCH_DEROT_REL_S_W-1] ? {MCH_DEROT_MAG_W{1'b1}}
+                                 : rel_abs[MCH_DEROT_MAG_W-1:0];
+
+  // stage 2 registers, inputs of the NCO
+  reg [P-1:0] fd2_q;
+  reg [P-1:0] frac2_q;
+  reg [P-1:0] fc2_q;
+  reg [MCH_REL_W-1:0] rel2_q;
+  reg [MCH_DEROT_MAG_W-1:0] mag2_q;
+  reg [MCH_RAMP_W-1:0] ramp2_q;
+  reg clear2_q;
+  reg apply2_q;
+  reg [P-1:0] pend2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fd2_q <= {P{1'b0}};
+      frac2_q <= {P{1'b0}};
+      fc2_q <= {P{1'b0}};
+      rel2_q <= {MCH_REL_W{1'b0}};
+      mag2_q <= {MCH_DEROT_MAG_W{1'b0}};
+      ramp2_q <= {MCH_RAMP_W{1'b0}};
+      clear2_q <= 1'b0;
+      apply2_q <= 1'b0;
+      pend2_q <= {P{1'b0}};
+    end else begin
+      fd2_q <= rec_fd;
+      frac2_q <= frac_incr;
+      fc2_q <= fc_beat;
+      rel2_q <= rel1_q;
+      mag2_q <= mag;
+      ramp2_q <= rec_ramp;
+      clear2_q <= new_burst;
+      apply2_q <= apply;
+      pend2_q <= pend_q;
+    end
+  end
+
+  wire [MCH_DEROT_IDX_W-1:0] nco_idx;
+
+  mch_derot_nco u_nco (
+      .clk(clk),
+      .rst_n(rst_n),
+      .nco_fd(fd2_q),
+      .nco_frac(frac2_q),
+      .nco_fc(fc2_q),
+      .nco_rel(rel2_q),
+      .nco_mag(mag2_q),
+      .nco_ramp(ramp2_q),
+      .nco_clear(clear2_q),
+      .nco_apply(apply2_q),
+      .nco_pend(pend2_q),
+      .nco_idx(nco_idx)
+  );
+
+  // beat pipeline
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {S{1'b0}};
+      first_q <= {S{1'b0}};
+      last_q  <= {S{1'b0}};
+      for (s = 0; s < S; s = s + 1) begin
+        tag_q[s] <= {MCH_TAG_W{1'b0}};
+      end
+      for (s = 0; s <= 10; s = s + 1) begin
+        data_q[s] <= {DataW{1'b0}};
+      end
+      rel0_q <= {MCH_REL_W{1'b0}};
+      rel1_q <= {MCH_REL_W{1'b0}};
+    end else begin
+      valid_q  <= {valid_q[S-2:0], accept};
+      first_q  <= {first_q[S-2:0], derot_in_first};
+      last_q   <= {last_q[S-2:0], derot_in_last};
+      tag_q[0] <= derot_in_tag;
+      for (s = 1; s < S; s = s + 1) begin
+        tag_q[s] <= tag_q[s-1];
+      end
+      tag_q[2][MCH_TAG_EPOCH_LSB+:MCH_EPOCH_W] <= epoch_beat;
+      data_q[0] <= derot_in_data;
+      for (s = 1; s <= 10; s = s + 1) begin
+        data_q[s] <= data_q[s-1];
+      end
+      rel0_q <= derot_in_rel;
+      rel1_q <= rel0_q;
+    end
+  end
+
+  // stage 9: table reads
+  reg [1:0] quad9_q;
+  reg [TW-1:0] tk9_q;
+  reg [TW-1:0] tn9_q;
+  wire [TW-1:0] sin_k;
+  wire [TW-1:0] sin_n;
+  wire [MCH_DEROT_TABLE_AW-1:0] addr_k = {1'b0, nco_idx[MCH_DEROT_QUARTER_W-1:0]};
+  wire [MCH_DEROT_TABLE_AW-1:0] addr_n = {1'b1, {MCH_DEROT_QUARTER_W{1'b0}}} - addr_k;
+
+  mch_derot_sin u_sin_k (
+      .sin_addr (addr_k),
+      .sin_value(sin_k)
+  );
+
+  mch_derot_sin u_sin_n (
+      .sin_addr (addr_n),
+      .sin_value(sin_n)
+  );
+
+  // stage 10: cos and sin of the angle
+  reg [TW-1:0] cos10_q;
+  reg [TW-1:0] sin10_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad9_q <= 2'd0;
+      tk9_q   <= {TW{1'b0}};
+      tn9_q   <= {TW{1'b0}};
+      cos10_q <= {TW{1'b0}};
+      sin10_q <= {TW{1'b0}};
+    end else begin
+      quad9_q <= nco_idx[MCH_DEROT_IDX_W-1:MCH_DEROT_IDX_W-2];
+      tk9_q   <= sin_k;
+      tn9_q   <= sin_n;
+      case (quad9_q)
+        2'd0: begin
+          sin10_q <= tk9_q;
+          cos10_q <= tn9_q;
+        end
+        2'd1: begin
+          sin10_q <= tn9_q;
+          cos10_q <= {TW{1'b0}} - tk9_q;
+        end
+        2'd2: begin
+          sin10_q <= {TW{1'b0}} - tk9_q;
+          cos10_q <= {TW{1'b0}} - tn9_q;
+        end
+        default: begin
+          sin10_q <= {TW{1'b0}} - tn9_q;
+          cos10_q <= tk9_q;
+        end
+      endcase
+    end
+  end
+
+  // stage 11: products, stage 12: rounded sums
+  wire [DataW-1:0] data10 = data_q[10];
+  wire [MW:0] round_half = {
+    {(MW - MCH_DEROT_OUT_SHIFT + 1) {1'b0}}, 1'b1, {(MCH_DEROT_OUT_SHIFT - 1) {1'b0}}
+  };
+  reg [OutW-1:0] out12_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < MCH_CHAINS; g = g + 1) begin : g_chain
+      reg  [MW-1:0] xc_q;
+      reg  [MW-1:0] ys_q;
+      reg  [MW-1:0] yc_q;
+      reg  [MW-1:0] xs_q;
+
+      wire [XW-1:0] x = data10[g*MCH_SAMPLE_W+:XW];
+      wire [XW-1:0] y = data10[g*MCH_SAMPLE_W+XW+:XW];
+
+      // The top bit and the fraction bits of the sums are dropped: the result fits in 16 bits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [  MW:0] sum_i = {xc_q[MW-1], xc_q} + {ys_q[MW-1], ys_q} + round_half;
+      wire [  MW:0] sum_q = {yc_q[MW-1], yc_q} - {xs_q[MW-1], xs_q} + round_half;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          xc_q <= {MW{1'b0}};
+          ys_q <= {MW{1'b0}};
+          yc_q <= {MW{1'b0}};
+          xs_q <= {MW{1'b0}};
+          out12_q[g*MCH_CPLX_W+:MCH_CPLX_W] <= {MCH_CPLX_W{1'b0}};
+        end else begin
+          xc_q <= $signed(x) * $signed(cos10_q);
+          ys_q <= $signed(y) * $signed(sin10_q);
+          yc_q <= $signed(y) * $signed(cos10_q);
+          xs_q <= $signed(x) * $signed(sin10_q);
+          out12_q[g*MCH_CPLX_W+:MCH_CPLX_W] <= {
+            sum_q[MCH_DEROT_OUT_SHIFT+:MCH_FFT_W], sum_i[MCH_DEROT_OUT_SHIFT+:MCH_FFT_W]
+          };
+        end
+      end
+    end
+  endgenerate
+
+  // output queue
+  reg [EntryW-1:0] queue_q[0:MCH_DEROT_QUEUE_DEPTH-1];
+  reg [MCH_DEROT_QUEUE_AW-1:0] wr_ptr_q;
+  reg [MCH_DEROT_QUEUE_AW-1:0] rd_ptr_q;
+  reg [OccW-1:0] count_q;
+
+  wire push = valid_q[S-1];
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < MCH_DEROT_QUEUE_DEPTH; q = q + 1) begin
+        queue_q[q] <= {EntryW{1'b0}};
+      end
+      wr_ptr_q <= {MCH_DEROT_QUEUE_AW{1'b0}};
+      rd_ptr_q <= {MCH_DEROT_QUEUE_AW{1'b0}};
+      count_q <= {OccW{1'b0}};
+      occ_q <= {OccW{1'b0}};
+    end else begin
+      if (push) begin
+        queue_q[wr_ptr_q] <= {tag_q[S-1], last_q[S-1], first_q[S-1], out12_q};
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + {{(OccW - 1) {1'b0}}, push} - {{(OccW - 1) {1'b0}}, pop};
+      occ_q   <= occ_q + {{(OccW - 1) {1'b0}}, accept} - {{(OccW - 1) {1'b0}}, pop};
+    end
+  end
+
+  wire [EntryW-1:0] head = queue_q[rd_ptr_q];
+
+  assign derot_in_ready = (occ_q < MCH_DEROT_QUEUE_DEPTH[OccW-1:0]);
+  assign derot_ctx_id = tag_q[0][MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  assign derot_out_valid = (count_q != {OccW{1'b0}});
+  assign derot_out_data = head[0+:OutW];
+  assign derot_out_first = head[OutW];
+  assign derot_out_last = head[OutW+1];
+  assign derot_out_tag = head[OutW+2+:MCH_TAG_W];
 
 endmodule

@@ -1,0 +1,220 @@
+Input conditioner
+=================
+
+The conditioner (``mch_cond``) takes the four ADC streams, removes DC,
+corrects IQ imbalance, meters the signal for software and runs one AGC loop
+per chain. It never stalls. A sample slot exists in every cycle in which any
+enabled chain presents a valid sample, and every slot comes out of the unit
+exactly 5 cycles later as one beat of ``cond_out_*`` carrying all four
+chains and the slot's sample time.
+
+All arithmetic below is on two's-complement integers. ``>>>`` is an
+arithmetic shift right (floor), and ``sat12(x)`` clamps x to [-2048, 2047].
+
+Ports
+-----
+
+=====================  ====  ============  ===============================================
+Port                   Dir   Width         Description
+=====================  ====  ============  ===============================================
+cond_adc_data          in    4 x 24        ADC samples {Q, I}, chain c at [24c +: 24]
+cond_adc_valid         in    4             tvalid per chain
+cond_adc_time          in    64            Sample time of the samples presented
+cond_chain_en          in    4             Enabled chains (``CTRL`` of the block)
+cond_cfg               in    4 x 256       Conditioner words 0 to 7 of each chain
+cond_hold              in    4             AGC hold per chain
+cond_preset_valid      in    4             Load ``cond_preset_gain`` into the chain's gain word
+cond_preset_gain       in    8             Preset gain word
+cond_agc_gain          out   4 x 8         Gain word per chain, to the front end
+cond_out_valid         out   1             One conditioned slot
+cond_out_time          out   64            Its sample time
+cond_out_data          out   4 x 24        Conditioned samples {Q, I}
+cond_out_blank         out   4             The chain's sample is blanked (and zero)
+cond_tvalid_err        out   4             Pulse: enabled chain missing from a slot
+cond_time_err          out   1             Pulse: sample time did not advance by one
+cond_stat              out   4 x 160       Read-only words GAIN, PWR, I2, Q2, IQ per chain
+=====================  ====  ============  ===============================================
+
+Input checks
+------------
+
+A slot exists when ``cond_adc_valid & cond_chain_en`` is not zero. In a
+slot, an enabled chain whose tvalid is low gets a zero sample and its bit of
+``cond_tvalid_err`` pulses. A disabled chain always gets a zero sample, and
+its output is forced to zero with ``cond_out_blank`` low.
+
+The unit keeps the expected time of the next slot. In a slot whose
+``cond_adc_time`` differs from it, ``cond_time_err`` pulses, except for the
+first slot after reset. Either way the expected time becomes
+``cond_adc_time + 1``, so the counter resynchronises to the input at once.
+``cond_out_time`` is always the input's sample time of that slot. The
+tvalid error pulses in the cycle after the slot's input cycle and the time
+error two cycles after it, because the time is compared from the input
+register. The expected time is kept as two 32-bit halves, so the check needs
+no 64-bit carry.
+
+Datapath
+--------
+
+Per chain and per component (I and Q separately), with x the 12-bit input:
+
+1. DC removal (``CTRL.DC_EN``). The accumulator ``acc`` (28 bits, reset to
+   zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
+   ``y = x - dc`` (13 bits). Then ``acc = acc + y``, except while the chain's
+   ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
+   but still subtracted). With DC_EN low, ``y = x`` and acc is cleared.
+   The hold is sampled in the cycle after the sample's input cycle, when the
+   sample is in the DC stage. A disabled chain keeps acc cleared.
+2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
+   and ``IQ_B``:
+
+   ``i' = sat12((a11*y_i + a12*y_q + 8192) >>> 14)``
+
+   ``q' = sat12((a21*y_i + a22*y_q + 8192) >>> 14)``
+
+   With IQ_EN low, ``i' = sat12(y_i)`` and ``q' = sat12(y_q)``.
+3. Blanking. A blanked sample (see AGC) leaves as zero with its
+   ``cond_out_blank`` bit set.
+
+The DC accumulator never overflows for k up to 15, because ``acc`` stays
+within ``2^k * 2048`` of zero.
+
+Latency is 5 cycles: input register, DC stage, products, sums, then
+saturation and blanking into the output register.
+
+Power meter
+-----------
+
+With ``CTRL.METER_EN`` set, the meter of each chain sums, over 2^m output
+slots (m = ``METER.LOG2LEN`` clamped to 8..16), the output values i and q of
+step 3 (blanked samples count as zero): ``S_pwr = sum(i^2 + q^2)``,
+``S_i2 = sum(i^2)``, ``S_q2 = sum(q^2)``, ``S_iq = sum(i*q)``. At the end of
+each window the words are replaced by
+
+``PWR = S_pwr >> (m - 8)``, ``I2 = S_i2 >> (m - 8)``,
+``Q2 = S_q2 >> (m - 8)``, ``IQ = S_iq >>> (m - 8)``
+
+that is, the mean over the window in units of 2^-8 LSB^2 (floor). ``IQ`` is
+signed. A window starts with the first slot after METER_EN is set, and with
+METER_EN low the sums are cleared and the words keep their last values
+(zero after reset).
+
+The five read-only words per chain, in ``cond_stat`` order:
+
+=====  ========  ========================================================
+Word   Bits      Content
+=====  ========  ========================================================
+GAIN   [7:0]     Current gain word
+GAIN   [8]       Hold of the chain
+GAIN   [9]       A sample of the chain is being blanked
+GAIN   [31:16]   Number of gain steps since reset, modulo 2^16
+PWR    [31:0]    Mean of i^2 + q^2, unsigned, 2^-8 units
+I2     [31:0]    Mean of i^2, unsigned, 2^-8 units
+Q2     [31:0]    Mean of q^2, unsigned, 2^-8 units
+IQ     [31:0]    Mean of i*q, signed, 2^-8 units
+=====  ========  ========================================================
+
+AGC loop
+--------
+
+The gain word is in steps of 0.5 dB, a higher word meaning more gain. After
+reset it is the ``CTRL.GAIN`` reset value (64). With ``CTRL.AGC_EN`` low the
+gain word takes ``CTRL.GAIN`` at every output slot, and any change of it is
+a step. Every event
+of the loop happens at an output slot, so the loop is exact in sample
+counts whatever the tvalid pattern.
+
+Period. Output slots are counted modulo P = ``AGC_TIMING.PERIOD`` (values
+below 32 act as 32). We call the slot with count P-1 the period's last
+sample and the slot with count 16 the update slot. The counter is cleared
+while AGC_EN is low.
+
+Measure. A slot adds ``i'^2 + q'^2`` (before blanking) to the period sum
+``S`` and one to the count ``C`` when its count is at least 16 and no step
+is in progress (see settle). At the period's last sample, S and C (that
+sample included) are taken for the decision and cleared.
+
+Decision. With ``log2a(0) = 0`` and, for x >= 1, ``log2a(x) = 256*p + f``
+where p = floor(log2 x) and f is the 8 bits below the leading one (x shifted
+so that its leading one lands at bit 8, bits [7:0]), the error is
+
+``e = TARGET - (log2a(S) - log2a(C))``
+
+in Q8.8 log2 units of mean power. If C is zero or ``|e| <= 8 * DEADBAND``
+the step is zero. Otherwise the step in gain codes is
+``s = (6*e + (e >>> 6) + 128) >>> 8`` (about 3.01 dB per log2 unit,
+0.5 dB per code), clamped to [-MAXSTEP, MAXSTEP].
+
+Update. At the update slot of the next period, if AGC_EN is set and the
+chain's ``cond_hold`` is low in the cycle before that slot's beat appears on
+``cond_out_*``, the gain word becomes
+``clamp(gain + s, 0, 255)``. When this differs from the old word it is a
+step, and the update slot is the step sample.
+
+Preset. A ``cond_preset_valid`` pulse (AGC_EN set) loads the preset word at
+the first output slot whose beat appears two or more cycles after the pulse,
+and wins over an update in the same slot. When the word changes, that slot is
+the step sample. A second pulse before then replaces the word.
+
+Settle. The new word appears on ``cond_agc_gain`` in the cycle in which the
+step sample leaves on ``cond_out_*``. Counting the step sample as 0, the
+output slots numbered L to L+S-1 are blanked, where L is
+``AGC_TIMING.LATENCY`` and S is ``AGC_SETTLE.SETTLE``. A step is in progress
+from the step sample up to the slot numbered L+S-1. A new step restarts the
+count. The front end applies a word at least L input samples after it
+changes, and input samples run ahead of the output by the unit's latency,
+so the settle blanking starts no later than the new gain reaches the
+samples.
+
+Registers
+---------
+
+Conditioner words per chain, at ``COND_BASE + 0x40*c + 4*word``. Field
+positions and reset values:
+
+========== ======= ========== ======= ==============================================
+Word       Bits    Field      Reset   Meaning
+========== ======= ========== ======= ==============================================
+CTRL       [0]     DC_EN      1       DC removal on
+CTRL       [1]     IQ_EN      0       IQ correction on
+CTRL       [2]     AGC_EN     0       AGC loop on
+CTRL       [3]     METER_EN   1       Power meter on
+CTRL       [15:8]  GAIN       0x40    Gain word with AGC_EN low, and after reset
+DC         [3:0]   SHIFT      10      Leaky integrator shift k
+IQ_A       [15:0]  A11        0x4000  I from I, Q2.14 signed
+IQ_A       [31:16] A12        0       I from Q, Q2.14 signed
+IQ_B       [15:0]  A21        0       Q from I, Q2.14 signed
+IQ_B       [31:16] A22        0x4000  Q from Q, Q2.14 signed
+AGC_TARGET [15:0]  TARGET     0x1200  log2 of the target mean power, Q8.8 (18.0)
+AGC_TARGET [23:16] DEADBAND   0x10    Dead band, Q3.5 log2 units (0.5, about 1.5 dB)
+AGC_TARGET [31:24] MAXSTEP    4       Largest step per update in gain codes
+AGC_TIMING [15:0]  PERIOD     1024    Update period P in samples (at least 32)
+AGC_TIMING [31:16] LATENCY    64      Front-end latency L in samples
+AGC_SETTLE [15:0]  SETTLE     64      Settle period S in samples
+METER      [4:0]   LOG2LEN    16      Meter window 2^m samples, m clamped to 8..16
+========== ======= ========== ======= ==============================================
+
+Bits not listed read as written and have no effect. The conditioner's words
+are not shadowed: a change takes effect one cycle after it reaches
+``cond_cfg``, because the unit registers its configuration.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cond``) replays per-cycle stimulus (random
+tvalid gaps, a disagreeing chain, sample-time jumps, hold, presets and a
+manual gain change on a chain without AGC) and compares every output, gain
+word and error pulse in every cycle, and the meter snapshots, with values
+computed from this document by ``dv/unit/cond/gen_cond.py``. The AGC step
+itself comes from the reference model. The bound checker
+(``dv/checkers/mch_cond_chk.sv``) asserts the fixed latency, blanked and
+disabled samples being zero, the tvalid error pulses and gain changes only
+at output slots.
+
+Reset
+-----
+
+Reset clears the pipeline, the DC accumulators, the meter and the AGC
+state, and sets every gain word to 64 (the ``CTRL.GAIN`` reset value), which
+``cond_agc_gain`` shows while reset is asserted. The first slot after reset
+never raises ``cond_time_err``.

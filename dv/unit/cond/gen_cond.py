@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Conditioner vectors: per-cycle stimulus and the outputs that the conditioner document gives.
+
+The expected values follow the document's rules cycle by cycle: input checks, DC removal, IQ
+correction, saturation, the AGC period, decision, update, preset and settle blanking, and the
+power meter. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
+"""
+import os
+import random
+import sys
+
+from mchmodel.fixed import cond as reference
+
+CYCLES = 24000
+LATENCY = 5
+CHAIN_EN = 0b1011
+SINCE_MAX = (1 << 18) - 1
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def sat12(value):
+    return max(-2048, min(2047, value))
+
+
+def config(case):
+    """Conditioner words per chain: CTRL, DC, IQ_A, IQ_B, AGC_TARGET, AGC_TIMING, AGC_SETTLE, METER."""
+    words = []
+    for chain in range(4):
+        ctrl = 0x4000 | 0x1 | (0x2 if chain in (1, 3) else 0) | (0x4 if chain in (0, 1) else 0) | 0x8
+        iq_a = 0xFE20_3F00 if chain == 1 else (0x0110_4080 if chain == 3 else 0x0000_4000)
+        iq_b = 0x4120_0150 if chain == 1 else (0x3F80_FF00 if chain == 3 else 0x4000_0000)
+        timing = ((5 + chain) << 16) | (64 + 16 * chain if case == "agc" else 1024)
+        words.append([ctrl, 4 + 2 * chain, iq_a, iq_b, 0x0304_1000, timing, 10 + chain, 8 + chain])
+    return words
+
+
+def stimulus(rng):
+    """Per input cycle: valid, data, time, hold, preset valid, preset gain, chain 3 manual gain."""
+    cycles = []
+    time = 0xFFFF_FF00
+    amplitude = 300
+    for cycle in range(CYCLES):
+        if cycle % 3000 == 0:
+            amplitude = rng.randint(20, 1500)
+        if rng.random() < 0.85:
+            valid = 0b1001 if rng.random() < 0.02 else 0b1111
+            data = 0
+            for chain in range(4):
+                i_part = sat12(rng.randint(-amplitude, amplitude) + 40 * chain - 50)
+                q_part = sat12(rng.randint(-amplitude, amplitude) + 17 - 30 * chain)
+                data |= ((i_part & 0xFFF) | ((q_part & 0xFFF) << 12)) << (24 * chain)
+            if rng.random() < 0.001:
+                time += 5
+            sample_time = time
+            time += 1
+        else:
+            valid, data, sample_time = 0, rng.getrandbits(96), rng.getrandbits(64)
+        hold = 0b0001 if (cycle // 2500) % 3 == 1 else 0
+        preset = 0b0011 if rng.random() < 0.0005 else 0
+        preset_gain = rng.getrandbits(8) if preset else 0
+        manual = 0x40 if cycle < CYCLES // 2 else 0x33
+        cycles.append((valid, data, sample_time, hold, preset, preset_gain, manual))
+    return cycles
+
+
+class Chain:
+    def __init__(self, words):
+        self.ctrl, self.dc, self.iq_a, self.iq_b, self.target, self.timing, self.settle, self.meter = words
+        self.acc = [0, 0]
+        self.gain = 0x40
+        self.pcount = 0
+        self.since = SINCE_MAX
+        self.dec_valid = False
+        self.dec_step = 0
+        self.power_sum = 0
+        self.count = 0
+        self.wcount = 0
+        self.sums = [0, 0, 0, 0]
+        self.snaps = []
+
+
+def expected(words, cycles):
+    chains = [Chain(w) for w in words]
+    out = [dict(valid=0, time=0, data=0, blank=0, terr=0, timeerr=0, gain=0x40404040) for _ in range(len(cycles) + 8)]
+    seen = False
+    expect = 0
+    slots = {}
+    for cycle, (valid, data, sample_time, *_rest) in enumerate(cycles):
+        slot = (valid & CHAIN_EN) != 0
+        if slot:
+            out[cycle + 1]["terr"] = CHAIN_EN & ~valid & 0xF
+            out[cycle + 2]["timeerr"] = int(seen and sample_time != expect)
+            seen = True
+            expect = (sample_time + 1) % (1 << 64)
+            slots[cycle + LATENCY - 1] = cycle
+    pending = [False] * 4
+    pending_gain = [0] * 4
+    for cycle in range(len(cycles) + 6):
+        applied = [False] * 4
+        if cycle in slots:
+            k = slots[cycle]
+            valid, data, sample_time = cycles[k][:3]
+            record = out[cycle + 1]
+            record.update(valid=1, time=sample_time, data=0, blank=0)
+            for c, s in enumerate(chains):
+                on = (CHAIN_EN >> c) & 1
+                x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
+                parts = [wrap(x & 0xFFF, 12), wrap(x >> 12, 12)]
+                dc_en, iq_en, agc_en, meter_en = [(s.ctrl >> bit) & 1 for bit in range(4)]
+                shift = s.dc & 0xF
+                hold_dc = (cycles[k + 1][3] >> c) & 1 if k + 1 < len(cycles) else 0
+                y = []
+                for part in range(2):
+                    dc = (s.acc[part] >> shift) if dc_en else 0
+                    y.append(parts[part] - dc)
+                    if not dc_en or not on:
+                        s.acc[part] = 0
+                    elif not hold_dc:
+                        s.acc[part] = wrap(s.acc[part] + parts[part] - dc, 28)
+                if iq_en:
+                    a11, a12 = wrap(s.iq_a, 16), wrap(s.iq_a >> 16, 16)
+                    a21, a22 = wrap(s.iq_b, 16), wrap(s.iq_b >> 16, 16)
+                else:
+                    a11, a12, a21, a22 = 16384, 0, 0, 16384
+                i_out = sat12((a11 * y[0] + a12 * y[1] + 8192) >> 14)
+                q_out = sat12((a21 * y[0] + a22 * y[1] + 8192) >> 14)
+
+                # AGC event of this output slot
+                # the configuration words are registered, so a change acts one cycle later
+                manual = cycles[min(cycle - 1, len(cycles) - 1)][6] if c == 3 else (s.ctrl >> 8) & 0xFF
+                period = max(s.timing & 0xFFFF, 32)
+                latency = s.timing >> 16
+                settle = s.settle & 0xFFFF
+                period_end = s.pcount == period - 1
+                update_slot = s.pcount == 16
+                gain_sum = s.gain + s.dec_step
+                update_gain = 0 if gain_sum < 0 else (255 if gain_sum > 255 else gain_sum)
+                hold_now = (cycles[cycle][3] >> c) & 1 if cycle < len(cycles) else 0
+                preset_go = pending[c] and agc_en
+                manual_go = (not agc_en) and manual != s.gain
+                update_go = agc_en and update_slot and s.dec_valid and not hold_now and update_gain != s.gain
+                new_gain = pending_gain[c] if preset_go else (manual if manual_go else update_gain)
+                step = (preset_go and pending_gain[c] != s.gain) or manual_go or (not preset_go and update_go)
+                since = 0 if step else min(s.since + 1, SINCE_MAX)
+                blank = latency <= since < latency + settle
+                counted = s.pcount >= 16 and since >= latency + settle
+                s.pcount = 0 if (not agc_en or period_end) else s.pcount + 1
+                s.since = since
+                if preset_go or manual_go or update_go:
+                    s.gain = new_gain
+                applied[c] = preset_go
+                o_i, o_q = (0, 0) if (not on or blank) else (i_out, q_out)
+                record["data"] |= ((o_i & 0xFFF) | ((o_q & 0xFFF) << 12)) << (24 * c)
+                if on and blank:
+                    record["blank"] |= 1 << c
+                power = o_i * o_i + o_q * o_q
+                if agc_en:
+                    if counted:
+                        s.power_sum += power
+                        s.count += 1
+                    if update_slot:
+                        s.dec_valid = False
+                    if period_end:
+                        s.dec_step = reference.agc_step(s.power_sum, s.count, s.target)
+                        s.dec_valid = True
+                        s.power_sum = 0
+                        s.count = 0
+                else:
+                    s.power_sum = 0
+                    s.count = 0
+                    s.dec_valid = False
+                if meter_en:
+                    length = max(8, min(16, s.meter & 31))
+                    for index, value in enumerate((power, o_i * o_i, o_q * o_q, o_i * o_q)):
+                        s.sums[index] += value
+                    if s.wcount >= (1 << length) - 1:
+                        s.snaps.append([(value >> (length - 8)) & 0xFFFFFFFF for value in s.sums])
+                        s.sums = [0, 0, 0, 0]
+                        s.wcount = 0
+                    else:
+                        s.wcount += 1
+        out[cycle + 1]["gain"] = sum(s.gain << (8 * c) for c, s in enumerate(chains))
+        for c, s in enumerate(chains):
+            agc_en = (s.ctrl >> 2) & 1
+            if cycle < len(cycles) and (cycles[cycle][4] >> c) & 1:
+                pending[c] = True
+                pending_gain[c] = cycles[cycle][5]
+            elif applied[c] or not agc_en:
+                pending[c] = False
+    return out[:len(cycles)], chains
+
+
+def main():
+    out_dir = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    case = sys.argv[3] if len(sys.argv) > 3 else "agc"
+    rng = random.Random(seed)
+    os.makedirs(out_dir, exist_ok=True)
+    words = config(case)
+    cycles = stimulus(rng)
+    outputs, chains = expected(words, cycles)
+    with open(os.path.join(out_dir, "cfg.txt"), "w") as cfg:
+        for chain_words in words:
+            cfg.write(" ".join(f"{w:08x}" for w in chain_words) + "\n")
+    with open(os.path.join(out_dir, "cycles.txt"), "w") as lines:
+        for (valid, data, sample_time, hold, preset, preset_gain, manual), o in zip(cycles, outputs):
+            lines.write(f"{valid:x} {data:024x} {sample_time:016x} {hold:x} {preset:x} {preset_gain:02x} "
+                        f"{manual:02x} {o['valid']} {o['time']:016x} {o['data']:024x} {o['blank']:x} "
+                        f"{o['gain']:08x} {o['terr']:x} {o['timeerr']}\n")
+    with open(os.path.join(out_dir, "meter.txt"), "w") as meter:
+        for chain, s in enumerate(chains):
+            for snap in s.snaps:
+                meter.write(f"{chain} " + " ".join(f"{v:08x}" for v in snap) + "\n")
+
+
+if __name__ == "__main__":
+    main()

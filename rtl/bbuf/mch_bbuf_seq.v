@@ -1,0 +1,457 @@
+// Window sequencer of the burst buffer. It takes one read job at a time, reads the burst's
+// context and walks its windows, issuing one RAM word read per read slot. Shifts, aborts,
+// overflow and gain-step hits are folded into the window being read.
+module mch_bbuf_seq (
+    clk,
+    rst_n,
+    seq_rslot,
+    seq_job_valid,
+    seq_job_ready,
+    seq_job_ctx,
+    seq_job_start,
+    seq_fine_valid,
+    seq_fine_ctx,
+    seq_fine_delta,
+    seq_slip_valid,
+    seq_slip_ctx,
+    seq_slip_delta,
+    seq_abort_valid,
+    seq_abort_ctx,
+    seq_ctx_id,
+    seq_ctx_rec,
+    seq_wr_index,
+    seq_ram_index,
+    seq_room,
+    seq_agc_hit,
+    seq_agc_hit_id,
+    seq_issue,
+    seq_issue_addr,
+    seq_issue_two,
+    seq_issue_hi,
+    seq_issue_rel,
+    seq_issue_first,
+    seq_issue_last_a,
+    seq_issue_last_b,
+    seq_issue_tag,
+    seq_win_start,
+    seq_win_id,
+    seq_win_mask,
+    seq_chain_mask,
+    seq_done_valid,
+    seq_done_ctx,
+    seq_done_nsym,
+    seq_done_status,
+    seq_done_flags
+);
+
+  `include "mch_all.vh"
+  `include "mch_bbuf.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_rslot;
+  input wire seq_job_valid;
+  output wire seq_job_ready;
+  input wire [MCH_CTX_W-1:0] seq_job_ctx;
+  // Indexes are kept modulo 2^32, and the record holds far more than the reader needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCH_TIME_W-1:0] seq_job_start;
+  input wire [MCH_CTX_REC_W-1:0] seq_ctx_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire seq_fine_valid;
+  input wire [MCH_CTX_W-1:0] seq_fine_ctx;
+  input wire [MCH_SHIFT_W-1:0] seq_fine_delta;
+  input wire seq_slip_valid;
+  input wire [MCH_CTX_W-1:0] seq_slip_ctx;
+  input wire [MCH_DELTA_W-1:0] seq_slip_delta;
+  input wire seq_abort_valid;
+  input wire [MCH_CTX_W-1:0] seq_abort_ctx;
+  output wire [MCH_CTX_W-1:0] seq_ctx_id;
+  input wire [MCH_BBUF_IDX_W-1:0] seq_wr_index;
+  input wire [MCH_BBUF_IDX_W-1:0] seq_ram_index;
+  input wire seq_room;
+  input wire seq_agc_hit;
+  input wire seq_agc_hit_id;
+  output wire seq_issue;
+  output wire [MCH_BBUF_WAW-1:0] seq_issue_addr;
+  output wire seq_issue_two;
+  output wire seq_issue_hi;
+  output wire [MCH_REL_W-1:0] seq_issue_rel;
+  output wire seq_issue_first;
+  output wire seq_issue_last_a;
+  output wire seq_issue_last_b;
+  output wire [MCH_TAG_W-1:0] seq_issue_tag;
+  output wire [MCH_BBUF_IDX_W-1:0] seq_win_start;
+  output wire seq_win_id;
+  output wire [MCH_BBUF_IDX_W-1:0] seq_win_mask;
+  output wire [MCH_CHAINS-1:0] seq_chain_mask;
+  output wire seq_done_valid;
+  output wire [MCH_CTX_W-1:0] seq_done_ctx;
+  output wire [MCH_SYM_W-1:0] seq_done_nsym;
+  output wire [MCH_STATUS_W-1:0] seq_done_status;
+  output wire [MCH_FLAGS_W-1:0] seq_done_flags;
+
+  localparam integer NW = MCH_NLOG2_MAX + 2;
+
+  // burst registers
+  reg [MCH_BBUF_ST_W-1:0] state_q;
+  reg [MCH_CTX_W-1:0] ctx_q;
+  reg [MCH_BBUF_IDX_W-1:0] start_q;
+  reg [MCH_BBUF_IDX_W-1:0] rel0_q;
+  reg [MCH_NLOG2_W-1:0] nlog2_q;
+  reg [NW-1:0] n_q;
+  reg [MCH_BBUF_IDX_W-1:0] ws_q;
+  reg [MCH_BBUF_PEND_W-1:0] neg_cp_q;
+  reg [NW-1:0] npcp_q;
+  reg [MCH_BBUF_DSYM_W-1:0] last_k_q;
+  reg [MCH_CHAINS-1:0] mask_q;
+  reg [MCH_BBUF_IDX_W-1:0] win_mask_q;
+
+  // window registers
+  reg [MCH_BBUF_DSYM_W-1:0] k_q;
+  reg [MCH_KIND_W-1:0] kind_q;
+  reg [MCH_SYM_W-1:0] sym_q;
+  reg final_q;
+  reg [MCH_BBUF_IDX_W-1:0] win_start_q;
+  reg [MCH_BBUF_IDX_W-1:0] win_rel_q;
+  reg [MCH_BBUF_IDX_W-1:0] next_nom_q;
+  reg [MCH_BBUF_IDX_W-1:0] next_rel_q;
+  reg [MCH_BBUF_IDX_W-1:0] pos_q;
+  reg [MCH_REL_W-1:0] rel_pos_q;
+  reg [NW-1:0] remain_q;
+  reg win_id_q;
+  reg win_lost_q;
+  reg win_agc_q;
+  reg abort_q;
+  reg win_term_q;
+  reg [1:0] setup_age_q;
+  reg [MCH_BBUF_IDX_W-1:0] win_last_q;
+  reg [MCH_BBUF_IDX_W-1:0] full_diff_q;
+  reg [MCH_SHIFT_W-1:0] shift_sum_q;
+  reg [MCH_BBUF_PEND_W-1:0] pend_q;
+  reg [MCH_BBUF_PEND_W-1:0] shift_q;
+  reg [MCH_BBUF_IDX_W-1:0] base_pos_q;
+  reg [MCH_BBUF_IDX_W-1:0] base_rel_q;
+
+  // shift, slip and abort requests, registered on arrival
+  reg fine_valid_q;
+  reg [MCH_CTX_W-1:0] fine_ctx_q;
+  reg [MCH_SHIFT_W-1:0] fine_delta_q;
+  reg slip_valid_q;
+  reg [MCH_CTX_W-1:0] slip_ctx_q;
+  reg [MCH_DELTA_W-1:0] slip_delta_q;
+  reg abort_valid_q;
+  reg [MCH_CTX_W-1:0] abort_ctx_q;
+
+  // burst results
+  reg [MCH_SYM_W-1:0] nsym_q;
+  reg [MCH_STATUS_W-1:0] status_q;
+  reg [MCH_FLAGS_W-1:0] flags_q;
+  reg done_valid_q;
+
+  // position checks, one cycle behind the position
+  reg [MCH_BBUF_IDX_W-1:0] lost_diff_q;
+  reg [MCH_BBUF_IDX_W-1:0] avail_diff_q;
+
+  // context fields
+  wire [MCH_NLOG2_W-1:0] rec_nlog2 = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+  wire [MCH_CHAINS-1:0] rec_chains = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+  wire [MCH_CP_W-1:0] rec_cp = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
+  wire [MCH_BBUF_IDX_W-1:0] rec_ws = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:MCH_BBUF_IDX_W];
+  wire [MCH_BBUF_DSYM_W-1:0] rec_ndata = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_BBUF_DSYM_W];
+  wire [NW-1:0] rec_n = {{(NW - 1) {1'b0}}, 1'b1} << rec_nlog2;
+
+  // job, shift and abort matching
+  wire job_take = seq_job_valid & seq_job_ready;
+  wire active = (state_q != MCH_BBUF_ST_IDLE);
+  wire fine_hit = fine_valid_q & active & (fine_ctx_q == ctx_q);
+  wire slip_hit = slip_valid_q & active & (slip_ctx_q == ctx_q);
+  wire abort_hit;
+  wire [MCH_BBUF_PEND_W-1:0] fine_ext = {
+    {(MCH_BBUF_PEND_W - MCH_SHIFT_W) {fine_delta_q[MCH_SHIFT_W-1]}}, fine_delta_q
+  };
+  wire [MCH_BBUF_PEND_W-1:0] slip_ext = {
+    {(MCH_BBUF_PEND_W - MCH_DELTA_W) {slip_delta_q[MCH_DELTA_W-1]}}, slip_delta_q
+  };
+  wire [MCH_BBUF_PEND_W-1:0] arrivals = (fine_hit ? fine_ext : {MCH_BBUF_PEND_W{1'b0}})
+                                    + (slip_hit ? slip_ext : {MCH_BBUF_PEND_W{1'b0}});
+
+  // shift clamp at -CP
+  wire clamp_low = $signed(pend_q) < $signed(neg_cp_q);
+  wire [MCH_BBUF_PEND_W-1:0] shift_now = clamp_low ? neg_cp_q : pend_q;
+  wire [MCH_BBUF_IDX_W-1:0] shift_ext = {
+    {(MCH_BBUF_IDX_W - MCH_BBUF_PEND_W) {shift_q[MCH_BBUF_PEND_W-1]}}, shift_q
+  };
+  wire first_window = (k_q == {MCH_BBUF_DSYM_W{1'b0}});
+
+  // position checks
+  wire lost_now = ~lost_diff_q[MCH_BBUF_IDX_W-1] & (lost_diff_q > MCH_BBUF_LOST_LIMIT)
+                  & setup_age_q[1];
+  wire avail_now = ~avail_diff_q[MCH_BBUF_IDX_W-1] & (avail_diff_q != {MCH_BBUF_IDX_W{1'b0}});
+  wire full_now = ~full_diff_q[MCH_BBUF_IDX_W-1] & (full_diff_q != {MCH_BBUF_IDX_W{1'b0}});
+  wire settled = (setup_age_q == 2'd3);
+  wire agc_match = seq_agc_hit & (seq_agc_hit_id == win_id_q);
+
+  // read issue
+  wire in_read = (state_q == MCH_BBUF_ST_READ);
+  wire first_issue = (remain_q == n_q);
+  wire term_now = win_term_q | (first_issue & abort_q);
+  wire bad_now = win_lost_q | lost_now | term_now;
+  wire data_ok = first_issue ? full_now : avail_now;
+  wire issue = seq_rslot & in_read & (bad_now | data_ok) & seq_room & (settled | ~first_issue);
+  wire two = ~pos_q[0] & (remain_q > {{(NW - 1) {1'b0}}, 1'b1});
+  wire [NW-1:0] count = two ? {{(NW - 2) {1'b0}}, 2'd2} : {{(NW - 1) {1'b0}}, 1'b1};
+  wire [MCH_BBUF_IDX_W-1:0] count_ext = {{(MCH_BBUF_IDX_W - NW) {1'b0}}, count};
+  wire win_end = issue & (remain_q == count);
+  wire burst_end = win_end & (final_q | bad_now);
+  wire agc_final = win_agc_q | agc_match;
+
+  // an abort in the cycle of the burst's last read is too late
+  assign abort_hit = abort_valid_q & ~burst_end & active & (abort_ctx_q == ctx_q);
+
+  // sequencer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= MCH_BBUF_ST_IDLE;
+      ctx_q <= {MCH_CTX_W{1'b0}};
+      start_q <= {MCH_BBUF_IDX_W{1'b0}};
+      rel0_q <= {MCH_BBUF_IDX_W{1'b0}};
+      nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
+      n_q <= {NW{1'b0}};
+      ws_q <= {MCH_BBUF_IDX_W{1'b0}};
+      neg_cp_q <= {MCH_BBUF_PEND_W{1'b0}};
+      npcp_q <= {NW{1'b0}};
+      last_k_q <= {MCH_BBUF_DSYM_W{1'b0}};
+      mask_q <= {MCH_CHAINS{1'b0}};
+      win_mask_q <= {MCH_BBUF_IDX_W{1'b0}};
+      k_q <= {MCH_BBUF_DSYM_W{1'b0}};
+      kind_q <= MCH_KIND_SHORT;
+      sym_q <= {MCH_SYM_W{1'b0}};
+      final_q <= 1'b0;
+      win_start_q <= {MCH_BBUF_IDX_W{1'b0}};
+      win_rel_q <= {MCH_BBUF_IDX_W{1'b0}};
+      pos_q <= {MCH_BBUF_IDX_W{1'b0}};
+      rel_pos_q <= {MCH_REL_W{1'b0}};
+      remain_q <= {NW{1'b0}};
+      win_id_q <= 1'b0;
+      win_lost_q <= 1'b0;
+      win_agc_q <= 1'b0;
+      abort_q <= 1'b0;
+      win_term_q <= 1'b0;
+      setup_age_q <= 2'd0;
+      shift_sum_q <= {MCH_SHIFT_W{1'b0}};
+      pend_q <= {MCH_BBUF_PEND_W{1'b0}};
+      shift_q <= {MCH_BBUF_PEND_W{1'b0}};
+      base_pos_q <= {MCH_BBUF_IDX_W{1'b0}};
+      base_rel_q <= {MCH_BBUF_IDX_W{1'b0}};
+      nsym_q <= {MCH_SYM_W{1'b0}};
+      status_q <= MCH_STATUS_OK;
+      flags_q <= {MCH_FLAGS_W{1'b0}};
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= 1'b0;
+
+      // pending shift and abort
+      if (job_take) begin
+        pend_q <= {MCH_BBUF_PEND_W{1'b0}};
+      end else if (state_q == MCH_BBUF_ST_SETUP && seq_rslot) begin
+        pend_q <= arrivals;
+      end else begin
+        pend_q <= pend_q + arrivals;
+      end
+      if (job_take) begin
+        abort_q <= 1'b0;
+      end else if (abort_hit) begin
+        abort_q <= 1'b1;
+      end
+      if (setup_age_q != 2'd3) begin
+        setup_age_q <= setup_age_q + 1'b1;
+      end
+      if (job_take) begin
+        status_q <= MCH_STATUS_OK;
+      end else if (in_read && seq_rslot && status_q == MCH_STATUS_OK) begin
+        if (issue && term_now) begin
+          status_q <= MCH_STATUS_ABORT;
+        end else if (lost_now && !term_now) begin
+          status_q <= MCH_STATUS_OVERFLOW;
+        end
+      end
+
+      case (state_q)
+        MCH_BBUF_ST_IDLE: begin
+          if (job_take) begin
+            ctx_q <= seq_job_ctx;
+            start_q <= seq_job_start[MCH_BBUF_IDX_W-1:0];
+            nsym_q <= {MCH_SYM_W{1'b0}};
+            flags_q <= {MCH_FLAGS_W{1'b0}};
+            shift_sum_q <= {MCH_SHIFT_W{1'b0}};
+            k_q <= {MCH_BBUF_DSYM_W{1'b0}};
+            state_q <= MCH_BBUF_ST_CTX0;
+          end
+        end
+
+        MCH_BBUF_ST_CTX0: begin
+          state_q <= MCH_BBUF_ST_CTX1;
+        end
+
+        MCH_BBUF_ST_CTX1: begin
+          nlog2_q <= rec_nlog2;
+          n_q <= rec_n;
+          npcp_q <= rec_n + {{(NW - MCH_CP_W) {1'b0}}, rec_cp};
+          last_k_q <= rec_ndata + 1'b1;
+          mask_q <= rec_chains;
+          win_mask_q <= ~({{(MCH_BBUF_IDX_W - NW) {1'b0}}, rec_n} - 1'b1);
+          ws_q <= rec_ws;
+          neg_cp_q <= {MCH_BBUF_PEND_W{1'b0}} - {{(MCH_BBUF_PEND_W - MCH_CP_W) {1'b0}}, rec_cp};
+          state_q <= MCH_BBUF_ST_CTX2;
+        end
+
+        MCH_BBUF_ST_CTX2: begin
+          rel0_q  <= start_q - ws_q;
+          state_q <= MCH_BBUF_ST_SETUP;
+        end
+
+        MCH_BBUF_ST_SETUP: begin
+          if (seq_rslot) begin
+            shift_q <= shift_now;
+            base_pos_q <= first_window ? start_q : next_nom_q;
+            base_rel_q <= first_window ? rel0_q : next_rel_q;
+            shift_sum_q <= shift_sum_q + shift_now[MCH_SHIFT_W-1:0];
+            final_q <= (k_q == last_k_q);
+            kind_q <= (k_q == 0) ? MCH_KIND_SHORT : ((k_q == 1) ? MCH_KIND_FULL : MCH_KIND_DATA);
+            sym_q <= k_q[MCH_SYM_W-1:0] - {{(MCH_SYM_W - 2) {1'b0}}, 2'd2};
+            setup_age_q <= 2'd0;
+            state_q <= MCH_BBUF_ST_PLACE;
+          end
+        end
+
+        MCH_BBUF_ST_PLACE: begin
+          win_start_q <= base_pos_q + shift_ext;
+          pos_q <= base_pos_q + shift_ext;
+          win_rel_q <= base_rel_q + shift_ext;
+          rel_pos_q <= base_rel_q + shift_ext;
+          remain_q <= n_q;
+          win_id_q <= ~win_id_q;
+          win_lost_q <= 1'b0;
+          win_agc_q <= 1'b0;
+          win_term_q <= 1'b0;
+          state_q <= MCH_BBUF_ST_READ;
+        end
+
+        MCH_BBUF_ST_READ: begin
+          if (seq_rslot) begin
+            win_lost_q <= win_lost_q | lost_now;
+          end
+          win_agc_q <= agc_final;
+          if (issue) begin
+            win_term_q <= term_now;
+            pos_q <= pos_q + count_ext;
+            rel_pos_q <= rel_pos_q + count_ext;
+            remain_q <= remain_q - count;
+          end
+          if (win_end) begin
+            k_q <= k_q + 1'b1;
+            if (kind_q == MCH_KIND_DATA && !bad_now) begin
+              nsym_q <= nsym_q + 1'b1;
+            end
+            if (agc_final) begin
+              flags_q[MCH_FLAG_AGC_STEP] <= 1'b1;
+              if (kind_q == MCH_KIND_SHORT) begin
+                flags_q[MCH_FLAG_AGC_SHORT_DROP] <= 1'b1;
+              end
+              if (kind_q == MCH_KIND_FULL) begin
+                flags_q[MCH_FLAG_AGC_FULL_INVALID] <= 1'b1;
+              end
+            end
+            if (burst_end) begin
+              done_valid_q <= 1'b1;
+              state_q <= MCH_BBUF_ST_IDLE;
+            end else begin
+              state_q <= MCH_BBUF_ST_SETUP;
+            end
+          end
+        end
+
+        default: begin
+          state_q <= MCH_BBUF_ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // requests
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_valid_q <= 1'b0;
+      fine_ctx_q <= {MCH_CTX_W{1'b0}};
+      fine_delta_q <= {MCH_SHIFT_W{1'b0}};
+      slip_valid_q <= 1'b0;
+      slip_ctx_q <= {MCH_CTX_W{1'b0}};
+      slip_delta_q <= {MCH_DELTA_W{1'b0}};
+      abort_valid_q <= 1'b0;
+      abort_ctx_q <= {MCH_CTX_W{1'b0}};
+    end else begin
+      fine_valid_q <= seq_fine_valid;
+      fine_ctx_q <= seq_fine_ctx;
+      fine_delta_q <= seq_fine_delta;
+      slip_valid_q <= seq_slip_valid;
+      slip_ctx_q <= seq_slip_ctx;
+      slip_delta_q <= seq_slip_delta;
+      abort_valid_q <= seq_abort_valid;
+      abort_ctx_q <= seq_abort_ctx;
+    end
+  end
+
+  // next nominal window, computed while the current one is read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_nom_q   <= {MCH_BBUF_IDX_W{1'b0}};
+      next_rel_q   <= {MCH_BBUF_IDX_W{1'b0}};
+      lost_diff_q  <= {MCH_BBUF_IDX_W{1'b0}};
+      avail_diff_q <= {MCH_BBUF_IDX_W{1'b0}};
+      win_last_q   <= {MCH_BBUF_IDX_W{1'b0}};
+      full_diff_q  <= {MCH_BBUF_IDX_W{1'b0}};
+    end else begin
+      next_nom_q <= win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
+      next_rel_q <= win_rel_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
+      lost_diff_q <= seq_wr_index - pos_q;
+      avail_diff_q <= seq_ram_index - {pos_q[MCH_BBUF_IDX_W-1:1], 1'b1};
+      win_last_q   <= (win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, n_q} - 1'b1) | {{(MCH_BBUF_IDX_W - 1) {1'b0}}, 1'b1};
+      full_diff_q <= seq_ram_index - win_last_q;
+    end
+  end
+
+  // issue fields
+  wire [MCH_TAG_W-1:0] tag;
+  assign tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] = ctx_q;
+  assign tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] = kind_q;
+  assign tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] = (kind_q == MCH_KIND_DATA) ? sym_q : {MCH_SYM_W{1'b0}};
+  assign tag[MCH_TAG_LAST_BIT] = final_q | bad_now;
+  assign tag[MCH_TAG_BAD_BIT] = bad_now;
+  assign tag[MCH_TAG_AGC_BIT] = agc_final;
+  assign tag[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W] = shift_sum_q;
+  assign tag[MCH_TAG_EPOCH_LSB+:MCH_EPOCH_W] = {MCH_EPOCH_W{1'b0}};
+  assign tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] = nlog2_q;
+
+  assign seq_job_ready = (state_q == MCH_BBUF_ST_IDLE);
+  assign seq_ctx_id = ctx_q;
+  assign seq_issue = issue;
+  assign seq_issue_addr = pos_q[MCH_BUF_AW-1:1];
+  assign seq_issue_two = two;
+  assign seq_issue_hi = pos_q[0];
+  assign seq_issue_rel = rel_pos_q;
+  assign seq_issue_first = (remain_q == n_q);
+  assign seq_issue_last_a = (remain_q == 1);
+  assign seq_issue_last_b = (remain_q == 2);
+  assign seq_issue_tag = tag;
+  assign seq_win_start = win_start_q;
+  assign seq_win_id = win_id_q;
+  assign seq_win_mask = win_mask_q;
+  assign seq_chain_mask = mask_q;
+  assign seq_done_valid = done_valid_q;
+  assign seq_done_ctx = ctx_q;
+  assign seq_done_nsym = nsym_q;
+  assign seq_done_status = status_q;
+  assign seq_done_flags = flags_q;
+
+endmodule
