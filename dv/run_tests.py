@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the simulation suites listed in dv/**/*.tests and print a pass/fail summary."""
 import argparse
+import concurrent.futures
 import glob
 import os
 import subprocess
@@ -74,6 +75,7 @@ def run_one(test, build, sim):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/tests")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
     sim = os.path.join(ROOT, os.environ.get("MCH_SIM", "tools/sim.sh"))
@@ -82,10 +84,16 @@ def main():
         sys.exit("no tests found")
     known = read_known_failures()
     passed = failed = expected = 0
-    for test in tests:
+    build = os.path.abspath(args.build)
+
+    def timed(test):
         start = time.time()
-        ok, log_path, why = run_one(test, os.path.abspath(args.build), sim)
-        took = time.time() - start
+        ok, log_path, why = run_one(test, build, sim)
+        return test, ok, log_path, why, time.time() - start
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(timed, tests))
+    for test, ok, log_path, why, took in results:
         if ok:
             passed += 1
             print(f"PASS  {test['name']} ({took:.0f} s)")
