@@ -83,8 +83,10 @@ First review
        overwritten and sent as good LLRs.
      - high
      - Check every cycle against the reader's next address, tag a damaged
-       window bad and drop it, end the burst at its last good symbol.
-     - burst buffer testbench, overflow case (not yet written)
+       window bad and drop it, end the burst at its last good symbol. The
+       FFT carries a bad or last bit raised anywhere in a window.
+     - ``bbuf_overflow``, ``fft_bad_mid_window``, ``top_stall_overflow_rx``,
+       ``top_stall_overflow_sync``
    * - R9
      - A late window with K >= 2 left positions before the late opening
        unwritten in pass 0, so later passes accumulated onto stale data.

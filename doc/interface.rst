@@ -173,8 +173,8 @@ Bits       Name     Meaning
 =========  =======  ===========================================================
 
 Fields that a status leaves without meaning are zero: an INVALID or LATE
-report, and an ABORT report of a window that was still open, carry the tag,
-status and context only, and a TIMEOUT report adds the peak.
+report, and an ABORT report of a window that was still open, carry the tag
+and status only, and a TIMEOUT report adds the peak.
 
 ===  ==================  ====================================================
 Bit  Flag                Meaning

@@ -212,9 +212,21 @@ one ``ctrl_rdone`` and one ``ctrl_odone`` for its context, including a burst
 cut short before it sent any output beat, and every other result of a burst
 must arrive before its ``ctrl_odone``.
 
-The conditioner's error pulses set ``time_err`` (``ctrl_time_err``) and
-``tvalid_err`` (any bit of ``ctrl_tvalid_err``) in the flags of every slot in
-CHECK, ARMED or BOUND.
+The conditioner's error pulses set the report flags ``tvalid_err`` (any bit
+of ``ctrl_tvalid_err``) and ``time_err`` (``ctrl_time_err``) of every burst
+they hit. A burst counts as hit by a pulse that comes between its arming and
+its read-done, that is, in a cycle in which its slot is ARMED, or BOUND with
+the burst's ``ctrl_rdone`` not seen in an earlier cycle. The ``ctrl_rdone``
+cycle itself counts. A pulse in CHECK, the commit cycle included, does not
+count, because the window opens a full warm-up later. A pulse after the
+read-done does not count either, because every sample of the burst has been
+read by then, so the error can only touch later bursts. The sticky status
+bits are set whatever the slots do.
+
+For example, with burst A read done in cycle 5,000 and its last output beat
+in cycle 5,600, a sample-time jump in cycle 5,200 flags the burst armed
+after A but not A itself. A window that closes without a detection reports
+no flags (see `Reports`_), even when a pulse came while it was ARMED.
 
 Reports
 -------
@@ -412,7 +424,8 @@ tracking results, and the output stage (``ctrl_odone``). The expected
 reports, opening times, hold and preset cycles and descriptor verdicts are
 computed in the testbench from this document and the register document.
 The bound checker ``mch_ctrl_chk`` checks the AXI4-Lite and AXI4-Stream
-handshakes, the reset outputs, slot use and report order, and
+handshakes, the reset outputs, slot use, report order and the zero flags of
+TIMEOUT, INVALID and LATE reports, and
 ``mch_ctrl_fifo_chk`` checks every queue for overflow and underflow.
 
 ==============  ===========================================================
@@ -439,14 +452,19 @@ regs            Reset values, unmapped addresses, read-only words, W1C
 queue           Full descriptor queue, push against capture, every slot in
                 use
 errflags        Conditioner error flags in live slots only
+errspan         Error flags at the edges: a pulse in the commit cycle and
+                one after the read-done are not counted, one in the first
+                ARMED cycle and one in the ``ctrl_rdone`` cycle are, and a
+                window abort after errors reports no flags
 random          Random legal, illegal, late and timed-out descriptors with
                 random backpressure on jobs and reports, also with a sample
                 time that is valid in about three cycles of four
 ==============  ===========================================================
 
-All tests pass with ``MCH_CTX_NUM`` = 8, the value in the shared
-definitions. With local copies of the definitions, every test also passed
-at 16 slots, and basic, queue, random, abort and reset at 64. The unit was
+All tests pass with ``MCH_CTX_NUM`` = 16, the value in the shared
+definitions, and with local copies of the definitions at 8 slots. Basic,
+queue, random, abort, reset, errflags and errspan also passed at 64. The unit was
 linted and elaborated at 16 slots. In Verilator's coverage build the tests
-reach all 301 line and branch points of the controller's RTL. Toggle
+reached all 301 line and branch points of the controller's RTL before
+errspan was added, and that run has not been repeated since. Toggle
 coverage and formal proofs have not been run.

@@ -37,7 +37,7 @@ bind mch_ctrl mch_ctrl_chk u_ctrl_chk (
     .slot_armed(64'(slot_armed)),
     .slot_bound(64'(slot_bound)),
     .slot_done(64'(slot_done)),
-    .slot_live(64'(slot_live)),
+    .slot_live(64'(slot_used & ~slot_done)),
     .win_active_q(win_active_q)
 );
 

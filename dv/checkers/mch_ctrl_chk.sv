@@ -41,6 +41,8 @@ module mch_ctrl_chk (
     input logic win_active_q
 );
 
+  `include "mch_all.vh"
+
   // AXI4-Lite responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
@@ -96,6 +98,12 @@ module mch_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_armed));
   assert property (@(posedge clk) disable iff (!rst_n) (|slot_armed) |-> win_active_q);
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_valid |-> slot_bound[ctrl_job_ctx]);
+
+  // a report without a burst carries no flags
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rpt_tvalid && m_rpt_tdata[MCH_RPT_STATUS_LSB+:MCH_STATUS_W] inside
+      {MCH_STATUS_TIMEOUT, MCH_STATUS_INVALID, MCH_STATUS_LATE}
+      |-> m_rpt_tdata[MCH_RPT_FLAGS_LSB+:MCH_FLAGS_W] == '0);
 
   // reports leave in the order their descriptors were taken
   logic [15:0] taken_tags[$];

@@ -6,6 +6,7 @@ bind mch_fft mch_fft_chk u_fft_chk (
     .fft_in_ready(fft_in_ready),
     .fft_in_first(fft_in_first),
     .fft_in_last(fft_in_last),
+    .fft_in_tag(fft_in_tag),
     .fft_out_valid(fft_out_valid),
     .fft_out_ready(fft_out_ready),
     .fft_out_data(fft_out_data),
@@ -18,6 +19,7 @@ bind mch_fft mch_fft_chk u_fft_chk (
     .beat_end(beat_end),
     .step(step),
     .tagq_push(tagq_push),
+    .tagq_push_tag(beat_tag),
     .tagq_pop(tagq_pop),
     .tagq_full(tagq_full),
     .tagq_empty(tagq_empty)

@@ -6,6 +6,7 @@ module mch_fft_chk (
     fft_in_ready,
     fft_in_first,
     fft_in_last,
+    fft_in_tag,
     fft_out_valid,
     fft_out_ready,
     fft_out_data,
@@ -18,6 +19,7 @@ module mch_fft_chk (
     beat_end,
     step,
     tagq_push,
+    tagq_push_tag,
     tagq_pop,
     tagq_full,
     tagq_empty
@@ -31,6 +33,7 @@ module mch_fft_chk (
   input wire fft_in_ready;
   input wire fft_in_first;
   input wire fft_in_last;
+  input wire [MCH_TAG_W-1:0] fft_in_tag;
   input wire fft_out_valid;
   input wire fft_out_ready;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] fft_out_data;
@@ -43,6 +46,7 @@ module mch_fft_chk (
   input wire beat_end;
   input wire step;
   input wire tagq_push;
+  input wire [MCH_TAG_W-1:0] tagq_push_tag;
   input wire tagq_pop;
   input wire tagq_full;
   input wire tagq_empty;
@@ -138,6 +142,32 @@ module mch_fft_chk (
 
   a_tagq_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) tagq_pop |-> !tagq_empty);
+
+  // pushed tag: first beat's fields, BAD and LAST ORed over the window
+  reg [MCH_TAG_W-1:0] window_tag;
+  reg [MCH_TAG_W-1:0] window_tag_next;
+
+  always @(*) begin
+    window_tag_next = win_open ? window_tag : fft_in_tag;
+    window_tag_next[MCH_TAG_BAD_BIT] = window_tag_next[MCH_TAG_BAD_BIT] | fft_in_tag[MCH_TAG_BAD_BIT];
+    window_tag_next[MCH_TAG_LAST_BIT] = window_tag_next[MCH_TAG_LAST_BIT] | fft_in_tag[MCH_TAG_LAST_BIT];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_tag <= '0;
+    else if (accept) window_tag <= window_tag_next;
+  end
+
+  a_tagq_push_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tagq_push == (accept && (beat_end || fft_in_last)));
+
+  a_tagq_push_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tagq_push |-> tagq_push_tag == window_tag_next);
+
+  c_bad_mid_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tagq_push && win_open && tagq_push_tag[MCH_TAG_BAD_BIT] && !window_tag[MCH_TAG_BAD_BIT]);
 
   c_size_change :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -374,7 +374,6 @@ module mch_ctrl (
   // slot states
   reg [MCH_SLOT_W-1:0] state_q[0:MCH_CTX_NUM-1];
   reg [MCH_CTX_NUM-1:0] slot_used;
-  reg [MCH_CTX_NUM-1:0] slot_live;
   reg [MCH_CTX_NUM-1:0] slot_armed;
   reg [MCH_CTX_NUM-1:0] slot_bound;
   reg [MCH_CTX_NUM-1:0] slot_done;
@@ -385,7 +384,6 @@ module mch_ctrl (
       slot_armed[k] = (state_q[k] == MCH_SLOT_ARMED);
       slot_bound[k] = (state_q[k] == MCH_SLOT_BOUND);
       slot_done[k]  = (state_q[k] == MCH_SLOT_DONE);
-      slot_live[k]  = slot_used[k] & ~slot_done[k];
     end
   end
 
@@ -619,6 +617,10 @@ module mch_ctrl (
   reg [MCH_CTX_NUM-1:0] rdone_q;
   reg [MCH_CTX_NUM-1:0] odone_q;
 
+  // Conditioner errors count for a slot from arming up to its read-done. Later errors hit
+  // samples of other bursts, because the burst's last sample has been read by then.
+  wire [MCH_CTX_NUM-1:0] slot_err_open = slot_armed | (slot_bound & ~rdone_q);
+
   // slot control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -681,10 +683,10 @@ module mch_ctrl (
             default: begin
             end
           endcase
-          if (slot_live[k] & err_tvalid) begin
+          if (slot_err_open[k] & err_tvalid) begin
             flags_q[k][MCH_FLAG_TVALID_ERR] <= 1'b1;
           end
-          if (slot_live[k] & ctrl_time_err) begin
+          if (slot_err_open[k] & ctrl_time_err) begin
             flags_q[k][MCH_FLAG_TIME_ERR] <= 1'b1;
           end
         end

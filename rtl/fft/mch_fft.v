@@ -128,7 +128,25 @@ module mch_fft (
     end
   end
 
-  // tag FIFO, pushed at a window's first beat and popped with its last output beat
+  // window tag
+  // The burst buffer can raise BAD and LAST in mid-window when it loses a sample, so we
+  // OR both bits over every beat and push the tag when the window's last beat is taken.
+  reg [MCH_TAG_W-1:0] win_tag_q;
+  reg [MCH_TAG_W-1:0] beat_tag;
+
+  always @(*) begin
+    beat_tag = win_open_q ? win_tag_q : fft_in_tag;
+    beat_tag[MCH_TAG_BAD_BIT] = beat_tag[MCH_TAG_BAD_BIT] | fft_in_tag[MCH_TAG_BAD_BIT];
+    beat_tag[MCH_TAG_LAST_BIT] = beat_tag[MCH_TAG_LAST_BIT] | fft_in_tag[MCH_TAG_LAST_BIT];
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      win_tag_q <= beat_tag;
+    end
+  end
+
+  // tag FIFO, pushed with a window's last input beat and popped with its last output beat
   reg [MCH_TAG_W-1:0] tagq_mem[0:MCH_FFT_TAGQ_DEPTH-1];
   reg [MCH_FFT_TAGQ_AW:0] tagq_wr_q;
   reg [MCH_FFT_TAGQ_AW:0] tagq_rd_q;
@@ -137,7 +155,7 @@ module mch_fft (
   wire [MCH_TAG_W-1:0] head_tag;
   wire [MCH_NLOG2_W-1:0] head_nlog2;
 
-  assign tagq_push = accept & ~win_open_q;
+  assign tagq_push = accept & (beat_end | fft_in_last);
   assign tagq_pop = out_valid & fft_out_ready & fft_out_last;
   assign tagq_empty = (tagq_wr_q == tagq_rd_q);
   assign tagq_full = (tagq_wr_q[MCH_FFT_TAGQ_AW] != tagq_rd_q[MCH_FFT_TAGQ_AW]) &&
@@ -159,7 +177,7 @@ module mch_fft (
 
   always @(posedge clk) begin
     if (tagq_push) begin
-      tagq_mem[tagq_wr_q[MCH_FFT_TAGQ_AW-1:0]] <= fft_in_tag;
+      tagq_mem[tagq_wr_q[MCH_FFT_TAGQ_AW-1:0]] <= beat_tag;
     end
   end
 

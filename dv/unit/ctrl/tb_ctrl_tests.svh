@@ -776,6 +776,69 @@ task automatic test_errflags();
   expect_read(RegChainErr, 32'h0000_0108, Okay);
 endtask
 
+// one cycle of conditioner errors, seen by the controller at the next rising edge
+task automatic pulse_errors(input bit tvalid, input bit time_jump);
+  tvalid_err = tvalid ? 4'b0010 : 4'b0000;
+  time_err   = time_jump;
+  @(negedge clk);
+  tvalid_err = 4'b0000;
+  time_err   = 1'b0;
+endtask
+
+task automatic wait_commit();
+  while (!arm_valid) @(negedge clk);
+endtask
+
+// stops just after the negative edge at which the burst's ctrl_rdone is driven
+task automatic wait_rdone(input int tag);
+  forever begin
+    @(negedge clk);
+    #1;
+    if (rdone_valid && arm_ctx_of.exists(tag) && rdone_ctx == arm_ctx_of[tag]) break;
+  end
+endtask
+
+// error flags count from the first ARMED cycle up to and including the read-done cycle
+task automatic test_errspan();
+  plan_t a;
+  plan_t b;
+  plan_t c;
+  // A: a tvalid error in the commit cycle and a time jump after the read-done, neither counts
+  a = quick_plan(1300, 2000);
+  a.rdone_delay = 60;
+  a.odone_delay = 80;
+  push_desc(a);
+  wait_commit();
+  pulse_errors(1, 0);
+  wait_rdone(1300);
+  @(negedge clk);
+  wait_cycles(10);
+  if (reports_seen != 0) fail("A reported before its late errors");
+  pulse_errors(0, 1);
+  wait_reports(1);
+  // B: a time jump in the first ARMED cycle and a tvalid error in the read-done cycle
+  b = quick_plan(1301, 2000);
+  b.rdone_delay = 60;
+  b.odone_delay = 80;
+  b.extra_flags = 16'h00C0;
+  push_desc(b);
+  wait_commit();
+  @(negedge clk);
+  pulse_errors(0, 1);
+  wait_rdone(1301);
+  pulse_errors(1, 0);
+  wait_reports(2);
+  // C: errors while armed, then a window abort, so no burst and no flags
+  c = quick_plan(1302, 20000);
+  c.window_abort = 1;
+  push_desc(c);
+  wait_armed(1302);
+  pulse_errors(1, 1);
+  write_ok(RegAbort, 32'h1);
+  wait_reports(3);
+  expect_read(RegChainErr, 32'h0000_0102, Okay);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "basic": test_basic();
@@ -791,6 +854,7 @@ task automatic run_test(input string name);
     "random": test_random();
     "queue": test_queue();
     "errflags": test_errflags();
+    "errspan": test_errspan();
     default: fail({"unknown test ", name});
   endcase
 endtask

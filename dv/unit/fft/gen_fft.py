@@ -53,6 +53,44 @@ def random_tag(rng, nlog2):
     return (tag & ~field) | (nlog2 << defs.MCH_TAG_NLOG2_LSB)
 
 
+BAD = 1 << defs.MCH_TAG_BAD_BIT
+LAST = 1 << defs.MCH_TAG_LAST_BIT
+
+
+def mid_window_tags(rng, tag, sent):
+    """Per-beat tags of a window whose BAD and LAST are clear at its first beat.
+
+    Half of them set both bits from a random beat to the end, as the burst buffer does on
+    an overflow. The others pulse each bit on one beat, and every other field changes after
+    the first beat, which must not reach the output.
+    """
+    tag &= ~(BAD | LAST)
+    if rng.random() < 0.5:
+        rise = int(rng.integers(1, sent))
+        return [tag if position < rise else tag | BAD | LAST for position in range(sent)]
+    other = int(rng.integers(0, 1 << 30)) | (int(rng.integers(0, 1 << 30)) << 30)
+    other &= ((1 << defs.MCH_TAG_W) - 1) & ~(BAD | LAST)
+    bad_at = int(rng.integers(1, sent))
+    last_at = int(rng.integers(1, sent))
+    tags = [tag]
+    for position in range(1, sent):
+        value = other
+        if position == bad_at:
+            value |= BAD
+        if position == last_at:
+            value |= LAST
+        tags.append(value)
+    return tags
+
+
+def window_tag(beat_tags):
+    """Expected output tag: the first beat's fields, BAD and LAST ORed over every beat."""
+    tag = beat_tags[0]
+    for value in beat_tags:
+        tag |= value & (BAD | LAST)
+    return tag
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -62,6 +100,8 @@ def main():
     parser.add_argument("--style", default="noise")
     parser.add_argument("--short", type=float, default=0.0,
                         help="probability that a window ends early (padded with zeros)")
+    parser.add_argument("--bad-mid", type=float, default=0.0,
+                        help="probability that BAD and LAST rise after a window's first beat")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
@@ -82,11 +122,16 @@ def main():
             sent = int(rng.integers(1, n))
             samples[:, sent:, :] = 0
         tag = random_tag(rng, nlog2)
+        beat_tags = [tag] * sent
+        if args.bad_mid and sent > 2 and rng.random() < args.bad_mid:
+            beat_tags = mid_window_tags(rng, tag, sent)
         for position in range(sent):
             first = 1 if position == 0 else 0
             last = 1 if position == sent - 1 else 0
             word = pack_data(samples[:, position, :])
-            inputs.append((((last << 1) | first) << (tag_w + data_w)) | (tag << data_w) | word)
+            beat_tag = beat_tags[position]
+            inputs.append((((last << 1) | first) << (tag_w + data_w)) | (beat_tag << data_w) | word)
+        tag = window_tag(beat_tags)
         out = fixed_fft.fft(samples, nlog2)
         bins = fixed_fft.output_bins(nlog2)
         for position in range(n):
