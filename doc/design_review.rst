@@ -36,7 +36,7 @@ First review
      - high
      - Rotate the short preamble's estimate by the integer offset's phase
        over N + CP samples before combining. The sign is settled by S2.
-     - top-level odd-g tests (not yet written)
+     - ``chest_rot_*`` (odd g of both signs, CP = N/16 and CP = 200)
    * - R3
      - One channel store per chain was shared by consecutive bursts. A burst
        at N = 4,096 followed by one at N = 256 overwrote the estimate while
@@ -45,7 +45,8 @@ First review
      - Two banks by burst parity for the channel store, snapshots, noise
        variances and tracking state. A full-band preamble waits until its
        bank is released.
-     - top-level back-to-back test (not yet written)
+     - ``chest_bank_handover``, ``top_back_to_back_rx``,
+       ``top_back_to_back_sync``
    * - R4
      - AGC hold started at detection, after the first data symbol at
        N = 1,024 with W = 2,048, and ended about 3,000 samples after the
@@ -61,8 +62,9 @@ First review
        22.5 degrees per bin, and a 5-tap smoother loses 10 % of H.
      - medium
      - Remove the known ramp (back-off and timing rounding) before smoothing
-       and restore it after.
-     - not yet written
+       and restore it after. The ramp's sign follows from the FFT's
+       convention, and the timing rounding is not yet removed.
+     - ``chest_truth_*`` (H against the true channel within 1 %)
    * - R6
      - Overlapping passes. At N = 256, CP = 32, S = 2 the passes are 576
        apart but a window of 2,048 keeps four passes live.
@@ -150,10 +152,8 @@ Second review
        full-band window. CP = N/8 and N/4 hide the error. At N = 1,024,
        CP = 64, g = 1 it is pi.
      - high
-     - The rotation sign is derived in the channel estimator document.
-       Noiseless tests with odd g of both signs at CP = N/16 and at a CP that
-       is not a power of two.
-     - not yet written
+     - Rotate by exp(+j theta), derived in the channel estimator document.
+     - ``chest_rot_*`` (odd g of both signs at CP = N/16 and CP = 200)
    * - S3
      - At N = 4,096, CP = 64, W = 2,048, back-to-back bursts of ten symbols
        grow the backlog by 1,680 samples per burst through the channel-pass

@@ -34,6 +34,16 @@ because it puts the same power into a quarter of the bins, so its estimate
 is halved. Data points at unit average power are then equalized by H
 directly.
 
+**Timing ramp.** The transmitter builds each symbol with the inverse
+transform, so its body is s(m) = sum of X[k] exp(+j*2*pi*k*m/N) / N, and the
+cyclic prefix extends it to negative m. A window that starts tau samples
+early takes y(n) = s(n - tau), and the forward FFT turns this delay into
+Y[k] = X[k] exp(-j*2*pi*k*tau/N). The estimate of a flat channel therefore
+carries the ramp exp(-j*2*pi*k*tau/N) over the transmitted bins k, and its
+phase falls by 2*pi*tau/N from one bin to the next. The offset 4g moves the
+ramp to the received bins unchanged and adds only the constant phase of the
+window start (see `Rotation of the short preamble`_).
+
 Arithmetic helpers: ``>>`` is an arithmetic shift (floor), ``rnd(x, s)`` is
 ``(x + 2^(s-1)) >> s``, and ``sat(x, w)`` clamps x to w-bit two's complement.
 Complex values are (re, im) = (I, Q), and every operation on them is done per
@@ -158,7 +168,7 @@ preamble is not dropped (see `AGC steps`_), Hc = F at any other used bin,
 and Hc = 0 at unused bins. Hc is 17-bit.
 
 **4. Smoothing.** The centre tap is c0 = 1024 - 2 (c1 + c2 + c3), so the
-smoother has unit gain at DC. With phi = 2*pi*z/N and e_i = (i * z *
+smoother has unit gain at DC. With phi = 2*pi*z/N and e_i = (-i * z *
 2^(12 - n)) mod 4,096 for i = 1, 2, 3, the burst's rotated taps are
 
 * a_i = rnd(c_i * cos(e_i), 16), b_i = rnd(c_i * sin(e_i), 16)
@@ -174,14 +184,15 @@ count), A = Hp + Hm and D = Hp - Hm:
 * Hs = sat(rnd(acc, 10), 16) at a used bin, and Hs = 0 elsewhere
 
 This is the FIR with taps c_i / 1024 applied after removing the timing ramp
-exp(+j*2*pi*k*z/N) and before restoring it: removal, smoothing and
-restoration together equal taps c_i * exp(-j*i*phi). The ramp comes from
-the window starting z samples inside the cyclic prefix. A missing neighbour
-replaced by the centre value in the ramp-free domain is the centre value
-with weight c_abs(i) here, which keeps the gain at the band edges, at DC and at
-the quarter boundaries, which the smoother never crosses. The default taps
-(c1, c2, c3) = (128, 64, 32) give c0 = 576, that is
-(32, 64, 128, 576, 128, 64, 32) / 1024.
+exp(-j*2*pi*k*z/N) of a window that starts z samples inside the cyclic
+prefix, and before restoring it. Removal, smoothing and restoration together
+give neighbour k + i the tap c_i * exp(+j*i*phi), which is a_i - j b_i
+because e_i stands for the angle -i*phi. A missing neighbour replaced by the
+centre value in the ramp-free domain is the centre value with weight
+c_abs(i) here, which keeps the gain at the band edges, at DC and at the
+quarter boundaries, which the smoother never crosses. The default taps (c1,
+c2, c3) = (128, 64, 32) give c0 = 576, that is (32, 64, 128, 576, 128, 64,
+32) / 1024.
 
 **5. Channel store.** Hs is written into the channel store of the burst's
 bank at bin k (word k >> 2, lane k mod 4, 1,024 words of four bins per chain).
@@ -217,13 +228,18 @@ After the pass the angle of T is found by a vectoring CORDIC:
    (A[i] = floor(65536 atan(2^-i) / (2 pi) + 0.5)).
 4. The angle is a wrapped to 16-bit two's complement, in 2^-16 cycles.
 
-The window lead is tau = angle * 2^(n - 8) (samples, 8 fraction bits),
-because a window that starts tau samples early gives H a ramp of
-exp(+j*2*pi*k*tau/N). The fine timing is fine = sat(tau - 256 z, 16), the
-amount by which the windows should move later. With r = rnd(fine, 8), the
-data windows are shifted when abs(r) > T: ``chest_fine_valid`` pulses with
-``chest_fine_delta`` = r (positive: later) and the flag ``fine_shift`` is
-set.
+The window lead is tau = -angle * 2^(n - 8) (samples, 8 fraction bits),
+because a window that starts tau samples early gives H the ramp
+exp(-j*2*pi*k*tau/N) (see `Conventions`_), whose phase falls by tau/N cycles
+per bin. Note that -angle reaches +32,768 when the angle is -32,768. A
+window that starts late, after the end of the cyclic prefix, gives a rising
+phase, so the angle is positive and tau negative. The fine timing is fine =
+sat(tau - 256 z, 16), the amount by which the windows should move later. A
+window exactly z samples early reads a fine timing near zero, and a late one
+reads a negative value that moves the windows earlier. With r = rnd(fine,
+8), the data windows are shifted when abs(r) > T: ``chest_fine_valid``
+pulses with ``chest_fine_delta`` = r (positive: later) and the flag
+``fine_shift`` is set.
 
 **8. First snapshots.** The pilots of data symbol j sit at the used bins k
 with k mod Df = o_j, where o_j is the pattern table's entry j mod P taken
@@ -243,14 +259,16 @@ Rotation of the short preamble
 ------------------------------
 
 After fractional derotation a residual offset of +4g spacings is left, and
-the derotator's phase follows the absolute sample index, so the samples of
-a window starting at index t0 carry exp(+j*2*pi*4g*(t0 + n')/N). With the
+the derotator's phase follows the absolute sample index, so the samples of a
+window starting at index t0 carry exp(+j*2*pi*4g*(t0 + n')/N). With the
 forward FFT the whole window gains exp(+j*2*pi*4g*t0/N). The FULL window
-starts N + CP samples after the SHORT one, so its phase leads by
-theta = 2*pi*4g*(N + CP)/N = 2*pi*4g*CP/N modulo 2*pi, and the short estimate
-is multiplied by exp(+j*theta) to align it with the full-band window. The
-mismatch of the opposite sign, 16*pi*g*CP/N, vanishes for CP = N/8 and N/4,
-but at N = 1,024, CP = 64 and g = 1 it is pi.
+starts N + CP samples after the SHORT one, so its phase leads by theta =
+2*pi*4g*(N + CP)/N = 2*pi*4g*CP/N modulo 2*pi, and the short estimate is
+multiplied by exp(+j*theta) to align it with the full-band window. Both
+windows start z samples early, so both carry the same timing ramp and their
+starts move alike, which leaves theta unchanged. The mismatch of the
+opposite sign, 16*pi*g*CP/N, vanishes for CP = N/8 and N/4, but at N =
+1,024, CP = 64 and g = 1 it is pi.
 
 Because CP is a multiple of 8, theta is a multiple of 2*pi/128 and e above
 is exact.
@@ -391,13 +409,30 @@ Tests
 The unit bench (``dv/unit/chest``) drives both units with the preamble
 windows in bit-reversed order and the data bins in natural order, under
 random stalls on every port, and compares every result bit for bit with the
-verification model. The noiseless cases that check the rotation use odd g of
-both signs at CP = N/16 and at a CP that is not a power of two (N = 256 with
-CP = 16 and g = 3, N = 1,024 with CP = 64 and g = ±1, and CP = 200 with
-g = 3 and -1). With a flat channel and no noise every used bin of H then
-equals the channel gain times the back-off ramp exp(+j*2*pi*(k + 4g)*z/N)
-within 1%, and the generator refuses vectors that do not, while the opposite
-rotation turns the grid bins' combined estimate by about 16*pi*g*CP/N. The
-hand-over case runs a burst of 1,024 points, then one of 256 points whose
-full-band preamble enters while the first burst is still leaving, and a third
-one that must wait for the first burst's bank.
+verification model. The generator sends the preambles as the transmitter
+builds them, each symbol the inverse FFT of its bins with its cyclic prefix,
+through a flat channel per chain and the residual offset 4g at the absolute
+sample index. It cuts the windows a known lead early and takes them through a
+forward FFT. The true H at bin k is then the chain's gain times the offset
+phase of the FULL window's start times exp(-j*2*pi*k*lead/N), and without
+noise the generator refuses model vectors whose H is more than 1% away from
+it. The noiseless cases that check the rotation use odd g of both signs at
+CP = N/16 and at a CP that is not a power of two (N = 256 with CP = 16 and
+g = 3, N = 1,024 with CP = 64 and g = ±1, and CP = 200 with g = 3 and -1).
+The opposite rotation turns the grid bins' combined estimate by about
+16*pi*g*CP/N there. The hand-over case runs a burst of 1,024 points, then one
+of 256 points whose full-band preamble enters while the first burst is still
+leaving, and a third one that must wait for the first burst's bank.
+
+The truth cases (``chest_truth_*``) check the design against the true channel
+instead of the model, so they hold even where the model and the design share
+a mistake. Every used bin of H on ``chest_out`` must lie within 1% of the
+true H, every unused bin must be zero, and the fine timing must lie within
+one sample (256) of 256 (lead - z). A window shift must lie within a sample
+of the true one. It must happen when the true shift exceeds the threshold by
+more than a sample, and must not when it stays a sample or more inside it.
+One case has its windows exactly z early, and the others lead by three
+samples more and four samples less than z. The cases use CP values at which
+the opposite rotation of the short preamble also moves H by more than 1%. An
+estimator that takes the ramp with the wrong sign reads a fine timing near
+-2z in these cases and misses H by far more than 1%.

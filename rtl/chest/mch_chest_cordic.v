@@ -117,9 +117,9 @@ module mch_chest_cordic (
   wire signed [ANG_W-1:0] ang_step = atan_step(step_q);
 
   // samples with 8 fraction bits
-  wire signed [15:0] angle = ang_q[15:0];
+  wire signed [ANG_W-1:0] lead = -{{(ANG_W - 16) {ang_q[15]}}, ang_q[15:0]};
   wire [3:0] tau_shift = cordic_nlog2 - 4'd8;
-  wire signed [TAU_W-1:0] tau = {{(TAU_W - 16) {angle[15]}}, angle} <<< tau_shift;
+  wire signed [TAU_W-1:0] tau = {{(TAU_W - ANG_W) {ang_q[ANG_W-1]}}, ang_q} <<< tau_shift;
   wire signed [TAU_W-1:0] back = {
     {(TAU_W - MCH_CHEST_Z_W - 8) {cordic_z[MCH_CHEST_Z_W-1]}}, cordic_z, 8'd0
   };
@@ -204,9 +204,9 @@ module mch_chest_cordic (
           end
         end
         ST_SCALE: begin
-          if (zero_q) begin
-            ang_q <= {ANG_W{1'b0}};
-          end
+          // The phase falls across the band for an early window, so the lead is minus the
+          // wrapped angle. It takes the 17th bit when the angle is a half turn.
+          ang_q   <= zero_q ? {ANG_W{1'b0}} : lead;
           state_q <= ST_OUT;
         end
         ST_OUT: begin

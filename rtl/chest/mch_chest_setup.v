@@ -105,12 +105,12 @@ module mch_chest_setup (
       .trig_sin(trig_sin)
   );
 
-  // tap angles (i z 2^(12-n)) mod 4096
+  // tap angles (-i z 2^(12-n)) mod 4096, negated because the ramp of an early window falls
   wire [3:0] up_shift = 4'd12 - setup_nlog2;
   wire [11:0] z2 = {setup_z[10:0], 1'b0};
   wire [11:0] z3 = setup_z + z2;
   wire [11:0] tap_mult = (step_q == 5'd0) ? setup_z : (step_q == 5'd1) ? z2 : z3;
-  wire [11:0] tap_angle = tap_mult << up_shift;
+  wire [11:0] tap_angle = 12'd0 - (tap_mult << up_shift);
 
   // rotation angle (g CP 2^(14-n)) mod 4096
   wire [3:0] k_shift = 4'd14 - setup_nlog2;

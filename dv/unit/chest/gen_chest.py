@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 """Vectors and expected results for the integer offset and channel estimator unit bench.
 
-Spectra are built from the burst format (flat channel per chain, timing
-back-off ramp, integer offset 4g and the phase step between the two preamble
-windows). Expected values come from the bit-true model in dv/model. Without
-noise the smoothed estimate is also checked against the true channel, which
-catches a wrong sign of the short-preamble rotation.
+The preambles are sent as the transmitter builds them (inverse FFT and cyclic
+prefix), through a flat channel per chain and the residual offset 4g, and the
+windows are cut the window lead early and taken through a forward FFT.
+Expected values come from the bit-true model in dv/model. Without noise the
+model's smoothed estimate is also checked against the true channel, which
+catches a wrong sign of the short-preamble rotation or of the timing ramp.
+With --truth the bench checks the design against the true channel and fine
+timing instead of the model (truth.txt and truth_h.txt).
 """
 import argparse
 import math
@@ -41,6 +44,11 @@ def parse():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--noise", type=float, default=0.0)
     parser.add_argument("--tolerance", type=float, default=0.01)
+    parser.add_argument("--backoff", type=int, default=REG["BACKOFF"], help="BACKOFF register, the back-off z")
+    parser.add_argument("--lead", type=int, default=None,
+                        help="samples by which the windows start early, 0 to CP (default z)")
+    parser.add_argument("--truth", action="store_true",
+                        help="write the true H and fine timing for the bench to check the design against")
     parser.add_argument("--restart", type=int, default=0,
                         help="the bench resets the units during the bursts before this one, so only this "
                              "burst and the later ones are expected, and burst numbering starts again here")
@@ -71,8 +79,28 @@ def quantize(values, rng, noise):
     return np.clip(pair, -32768, 32767).astype(np.int64)
 
 
+def preamble_windows(short_bins, full_bins, nlog2, cp, step, lead, start):
+    """FFT outputs of the SHORT and FULL windows, each starting lead samples early.
+
+    The two symbols are sent back to back from absolute sample index start,
+    each as the inverse FFT of its transmitted bins with a cyclic prefix, and
+    the residual offset of 4g spacings turns with the absolute index.
+    """
+    n = 1 << nlog2
+    symbols = [np.fft.ifft(spectrum, axis=-1) for spectrum in (short_bins, full_bins)]
+    signal = np.concatenate([np.concatenate([body[:, n - cp:], body], axis=-1) for body in symbols], axis=-1)
+    index = start + np.arange(signal.shape[-1])
+    signal = signal * np.exp(2j * math.pi * ((4 * step * index) % n) / n)[None, :]
+    windows = []
+    for symbol in (0, 1):
+        first = symbol * (n + cp) + cp - lead
+        windows.append(np.fft.fft(signal[:, first:first + n], axis=-1))
+    return windows[0], windows[1], start + (n + cp) + cp - lead
+
+
 def main():
     args = parse()
+    REG["BACKOFF"] = args.backoff & 0xFFFF
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     spacing = int(rng.choice([8, 12, 16]))
@@ -80,6 +108,7 @@ def main():
     tables = TableSet(x1=rng.integers(0, 4, 1024), x2=rng.integers(0, 4, 4096),
                       pilot_pn=rng.integers(0, 2, 4096), pattern=rng.integers(0, 32, 16))
     fft_lines, cy_lines, out_lines, snap_lines, g_lines, res_lines, fine_lines, rec_lines = [], [], [], [], [], [], [], []
+    truth_lines, truth_h_lines = [], []
     v_sets = {}
     good_bursts = 0
     for index, spec in enumerate(args.burst):
@@ -107,17 +136,19 @@ def main():
         gains = rng.uniform(0.5, 1.0, 4) * np.exp(1j * rng.uniform(-math.pi, math.pi, 4))
         bins = np.arange(n)
         used_bins = chest.used_mask(nlog2, used)
-        received = (bins + 4 * step) % n
-        z = REG["BACKOFF"]
-        ramp = np.exp(2j * math.pi * received * z / n)
-        theta = 2 * math.pi * 4 * step * (n + cp) / n
-        short = np.zeros((4, n), dtype=complex)
-        full = np.zeros((4, n), dtype=complex)
+        z = int(np.int16(REG["BACKOFF"]))
+        lead = z if args.lead is None else args.lead
+        if not 0 <= lead <= cp:
+            sys.exit("burst %d: a window lead of %d leaves the cyclic prefix of %d" % (index, lead, cp))
         grid = used_bins & (bins % 4 == 0)
-        for chain in range(4):
-            short[chain, received[grid]] = gains[chain] * 2 * AMPLITUDE * qpsk_point(tables.x1[bins[grid] // 4]) * ramp[grid]
-            full[chain, received[used_bins]] = (gains[chain] * AMPLITUDE * qpsk_point(tables.x2[bins[used_bins]])
-                                                * ramp[used_bins] * np.exp(1j * theta))
+        sent_short = np.where(grid, 2 * AMPLITUDE * qpsk_point(tables.x1[(bins // 4) % 1024]), 0)
+        sent_full = np.where(used_bins, AMPLITUDE * qpsk_point(tables.x2[bins]), 0)
+        start = int(rng.integers(0, 1 << 20))
+        short, full, full_start = preamble_windows(gains[:, None] * sent_short[None, :],
+                                                   gains[:, None] * sent_full[None, :], nlog2, cp, step, lead, start)
+        # true H at transmitted bin k: the gain, the FULL window's offset phase and the timing ramp
+        truth = (gains[:, None] * AMPLITUDE * np.exp(2j * math.pi * ((4 * step * full_start) % n) / n)
+                 * np.exp(-2j * math.pi * bins * lead / n)[None, :])
         short_q = quantize(short, rng, args.noise)
         full_q = quantize(full, rng, args.noise)
 
@@ -153,11 +184,18 @@ def main():
         estimate = chest.channel_pass(short_q, full_q, tables, nlog2, cp, used, 0xF, found, REG,
                                       short_dropped="s" in events)
         hs = estimate["hs"]
-        if args.noise == 0.0:
-            truth = gains[:, None] * AMPLITUDE * ramp[None, :] * np.exp(1j * theta)
+        if args.noise == 0.0 and not args.truth:
             error = np.abs(hs[..., 0] + 1j * hs[..., 1] - truth)[:, used_bins] / np.abs(truth[:, used_bins])
             if error.max() > args.tolerance:
-                sys.exit("burst %d: estimate off the channel by %.3f" % (index, error.max()))
+                sys.exit("burst %d: model estimate off the channel by %.3f" % (index, error.max()))
+        if args.truth and expect:
+            # whether a fine timing within a sample of the truth must shift (1), must not (0) or may (2)
+            threshold = REG["FINE_THRESH"] & 0xFFF
+            shift = 1 if abs(lead - z) > threshold + 1 else 0 if abs(lead - z) + 1 <= threshold else 2
+            truth_lines.append("%x %d %d" % (ctx, 256 * (lead - z), shift))
+            for k in bins[used_bins]:
+                truth_h_lines.append("%x %03x %s" % (ctx, k, " ".join("%.3f %.3f" % (h.real, h.imag)
+                                                                     for h in truth[:, k])))
         flags = (1 << defs.MCH_FLAG_FINE_SHIFT) if estimate["fine_shift"] else 0
         flags |= (1 << defs.MCH_FLAG_AGC_SHORT_DROP) if "s" in events else 0
         flags |= (1 << defs.MCH_FLAG_AGC_FULL_INVALID) if "f" in events else 0
@@ -178,7 +216,7 @@ def main():
             points = np.where(classes == CLASS_PILOT, (1 - 2 * tables.pilot_pn[bins]) * REG["PILOT_BOOST"] / 16384.0,
                               qpsk_point(rng.integers(0, 4, n)))
             points = np.where(used_bins, points, 0)
-            values = gains[:, None] * AMPLITUDE * points[None, :] * ramp[None, :] * np.exp(1j * theta)
+            values = truth * points[None, :]
             corrected = quantize(values, rng, args.noise)
             ahead = tables.pattern[(symbol + 2) % period] % spacing
             for k in bins[used_bins & (bins % spacing == ahead)]:
@@ -200,7 +238,8 @@ def main():
                  [int(v) for v in estimate["nv"]]))
 
     files = dict(fft=fft_lines, cy=cy_lines, exp_out=out_lines, exp_snap=snap_lines, exp_g=g_lines,
-                 exp_res=res_lines, exp_fine=fine_lines, rec=rec_lines, exp_count=["go %d" % good_bursts, "restart %d" % args.restart])
+                 exp_res=res_lines, exp_fine=fine_lines, rec=rec_lines, exp_count=["go %d" % good_bursts, "restart %d" % args.restart],
+                 truth=truth_lines, truth_h=truth_h_lines)
     for name, lines in files.items():
         with open(os.path.join(args.out, name + ".txt"), "w") as handle:
             handle.write("\n".join(lines) + ("\n" if lines else ""))

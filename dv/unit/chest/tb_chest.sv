@@ -1,4 +1,5 @@
-// Unit bench of the integer offset and channel estimator units, checked against model vectors
+// Unit bench of the integer offset and channel estimator units, checked against model vectors or,
+// with +truth=1, against the true channel and fine timing
 module tb_chest;
 
   `include "mch_all.vh"
@@ -263,6 +264,18 @@ module tb_chest;
   integer first_end_cycle, second_full_cycle, third_full_cycle;
   integer first_out_left;
 
+  // true channel and fine timing, keyed by context, bin and chain
+  integer truth_mode;
+  real truth_tol;
+  real truth_re[int];
+  real truth_im[int];
+  integer truth_fine[int];
+  integer truth_shift[int];
+  integer truth_shift_seen[int];
+  integer truth_checked;
+  integer fine_got;
+  integer shift_got;
+
   task automatic fail(input string text);
     begin
       errors = errors + 1;
@@ -397,6 +410,95 @@ module tb_chest;
       $fclose(fd);
       $display("loaded %0d bursts, %0d FFT beats, %0d data beats, %0d snapshots", n_bursts, n_fft,
                n_cy, n_snap);
+      if (truth_mode != 0) load_truth();
+    end
+  endtask
+
+  task automatic load_truth;
+    reg [MCH_CTX_W-1:0] ctx;
+    reg [MCH_BIN_W-1:0] bin;
+    real h[0:2*MCH_CHAINS-1];
+    integer a, c, lines;
+    begin
+      fd = $fopen({dir, "/truth.txt"}, "r");
+      if (fd == 0) fail("no truth.txt");
+      else begin
+        while ($fscanf(
+            fd, "%h %d %d", ctx, a, c
+        ) == 3) begin
+          truth_fine[ctx] = a;
+          truth_shift[ctx] = c;
+          truth_shift_seen[ctx] = 0;
+        end
+        $fclose(fd);
+      end
+      lines = 0;
+      fd = $fopen({dir, "/truth_h.txt"}, "r");
+      if (fd == 0) fail("no truth_h.txt");
+      else begin
+        while ($fscanf(
+            fd,
+            "%h %h %f %f %f %f %f %f %f %f",
+            ctx,
+            bin,
+            h[0],
+            h[1],
+            h[2],
+            h[3],
+            h[4],
+            h[5],
+            h[6],
+            h[7]
+        ) == 10) begin
+          for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+            truth_re[truth_key(ctx, bin, c)] = h[2*c];
+            truth_im[truth_key(ctx, bin, c)] = h[2*c+1];
+          end
+          lines = lines + 1;
+        end
+        $fclose(fd);
+      end
+      if (truth_fine.num() == 0 || lines == 0) fail("empty truth files");
+      $display("truth: %0d bursts, %0d used bins, tolerance %0.3f", truth_fine.num(), lines,
+               truth_tol);
+    end
+  endtask
+
+  function automatic int truth_key(input integer ctx, input integer bin, input integer chain);
+    truth_key = (ctx * 4096 + bin) * MCH_CHAINS + chain;
+  endfunction
+
+  // every used bin of H within the tolerance of the true H, and zero elsewhere
+  task automatic check_truth_h(input integer ctx, input integer bin,
+                               input [MCH_CHAINS*MCH_CPLX_W-1:0] h);
+    integer c, key;
+    real re, im, error, size;
+    begin
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        key = truth_key(ctx, bin, c);
+        re  = $itor($signed(h[c*MCH_CPLX_W+:MCH_CPLX_W/2]));
+        im  = $itor($signed(h[c*MCH_CPLX_W+MCH_CPLX_W/2+:MCH_CPLX_W/2]));
+        if (truth_re.exists(key)) begin
+          error = $sqrt((re - truth_re[key]) ** 2 + (im - truth_im[key]) ** 2);
+          size  = $sqrt(truth_re[key] ** 2 + truth_im[key] ** 2);
+          if (error > truth_tol * size)
+            fail($sformatf(
+                 "ctx %0d bin %0d chain %0d: H (%0.0f, %0.0f), true (%0.1f, %0.1f), off by %0.2f %%",
+                 ctx,
+                 bin,
+                 c,
+                 re,
+                 im,
+                 truth_re[key],
+                 truth_im[key],
+                 100.0 * error / size
+                 ));
+          truth_checked = truth_checked + 1;
+        end else if (re != 0.0 || im != 0.0)
+          fail($sformatf(
+               "ctx %0d bin %0d chain %0d: H (%0.0f, %0.0f) at an unused bin", ctx, bin, c, re, im
+               ));
+      end
     end
   endtask
 
@@ -424,7 +526,27 @@ module tb_chest;
         got_g = got_g + 1;
         g_cycle[g_ctx] = cycle;
       end
-      if (res_valid) begin
+      if (res_valid && truth_mode != 0) begin
+        if (got_res >= n_res) fail("extra channel result");
+        else if (res_ctx !== er_ctx[got_res] || !truth_fine.exists(res_ctx))
+          fail($sformatf("result: ctx %0d, expected ctx %0d", res_ctx, er_ctx[got_res]));
+        else if ((res_flags & ~(1 << MCH_FLAG_FINE_SHIFT)) !== (er_flags[got_res] & ~(1 << MCH_FLAG_FINE_SHIFT)))
+          fail($sformatf(
+               "result: ctx %0d flags %h, expected %h", res_ctx, res_flags, er_flags[got_res]));
+        else begin
+          fine_got = $signed(res_fine);
+          $display("ctx %0d: fine %0d, true %0d", res_ctx, fine_got, truth_fine[res_ctx]);
+          if (fine_got > truth_fine[res_ctx] + 256 || fine_got < truth_fine[res_ctx] - 256)
+            fail($sformatf(
+                 "ctx %0d: fine timing %0d more than a sample from the true %0d",
+                 res_ctx,
+                 fine_got,
+                 truth_fine[res_ctx]
+                 ));
+        end
+        got_res = got_res + 1;
+      end
+      if (res_valid && truth_mode == 0) begin
         if (got_res >= n_res) fail("extra channel result");
         else if (res_ctx !== er_ctx[got_res] || res_fine !== er_fine[got_res] || res_nv !== er_nv[got_res] ||
                  res_flags !== er_flags[got_res])
@@ -441,7 +563,18 @@ module tb_chest;
                ));
         got_res = got_res + 1;
       end
-      if (fine_valid) begin
+      if (fine_valid && truth_mode != 0) begin
+        shift_got = $signed(fine_delta);
+        if (!truth_fine.exists(fine_ctx))
+          fail($sformatf("fine shift for ctx %0d without a burst", fine_ctx));
+        else if (shift_got > truth_fine[fine_ctx] / 256 + 1 || shift_got < truth_fine[fine_ctx] / 256 - 1)
+          fail($sformatf(
+               "ctx %0d: fine shift %0d, true %0d", fine_ctx, shift_got, truth_fine[fine_ctx] / 256
+               ));
+        else truth_shift_seen[fine_ctx] = truth_shift_seen[fine_ctx] + 1;
+        got_fine = got_fine + 1;
+      end
+      if (fine_valid && truth_mode == 0) begin
         if (got_fine >= n_fine) fail("extra fine shift");
         else if (fine_ctx !== ef_ctx[got_fine] || fine_delta !== ef_delta[got_fine])
           fail($sformatf(
@@ -468,13 +601,33 @@ module tb_chest;
       if (snap_valid) begin : snap_check
         string key;
         key = $sformatf("%0d %0d %0d %032h", snap_bank, snap_odd, snap_idx, snap_data);
-        if (!snap_expect.exists(key) || snap_expect[key] == 0)
-          fail($sformatf(
-               "unexpected snapshot bank %0d odd %0d idx %0d", snap_bank, snap_odd, snap_idx));
-        else snap_expect[key] = snap_expect[key] - 1;
+        // the truth cases count the snapshots only, their values are the model's
+        if (truth_mode == 0) begin
+          if (!snap_expect.exists(key) || snap_expect[key] == 0)
+            fail($sformatf(
+                 "unexpected snapshot bank %0d odd %0d idx %0d", snap_bank, snap_odd, snap_idx));
+          else snap_expect[key] = snap_expect[key] - 1;
+        end
         snap_seen = snap_seen + 1;
       end
-      if (out_valid && out_ready) begin
+      if (out_valid && out_ready && truth_mode != 0) begin
+        if (got_out >= n_out) fail("extra output beat");
+        else if (out_bin !== e_bin[got_out] || out_class !== e_class[got_out] || out_y !== e_y[got_out] ||
+                 out_first !== e_first[got_out] || out_last !== e_last[got_out] ||
+                 out_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] !== e_ctx[got_out])
+          fail($sformatf(
+               "output beat %0d: bin %0d class %0d, expected bin %0d class %0d",
+               got_out,
+               out_bin,
+               out_class,
+               e_bin[got_out],
+               e_class[got_out]
+               ));
+        else check_truth_h(e_ctx[got_out], out_bin, out_h);
+        if (got_out == first_out_left - 1) first_end_cycle = cycle;
+        got_out = got_out + 1;
+      end
+      if (out_valid && out_ready && truth_mode == 0) begin
         if (got_out >= n_out) fail("extra output beat");
         else if (out_bin !== e_bin[got_out] || out_class !== e_class[got_out] || out_y !== e_y[got_out] ||
                  out_h !== e_h[got_out] || out_nv !== e_nv[got_out] || out_first !== e_first[got_out] ||
@@ -518,6 +671,9 @@ module tb_chest;
     if (!$value$plusargs("cy_rate_first=%d", cy_rate_first)) cy_rate_first = cy_rate;
     if (!$value$plusargs("out_rate=%d", out_rate)) out_rate = 80;
     if (!$value$plusargs("check_handover=%d", check_handover)) check_handover = 0;
+    if (!$value$plusargs("truth=%d", truth_mode)) truth_mode = 0;
+    if (!$value$plusargs("truth_tol=%f", truth_tol)) truth_tol = 0.01;
+    truth_checked = 0;
     load();
     first_out_left = 0;
     for (i = 0; i < n_out; i = i + 1) if (e_ctx[i] == burst_ctx[0]) first_out_left = i + 1;
@@ -629,7 +785,17 @@ module tb_chest;
     if (cycle >= WATCHDOG) fail($sformatf("watchdog: %0d of %0d output beats", got_out, n_out));
     if (got_g != n_g) fail($sformatf("%0d g results, expected %0d", got_g, n_g));
     if (got_res != n_res) fail($sformatf("%0d channel results, expected %0d", got_res, n_res));
-    if (got_fine != n_fine) fail($sformatf("%0d fine shifts, expected %0d", got_fine, n_fine));
+    if (truth_mode == 0 && got_fine != n_fine)
+      fail($sformatf("%0d fine shifts, expected %0d", got_fine, n_fine));
+    if (truth_mode != 0 && truth_checked == 0) fail("no used bin was checked against the true H");
+    if (truth_mode != 0) $display("%0d bins of H checked against the true channel", truth_checked);
+    // 1: the windows must shift, 0: they must not, 2: either
+    if (truth_mode != 0)
+      foreach (truth_shift[ctx])
+      if (truth_shift[ctx] != 2 && truth_shift_seen[ctx] != truth_shift[ctx])
+        fail($sformatf(
+             "ctx %0d: %0d fine shifts, expected %0d", ctx, truth_shift_seen[ctx], truth_shift[ctx]
+             ));
     if (got_go != n_go) fail($sformatf("%0d go pulses, expected %0d", got_go, n_go));
     if (snap_seen != n_snap) fail($sformatf("%0d snapshots, expected %0d", snap_seen, n_snap));
     if (restart_burst > 0 && !reset_done) fail("the reset was never applied");
