@@ -2,6 +2,7 @@
 rtl/common/mch_rst_sync.v
 rtl/common/mch_ram_sp.v
 rtl/common/mch_ram_tp.v
+rtl/common/mch_fifo.v
 rtl/ctrl/mch_ctrl_fifo.v
 rtl/ctrl/mch_ctrl_regs.v
 rtl/ctrl/mch_ctrl_tables.v
@@ -54,7 +55,6 @@ rtl/track/mch_track_rot.v
 rtl/track/mch_track_lattice.v
 rtl/track/mch_track_cordic.v
 rtl/track/mch_track_div.v
-rtl/track/mch_track_fifo.v
 rtl/track/mch_track_geom.v
 rtl/track/mch_track_loop.v
 rtl/track/mch_track_est.v

@@ -55,7 +55,8 @@ Windows
 A job gives the context ``ctx`` and ``start``, the absolute index of the
 first sample of the last pair's short-preamble window. The sequencer reads
 the context record (N = 2^nlog2, CP, data symbol count D, chain mask and the
-descriptor's window start ``ws``) and reads 2 + D windows of N samples:
+descriptor's window start ``ws``) and reads 2 + D windows of N samples. D is
+the 12-bit ``ndata`` field, and the reserved bits above it are ignored.
 
 ====  ======  ===============  ===================================================
 k     kind    symbol index     first sample

@@ -114,7 +114,9 @@ The channel estimator ends such a burst. An AGC step inside the windows
 Reset
 -----
 
-While ``rst_n`` is low ``ioff_in_ready`` and ``ioff_g_valid`` are low.
+While ``rst_n`` is low ``ioff_g_valid`` is low, and no beat is taken
+because the FFT output shares the reset. ``ioff_in_ready`` is not gated by
+the reset.
 Reset drops a search in progress and returns the grid store from the
 channel estimator, whose own reset ends its pass. The first cycle after
 release takes beats.

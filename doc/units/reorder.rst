@@ -75,9 +75,11 @@ its size and g are latched, so there is one idle cycle between symbols.
 Example: N = 256, g = -2. Output bin 0 reads bank address 248, bin 7 reads
 255, bin 8 reads 0, and bin 255 reads 247.
 
-While ``rst_n`` is low, ``reo_in_ready`` and ``reo_out_valid`` are low. Reset
-empties the banks, the FIFO and the release flags, and the stored g values
-are meaningless until each context receives a new one.
+While ``rst_n`` is low, ``reo_out_valid`` is low. ``reo_in_ready`` is not
+gated by the reset, because the FFT in front shares the reset and presents
+nothing while it is low. Reset empties the banks, the FIFO and the release
+flags, and the stored g values are meaningless until each context receives a
+new one.
 
 **Release flags.** Each context has a release flag and a stored g. The flag
 is set by ``reo_go_valid`` and cleared by ``reo_g_valid`` for the same

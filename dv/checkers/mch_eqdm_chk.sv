@@ -48,7 +48,8 @@ module mch_eqdm_chk (
 
   // nothing moves in reset
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !out_tvalid && !in_ready && !done_valid);
+  assert property (@(posedge clk)
+      !rst_n |-> !out_tvalid && !(in_valid && in_ready) && !done_valid);
 
   // a beat is held until taken
   out_stable :

@@ -54,6 +54,6 @@ module mch_ioff_chk (
 
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> (!ioff_g_valid && !ioff_in_ready));
+  assert property (@(posedge clk) !rst_n |-> (!ioff_g_valid && !ioff_in_take));
 
 endmodule

@@ -75,7 +75,7 @@ module mch_reorder_chk (
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !reo_in_ready && !reo_out_valid);
+  assert property (@(posedge clk) !rst_n |-> !reo_in_take && !reo_out_valid);
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

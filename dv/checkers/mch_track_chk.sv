@@ -61,7 +61,7 @@ module mch_track_chk (
   input wire [MCH_TRK_EST_AW+1:0] outstanding;
 
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !track_in_ready && !track_nat_ready &&
+  assert property (@(posedge clk) !rst_n |-> !(track_nat_valid && track_nat_ready) &&
       !track_cy_valid && !track_freq_valid && !track_slip_valid && !track_res_valid);
 
   cy_stable :

@@ -158,7 +158,10 @@ module mch_bbuf_seq (
   wire [MCH_CHAINS-1:0] rec_chains = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
   wire [MCH_CP_W-1:0] rec_cp = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
   wire [MCH_BBUF_IDX_W-1:0] rec_ws = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:MCH_BBUF_IDX_W];
-  wire [MCH_BBUF_DSYM_W-1:0] rec_ndata = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_BBUF_DSYM_W];
+  wire [MCH_BBUF_DSYM_W-1:0] rec_ndata = {
+    {(MCH_BBUF_DSYM_W - MCH_SYM_W) {1'b0}},
+    seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_SYM_W]
+  };
   wire [NW-1:0] rec_n = {{(NW - 1) {1'b0}}, 1'b1} << rec_nlog2;
 
   // job, shift and abort matching

@@ -154,7 +154,9 @@ module mch_eqdm (
   // burst fields needed late in the pipeline
   wire [1:0] s12_mod;
   wire [MCH_EQ_SCALE_W-1:0] s12_scale;
-  wire [1:0] s20_mod;
+  wire [1:0] s19_mod;
+  reg [1:0] s20_mod;
+  reg [MCH_EQ_CK_W-1:0] s20_level;
 
   mch_eqdm_delay #(
       .WIDTH(2 + MCH_EQ_SCALE_W),
@@ -169,14 +171,25 @@ module mch_eqdm (
 
   mch_eqdm_delay #(
       .WIDTH(2),
-      .DEPTH(8),
+      .DEPTH(7),
       .RESET(0)
   ) u_mod_dly (
       .clk(clk),
       .rst_n(rst_n),
       .dly_in(s12_mod),
-      .dly_out(s20_mod)
+      .dly_out(s19_mod)
   );
+
+  // level grid scale round(2^12 sqrt(Kmod)), registered for the axis multipliers
+  always @(posedge clk) begin
+    s20_mod <= s19_mod;
+    case (s19_mod)
+      MCH_MOD_QPSK: s20_level <= 17'd5793;
+      MCH_MOD_QAM16: s20_level <= 17'd12953;
+      MCH_MOD_QAM64: s20_level <= 17'd26545;
+      default: s20_level <= 17'd53405;
+    endcase
+  end
 
   // per-chain weighting and products
   wire [MCH_CHAINS*MCH_EQ_LZ_W-1:0] s1_lz;
@@ -515,6 +528,7 @@ module mch_eqdm (
   mch_eqdm_axis u_axis_i (
       .clk(clk),
       .axis_mod(s20_mod),
+      .axis_level(s20_level),
       .axis_x(xr_s20),
       .axis_metric(metric_s24[0+:4*MCH_EQ_U_W])
   );
@@ -522,6 +536,7 @@ module mch_eqdm (
   mch_eqdm_axis u_axis_q (
       .clk(clk),
       .axis_mod(s20_mod),
+      .axis_level(s20_level),
       .axis_x(xi_s20),
       .axis_metric(metric_s24[4*MCH_EQ_U_W+:4*MCH_EQ_U_W])
   );
@@ -567,16 +582,34 @@ module mch_eqdm (
 
   // LLR scaling, rounding and saturation
   wire [MCH_LLR_NUM*MCH_LLR_W-1:0] llr_s27;
+  reg [2*4*LLR_P_W-1:0] prod_s25;
+  reg [1:0] mod_s25;
+
+  // every axis metric is scaled before the pick, so the multipliers see registers only
+  genvar m;
+  generate
+    for (m = 0; m < 2 * 4; m = m + 1) begin : g_scale
+      wire signed [MCH_EQ_U_W-1:0] metric;
+
+      assign metric = metric_s24[m*MCH_EQ_U_W+:MCH_EQ_U_W];
+
+      always @(posedge clk) begin
+        prod_s25[m*LLR_P_W+:LLR_P_W] <= metric * $signed({1'b0, gain_s24});
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    mod_s25 <= mod_s24;
+  end
 
   genvar l;
   generate
     for (l = 0; l < MCH_LLR_NUM; l = l + 1) begin : g_llr
       // LLR l is bit l of the axis pair: I bits first, then Q bits
-      wire signed [MCH_EQ_U_W-1:0] metric;
+      wire signed [LLR_P_W-1:0] prod_s25_l;
       wire used;
-      reg signed [LLR_P_W-1:0] prod_s25;
       reg signed [MCH_EQ_EXP_W-1:0] shift_s25;
-      reg used_s25;
       reg signed [RANGE_W+8:0] round_s26;
       reg [MCH_EQ_EXP_W-1:0] amount_s26;
       reg left_s26;
@@ -587,22 +620,22 @@ module mch_eqdm (
       wire [MCH_EQ_EXP_W-1:0] right_shift;
       wire [MCH_EQ_EXP_W-1:0] left_amount_l;
 
-      mch_eqdm_pick u_pick (
-          .pick_mod(mod_s24),
+      mch_eqdm_pick #(
+          .WIDTH(LLR_P_W)
+      ) u_pick (
+          .pick_mod(mod_s25),
           .pick_index(l[2:0]),
-          .pick_metrics(metric_s24),
-          .pick_metric(metric),
+          .pick_metrics(prod_s25),
+          .pick_metric(prod_s25_l),
           .pick_used(used)
       );
 
-      assign prod_wide = {{(RANGE_W + 9 - LLR_P_W) {prod_s25[LLR_P_W-1]}}, prod_s25};
+      assign prod_wide = {{(RANGE_W + 9 - LLR_P_W) {prod_s25_l[LLR_P_W-1]}}, prod_s25_l};
       assign right_shift = (shift_s25 > 7'sd34) ? 7'd34 : shift_s25;
       assign left_amount_l = (shift_s25 < -7'sd8) ? 7'd8 : -shift_s25;
 
       always @(posedge clk) begin
-        prod_s25  <= metric * $signed({1'b0, gain_s24});
         shift_s25 <= shift_s24;
-        used_s25  <= used;
 
         if (shift_s25 > 7'sd0) begin
           round_s26  <= prod_wide + ({{(RANGE_W + 8) {1'b0}}, 1'b1} << (right_shift - 1'b1));
@@ -613,7 +646,7 @@ module mch_eqdm (
           amount_s26 <= left_amount_l;
           left_s26   <= 1'b1;
         end
-        used_s26  <= used_s25;
+        used_s26  <= used;
 
         llr_s27_q <= used_s26 ? llr_clamp(shifted) : {MCH_LLR_W{1'b0}};
       end

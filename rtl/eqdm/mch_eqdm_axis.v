@@ -2,6 +2,7 @@
 module mch_eqdm_axis (
     clk,
     axis_mod,
+    axis_level,
     axis_x,
     axis_metric
 );
@@ -11,12 +12,12 @@ module mch_eqdm_axis (
 
   input wire clk;
   input wire [1:0] axis_mod;
+  input wire [MCH_EQ_CK_W-1:0] axis_level;
   input wire [MCH_EQ_X_W-1:0] axis_x;
   output wire [4*MCH_EQ_U_W-1:0] axis_metric;
 
   localparam integer SCALED_W = MCH_EQ_X_W + MCH_EQ_CK_W + 1;
 
-  reg [MCH_EQ_CK_W-1:0] level_scale;
   // the metric is the product over 2^17 and fits 16 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SCALED_W-1:0] scaled;
@@ -35,17 +36,7 @@ module mch_eqdm_axis (
   reg signed [MCH_EQ_U_W-1:0] t2_s4;
   reg signed [MCH_EQ_U_W-1:0] t3_s4;
 
-  // round(2^12 sqrt(Kmod))
-  always @(*) begin
-    case (axis_mod)
-      MCH_MOD_QPSK: level_scale = 17'd5793;
-      MCH_MOD_QAM16: level_scale = 17'd12953;
-      MCH_MOD_QAM64: level_scale = 17'd26545;
-      default: level_scale = 17'd53405;
-    endcase
-  end
-
-  assign scaled = $signed(axis_x) * $signed({1'b0, level_scale});
+  assign scaled = $signed(axis_x) * $signed({1'b0, axis_level});
 
   wire signed [MCH_EQ_U_W-1:0] fold0_s1;
   wire signed [MCH_EQ_U_W-1:0] fold1_s2;

@@ -86,9 +86,7 @@ module mch_eqdm_frame (
   wire sym_first;
   wire [MCH_SYM_W-1:0] nsym_next;
 
-  // ready is gated by the reset itself: nothing is taken in reset, and the first cycle
-  // after the release can take a beat
-  assign frm_in_ready = rst_n & frm_advance & ~flush_valid;
+  assign frm_in_ready = frm_advance & ~flush_valid;
   assign take = frm_in_valid & frm_in_ready;
 
   // input register, with the context fields that arrive one cycle after the id

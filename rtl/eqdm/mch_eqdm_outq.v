@@ -71,7 +71,7 @@ module mch_eqdm_outq (
   wire [MCH_EQ_OUTQ_AW:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mch_track_fifo #(
+  mch_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(MCH_EQ_OUTQ_DEPTH),
       .AW(MCH_EQ_OUTQ_AW)

@@ -1,4 +1,4 @@
-// Selects the metric of LLR position pick_index: the I axis bits first, then the Q axis bits.
+// Picks the scaled metric of LLR position pick_index: I axis bits first, then Q axis bits.
 module mch_eqdm_pick (
     pick_mod,
     pick_index,
@@ -10,10 +10,12 @@ module mch_eqdm_pick (
   `include "mch_all.vh"
   `include "mch_eqdm.vh"
 
+  parameter integer WIDTH = 34;
+
   input wire [1:0] pick_mod;
   input wire [2:0] pick_index;
-  input wire [2*4*MCH_EQ_U_W-1:0] pick_metrics;
-  output reg [MCH_EQ_U_W-1:0] pick_metric;
+  input wire [2*4*WIDTH-1:0] pick_metrics;
+  output reg [WIDTH-1:0] pick_metric;
   output reg pick_used;
 
   wire [2:0] axis_bits;
@@ -26,13 +28,13 @@ module mch_eqdm_pick (
 
   always @(*) begin
     if (pick_index < axis_bits) begin
-      pick_metric = pick_metrics[pick_index[1:0]*MCH_EQ_U_W+:MCH_EQ_U_W];
+      pick_metric = pick_metrics[pick_index[1:0]*WIDTH+:WIDTH];
       pick_used   = 1'b1;
     end else if ({1'b0, pick_index} < {axis_bits, 1'b0}) begin
-      pick_metric = pick_metrics[q_slot*MCH_EQ_U_W+:MCH_EQ_U_W];
+      pick_metric = pick_metrics[q_slot*WIDTH+:WIDTH];
       pick_used   = 1'b1;
     end else begin
-      pick_metric = {MCH_EQ_U_W{1'b0}};
+      pick_metric = {WIDTH{1'b0}};
       pick_used   = 1'b0;
     end
   end

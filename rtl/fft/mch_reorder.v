@@ -135,7 +135,7 @@ module mch_reorder (
 
   assign in_is_data = (reo_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
   assign in_bad = reo_in_tag[MCH_TAG_BAD_BIT];
-  assign reo_in_ready = rst_n & (~(in_is_data & reo_in_first) | wr_bank_free);
+  assign reo_in_ready = ~(in_is_data & reo_in_first) | wr_bank_free;
   assign wr_take = reo_in_take & in_is_data;
   assign wr_open = wr_take & reo_in_first;
 

@@ -90,7 +90,7 @@ module mch_ioff (
 
   reg grid_held_q;
 
-  assign ioff_in_ready = rst_n & ~(in_short & grid_held_q);
+  assign ioff_in_ready = ~(in_short & grid_held_q);
 
   // grid store lending
   always @(posedge clk or negedge rst_n) begin

@@ -144,9 +144,7 @@ module mch_track_est (
   // a data symbol waits for its snapshot bank and for room in the estimate queue
   assign seq_gap = in_seq - out_seq;
   assign snapshot_ready = (in_sym < 2) ? ctx_go[in_ctx] : (seq_gap <= 1);
-  // ready is gated by the reset itself: nothing is taken in reset, and the first cycle
-  // after the release can take a beat
-  assign est_in_ready = rst_n & ~(in_data_start & (~snapshot_ready | divider_busy |
+  assign est_in_ready = ~(in_data_start & (~snapshot_ready | divider_busy |
       (outstanding >= EST_LIMIT)));
 
   always @(posedge clk or negedge rst_n) begin
@@ -436,12 +434,12 @@ module mch_track_est (
   assign est_pn_addr = r3_n[MCH_BIN_W-1:5];
   reg [4:0] pn_bit_r4;
   reg [4:0] pn_bit_r5;
-  reg [PIPE-1:6] p_pn;
+  reg [PIPE:6] p_pn;
 
   always @(posedge clk) begin
     pn_bit_r4 <= r3_n[4:0];
     pn_bit_r5 <= pn_bit_r4;
-    p_pn <= {p_pn[PIPE-2:6], est_pn_data[pn_bit_r5]};
+    p_pn <= {p_pn[PIPE-1:6], est_pn_data[pn_bit_r5]};
   end
 
   // lattice
@@ -504,18 +502,18 @@ module mch_track_est (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MCH_TRK_RAMP_W-1:0] ramp_r6;
   reg [MCH_TRK_IDX_W-1:0] index_r7;
-  wire [MCH_TRK_RAMP_W-1:0] ramp_pred;
+  reg [MCH_TRK_RAMP_W-1:0] ramp_pred_r4;
   // the table index is the top ten bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_TRK_RAMP_W-1:0] ramp_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ramp_pred = bank_ramp[p_bank[4]];
   assign ramp_rounded = ramp_r6 + 24'd8192;
 
   always @(posedge clk) begin
-    ramp_lo_r5 <= $signed(k_r4) * $signed({1'b0, ramp_pred[MCH_TRK_HALF_W-1:0]});
-    ramp_hi_r5 <= $signed(k_r4) * $signed({1'b0, ramp_pred[MCH_TRK_RAMP_W-1:MCH_TRK_HALF_W]});
+    ramp_pred_r4 <= bank_ramp[p_bank[3]];
+    ramp_lo_r5 <= $signed(k_r4) * $signed({1'b0, ramp_pred_r4[MCH_TRK_HALF_W-1:0]});
+    ramp_hi_r5 <= $signed(k_r4) * $signed({1'b0, ramp_pred_r4[MCH_TRK_RAMP_W-1:MCH_TRK_HALF_W]});
     ramp_r6 <= ramp_lo_r5[MCH_TRK_RAMP_W-1:0] + {ramp_hi_r5[MCH_TRK_HALF_W-1:0], {MCH_TRK_HALF_W{1'b0}}};
     index_r7 <= ramp_rounded[MCH_TRK_RAMP_W-1-:MCH_TRK_IDX_W];
   end
@@ -551,10 +549,7 @@ module mch_track_est (
   );
 
   // pilot term: sign * sum over chains of floor(Z conj(H) / 16)
-  reg [MCH_CHAINS-1:0] mask_r12;
-  reg signed [2*MCH_CHAINS*MCH_TRK_PROD_W-1:0] term_r12;
-  reg signed [ZSUM_W-1:0] zr_r13;
-  reg signed [ZSUM_W-1:0] zi_r13;
+  reg signed [2*MCH_CHAINS*ZSUM_W-1:0] term_r13;
   reg signed [ZSUM_W-1:0] zr_r14;
   reg signed [ZSUM_W-1:0] zi_r14;
   wire signed [ZSUM_W-1:0] zr_sum;
@@ -567,6 +562,7 @@ module mch_track_est (
       reg signed [2*MCH_FFT_W-1:0] zqhq;
       reg signed [2*MCH_FFT_W-1:0] zqhr;
       reg signed [2*MCH_FFT_W-1:0] zrhq;
+      reg enable_r12;
       wire signed [MCH_FFT_W-1:0] zr;
       wire signed [MCH_FFT_W-1:0] zq;
       wire signed [MCH_FFT_W-1:0] hr;
@@ -584,19 +580,20 @@ module mch_track_est (
         zqhq <= zq * hq;
         zqhr <= zq * hr;
         zrhq <= zr * hq;
+        enable_r12 <= bank_mask[p_bank[11]][c];
       end
 
       assign re_full = {zrhr[2*MCH_FFT_W-1], zrhr} + {zqhq[2*MCH_FFT_W-1], zqhq};
       assign im_full = {zqhr[2*MCH_FFT_W-1], zqhr} - {zrhq[2*MCH_FFT_W-1], zrhq};
 
-      always @(*) begin
-        term_r12[2*c*MCH_TRK_PROD_W+:MCH_TRK_PROD_W] = re_full;
-        term_r12[(2*c+1)*MCH_TRK_PROD_W+:MCH_TRK_PROD_W] = im_full;
+      always @(posedge clk) begin
+        term_r13[2*c*ZSUM_W+:ZSUM_W] <= chain_term(re_full, enable_r12);
+        term_r13[(2*c+1)*ZSUM_W+:ZSUM_W] <= chain_term(im_full, enable_r12);
       end
     end
   endgenerate
 
-  // chain terms after the shift, masked
+  // chain term after the shift, masked
   function signed [ZSUM_W-1:0] chain_term;
     input signed [MCH_TRK_PROD_W-1:0] value;
     input enable;
@@ -606,31 +603,50 @@ module mch_track_est (
     end
   endfunction
 
-  assign zr_sum = chain_term(
-      term_r12[0*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[0]
-  ) + chain_term(
-      term_r12[2*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[1]
-  ) + chain_term(
-      term_r12[4*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[2]
-  ) + chain_term(
-      term_r12[6*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[3]
+  // Two carry-save layers reduce the four chain terms to two words, so the stage holds one
+  // carry chain. The sum is exact modulo 2^ZSUM_W, which no pilot term reaches.
+  function [ZSUM_W-1:0] sum4;
+    input [ZSUM_W-1:0] a;
+    input [ZSUM_W-1:0] b;
+    input [ZSUM_W-1:0] e;
+    input [ZSUM_W-1:0] f;
+    reg [ZSUM_W-1:0] save1;
+    reg [ZSUM_W-1:0] carry1;
+    reg [ZSUM_W-1:0] save2;
+    reg [ZSUM_W-1:0] carry2;
+    begin
+      save1 = a ^ b ^ e;
+      carry1 = {
+        (a[ZSUM_W-2:0] & b[ZSUM_W-2:0]) | (a[ZSUM_W-2:0] & e[ZSUM_W-2:0]) |
+          (b[ZSUM_W-2:0] & e[ZSUM_W-2:0]),
+        1'b0
+      };
+      save2 = save1 ^ carry1 ^ f;
+      carry2 = {
+        (save1[ZSUM_W-2:0] & carry1[ZSUM_W-2:0]) | (save1[ZSUM_W-2:0] & f[ZSUM_W-2:0]) |
+          (carry1[ZSUM_W-2:0] & f[ZSUM_W-2:0]),
+        1'b0
+      };
+      sum4 = save2 + carry2;
+    end
+  endfunction
+
+  assign zr_sum = sum4(
+      term_r13[0*ZSUM_W+:ZSUM_W],
+      term_r13[2*ZSUM_W+:ZSUM_W],
+      term_r13[4*ZSUM_W+:ZSUM_W],
+      term_r13[6*ZSUM_W+:ZSUM_W]
   );
-  assign zi_sum = chain_term(
-      term_r12[1*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[0]
-  ) + chain_term(
-      term_r12[3*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[1]
-  ) + chain_term(
-      term_r12[5*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[2]
-  ) + chain_term(
-      term_r12[7*MCH_TRK_PROD_W+:MCH_TRK_PROD_W], mask_r12[3]
+  assign zi_sum = sum4(
+      term_r13[1*ZSUM_W+:ZSUM_W],
+      term_r13[3*ZSUM_W+:ZSUM_W],
+      term_r13[5*ZSUM_W+:ZSUM_W],
+      term_r13[7*ZSUM_W+:ZSUM_W]
   );
 
   always @(posedge clk) begin
-    mask_r12 <= bank_mask[p_bank[11]];
-    zr_r13   <= zr_sum;
-    zi_r13   <= zi_sum;
-    zr_r14   <= p_pn[13] ? -zr_r13 : zr_r13;
-    zi_r14   <= p_pn[13] ? -zi_r13 : zi_r13;
+    zr_r14 <= zr_sum;
+    zi_r14 <= zi_sum;
   end
 
   // half-band sums
@@ -640,33 +656,58 @@ module mch_track_est (
   reg signed [MCH_TRK_ACC_W-1:0] acc_hi_i;
   wire add_r14;
   wire start_r14;
+  wire negate_r14;
   wire signed [MCH_TRK_ACC_W-1:0] zr_wide;
   wire signed [MCH_TRK_ACC_W-1:0] zi_wide;
+  wire [MCH_TRK_ACC_W-1:0] negate_mask;
+  wire [MCH_TRK_ACC_W-1:0] negate_carry;
+  wire hit_lo_r14;
+  wire hit_hi_r14;
+  wire [MCH_TRK_ACC_W-1:0] addend_r;
+  wire [MCH_TRK_ACC_W-1:0] addend_i;
+  wire [MCH_TRK_ACC_W-1:0] base_lo_r;
+  wire [MCH_TRK_ACC_W-1:0] base_lo_i;
+  wire [MCH_TRK_ACC_W-1:0] base_hi_r;
+  wire [MCH_TRK_ACC_W-1:0] base_hi_i;
   reg [PIPE:3] p_first;
 
   always @(posedge clk) begin
     p_first <= {p_first[PIPE-1:3], r2_first};
   end
 
-  assign add_r14   = p_valid[14] & p_pilot[14];
+  assign add_r14 = p_valid[14] & p_pilot[14];
   assign start_r14 = p_valid[14] & p_first[14];
-  assign zr_wide   = {{(MCH_TRK_ACC_W - ZSUM_W) {zr_r14[ZSUM_W-1]}}, zr_r14};
-  assign zi_wide   = {{(MCH_TRK_ACC_W - ZSUM_W) {zi_r14[ZSUM_W-1]}}, zi_r14};
+  assign zr_wide = {{(MCH_TRK_ACC_W - ZSUM_W) {zr_r14[ZSUM_W-1]}}, zr_r14};
+  assign zi_wide = {{(MCH_TRK_ACC_W - ZSUM_W) {zi_r14[ZSUM_W-1]}}, zi_r14};
+
+  // The PN sign is applied as an inversion and a carry-in of the accumulating add, which keeps
+  // the negation out of the chain sum's stage.
+  assign negate_r14 = p_pn[14];
+  assign negate_mask = {MCH_TRK_ACC_W{negate_r14}};
+  assign negate_carry = {{(MCH_TRK_ACC_W - 1) {1'b0}}, negate_r14};
+  assign addend_r = zr_wide ^ negate_mask;
+  assign addend_i = zi_wide ^ negate_mask;
+  assign hit_lo_r14 = add_r14 & p_lower[14];
+  assign hit_hi_r14 = add_r14 & ~p_lower[14];
+  assign base_lo_r = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_lo_r;
+  assign base_lo_i = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_lo_i;
+  assign base_hi_r = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_hi_r;
+  assign base_hi_i = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_hi_i;
 
   always @(posedge clk) begin
-    if (start_r14) begin
-      acc_lo_r <= (add_r14 && p_lower[14]) ? zr_wide : {MCH_TRK_ACC_W{1'b0}};
-      acc_lo_i <= (add_r14 && p_lower[14]) ? zi_wide : {MCH_TRK_ACC_W{1'b0}};
-      acc_hi_r <= (add_r14 && !p_lower[14]) ? zr_wide : {MCH_TRK_ACC_W{1'b0}};
-      acc_hi_i <= (add_r14 && !p_lower[14]) ? zi_wide : {MCH_TRK_ACC_W{1'b0}};
-    end else if (add_r14) begin
-      if (p_lower[14]) begin
-        acc_lo_r <= acc_lo_r + zr_wide;
-        acc_lo_i <= acc_lo_i + zi_wide;
-      end else begin
-        acc_hi_r <= acc_hi_r + zr_wide;
-        acc_hi_i <= acc_hi_i + zi_wide;
-      end
+    if (hit_lo_r14) begin
+      acc_lo_r <= base_lo_r + addend_r + negate_carry;
+      acc_lo_i <= base_lo_i + addend_i + negate_carry;
+    end else if (start_r14) begin
+      acc_lo_r <= {MCH_TRK_ACC_W{1'b0}};
+      acc_lo_i <= {MCH_TRK_ACC_W{1'b0}};
+    end
+    if (hit_hi_r14) begin
+      acc_hi_r <= base_hi_r + addend_r + negate_carry;
+      acc_hi_i <= base_hi_i + addend_i + negate_carry;
+    end else if (start_r14) begin
+      acc_hi_r <= {MCH_TRK_ACC_W{1'b0}};
+      acc_hi_i <= {MCH_TRK_ACC_W{1'b0}};
     end
   end
 

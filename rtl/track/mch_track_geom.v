@@ -46,14 +46,15 @@ module mch_track_geom (
   reg [MCH_BIN_W+MCH_TRK_LRCP_W-1:0] geo_pa;
   reg [MCH_BIN_W+MCH_TRK_LRCP_W-1:0] geo_pb;
   reg [MCH_BIN_W+MCH_TRK_LRCP_W-1:0] geo_ph;
-  reg [MCH_BIN_W-1:0] geo_ma;
-  reg [MCH_BIN_W-1:0] geo_mb;
-  reg [MCH_BIN_W-1:0] geo_mh;
+  reg [MCH_LATTICE_W+MCH_DESC_PSPACE_W-1:0] geo_qa;
+  reg [MCH_LATTICE_W+MCH_DESC_PSPACE_W-1:0] geo_qb;
+  reg [MCH_LATTICE_W+MCH_DESC_PSPACE_W-1:0] geo_qh;
   reg [MCH_DESC_PSPACE_W-1:0] geo_ra;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MCH_DESC_PSPACE_W-1:0] geo_rb;
   reg [MCH_DESC_PSPACE_W-1:0] geo_rh;
   wire [MCH_TRK_LRCP_W-1:0] geo_recip;
+  reg [MCH_TRK_LRCP_W-1:0] geo_recip_q;
   wire [MCH_BIN_W:0] first_lo;
   wire [MCH_BIN_W:0] last_lo;
   wire [MCH_BIN_W:0] first_hi;
@@ -104,21 +105,24 @@ module mch_track_geom (
     if (geo_step[0]) begin
       geo_a <= geo_size[MCH_BIN_W-1:0] - geo_h;
       geo_b <= geo_size[MCH_BIN_W-1:0] - 1'b1;
+      geo_recip_q <= geo_recip;
     end
     if (geo_step[1]) begin
-      geo_pa <= geo_a * geo_recip;
-      geo_pb <= geo_b * geo_recip;
-      geo_ph <= geo_h * geo_recip;
+      geo_pa <= geo_a * geo_recip_q;
+      geo_pb <= geo_b * geo_recip_q;
+      geo_ph <= geo_h * geo_recip_q;
     end
     if (geo_step[2]) begin
-      geo_ma <= geo_a - geo_pa[MCH_TRK_LRCP_SHIFT+:MCH_LATTICE_W] * geo_df;
-      geo_mb <= geo_b - geo_pb[MCH_TRK_LRCP_SHIFT+:MCH_LATTICE_W] * geo_df;
-      geo_mh <= geo_h - geo_ph[MCH_TRK_LRCP_SHIFT+:MCH_LATTICE_W] * geo_df;
+      geo_qa <= geo_pa[MCH_TRK_LRCP_SHIFT+:MCH_LATTICE_W] * geo_df;
+      geo_qb <= geo_pb[MCH_TRK_LRCP_SHIFT+:MCH_LATTICE_W] * geo_df;
+      geo_qh <= geo_ph[MCH_TRK_LRCP_SHIFT+:MCH_LATTICE_W] * geo_df;
     end
+
+    // the residues are below Df, so the low bits of the difference are enough
     if (geo_step[3]) begin
-      geo_ra <= geo_ma[MCH_DESC_PSPACE_W-1:0];
-      geo_rb <= geo_mb[MCH_DESC_PSPACE_W-1:0];
-      geo_rh <= geo_mh[MCH_DESC_PSPACE_W-1:0];
+      geo_ra <= geo_a[MCH_DESC_PSPACE_W-1:0] - geo_qa[MCH_DESC_PSPACE_W-1:0];
+      geo_rb <= geo_b[MCH_DESC_PSPACE_W-1:0] - geo_qb[MCH_DESC_PSPACE_W-1:0];
+      geo_rh <= geo_h[MCH_DESC_PSPACE_W-1:0] - geo_qh[MCH_DESC_PSPACE_W-1:0];
     end
     if (geo_step[4]) begin
       span_q <= $signed(

@@ -220,6 +220,16 @@ module mch_track_loop (
   reg signed [MCH_TRK_ANG_W+MCH_TRK_RU_W:0] slope_prod;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [MCH_TRK_ANG_W-1:0] phase_int;
+  reg [MCH_TRK_ANG_W-1:0] angle_diff;
+  reg [MCH_TRK_RU_W-1:0] slope_gain;
+  reg [MCH_TRK_RS_W-1:0] freq_gain;
+  reg [MCH_TRK_K_W+1:0] center_gain;
+  reg [MCH_G_W-1:0] phase_g;
+  reg [MCH_CP_W-1:0] phase_cp;
+  // the phase is kept modulo 2^16
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [MCH_G_W+MCH_CP_W+2:0] phase_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed [SLOPE_W-1:0] slope_meas;
   reg [MCH_TRK_ANG_W-1:0] freq_err;
   reg signed [MCH_TRK_ANG_W+MCH_TRK_RS_W:0] freq_prod;
@@ -248,10 +258,6 @@ module mch_track_loop (
   wire signed [DM_W+4:0] slip_limit;
   wire freq_hold;
   wire slip_hold;
-  // the phase is kept modulo 2^16
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCH_G_W+MCH_CP_W+2:0] phase_g_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign loop_ctx = loop_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
   assign loop_sym = loop_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
@@ -260,7 +266,6 @@ module mch_track_loop (
   assign drift_now = ctx_drift[loop_ctx];
   assign slope_samples = {{(SAMPLES_W - SLOPE_W) {slope_meas[SLOPE_W-1]}}, slope_meas} <<<
       bank_nlog2[loop_bank];
-  assign phase_g_full = $signed({bank_g[loop_bank], 2'b00}) * $signed({1'b0, bank_cp[loop_bank]});
   assign window_err = $signed(
       {{(DM_W + 5 - MCH_TRK_DRIFT_W) {drift_next[MCH_TRK_DRIFT_W-1]}},
       drift_next[MCH_TRK_DRIFT_W-1:0]}
@@ -283,22 +288,30 @@ module mch_track_loop (
         angle_hi <= cor_angle;
       end
     end
+    // multiplier operands
     if (loop_go) begin
-      loop_tag  <= bank_tag[launch_bank];
+      loop_tag <= bank_tag[launch_bank];
       loop_bank <= launch_bank;
+      angle_diff <= angle_hi - angle_lo;
+      slope_gain <= bank_ru[launch_bank];
+      freq_gain <= bank_rs[launch_bank];
+      center_gain <= bank_clo[launch_bank];
+      phase_g <= bank_g[launch_bank];
+      phase_cp <= bank_cp[launch_bank];
     end
     if (loop_step[0]) begin
-      slope_prod <= $signed(angle_hi - angle_lo) * $signed({1'b0, bank_ru[loop_bank]});
-      phase_int <= phase_g_full[MCH_TRK_ANG_W-1:0] << (5'd16 - {1'b0, bank_nlog2[loop_bank]});
+      slope_prod <= $signed(angle_diff) * $signed({1'b0, slope_gain});
+      phase_prod <= $signed({phase_g, 2'b00}) * $signed({1'b0, phase_cp});
       pair_ok <= ctx_has_prev[loop_ctx] && (ctx_prev_epoch[loop_ctx] == loop_epoch) &&
           (ctx_prev_shift[loop_ctx] == loop_shift);
     end
     if (loop_step[1]) begin
       slope_meas <= slope_prod[12+:SLOPE_W];
+      phase_int  <= phase_prod[MCH_TRK_ANG_W-1:0] << (5'd16 - {1'b0, bank_nlog2[loop_bank]});
     end
     if (loop_step[2]) begin
-      center_lo <= $signed({1'b0, slope_meas[MCH_TRK_HALF_W-1:0]}) * $signed(bank_clo[loop_bank]);
-      center_hi <= $signed(slope_meas[SLOPE_W-1:MCH_TRK_HALF_W]) * $signed(bank_clo[loop_bank]);
+      center_lo <= $signed({1'b0, slope_meas[MCH_TRK_HALF_W-1:0]}) * $signed(center_gain);
+      center_hi <= $signed(slope_meas[SLOPE_W-1:MCH_TRK_HALF_W]) * $signed(center_gain);
       ramp_total <= bank_ramp[loop_bank] +
           {{(MCH_TRK_RAMP_W - SLOPE_W) {slope_meas[SLOPE_W-1]}}, slope_meas};
       drift_meas <= $signed(
@@ -320,7 +333,7 @@ module mch_track_loop (
       freq_err <= angle_zero - ctx_prev_angle[loop_ctx] - phase_int;
     end
     if (loop_step[5]) begin
-      freq_prod <= $signed(freq_err) * $signed({1'b0, bank_rs[loop_bank]});
+      freq_prod <= $signed(freq_err) * $signed({1'b0, freq_gain});
     end
     if (loop_step[6]) begin
       freq_step <= freq_prod >>> (5'd9 + {1'b0, bank_kf[loop_bank]});

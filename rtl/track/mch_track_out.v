@@ -75,12 +75,10 @@ module mch_track_out (
   wire head_plain;
 
   // beat queue
-  // ready is gated by the reset itself: nothing is taken in reset, and the first cycle
-  // after the release can take a beat
-  assign out_nat_ready = rst_n & (beat_count < MCH_TRK_NAT_DEPTH[MCH_TRK_NAT_AW:0]);
+  assign out_nat_ready = beat_count < MCH_TRK_NAT_DEPTH[MCH_TRK_NAT_AW:0];
   assign nat_push = out_nat_valid & out_nat_ready;
 
-  mch_track_fifo #(
+  mch_fifo #(
       .WIDTH(BEAT_W),
       .DEPTH(MCH_TRK_NAT_DEPTH),
       .AW(MCH_TRK_NAT_AW)
@@ -95,7 +93,7 @@ module mch_track_out (
       .fifo_count(beat_count)
   );
 
-  mch_track_fifo #(
+  mch_fifo #(
       .WIDTH(REC_W),
       .DEPTH(MCH_TRK_EST_DEPTH),
       .AW(MCH_TRK_EST_AW)

@@ -86,6 +86,7 @@ module tb_bbuf;
   integer nlog2 = 8;
   integer cp = 32;
   integer ndata = 6;
+  reg [3:0] ndata_reserved = 4'h0;
   integer bursts = 3;
   integer burst_gap = 200;
   integer detect_lag = 1500;
@@ -182,7 +183,8 @@ module tb_bbuf;
     rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS] = chain_mask;
     rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:12] = cp[11:0];
     rec[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:MCH_TIME_W] = burst_ws[b];
-    rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:16] = ndata[15:0];
+    rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_SYM_W] = ndata[MCH_SYM_W-1:0];
+    rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+MCH_SYM_W+:4] = ndata_reserved;
     ctx_table[burst_ctx[b]] = rec;
   endtask
 
@@ -605,6 +607,15 @@ module tb_bbuf;
         ndata = 2;
         bursts = 1;
         detect_lag = 1000;
+      end
+      // reserved bits above the data-symbol count must not lengthen the burst
+      "reserved": begin
+        nlog2 = 8;
+        cp = 32;
+        ndata = 10;
+        bursts = 2;
+        ndata_reserved = 4'b1001;
+        rd_percent = 90;
       end
       "agc": begin
         nlog2 = 8;

@@ -1,5 +1,5 @@
 +incdir+rtl/include
-rtl/track/mch_track_fifo.v
+rtl/common/mch_fifo.v
 rtl/eqdm/mch_eqdm_delay.v
 rtl/eqdm/mch_eqdm_frame.v
 rtl/eqdm/mch_eqdm_outq.v

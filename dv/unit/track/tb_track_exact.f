@@ -7,7 +7,7 @@ rtl/track/mch_track_rot.v
 rtl/track/mch_track_lattice.v
 rtl/track/mch_track_cordic.v
 rtl/track/mch_track_div.v
-rtl/track/mch_track_fifo.v
+rtl/common/mch_fifo.v
 rtl/track/mch_track_geom.v
 rtl/track/mch_track_loop.v
 rtl/track/mch_track_est.v

@@ -1,5 +1,5 @@
 // Small first-word-fall-through FIFO in flops with an occupancy count.
-module mch_track_fifo (
+module mch_fifo (
     clk,
     rst_n,
     fifo_push,
