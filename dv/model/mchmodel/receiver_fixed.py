@@ -34,6 +34,7 @@ class FixedResult:
     requests: list = field(default_factory=list)    # (source, kind, value) of corrections made
     exact: bool = True
     decision: dict = None
+    channel: np.ndarray = None                      # channel pass estimate Hs (chains, N, 2)
     ends: int = 0                                   # sample after the last data sample
 
 
@@ -119,6 +120,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
     estimate = chest.channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, result.g,
                                   shadow)
     result.fine = estimate["fine"]
+    result.channel = estimate["hs"]
     if estimate["fine_shift"]:
         result.flags |= 1 << defs.MCH_FLAG_FINE_SHIFT
         result.requests.append(("full", "fine", estimate["shift"]))

@@ -4,9 +4,6 @@ import numpy as np
 from .arith import saturate, wrap
 from .fft import _COS, _SIN
 
-# The document removes the ramp exp(+j*2*pi*k*z/N); -1 evaluates the opposite sign.
-RAMP_SIGN = 1
-
 FINE_ATAN = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 
 
@@ -103,7 +100,7 @@ def channel_pass(short_spectra, full_spectra, tables, nlog2, cp, used, chain_mas
     centre = 1024 - 2 * sum(taps)
     rotated = []
     for index, tap in enumerate(taps, start=1):
-        c, s = cos_sin((RAMP_SIGN * index * z * (1 << (12 - nlog2))) % 4096)
+        c, s = cos_sin((-index * z * (1 << (12 - nlog2))) % 4096)
         rotated.append((int(rnd(tap * c, 16)), int(rnd(tap * s, 16))))
     bin_quarter = bins >> (nlog2 - 2)
     weight = np.full(n, centre, dtype=np.int64)
@@ -143,8 +140,9 @@ def channel_pass(short_spectra, full_spectra, tables, nlog2, cp, used, chain_mas
         total_im += int(np.sum((current[:, 1] * before[:, 0] - current[:, 0] * before[:, 1]) >> 12))
     total_re = int(wrap(total_re, 40))
     total_im = int(wrap(total_im, 40))
+    # a falling phase is a window that starts early, and -angle can reach +32,768
     angle = cordic16(total_re, total_im)
-    tau = angle * (1 << (nlog2 - 8))
+    tau = -angle * (1 << (nlog2 - 8))
     fine = int(saturate(tau - 256 * z, 16))
     rounded = (fine + 128) >> 8
     threshold = registers["FINE_THRESH"] & 0xFFF

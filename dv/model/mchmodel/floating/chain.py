@@ -10,8 +10,6 @@ from .. import defs
 from ..fixed import ctrl, dcor as fixed_dcor, track as fixed_track
 from ..tables import G_STEPS, qpsk_point, rotation
 
-RAMP_SIGN = 1.0
-
 
 def metric_and_lags(samples, nlog2, chain_mask):
     """M = sum of |P| over max(2 EH, EF) and the lags P/den, per sample from index 0 (zero before)."""
@@ -143,7 +141,7 @@ def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, b
 
     centre = 1024 - 2 * sum(taps)
     signed = np.where(bins < n // 2, bins, bins - n)
-    ramp = np.exp(RAMP_SIGN * 2j * np.pi * signed * backoff / n)
+    ramp = np.exp(-2j * np.pi * signed * backoff / n)
     flat = hc * np.conj(ramp)
     quarter_of = bins >> (nlog2 - 2)
     hs = np.zeros_like(hc)
@@ -167,7 +165,7 @@ def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, b
     pairs_ok = is_used & (previous >= 0) & is_used[np.maximum(previous, 0)] & \
         (quarter_of[np.maximum(previous, 0)] == quarter_of)
     total_product = np.sum(f[enabled][:, pairs_ok] * np.conj(f[enabled][:, previous[pairs_ok]]))
-    tau = np.angle(total_product) / (2 * np.pi) * n
+    tau = -np.angle(total_product) / (2 * np.pi) * n
     return dict(hs=hs, nv=noise, fine=tau - backoff)
 
 

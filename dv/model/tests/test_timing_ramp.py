@@ -1,0 +1,103 @@
+"""Channel estimate and fine timing of noiseless bursts against the channel they were sent through."""
+import numpy as np
+
+from mchmodel import burst, channel, receiver_fixed, tables
+from mchmodel.desc import Descriptor
+from mchmodel.fixed import chest
+from mchmodel.registers import Registers
+from mchmodel.tables import qpsk_point
+
+EDGE_07 = 0xB333
+
+
+def _receive(nlog2, cp, seed, step, backoff, gains):
+    n = 1 << nlog2
+    rng = np.random.default_rng(seed)
+    table = tables.random_tables(seed, 8)
+    table.v_nlog2 = nlog2
+    numerology = burst.Numerology(nlog2=nlog2, cp=cp, used=n * 25 // 32 // 2 * 2, ndata=1, mod=0)
+    signal = burst.generate(numerology, table, rng)
+    scene = channel.Scene(8 * (n + cp) + 4000, 0, 4, 0.0, seed)
+    arrival = 2000 + n + cp
+    mask = (1 << len(gains)) - 1
+    descriptor = Descriptor(nlog2=nlog2, cp=cp, used=numerology.used, ndata=1, mod=0, win=256,
+                            start=arrival + signal.window_position() - 128, chains=mask)
+    path = channel.Path(offset_spacings=4.0 * step, level=256.0,
+                        chain_taps={chain: [(0, gain)] for chain, gain in enumerate(gains)})
+    scene.add_burst(signal, arrival, path, descriptor.start, mask)
+
+    registers = Registers()
+    registers.shadow["BACKOFF"] = backoff
+    registers.shadow["EDGE_X"] = EDGE_07
+    registers.shadow["EDGE_Y"] = EDGE_07
+    for chain in range(4):
+        registers.cond[chain]["CTRL"] = 0x4008
+    real, imag = scene.digitize()
+    samples = receiver_fixed.conditioned(real, imag, registers)
+    result = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
+    return result, numerology, descriptor, arrival + signal.last_short_window()
+
+
+def check_channel_pass_follows_window_lead():
+    # Scenes are picked so that the decided window leads by exactly z. The smoother removes z only,
+    # and at N = 256 a lead two samples off already bends H by 1.7 %.
+    cases = [(8, 32, 301, -1, 16, [0.8 * np.exp(0.6j), 0.5 * np.exp(-2.1j)]),
+             (10, 128, 308, 2, 64, [0.8 * np.exp(0.6j)])]
+    for nlog2, cp, seed, step, backoff, gains in cases:
+        n = 1 << nlog2
+        result, numerology, descriptor, truth = _receive(nlog2, cp, seed, step, backoff, gains)
+        name = "N=%d CP=%d" % (n, cp)
+        assert result.status == 0 and result.g == step, (name, result.status, result.g)
+        lead = truth - result.timing
+        assert lead == backoff, (name, "scene no longer leads by z", lead)
+
+        # expected H: chain gain, front-end and FFT gains, the FULL window's carrier phase and the timing ramp
+        scale = 256.0 * 8 * n / np.sqrt(numerology.used) / 2 ** ((nlog2 + 1) // 2)
+        full_start = result.timing + n + cp
+        phase = np.exp(2j * np.pi * 4 * step * (full_start - descriptor.start) / n)
+        bins = np.arange(n)
+        ramp = np.exp(-2j * np.pi * bins * lead / n)
+        used = numerology.used_mask()
+        for chain, gain in enumerate(gains):
+            estimate = result.channel[chain, :, 0] + 1j * result.channel[chain, :, 1]
+            expected = gain * scale * phase * ramp
+            error = np.abs(estimate[used] / expected[used] - 1)
+            assert error.max() < 0.01, (name, chain, float(error.max()), int(np.argmax(error)))
+            assert not estimate[~used].any(), (name, chain)
+
+            # nv in 16 LSB^2 per bin over N, against -40 dB of the channel power per used bin
+            residual = 16.0 * result.noise[chain] * n / numerology.used
+            assert residual <= 1e-4 * abs(gain * scale) ** 2, (name, chain, result.noise[chain])
+
+        fine_true = 256 * (lead - backoff)
+        assert abs(result.fine - fine_true) <= 256, (name, result.fine, fine_true)
+
+
+def check_backoff_is_sixteen_bit_signed():
+    nlog2 = 10
+    n = 1 << nlog2
+    used = n * 25 // 32 // 2 * 2
+    table = tables.random_tables(5, 8)
+    bins = np.arange(n)
+    used_bins = chest.used_mask(nlog2, used)
+    grid = used_bins & (bins % 4 == 0)
+
+    def quantized(values):
+        return np.stack([np.round(values.real), np.round(values.imag)], axis=-1).astype(np.int64)[None]
+
+    # bits above 15 are ignored, and -2,100 is outside a 12-bit field
+    for lead, words, fine in ((-16, (0x0000FFF0, 0x7A5AFFF0), 0), (-2100, (0x0000F7CC, 0x1234F7CC), 32767)):
+        truth = 1800 * np.exp(0.6j) * np.exp(-2j * np.pi * bins * lead / n)
+        full = np.where(used_bins, truth * qpsk_point(table.x2[bins]), 0)
+        short = np.where(grid, 2 * truth * qpsk_point(table.x1[(bins // 4) % len(table.x1)]), 0)
+        results = []
+        for word in words:
+            registers = dict(Registers().shadow, BACKOFF=word)
+            results.append(chest.channel_pass(quantized(short), quantized(full), table, nlog2, n // 8, used, 1, 0,
+                                              registers))
+        first, second = results
+        assert np.array_equal(first["hs"], second["hs"]) and first["fine"] == second["fine"], lead
+        estimate = first["hs"][0, :, 0] + 1j * first["hs"][0, :, 1]
+        error = np.abs(estimate[used_bins] / truth[used_bins] - 1)
+        assert error.max() < 0.01, (lead, float(error.max()))
+        assert abs(first["fine"] - fine) <= 256, (lead, first["fine"])
