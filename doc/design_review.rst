@@ -55,7 +55,8 @@ First review
      - Hold from the first coarse crossing of the last pass (or window open
        with a preset) until the burst's last sample is written. Holds are
        ORed and steps inside any window are flagged.
-     - not yet written
+     - ``ctrl_hold``, ``top_agc_loop_rx``, ``top_agc_preset_sync``,
+       ``bbuf_agc``
    * - R5
      - Frequency smoothing on an estimate that still carries the timing
        ramp. A window 64 samples into the CP at N = 1,024 turns the phase
@@ -70,7 +71,7 @@ First review
        apart but a window of 2,048 keeps four passes live.
      - medium
      - Descriptor rule W + 2 * span <= S * (N + CP) for K > 1, else INVALID.
-     - controller testbench, descriptor rules (not yet written)
+     - ``ctrl_invalid`` (every descriptor rule)
    * - R7
      - The pilot phase was assumed ready when the symbol was written. With
        the last pilot as the last bin out, the output pass started about 25
@@ -78,7 +79,7 @@ First review
      - high
      - The output pass starts at once, the corrected data waits in a short
        FIFO, and the bank is free N + 8 cycles after its write.
-     - top-level last-pilot test (not yet written)
+     - ``top_last_pilot_rx``
    * - R8
      - Overflow was checked only at a window's first sample. A mid-window
        stall of 4,400 cycles at N = 4,096 let the rest of the window be
@@ -100,8 +101,8 @@ First review
      - Arming had no free-slot check, and four slots ran out after a
        4,096-point burst followed by short bursts.
      - medium
-     - Eight slots, and arming waits for a free slot. S4 revisits the count.
-     - not yet written
+     - Arming waits for a free slot. S4 sets the count to sixteen.
+     - ``ctrl_queue`` (every slot in use)
    * - R11
      - The second-correlation delay needed 1.5 accesses per clock on a
        single-port macro.
@@ -145,7 +146,8 @@ Second review
      - Tracking state per context slot. Every shift, slip and frequency
        correction carries its context, and the reader and derotator discard
        a correction for a burst they are no longer reading.
-     - burst buffer testbench, shift discard case (not yet written)
+     - ``bbuf_shifts`` (shifts reach only their own burst and are discarded
+       for a finished one), ``track_exact_shift_slip``
    * - S2
      - The plan rotated the short preamble's estimate by exp(-j theta) with
        theta = 2 pi 4g (N + CP)/N, where exp(+j theta) aligns it with the
@@ -159,12 +161,16 @@ Second review
        grow the backlog by 1,680 samples per burst through the channel-pass
        pause, and the fifth burst overflows with the sink always ready.
      - high
-     - A third reorder bank. Data symbols are written during the channel
-       pass, so they never wait at the reorder input, and the output catches
-       up while the next burst's preambles pass. The budget is worked in the
-       reorder document.
-     - reorder testbench, ``reo_budget_256``, ``reo_budget_512``,
-       ``reo_budget_4096``
+     - A third reorder bank, so data symbols are written during the channel
+       pass and the output catches up while the next burst's preambles pass.
+       The budget is worked in the reorder document. Still open: tracking
+       reduces the pilots of data symbols 0 and 1 against snapshots that the
+       channel pass builds, so these two symbols still wait at the FFT
+       output for the pass, and the backlog still grows by about N/2 + 256
+       samples per burst in the case above.
+     - ``reo_budget_256``, ``reo_budget_512``, ``reo_budget_4096`` for the
+       reorder alone. The long back-to-back run at N = 4,096 that would show
+       the remaining growth is not written.
    * - S4
      - Eight contexts are too few when short bursts (N = 256, every 1,472
        samples) follow a long one whose slot is held until about 36,500.
