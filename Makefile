@@ -4,7 +4,7 @@ BUILD_DIR ?= build
 
 include tools/flow.mk
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab formal clean
 
 all: lint test elab
 
@@ -23,6 +23,9 @@ elab:
 	  echo "elab $$top"; \
 	  $(MCH_ELAB) $$top rtl/$$top.f || exit 1; \
 	done
+
+formal:
+	@python3 dv/formal/run.py --build $(BUILD_DIR)/formal
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -467,4 +467,6 @@ queue, random, abort, reset, errflags and errspan also passed at 64. The unit wa
 linted and elaborated at 16 slots. In Verilator's coverage build the tests
 reached all 301 line and branch points of the controller's RTL before
 errspan was added, and that run has not been repeated since. Toggle
-coverage and formal proofs have not been run.
+coverage has not been run. The queue, ordering and slot-ownership
+properties are proved to a bounded depth at 2 and 4 slots, as listed in
+``dv/formal/README.rst``.

@@ -6,4 +6,6 @@ dv/models/fakeram7_256x32.v
 rtl/fft/mch_reorder.v
 dv/checkers/mch_reorder_chk.sv
 dv/checkers/mch_reorder_bind.sv
+dv/checkers/mch_formal_reorder_chk.sv
+dv/checkers/mch_formal_reorder_bind.sv
 dv/unit/reorder/tb_reorder.sv

@@ -1,0 +1,49 @@
+[tasks]
+prove
+bmc_ctx4 bmc
+bmc_ctx2 bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc_ctx4: depth 24
+bmc_ctx2: depth 28
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
+prep -top mch_ctrl
+flatten
+delete -port o:*
+cutpoint w:u_arm.s4_*
+wreduce
+peepopt
+opt -full
+memory_map
+opt -full
+splitcells
+opt -full
+select -set coi t:$check %ci*
+delete t:* @coi %d
+setundef -anyseq
+opt -full
+opt_clean
+
+[files]
+~bmc_ctx2: include ../../build/formal/include_ctx4
+bmc_ctx2: include ../../build/formal/include_ctx2
+mch_formal_ram_stub.v
+../../rtl/ctrl/mch_ctrl_fifo.v
+../../rtl/ctrl/mch_ctrl_regs.v
+../../rtl/ctrl/mch_ctrl_tables.v
+../../rtl/ctrl/mch_ctrl_ctx.v
+../../rtl/ctrl/mch_ctrl_arm.v
+../../rtl/ctrl/mch_ctrl_hold.v
+../../rtl/ctrl/mch_ctrl_report.v
+../../rtl/ctrl/mch_ctrl.v
+mch_formal_ctrl_props.sv
+mch_formal_ctrl_fifo_use.sv
+mch_formal_ctrl_props_bind.sv

@@ -1,0 +1,19 @@
+[tasks]
+depth4
+depth8
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth4: read_slang -G DEPTH=4 -G AW=2 --top mch_formal_fifo_top mch_fifo.v mch_formal_fifo_props.sv mch_formal_fifo_top.sv
+depth8: read_slang -G DEPTH=8 -G AW=3 --top mch_formal_fifo_top mch_fifo.v mch_formal_fifo_props.sv mch_formal_fifo_top.sv
+prep -top mch_formal_fifo_top
+
+[files]
+../../rtl/common/mch_fifo.v
+mch_formal_fifo_props.sv
+mch_formal_fifo_top.sv

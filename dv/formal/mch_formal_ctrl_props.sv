@@ -1,0 +1,215 @@
+// Burst controller properties for the prover, bound into mch_ctrl
+module mch_formal_ctrl_props #(
+    parameter integer CTX_NUM = 4,
+    parameter integer CTX_W = 2,
+    parameter integer QUEUE_AW = 3,
+    parameter integer TAG_W = 16,
+    parameter integer ARM_LAT = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire s_desc_tvalid,
+    input wire s_desc_tready,
+    input wire [TAG_W-1:0] s_desc_tag,
+    input wire m_rpt_tvalid,
+    input wire m_rpt_tready,
+    input wire [TAG_W-1:0] m_rpt_tag,
+    input wire s_axil_awready,
+    input wire s_axil_wready,
+    input wire s_axil_arready,
+    input wire s_axil_bvalid,
+    input wire s_axil_rvalid,
+    input wire ctrl_job_valid,
+    input wire ctrl_job_ready,
+    input wire [CTX_W-1:0] ctrl_job_ctx,
+    input wire ctrl_arm_valid,
+    input wire ctrl_abort_valid,
+    input wire ctrl_rdone_valid,
+    input wire [CTX_W-1:0] ctrl_rdone_ctx,
+    input wire ctrl_odone_valid,
+    input wire [CTX_W-1:0] ctrl_odone_ctx,
+    input wire capture,
+    input wire [CTX_W-1:0] free_idx,
+    input wire enable,
+    input wire descq_empty,
+    input wire [QUEUE_AW:0] descq_level,
+    input wire win_active_q,
+    input wire guard_idle,
+    input wire arm_done_valid,
+    input wire [CTX_W-1:0] win_slot_q,
+    input wire dec_hit,
+    input wire rpt_accept,
+    input wire [CTX_W-1:0] rpt_slot_q,
+    input wire readq_empty,
+    input wire [CTX_W-1:0] readq_head,
+    input wire [CTX_NUM-1:0] slot_used,
+    input wire [CTX_NUM-1:0] slot_armed,
+    input wire [CTX_NUM-1:0] slot_bound,
+    input wire [CTX_NUM-1:0] slot_done,
+    input wire [CTX_NUM-1:0] rdone_q,
+    input wire [CTX_NUM-1:0] odone_q
+);
+
+  localparam integer COUNT_W = 6;
+
+  reg init_q = 1'b1;
+  integer k;
+
+  always @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  // environment
+  reg [COUNT_W-1:0] desc_count_q;
+  reg [COUNT_W-1:0] rpt_count_q;
+  reg [CTX_NUM-1:0] odone_owed_q;
+  wire desc_take = s_desc_tvalid & s_desc_tready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_count_q <= {COUNT_W{1'b0}};
+      rpt_count_q  <= {COUNT_W{1'b0}};
+      odone_owed_q <= {CTX_NUM{1'b0}};
+    end else begin
+      desc_count_q <= desc_count_q + {{(COUNT_W - 1) {1'b0}}, desc_take};
+      rpt_count_q  <= rpt_count_q + {{(COUNT_W - 1) {1'b0}}, rpt_accept};
+      for (k = 0; k < CTX_NUM; k = k + 1) begin
+        if (ctrl_job_valid && ctrl_job_ready && ctrl_job_ctx == k) begin
+          odone_owed_q[k] <= 1'b1;
+        end else if (ctrl_odone_valid && ctrl_odone_ctx == k) begin
+          odone_owed_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The rules of the units around the controller, and descriptor tags numbered in arrival
+  // order so that the report order can be checked with a counter.
+  always @(*) begin
+    if (init_q) begin
+      assume (!rst_n);
+    end
+    assume (s_desc_tag == {{(TAG_W - COUNT_W) {1'b0}}, desc_count_q});
+    if (ctrl_rdone_valid) begin
+      assume (!readq_empty && ctrl_rdone_ctx == readq_head);
+    end
+    if (ctrl_odone_valid) begin
+      assume (odone_owed_q[ctrl_odone_ctx]);
+    end
+  end
+
+  // history
+  reg [ARM_LAT-1:0] capture_d;
+  reg [ARM_LAT*CTX_W-1:0] capture_slot_d;
+  reg [1:0] accept_d;
+  reg ready_d;
+  reg dec_hit_d;
+  reg [CTX_NUM-1:0] used_d;
+  reg [CTX_NUM-1:0] freed_d;
+  reg [CTX_NUM-1:0] finish_d;
+  reg rst_d;
+  wire arm_ready = ~descq_empty & enable & ~win_active_q & guard_idle;
+
+  always @(posedge clk) begin
+    rst_d <= rst_n;
+    capture_slot_d <= {capture_slot_d[(ARM_LAT-1)*CTX_W-1:0], free_idx};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_d <= {ARM_LAT{1'b0}};
+      accept_d <= 2'b00;
+      ready_d <= 1'b0;
+      dec_hit_d <= 1'b0;
+      used_d <= {CTX_NUM{1'b0}};
+      freed_d <= {CTX_NUM{1'b0}};
+      finish_d <= {CTX_NUM{1'b0}};
+    end else begin
+      capture_d <= {capture_d[ARM_LAT-2:0], capture};
+      accept_d <= {accept_d[0], rpt_accept};
+      ready_d <= arm_ready;
+      dec_hit_d <= dec_hit;
+      used_d <= slot_used;
+      for (k = 0; k < CTX_NUM; k = k + 1) begin
+        freed_d[k]  <= rpt_accept && rpt_slot_q == k;
+        finish_d[k] <= slot_bound[k] && rdone_q[k] && odone_q[k];
+      end
+    end
+  end
+
+  // one window at a time
+  wire [CTX_NUM-1:0] slot_window = slot_used & ~slot_bound & ~slot_done;
+  wire window_single = (slot_window & (slot_window - 1'b1)) == {CTX_NUM{1'b0}};
+
+  // in flight: queued descriptors plus used slots
+  reg [COUNT_W-1:0] used_count;
+
+  always @(*) begin
+    used_count = {COUNT_W{1'b0}};
+    for (k = 0; k < CTX_NUM; k = k + 1) begin
+      used_count = used_count + {{(COUNT_W - 1) {1'b0}}, slot_used[k]};
+    end
+  end
+
+  // checks
+  always @(posedge clk) begin
+    // nothing accepted or offered in reset
+    if (!rst_n) begin
+      assert (!s_desc_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready && !m_rpt_tvalid
+              && !ctrl_job_valid && !ctrl_arm_valid && !ctrl_abort_valid && !s_axil_bvalid && !s_axil_rvalid);
+    end
+
+    if (rst_n && !init_q) begin
+      // nothing lost or duplicated, reports in descriptor order
+      assert (desc_count_q - rpt_count_q == {{(COUNT_W - QUEUE_AW - 1) {1'b0}}, descq_level} + used_count);
+      if (rpt_accept) begin
+        assert (m_rpt_tag == {{(TAG_W - COUNT_W) {1'b0}}, rpt_count_q});
+      end
+
+      // slot ownership
+      if (capture) begin
+        assert (!slot_used[free_idx]);
+      end
+      if (rpt_accept) begin
+        assert (slot_done[rpt_slot_q]);
+      end
+      assert (window_single);
+      if (ctrl_rdone_valid) begin
+        assert (slot_bound[ctrl_rdone_ctx] && !rdone_q[ctrl_rdone_ctx]);
+      end
+    end
+
+    if (rst_n && rst_d && !init_q) begin
+      // a slot becomes free only through its own report's acceptance
+      for (k = 0; k < CTX_NUM; k = k + 1) begin
+        if (used_d[k] && !slot_used[k]) begin
+          assert (freed_d[k]);
+        end
+        if (freed_d[k]) begin
+          assert (!slot_used[k]);
+        end
+        if (finish_d[k]) begin
+          assert (slot_done[k]);
+        end
+      end
+
+      // commit cycle MCH_ARM_LAT cycles after capture
+      assert (arm_done_valid == capture_d[ARM_LAT-1]);
+      if (capture_d[ARM_LAT-1]) begin
+        assert (win_slot_q == capture_slot_d[(ARM_LAT-1)*CTX_W+:CTX_W]);
+        assert (slot_window[win_slot_q] && !slot_armed[win_slot_q]);
+      end
+
+      // a counted decision closes the window at once
+      if (dec_hit_d) begin
+        assert (!win_active_q);
+      end
+
+      // a freed slot is taken by the second cycle after the acceptance
+      if (accept_d[1] && ready_d && arm_ready) begin
+        assert (capture);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs in dv/formal and print one line per task."""
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+
+# Reduced include sets: name -> localparam values that differ from rtl/include.
+SMALL_CONFIGS = {
+    "include_ctx2": {"MCH_CTX_NUM": 2, "MCH_CTX_W": 1},
+    "include_ctx4": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2},
+    "include_ctx4_n4": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2, "MCH_NLOG2_MIN": 2, "MCH_NLOG2_MAX": 3},
+}
+
+# sby file and its tasks, in the order they run. The unbounded controller and reorder proofs
+# do not converge in reasonable time, so they run only when named.
+PROOFS = [
+    ("ctrl_fifo.sby", ["depth3", "depth4", "depth8"]),
+    ("fifo.sby", ["depth4", "depth8"]),
+    ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
+    ("reorder.sby", ["bmc"]),
+]
+NAMED_ONLY = [
+    ("ctrl.sby", ["prove"]),
+    ("reorder.sby", ["prove"]),
+]
+
+
+def write_small_includes(build):
+    for name, values in SMALL_CONFIGS.items():
+        target = os.path.join(build, name)
+        shutil.rmtree(target, ignore_errors=True)
+        shutil.copytree(os.path.join(ROOT, "rtl", "include"), target)
+        defs = os.path.join(target, "mch_defs.vh")
+        text = open(defs).read()
+        for key, value in values.items():
+            text, count = re.subn(rf"(localparam integer {key} = )\d+;", rf"\g<1>{value};", text)
+            if count != 1:
+                sys.exit(f"{key} not found once in mch_defs.vh")
+        open(defs, "w").write(text)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
+    parser.add_argument("--timeout", type=int, default=600, help="seconds per task")
+    parser.add_argument("names", nargs="*", help="sby files or file:task to run (default all)")
+    args = parser.parse_args()
+    build = os.path.abspath(args.build)
+    os.makedirs(build, exist_ok=True)
+    write_small_includes(build)
+
+    failed = 0
+    runs = [(sby, tasks, False) for sby, tasks in PROOFS] + [(sby, tasks, True) for sby, tasks in NAMED_ONLY]
+    for sby, tasks, named_only in runs:
+        for task in tasks:
+            label = f"{sby}:{task}"
+            if named_only and label not in args.names:
+                continue
+            if args.names and label not in args.names and sby not in args.names:
+                continue
+            prefix = os.path.join(build, sby[:-4])
+            start = time.time()
+            command = ["sby", "-f", "--prefix", prefix, sby, task]
+            # the solvers run in their own process group, so a time-out stops all of them
+            process = subprocess.Popen(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                       text=True, start_new_session=True)
+            try:
+                output, _ = process.communicate(timeout=args.timeout)
+                verdict = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+                status = verdict[-1] if verdict else f"ERROR rc={process.returncode}"
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGTERM)
+                process.communicate()
+                status = "TIMEOUT"
+            took = time.time() - start
+            # only a pass counts; a time-out or an undecided proof fails
+            ok = status == "PASS"
+            failed += not ok
+            print(f"{'PASS' if ok else 'FAIL'}  {label} ({status}, {took:.0f} s) {prefix}_{task}")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
