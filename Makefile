@@ -3,6 +3,7 @@ BUILDS := mch_ofdm_rx mch_ofdm_sync
 BUILD_DIR ?= build
 
 include tools/flow.mk
+include tools/synth.mk
 
 .PHONY: all lint test elab formal clean
 

@@ -6,11 +6,12 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Ports are registered on both sides of the boundary, so each side may take 40 % of the period.
 set io_max [expr {0.4 * $clk_period}]
 set io_min 20
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $io_max -clock clk $inputs
+set_input_delay -min $io_min -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset is asserted asynchronously and released through the synchronizer.
+# The reset has port delays like every input, but no path from it is timed,
+# because it is asserted asynchronously and released through the synchronizer.
 set_false_path -from [get_ports rst_n]
