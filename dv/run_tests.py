@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -69,6 +70,8 @@ def run_one(test, build, sim):
     for word in FAIL_WORDS:
         if word in text:
             return False, log_path, f"log contains '{word}'"
+    # a passing test's compiled model is not needed again and can be large
+    shutil.rmtree(os.path.join(out, "cache"), ignore_errors=True)
     return True, log_path, ""
 
 

@@ -42,9 +42,10 @@ module mch_ram_sp (
       localparam integer Cols = (WIDTH + TileWidth - 1) / TileWidth;
       localparam integer RowW = (Rows > 1) ? $clog2(Rows) : 1;
       localparam integer PadW = Cols * TileWidth;
+      localparam integer RowsPad = (Rows > 1) ? (1 << RowW) : 1;
 
       wire [PadW-1:0] wdata_pad;
-      wire [Rows*PadW-1:0] rdata_rows;
+      wire [RowsPad*PadW-1:0] rdata_rows;
       wire [TileAw-1:0] tile_addr;
       wire [RowW-1:0] row_sel;
       reg [RowW-1:0] row_sel_s1;
@@ -96,6 +97,11 @@ module mch_ram_sp (
             );
           end
         end
+      end
+
+      // rows past the last macro read as zero, so every row select stays in range
+      if (RowsPad > Rows) begin : g_pad_rows
+        assign rdata_rows[RowsPad*PadW-1:Rows*PadW] = {((RowsPad - Rows) * PadW) {1'b0}};
       end
 
       // output register, loaded only after a read because an idle macro drives no data
