@@ -1,0 +1,224 @@
+// Four ADC streams with the sample-time counter, behind a model of the RF front end's gain stage
+module mch_tb_adc #(
+    parameter int CHAINS = 4,
+    parameter int ADC_W = 12,
+    parameter int GAIN_W = 8
+) (
+    input  logic                      clk,
+    output logic [CHAINS*2*ADC_W-1:0] tdata,
+    output logic [CHAINS-1:0]         tvalid,
+    output logic [63:0]               sample_time,
+    input  logic [CHAINS*GAIN_W-1:0]  agc_gain,
+    input  logic [CHAINS-1:0]         agc_hold,
+    input  logic                      rst_n
+);
+
+  import mch_tb_pkg::*;
+
+  localparam int SW = 2 * ADC_W;
+  localparam int MAXV = (1 << (ADC_W - 1)) - 1;
+  localparam int HISTORY = 4096;
+
+  // playback: one entry a sample slot, taken in order; idle slots follow when the list runs out
+  typedef struct {
+    longint unsigned stamp;
+    logic [CHAINS-1:0] valid;
+    logic [CHAINS*SW-1:0] word;
+  } slot_t;
+
+  slot_t slots_left[$];
+  longint unsigned next_time = 0;
+
+  // idle source between files: 0 zeros, 1 uniform noise of noise_amplitude
+  int unsigned idle_mode = 0;
+  int unsigned noise_amplitude = 0;
+
+  // rate and faults
+  int unsigned valid_percent = 100;
+  logic [CHAINS-1:0] drop_next = '0;
+  longint unsigned jump_next = 0;
+  bit enabled = 1;
+  longint unsigned slots = 0;
+
+  // front end: a gain word takes effect agc_latency cycles after it appears and settles
+  // linearly in dB over agc_settle cycles; at the reference word the samples pass unchanged
+  int unsigned agc_latency = 64;
+  int unsigned agc_settle = 0;
+  real agc_step_db = 0.5;
+  int unsigned agc_reference = 'h40;
+  bit agc_model_on = 1;
+  int unsigned gain_steps[CHAINS];
+  wire steps_counted;
+  int unsigned cycles_in_reset_release = 0;
+
+  // count steps once the words seen by the front end all come from after reset
+  always @(posedge clk)
+    if (rst_n !== 1'b1) cycles_in_reset_release <= 0;
+    else if (cycles_in_reset_release < agc_latency + 4) cycles_in_reset_release <= cycles_in_reset_release + 1;
+
+  assign steps_counted = cycles_in_reset_release >= agc_latency + 4;
+  int unsigned hold_violations = 0;
+  logic [GAIN_W-1:0] gain_history[CHAINS][HISTORY];
+  int unsigned history_index = 0;
+  real applied_db[CHAINS];
+  real from_db[CHAINS];
+  real to_db[CHAINS];
+  int unsigned settle_count[CHAINS];
+  logic [GAIN_W-1:0] target_word[CHAINS];
+  bit target_known[CHAINS];
+
+  initial begin
+    tdata = '0;
+    tvalid = '0;
+    sample_time = '0;
+    for (int c = 0; c < CHAINS; c++) begin
+      gain_steps[c] = 0;
+      applied_db[c] = 0.0;
+      from_db[c] = 0.0;
+      to_db[c] = 0.0;
+      settle_count[c] = 0;
+      target_known[c] = 1;
+      target_word[c] = GAIN_W'(agc_reference);
+      for (int h = 0; h < HISTORY; h++) gain_history[c][h] = GAIN_W'(agc_reference);
+    end
+  end
+
+  // model vector file: "time valid c0_i c0_q ... c3_i c3_q", decimal, one line a sample slot
+  function automatic int load(string path);
+    int fd, count, fields;
+    string line;
+    longint time_value;
+    int valid_value;
+    int part[2*CHAINS];
+    slot_t slot;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("ADC: cannot open sample file %s", path));
+      return -1;
+    end
+    count = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      fields = $sscanf(line, "%d %d %d %d %d %d %d %d %d %d", time_value, valid_value, part[0], part[1], part[2],
+                       part[3], part[4], part[5], part[6], part[7]);
+      if (fields != 2 + 2 * CHAINS) begin
+        fail($sformatf("ADC: unparsed line in %s: %s", path, line));
+        continue;
+      end
+      slot.stamp = time_value;
+      slot.valid = valid_value[CHAINS-1:0];
+      for (int k = 0; k < 2 * CHAINS; k++) slot.word[k*ADC_W +: ADC_W] = part[k][ADC_W-1:0];
+      slots_left.push_back(slot);
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function automatic int saturate(real value);
+    int rounded;
+    rounded = $rtoi(value >= 0.0 ? value + 0.5 : value - 0.5);
+    if (rounded > MAXV) return MAXV;
+    if (rounded < -MAXV - 1) return -MAXV - 1;
+    return rounded;
+  endfunction
+
+  function automatic logic [SW-1:0] apply_gain(int chain, logic [SW-1:0] sample);
+    real factor;
+    int i_part, q_part;
+    if (!agc_model_on || applied_db[chain] == 0.0) return sample;
+    factor = 10.0 ** (applied_db[chain] / 20.0);
+    i_part = saturate($itor($signed(sample[ADC_W-1:0])) * factor);
+    q_part = saturate($itor($signed(sample[SW-1:ADC_W])) * factor);
+    return {q_part[ADC_W-1:0], i_part[ADC_W-1:0]};
+  endfunction
+
+  function automatic logic [CHAINS*SW-1:0] idle_word();
+    logic [CHAINS*SW-1:0] word;
+    word = '0;
+    if (idle_mode == 1 && noise_amplitude > 0)
+      for (int k = 0; k < 2 * CHAINS; k++)
+        word[k*ADC_W +: ADC_W] = ADC_W'($signed($urandom_range(2 * noise_amplitude)) - $signed(noise_amplitude));
+    return word;
+  endfunction
+
+  // gain stage, one step a clock
+  always @(posedge clk) begin
+    history_index <= (history_index + 1) % HISTORY;
+    for (int c = 0; c < CHAINS; c++) begin
+      logic [GAIN_W-1:0] delayed;
+      gain_history[c][history_index] <= agc_gain[c*GAIN_W +: GAIN_W];
+      delayed = gain_history[c][(history_index + HISTORY - agc_latency) % HISTORY];
+      if (!$isunknown(delayed) && (!target_known[c] || delayed != target_word[c])) begin
+        // words from before reset are taken without counting a step
+        if (target_known[c] && rst_n === 1'b1 && steps_counted) gain_steps[c]++;
+        target_known[c] = 1;
+        target_word[c] = delayed;
+        from_db[c] = applied_db[c];
+        to_db[c] = ($itor(delayed) - $itor(agc_reference)) * agc_step_db;
+        settle_count[c] = agc_settle;
+        if (agc_settle == 0) applied_db[c] = to_db[c];
+      end else if (settle_count[c] > 0) begin
+        settle_count[c]--;
+        applied_db[c] = to_db[c] + (from_db[c] - to_db[c]) * $itor(settle_count[c]) / $itor(agc_settle);
+      end
+    end
+  end
+
+  // the gain word stays put while hold is asserted, except for one move to the armed window's preset
+  logic [CHAINS-1:0] hold_before = '0;
+  int preset_word[CHAINS];
+  bit preset_taken[CHAINS];
+
+  initial
+    for (int c = 0; c < CHAINS; c++) begin
+      preset_word[c] = -1;
+      preset_taken[c] = 0;
+    end
+
+  always @(posedge clk) begin
+    hold_before <= agc_hold;
+    if (rst_n)
+      for (int c = 0; c < CHAINS; c++) begin
+        logic [GAIN_W-1:0] word, previous;
+        word = agc_gain[c*GAIN_W +: GAIN_W];
+        previous = gain_history[c][(history_index + HISTORY - 1) % HISTORY];
+        if (agc_hold[c] !== 1'b1) preset_taken[c] = 0;
+        else if (hold_before[c] === 1'b1 && word !== previous) begin
+          if (!preset_taken[c] && preset_word[c] >= 0 && word == GAIN_W'(preset_word[c])) preset_taken[c] = 1;
+          else begin
+            hold_violations++;
+            fail($sformatf("front end: chain %0d gain word moved from %0d to %0d while hold was asserted", c, previous,
+                           word));
+          end
+        end
+      end
+  end
+
+  // sample slots
+  always @(posedge clk) begin
+    if (enabled && (valid_percent >= 100 || $urandom_range(99) < valid_percent)) begin
+      slot_t slot;
+      if (slots_left.size() > 0) begin
+        slot = slots_left.pop_front();
+        next_time = slot.stamp;
+      end else begin
+        next_time = next_time + jump_next;
+        jump_next = 0;
+        slot.stamp = next_time;
+        slot.valid = '1;
+        slot.word = idle_word();
+      end
+      for (int c = 0; c < CHAINS; c++) slot.word[c*SW +: SW] = apply_gain(c, slot.word[c*SW +: SW]);
+      tdata <= slot.word;
+      tvalid <= slot.valid & ~drop_next;
+      drop_next = '0;
+      sample_time <= slot.stamp;
+      next_time = next_time + 1;
+      slots++;
+    end else begin
+      tvalid <= '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+"""Scenarios of the target measurements, and the long runs of them outside CI.
+
+  targets.py case KIND BURSTS FILE                       write a scenario file
+  targets.py run KIND [--bursts 1000] [--chunk 100]      generate, simulate and print the figures
+"""
+import argparse
+import json
+import math
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+# kind: numerology, SNR, chains, targets checked by the bench (t timing, g integer step, f fractional error)
+KINDS = {
+    "timing_4ch": dict(nlog2=10, cp=128, used=800, chains=15, snr_db=0.0, pairs=1, targets="t"),
+    "timing_1ch_k5": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=5, space=2, targets="t"),
+    "offset_1ch": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="gf"),
+    "evm": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=6,
+                taps="3tap", ppm=20.0),
+}
+
+
+def scenario(kind, bursts, seed):
+    spec = KINDS[kind]
+    draw = random.Random(seed)
+    entries = []
+    for _ in range(bursts):
+        entry = dict(nlog2=spec["nlog2"], cp=spec["cp"], used=spec["used"], chains=spec["chains"],
+                     snr_db=spec["snr_db"], pairs=spec["pairs"], ndata=spec.get("ndata", 1), mod=spec.get("mod", 0),
+                     offset=round(draw.uniform(-34.0, 34.0), 4))
+        for key in ("taps", "ppm"):
+            if key in spec:
+                entry[key] = spec[key]
+        if "space" in spec:
+            entry["space"] = spec["space"]
+        entries.append(entry)
+    # the back-off centres the decided window in the CP, half a CP ahead of the detected edge midpoint
+    return dict(seed=seed, tables_seed=7, registers={"BACKOFF": spec["cp"] // 2}, bursts=entries)
+
+
+def run_chunk(kind, bursts, seed, build_dir):
+    """One scenario of `bursts` bursts; returns the bench's counts, or None when the run broke."""
+    out = os.path.join(build_dir, f"{kind}_{bursts}_{seed}")
+    os.makedirs(out, exist_ok=True)
+    path = os.path.join(out, "scenario.json")
+    with open(path, "w") as handle:
+        json.dump(scenario(kind, bursts, seed), handle, indent=1)
+    build = "sync" if kind == "evm" else "rx"
+    prepare = [sys.executable, os.path.join(ROOT, "dv", "tb", "prepare.py"), out, path, "--float-reference",
+               "--build", build]
+    with open(os.path.join(out, "prepare.log"), "w") as log:
+        if subprocess.run(prepare, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+            print(f"{kind} seed {seed}: vector generation failed, log {out}/prepare.log")
+            return None
+    sim = os.path.join(ROOT, os.environ.get("MCH_SIM", "tools/sim.sh"))
+    watchdog = 40000 * bursts + 200000
+    command = [sim, out, f"dv/tb/tb_{build}.f", f"mch_tb_{build}", str(seed), "-f", os.path.join(out, "checkers.f"),
+               "+test=vectors", f"+vectors={out}/vectors", f"+targets={KINDS[kind]['targets']}",
+               f"+watchdog={watchdog}", f"+dump_out={out}/symbols.txt"]
+    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(out, "run.log"), "w") as log:
+        log.write(result.stdout)
+    counts = dict(total=0, timing=0, integer=0, frac_n=0, rtl_square=0.0, float_square=0.0)
+    for line in result.stdout.splitlines():
+        found = re.match(r"figure: timing inside the CP in (\d+) of (\d+) bursts", line)
+        if found:
+            counts["timing"], counts["total"] = int(found.group(1)), int(found.group(2))
+        found = re.match(r"figure: integer offset correct in (\d+) of", line)
+        if found:
+            counts["integer"] = int(found.group(1))
+        found = re.match(r"figure: fractional RMS error ([\d.]+) spacings, floating-point model ([\d.]+)", line)
+        if found:
+            counts["frac_n"] = counts["total"]
+            counts["rtl_square"] = float(found.group(1)) ** 2 * counts["total"]
+            counts["float_square"] = float(found.group(2)) ** 2 * counts["total"]
+    if counts["total"] == 0:
+        print(f"{kind} seed {seed}: no figures, log {out}/run.log")
+        return None
+    if kind == "evm":
+        counts.update(evm_powers(path, os.path.join(out, "symbols.txt")))
+    # a chunk's vectors take about 100 MB; keep only the logs and the scenario
+    for folder in ("vectors", "float", "cache"):
+        shutil.rmtree(os.path.join(out, folder), ignore_errors=True)
+    if os.path.exists(os.path.join(out, "symbols.txt")):
+        os.remove(os.path.join(out, "symbols.txt"))
+    return counts
+
+
+def evm_powers(scenario_path, dump_path):
+    """Error and reference powers of the bench's equalized symbols and of the floating twin's, same bursts."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+    import numpy as np
+    from mchmodel import receiver_fixed, vectors
+    from mchmodel.fixed import eqdm
+    from mchmodel.floating import chain as float_chain
+
+    built = vectors.build(vectors.load_scenario(scenario_path))
+    outcomes = vectors.run_model(built, "fixed", "sync")
+    samples = receiver_fixed.conditioned(built.adc_i, built.adc_q, built.registers)
+    complex_samples = samples[..., 0] + 1j * samples[..., 1]
+    float_symbols, references = [], []
+    for outcome in outcomes:
+        descriptor = outcome.placement["descriptor"]
+        signal = outcome.placement["burst"]
+        result = float_chain.receive(complex_samples, built.first_time, descriptor, built.registers,
+                                     built.tables[descriptor.tset], outcome.capture + vectors.ARM_LATENCY)
+        burst_float, burst_reference = [], []
+        if result["status"] == 0:
+            for index, entry in enumerate(result["symbols"]):
+                burst_float.append(np.asarray(entry["points"]))
+                burst_reference.append(signal.spectra[signal.numerology.first_data_symbol() + index,
+                                                      signal.data_bins[index]])
+        float_symbols.append(burst_float)
+        references.append(burst_reference)
+
+    # the bench's beats: a header with the noise variances, then Y and H of each chain per data bin
+    bursts = []
+    for line in open(dump_path):
+        if line.startswith("#"):
+            continue
+        user, _last, data = line.split()
+        user, data = int(user), int(data, 16)
+        if user & 1:
+            bursts.append(dict(noise=[(data >> (16 * chain)) & 0xFFFF for chain in range(4)], symbols=[]))
+            if user & 8:
+                continue
+        if user & 4:
+            continue
+        if user & 2:
+            bursts[-1]["symbols"].append([])
+        words = []
+        for chain in range(4):
+            lane = (data >> (64 * chain)) & ((1 << 64) - 1)
+            words.append([lane & 0xFFFF, (lane >> 16) & 0xFFFF, (lane >> 32) & 0xFFFF, (lane >> 48) & 0xFFFF])
+        bursts[-1]["symbols"][-1].append(words)
+
+    def signed(value):
+        return value - (1 << 16) if value & 0x8000 else value
+
+    powers = dict(rtl_error=0.0, float_error=0.0, reference=0.0, points=0, evm_broken=0)
+    if len(bursts) != len(outcomes):
+        powers["evm_broken"] = 1
+        return powers
+    for burst, outcome, burst_float, burst_reference in zip(bursts, outcomes, float_symbols, references):
+        mask = outcome.placement["descriptor"].chains
+        if len(burst["symbols"]) != len(burst_reference):
+            powers["evm_broken"] = 1
+            continue
+        for beats, floating, reference in zip(burst["symbols"], burst_float, burst_reference):
+            y = np.array([[[signed(b[c][0]), signed(b[c][1])] for b in beats] for c in range(4)], dtype=np.int64)
+            h = np.array([[[signed(b[c][2]), signed(b[c][3])] for b in beats] for c in range(4)], dtype=np.int64)
+            points, _gain, _lmax = eqdm.equalize(y, h, burst["noise"], mask)
+            rtl = (points[:, 0] + 1j * points[:, 1]) / 8192.0
+            if len(rtl) != len(reference):
+                powers["evm_broken"] = 1
+                continue
+            powers["rtl_error"] += float(np.sum(np.abs(rtl - reference) ** 2))
+            powers["float_error"] += float(np.sum(np.abs(np.asarray(floating) - reference) ** 2))
+            powers["reference"] += float(np.sum(np.abs(reference) ** 2))
+            powers["points"] += len(reference)
+    return powers
+
+
+def run(kind, bursts, chunk, seed, jobs, build_dir):
+    seeds = [seed + index for index in range((bursts + chunk - 1) // chunk)]
+    sizes = [min(chunk, bursts - index * chunk) for index in range(len(seeds))]
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda item: run_chunk(kind, item[0], item[1], build_dir), zip(sizes, seeds)))
+    if any(result is None for result in results):
+        print(f"{kind}: a run broke, so no figure is given")
+        return False
+    total = sum(r["total"] for r in results)
+    timing = sum(r["timing"] for r in results)
+    integer = sum(r["integer"] for r in results)
+    frac_n = sum(r["frac_n"] for r in results)
+    rtl_rms = math.sqrt(sum(r["rtl_square"] for r in results) / frac_n) if frac_n else float("nan")
+    float_rms = math.sqrt(sum(r["float_square"] for r in results) / frac_n) if frac_n else float("nan")
+    print(f"{kind}: {total} bursts")
+    checked = KINDS[kind]["targets"]
+    note = {letter: "" if letter in checked else ", not a target of this scenario" for letter in "tgfe"}
+    print(f"  timing inside the CP      {timing} of {total} ({100.0 * timing / total:.1f} %), target 99 %{note['t']}")
+    print(f"  integer offset correct    {integer} of {total}, target 999 of 1,000{note['g']}")
+    print(f"  fractional RMS error      {rtl_rms:.4f} spacings, floating-point model {float_rms:.4f}, "
+          f"target within 10 %{note['f']}")
+    met = True
+    for letter in KINDS[kind]["targets"]:
+        if letter == "t":
+            met &= timing >= 0.99 * total
+        elif letter == "g":
+            met &= integer >= 0.999 * total
+        elif letter == "f":
+            met &= frac_n == total and rtl_rms <= 1.1 * float_rms
+    if kind == "evm":
+        broken = sum(r.get("evm_broken", 0) for r in results)
+        reference = sum(r["reference"] for r in results)
+        if broken or reference == 0:
+            print("  EVM: symbol dump and model disagree in shape, so no figure is given")
+            met = False
+        else:
+            rtl_db = 10 * math.log10(sum(r["rtl_error"] for r in results) / reference)
+            float_db = 10 * math.log10(sum(r["float_error"] for r in results) / reference)
+            print(f"  equalized EVM             {rtl_db:.2f} dB, floating-point model {float_db:.2f} dB, "
+                  f"target within 0.5 dB")
+            met &= rtl_db <= float_db + 0.5
+    print(f"  {'met' if met else 'NOT met'} ({KINDS[kind]['targets']})")
+    return met
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    case = sub.add_parser("case")
+    case.add_argument("kind", choices=sorted(KINDS))
+    case.add_argument("bursts", type=int)
+    case.add_argument("file")
+    case.add_argument("--seed", type=int, default=2001)
+    go = sub.add_parser("run")
+    go.add_argument("kind", choices=sorted(KINDS) + ["all"])
+    go.add_argument("--bursts", type=int, default=1000)
+    go.add_argument("--chunk", type=int, default=100, help="bursts per simulation, which bounds the model's memory")
+    go.add_argument("--jobs", type=int, default=4)
+    go.add_argument("--seed", type=int, default=3001)
+    go.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
+    args = parser.parse_args()
+    if args.command == "case":
+        with open(args.file, "w") as handle:
+            json.dump(scenario(args.kind, args.bursts, args.seed), handle, indent=1)
+            handle.write("\n")
+        return
+    kinds = sorted(KINDS) if args.kind == "all" else [args.kind]
+    results = [run(kind, args.bursts, args.chunk, args.seed, args.jobs, args.build) for kind in kinds]
+    sys.exit(0 if all(results) else 1)
+
+
+if __name__ == "__main__":
+    main()
