@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab formal clean
+.PHONY: all lint test elab formal targets clean
 
 all: lint test elab
 
@@ -27,6 +27,11 @@ elab:
 
 formal:
 	@python3 dv/formal/run.py --build $(BUILD_DIR)/formal
+
+# 1,000-burst target measurements, outside CI
+targets:
+	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run all --bursts 1000
+	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm --bursts 1000
 
 clean:
 	rm -rf $(BUILD_DIR)
