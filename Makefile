@@ -5,7 +5,9 @@ BUILD_DIR ?= build
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab formal targets clean
+.PHONY: all lint test elab formal mutants targets clean
+
+MUTANT_JOBS ?= $(shell nproc)
 
 all: lint test elab
 
@@ -27,6 +29,9 @@ elab:
 
 formal:
 	@python3 dv/formal/run.py --build $(BUILD_DIR)/formal
+
+mutants:
+	@MCH_SIM=$(MCH_SIM) python3 dv/mutants/run.py -j $(MUTANT_JOBS) --build $(BUILD_DIR)/mutants
 
 # 1,000-burst target measurements, outside CI
 targets:

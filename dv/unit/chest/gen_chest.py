@@ -52,6 +52,9 @@ def parse():
     parser.add_argument("--restart", type=int, default=0,
                         help="the bench resets the units during the bursts before this one, so only this "
                              "burst and the later ones are expected, and burst numbering starts again here")
+    parser.add_argument("--spacing", type=int, default=None, help="pilot spacing Df (default drawn from 8, 12, 16)")
+    parser.add_argument("--pattern", default=None,
+                        help="comma-separated pattern entries from entry 0 (default drawn), which also set the period")
     return parser.parse_args()
 
 
@@ -107,6 +110,16 @@ def main():
     period = int(rng.integers(1, 4))
     tables = TableSet(x1=rng.integers(0, 4, 1024), x2=rng.integers(0, 4, 4096),
                       pilot_pn=rng.integers(0, 2, 4096), pattern=rng.integers(0, 32, 16))
+
+    # pattern overrides come after every draw above, so the other tests keep their vectors
+    if args.spacing is not None:
+        spacing = args.spacing
+    if args.pattern is not None:
+        entries = [int(entry) for entry in args.pattern.split(",")]
+        if not 1 <= len(entries) <= 16:
+            sys.exit("the pattern period is 1 to 16 entries")
+        period = len(entries)
+        tables.pattern[:period] = entries
     fft_lines, cy_lines, out_lines, snap_lines, g_lines, res_lines, fine_lines, rec_lines = [], [], [], [], [], [], [], []
     truth_lines, truth_h_lines = [], []
     v_sets = {}

@@ -177,6 +177,18 @@ def build(case, seed):
         dp = time0 + s0 + 1024 + 4095
         windows.append(Window(7, 12, 1024, 64, dp - 32, 50, backoff=calibrated_backoff(12, 1024, seed),
                               truth=(time0 + s0, time0 + s0 + 1024)))
+    elif case == "energy_n4096":
+        # four strong chains push the energy past 2^32, into the top bits of the leading-one index
+        length = 13000
+        signal = np.zeros((4, length), complex)
+        s0 = 2500
+        place_burst(signal, rng, table, 12, 512, s0, ndata=1, offset=1.2, chains=4,
+                    amplitude=820.0, time0=time0)
+        noise = AMPLITUDE / 2
+        dp = time0 + s0 + 512 + 4095
+        windows.append(Window(3, 12, 512, 256, dp - 128, 40, mask=0xF,
+                              backoff=calibrated_backoff(12, 512, seed),
+                              truth=(time0 + s0, time0 + s0 + 512)))
     elif case == "s5_late_arm":
         # a large-FFT window armed right after a short small-FFT burst
         length = 9000

@@ -39,6 +39,63 @@ def bit_reverse(value, bits):
     return int(format(value, f"0{bits}b")[::-1], 2)
 
 
+def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hyst_word, g, cell_h, pattern,
+              pn_bits, lines):
+    """Data symbols of one burst through the model; returns the loop state, window errors and snapshots."""
+    n = 1 << nlog2
+    k = track.signed_bins(nlog2)
+    state = track.LoopState()
+    drift_history = []
+    errors = []
+    snaps = []
+    theta = rng.uniform(-3, 3)
+    tau = rng.uniform(-0.3, 0.3)
+    shift = args.shift
+    for j in range(args.nsym):
+        h_bins = cell_h[:, np.arange(n) // pspace] * np.exp(1j * args.channel_step * j)
+        h_int = np.stack([np.round(h_bins.real), np.round(h_bins.imag)], -1).astype(np.int64)
+        snaps.append([pack(h_int[:, m * pspace if m * pspace < n else n - 1]) for m in range(cell_h.shape[1])])
+
+        last = 1 if j == args.nsym - 1 else 0
+        offset = track.lattice_offset(pattern, pper, pspace, j)
+        classes = track.lattice(nlog2, used, pspace, pattern, pper, j)
+        points = (rng.choice([-1, 1], n) + 1j * rng.choice([-1, 1], n)) / np.sqrt(2)
+        points = np.where(classes == 2, (1 - 2 * pn_bits[np.arange(n)]) * np.sqrt(2), points)
+        points = np.where(classes == 0, 0, points)
+        theta += rng.uniform(-0.2, 0.2)
+        tau += args.tau_step
+        ramp = np.exp(1j * (theta + 2 * np.pi * k * (shift - tau) / n))
+        noise = (rng.normal(size=(CHAINS, n)) + 1j * rng.normal(size=(CHAINS, n))) * 3000 * 10 ** (-args.snr / 20)
+        y = h_bins * points[None, :] * ramp[None, :] + noise
+        received = np.stack([np.clip(np.round(y.real), -32768, 32767), np.clip(np.round(y.imag), -32768, 32767)],
+                            -1).astype(np.int64)
+
+        drift_used = drift_history[j - 2] if j >= 2 else 0
+        slope = track.predicted_slope(drift_used, shift, nlog2)
+        th, total, r_m = track.pilot_estimate(received, h_int, classes, pn_bits[:n], nlog2, used, mask, slope,
+                                              pspace, offset)
+        corrected = track.correct(received, th, total, nlog2)
+        frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
+                                               loop_word, hyst_word)
+        drift_history.append(state.drift)
+        errors.append(state.drift - 256 * shift)
+        if frequency is not None:
+            lines["freq"].append(f"{ctx} {frequency & 0xFFFFFFFF:08x}")
+        if request is not None:
+            lines["slip"].append(f"{ctx} {request & 3}")
+
+        tag = tag_word(ctx, D["MCH_KIND_DATA"], j, last, shift, 0, nlog2)
+        for i in range(n):
+            b = bit_reverse(i, nlog2)
+            bin_n = (b - 4 * g) % n
+            lines["in"].append(f"{int(i == 0)} {int(i == n - 1)} {b:03x} {tag:011x} {pack(received[:, bin_n]):032x}")
+        for bin_n in range(n):
+            lines["nat"].append(f"{int(bin_n == 0)} {int(bin_n == n - 1)} {bin_n:03x} {tag:011x} "
+                                f"{pack(received[:, bin_n]):032x}")
+            lines["exp"].append(f"{int(classes[bin_n])} {pack(corrected[:, bin_n]):032x}")
+    return state, errors, snaps
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -49,12 +106,17 @@ def main():
     parser.add_argument("--shift", type=int, default=0, help="window shift of the data symbols")
     parser.add_argument("--tau-step", type=float, default=0.05)
     parser.add_argument("--snr", type=float, default=30.0)
+    parser.add_argument("--channel-step", type=float, default=0.0,
+                        help="phase turn of the channel (radians) from one data symbol to the next, so that "
+                             "every symbol has a snapshot of its own (snap<burst>_<symbol>.hex)")
+    parser.add_argument("--stuff-edge", action="store_true",
+                        help="set each burst's hysteresis so that its lowest window error sits exactly at "
+                             "the stuff threshold")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     nlog2 = args.nlog2
     n = 1 << nlog2
-    k = track.signed_bins(nlog2)
 
     pattern = rng.integers(0, 32, 16)
     pn_bits = rng.integers(0, 2, 4096)
@@ -71,60 +133,30 @@ def main():
         loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8)
         hyst_word = int(rng.integers(0, 64))
         g = int(rng.integers(-9, 10))
-        lines["ctx"].append(f"{ctx} {used} {pspace} {pper} {cp} {mask} {loop_word} {hyst_word} {g}")
 
         # channel: constant within each lattice cell, so one snapshot serves every offset
         cells = (n + pspace - 1) // pspace
         cell_h = (rng.normal(size=(CHAINS, cells)) + 1j * rng.normal(size=(CHAINS, cells))) * 3000
-        h_bins = cell_h[:, np.arange(n) // pspace]
-        h_int = np.stack([np.round(h_bins.real), np.round(h_bins.imag)], -1).astype(np.int64)
-        snap = [pack(h_int[:, m * pspace if m * pspace < n else n - 1]) for m in range(cells)]
 
-        state = track.LoopState()
-        drift_history = []
-        theta = rng.uniform(-3, 3)
-        tau = rng.uniform(-0.3, 0.3)
-        shift = args.shift
-        for j in range(args.nsym):
-            last = 1 if j == args.nsym - 1 else 0
-            offset = track.lattice_offset(pattern, pper, pspace, j)
-            classes = track.lattice(nlog2, used, pspace, pattern, pper, j)
-            points = (rng.choice([-1, 1], n) + 1j * rng.choice([-1, 1], n)) / np.sqrt(2)
-            points = np.where(classes == 2, (1 - 2 * pn_bits[np.arange(n)]) * np.sqrt(2), points)
-            points = np.where(classes == 0, 0, points)
-            theta += rng.uniform(-0.2, 0.2)
-            tau += args.tau_step
-            ramp = np.exp(1j * (theta + 2 * np.pi * k * (shift - tau) / n))
-            noise = (rng.normal(size=(CHAINS, n)) + 1j * rng.normal(size=(CHAINS, n))) * 3000 * 10 ** (-args.snr / 20)
-            y = h_bins * points[None, :] * ramp[None, :] + noise
-            received = np.stack([np.clip(np.round(y.real), -32768, 32767), np.clip(np.round(y.imag), -32768, 32767)],
-                                -1).astype(np.int64)
-
-            drift_used = drift_history[j - 2] if j >= 2 else 0
-            slope = track.predicted_slope(drift_used, shift, nlog2)
-            th, total, r_m = track.pilot_estimate(received, h_int, classes, pn_bits[:n], nlog2, used, mask, slope,
-                                                  pspace, offset)
-            corrected = track.correct(received, th, total, nlog2)
-            frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
-                                                   loop_word, hyst_word)
-            drift_history.append(state.drift)
-            if frequency is not None:
-                lines["freq"].append(f"{ctx} {frequency & 0xFFFFFFFF:08x}")
-            if request is not None:
-                lines["slip"].append(f"{ctx} {request & 3}")
-
-            tag = tag_word(ctx, D["MCH_KIND_DATA"], j, last, shift, 0, nlog2)
-            for i in range(n):
-                b = bit_reverse(i, nlog2)
-                bin_n = (b - 4 * g) % n
-                lines["in"].append(f"{int(i == 0)} {int(i == n - 1)} {b:03x} {tag:011x} {pack(received[:, bin_n]):032x}")
-            for bin_n in range(n):
-                lines["nat"].append(f"{int(bin_n == 0)} {int(bin_n == n - 1)} {bin_n:03x} {tag:011x} "
-                                    f"{pack(received[:, bin_n]):032x}")
-                lines["exp"].append(f"{int(classes[bin_n])} {pack(corrected[:, bin_n]):032x}")
+        # The window error does not depend on the hysteresis, so a first pass finds the errors and a
+        # second one from the same random state runs with the hysteresis that meets the lowest of them.
+        if args.stuff_edge:
+            start_state = rng.bit_generator.state
+            _, errors, _ = run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hyst_word, g,
+                                     cell_h, pattern, pn_bits, {name: [] for name in lines})
+            hyst_word = -min(errors) - 128
+            if not 0 <= hyst_word <= 255:
+                sys.exit(f"burst {burst}: a lowest window error of {min(errors)} needs a hysteresis outside 0 to 255")
+            rng.bit_generator.state = start_state
+        lines["ctx"].append(f"{ctx} {used} {pspace} {pper} {cp} {mask} {loop_word} {hyst_word} {g}")
+        state, _, snaps = run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hyst_word, g,
+                                    cell_h, pattern, pn_bits, lines)
         lines["res"].append(f"{ctx} {state.slips} {state.stuffs}")
         with open(os.path.join(args.out, f"snap{burst}.hex"), "w") as handle:
-            handle.write("\n".join(f"{w:032x}" for w in snap) + "\n")
+            handle.write("\n".join(f"{w:032x}" for w in snaps[0]) + "\n")
+        for j, snap in enumerate(snaps):
+            with open(os.path.join(args.out, f"snap{burst}_{j}.hex"), "w") as handle:
+                handle.write("\n".join(f"{w:032x}" for w in snap) + "\n")
 
     with open(os.path.join(args.out, "tables.hex"), "w") as handle:
         handle.write("\n".join(f"{w:08x}" for w in pn_words) + "\n")

@@ -149,6 +149,18 @@ module tb_track_exact;
   int nat_pending;
   int nat_burst_symbols;
 
+  // snapshot writes of later symbols, issued as the channel estimator would during an output pass
+  typedef struct {
+    logic bank;
+    logic odd;
+    int idx;
+    logic [DATA_W-1:0] data;
+  } snap_write_t;
+  snap_write_t snap_queue[$];
+  logic [DATA_W-1:0] symbol_snap[0:16*512-1];
+  int snap_per_symbol;
+  int burst_spacing;
+
   assign in_take = in_valid & in_ready;
 
   always @(posedge clk) begin
@@ -165,6 +177,7 @@ module tb_track_exact;
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "TEST FAILED: no +vectors");
     if (!$value$plusargs("cy_stall=%d", cy_stall)) cy_stall = 0;
     if (!$value$plusargs("in_gap=%d", in_gap)) in_gap = 0;
+    if (!$value$plusargs("snap_per_symbol=%d", snap_per_symbol)) snap_per_symbol = 0;
     handle = $fopen({vectors, "/count.txt"}, "r");
     if (handle == 0 ||
         $fscanf(handle, "%d %d %d %d %d", bursts, nsym, nlog2, freq_count, slip_count) != 5) begin
@@ -250,8 +263,22 @@ module tb_track_exact;
       while (symbols_done < b * nsym) @(posedge clk);
       #0.1;
       ctx_table[ctx] = record;
+      burst_spacing = spacing;
+      if (snap_per_symbol != 0) begin
+        if (nsym > 16) $fatal(1, "TEST FAILED: at most 16 symbols with a snapshot per symbol");
+        for (int j = 0; j < nsym; j++) begin
+          $readmemh($sformatf("%s/snap%0d_%0d.hex", vectors, b, j), symbol_snap, j * 512);
+        end
+        for (int odd = 0; odd < 2 && odd < nsym; odd++) begin
+          for (int m = 0; m < (n_size + spacing - 1) / spacing; m++) begin
+            snap_queue.push_back('{b % 2, odd, m, symbol_snap[odd*512+m]});
+          end
+        end
+        while (snap_queue.size() > 0 || snap_valid) @(posedge clk);
+        #0.1;
+      end
       $readmemh($sformatf("%s/snap%0d.hex", vectors, b), snap_mem);
-      for (int odd = 0; odd < 2; odd++) begin
+      for (int odd = 0; odd < 2 && snap_per_symbol == 0; odd++) begin
         for (int m = 0; m < (n_size + spacing - 1) / spacing; m++) begin
           snap_valid = 1'b1;
           snap_bank = b % 2;
@@ -318,6 +345,36 @@ module tb_track_exact;
           #0.2;
         end
         nat_valid = 1'b0;
+      end
+    end
+  end
+
+  // the snapshot of symbol j + 2 at each lattice index as symbol j passes that bin
+  always @(posedge clk) begin
+    if (rst_n && cy_valid && cy_ready && snap_per_symbol != 0) begin
+      int symbol;
+      symbol = cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
+      if (symbol + 2 < nsym && cy_bin % burst_spacing == 0) begin
+        snap_queue.push_back('{(symbols_done / nsym) % 2, symbol % 2, cy_bin / burst_spacing,
+                               symbol_snap[(symbol+2)*512+cy_bin/burst_spacing]});
+      end
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #0.1;
+      if (snap_queue.size() > 0) begin
+        snap_write_t entry;
+        entry = snap_queue.pop_front();
+        snap_valid = 1'b1;
+        snap_bank = entry.bank;
+        snap_odd = entry.odd;
+        snap_idx = entry.idx;
+        snap_data = entry.data;
+      end else if (snap_per_symbol != 0) begin
+        snap_valid = 1'b0;
       end
     end
   end
