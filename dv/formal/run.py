@@ -55,7 +55,8 @@ def main():
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
-    write_small_includes(build)
+    # the sby files name this folder for the reduced include sets, whatever --build says
+    write_small_includes(os.path.join(ROOT, "build", "formal"))
 
     failed = 0
     runs = [(sby, tasks, False) for sby, tasks in PROOFS] + [(sby, tasks, True) for sby, tasks in NAMED_ONLY]

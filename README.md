@@ -26,30 +26,100 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
 
 - Four AXI4-Stream ADC inputs of 12-bit I and Q, a 64-bit sample-time input,
   an AXI4-Lite register port, a descriptor queue in and a report stream out.
+- Input conditioning per chain: DC removal, IQ-imbalance correction, power
+  meter and AGC loop with settle blanking and hold.
+- A 16,384-sample burst buffer per chain, read back by a window sequencer
+  that skips each CP, applies timing shifts, slips and stuffs, and tags any
+  window that lost a sample to overflow.
 - Multi-lag Schmidl-Cox detection combined across chains, a second
   correlation with a fractional-edge rule, accumulation over up to five
   preamble pairs, a three-lag fractional offset estimate and a differential
   PN search for the integer offset over ±34 subcarrier spacings.
+- One radix-2^2 delay-feedback FFT per chain for 256 to 4,096 points with
+  constant latency, so the size can change between adjacent symbols, and a
+  three-bank reorder buffer.
+- Least-squares channel estimation on both preambles with frequency
+  smoothing, noise-variance estimation and pilot updates, and per-burst
+  tracking of common phase, residual frequency and sample clock.
+- MMSE combining over the enabled chains and max-log LLRs for QPSK to
+  256-QAM (full build), or per-chain symbols and estimates (sync-only build).
 - Per-burst numerology (FFT size, CP, chain mask, modulation, pilots) bound
-  at detection, with shadowed registers and two software-loaded table sets.
+  at detection, with shadowed registers, two software-loaded table sets and
+  sixteen burst contexts.
 
-## Status
-
-The block is being built. The specification is in `doc/` (start with
-`doc/interface.rst`). The state of each unit, what has been run and what
-has not, and the known issues are listed below.
+The specification is in `doc/`: `doc/interface.rst` (ports, streams,
+descriptor and report), `doc/registers.rst` (register map and tables),
+`doc/units/` (one document per unit, with its exact arithmetic),
+`doc/design_review.rst` and `doc/verification.rst`. The C register header
+is `sw/include/mch_ofdm_regs.h`.
 
 ## Build and test
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
-`lint` runs Verilator (`-Wall`) and slang on both builds, `test` runs every
-simulation suite (`dv/**/*.tests`), and `elab` reads both builds in synthesis
-and refuses latches, loops and undriven or multiply driven nets. The tools
-behind the simulator and synthesis steps are described in `tools/README.rst`.
+| Target | What it runs |
+| --- | --- |
+| `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` and inline, each with its reason |
+| `test` | every simulation suite (`dv/**/*.tests`): unit testbenches and the top-level testbench of both builds against the reference model |
+| `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
+| `formal` | SymbiYosys proofs of the controller, reorder buffer and FIFOs (`dv/formal/README.rst`) |
+| `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
+| `targets` | the 1,000-burst target measurements (outside CI) |
+| `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
+
+The reference model is a Python package under `dv/model/` (NumPy only). The
+tools behind the simulator and synthesis steps, and their versions, are
+described in `tools/README.rst`.
+
+## Measured results
+
+| Item | Result | Requirement | Measured by |
+| --- | --- | --- | --- |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 | 99 % | `make targets` |
+| Timing inside the CP, -3 dB, one chain, five preambles | 994 of 1,000 | 99 % | `make targets` |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct | 999 of 1,000 | `make targets` |
+| Fractional RMS error, same bursts | 0.0250 spacings, floating-point model 0.0250 | within 10 % of the model | `make targets` |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -22.19 dB, floating-point model -22.20 dB (200 bursts) | within 0.5 dB of the model | `make targets` (EVM part) |
+| Short target runs in CI (20 bursts each) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` |
+| FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
+| Channel pass | at most N/2 + 66 cycles | N/2 + 256 | `make test` (`chest_*`) |
+| Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
+| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
+
+The target runs set the back-off register to CP/2. The EVM run covered 200
+bursts of the planned 1,000. Place and route has not been run.
 
 ## Known issues
 
-See `dv/known_failures.txt` for failing tests with their reasons.
+These are open. Each is also described where it arises.
+
+- Review case S3 is only partly fixed: the third reorder bank is built, but
+  data symbols 0 and 1 of each burst still wait at the FFT output for the
+  channel pass, because tracking reduces their pilots against snapshots
+  that the pass builds. Long runs of back-to-back bursts at N = 4,096 with a
+  short CP can therefore still overflow the buffer. No test shows it yet.
+- Noiseless timing is not inside the CP for every numerology. The decided
+  position moves by 23 to 49 samples between table sets, so no single
+  back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
+  reset back-off of 8 is too small for every size (`dv/model/README.rst`).
+- The channel estimator removes the back-off but not the measured window
+  lead before smoothing, which costs about 1.5 dB of EVM, and its noise
+  variance reads about 0.23 U/N of the true value, which makes the LLR
+  scaling optimistic.
+- `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
+  (the tracking beat queue and the sync-only output queue) and must move
+  behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
+  its slope products. Place and route (`make pnr`) is not written.
+- Line and branch coverage is not measured in CI. Under Verilator the unit
+  checkers' reset assertions fire at the first edge from a random initial
+  state, because a reset held low from time zero gives the flops no edge.
+- The controller and reorder proofs are bounded (24 to 30 cycles); their
+  unbounded runs did not finish in ten minutes.
+- A cos/sin table of 2,048 lines is committed twice (FFT twiddles and the
+  channel estimator), the context records are 880-bit flop arrays, and the
+  FFT's ready is the AND of four units' combinational readies.
+- Not yet tested: an AGC step during a preamble at the top level, a
+  descriptor push in the detection cycle, and the 1,000-burst back-to-back
+  run.
