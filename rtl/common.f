@@ -35,12 +35,11 @@ rtl/frac/mch_frac_cordic.v
 rtl/frac/mch_frac.v
 rtl/fft/mch_fft_delay.v
 rtl/fft/mch_fft_bf.v
-rtl/fft/mch_fft_twiddle_rom.v
+rtl/common/mch_trig_rom.v
 rtl/fft/mch_fft_twiddle.v
 rtl/fft/mch_fft.v
 rtl/fft/mch_reorder.v
 rtl/ioff/mch_ioff.v
-rtl/chest/mch_chest_trig_rom.v
 rtl/chest/mch_chest_trig.v
 rtl/chest/mch_chest_setup.v
 rtl/chest/mch_chest_lane.v

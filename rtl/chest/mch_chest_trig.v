@@ -24,10 +24,10 @@ module mch_chest_trig (
   wire [16:0] rom_cos;
   wire [16:0] rom_sin;
 
-  mch_chest_trig_rom u_rom (
-      .rom_index(rom_index),
-      .rom_cos  (rom_cos),
-      .rom_sin  (rom_sin)
+  mch_trig_rom u_rom (
+      .rom_addr(rom_index),
+      .rom_cos (rom_cos),
+      .rom_sin (rom_sin)
   );
 
   // octant and quadrant symmetry

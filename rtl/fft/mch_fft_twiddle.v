@@ -153,7 +153,7 @@ module mch_fft_twiddle (
   reg swap_rom_q;
   reg [1:0] quadrant_rom_q;
 
-  mch_fft_twiddle_rom u_rom (
+  mch_trig_rom u_rom (
       .rom_addr(rom_addr_q),
       .rom_cos (rom_cos),
       .rom_sin (rom_sin)

@@ -1,7 +1,7 @@
 +incdir+rtl/include
 rtl/common/mch_ram_sp.v
 rtl/ioff/mch_ioff.v
-rtl/chest/mch_chest_trig_rom.v
+rtl/common/mch_trig_rom.v
 rtl/chest/mch_chest_trig.v
 rtl/chest/mch_chest_setup.v
 rtl/chest/mch_chest_lane.v

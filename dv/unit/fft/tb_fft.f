@@ -2,7 +2,7 @@
 rtl/common/mch_ram_sp.v
 rtl/fft/mch_fft_delay.v
 rtl/fft/mch_fft_bf.v
-rtl/fft/mch_fft_twiddle_rom.v
+rtl/common/mch_trig_rom.v
 rtl/fft/mch_fft_twiddle.v
 rtl/fft/mch_fft.v
 dv/unit/fft/tb_fft.sv

@@ -5,7 +5,7 @@ dv/models/fakeram7_2048x39.v
 dv/models/fakeram7_256x32.v
 rtl/fft/mch_fft_delay.v
 rtl/fft/mch_fft_bf.v
-rtl/fft/mch_fft_twiddle_rom.v
+rtl/common/mch_trig_rom.v
 rtl/fft/mch_fft_twiddle.v
 rtl/fft/mch_fft.v
 dv/unit/fft/tb_fft.sv
