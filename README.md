@@ -117,9 +117,9 @@ These are open. Each is also described where it arises.
   state, because a reset held low from time zero gives the flops no edge.
 - The controller and reorder proofs are bounded (24 to 30 cycles); their
   unbounded runs did not finish in ten minutes.
-- A cos/sin table of 2,048 lines is committed twice (FFT twiddles and the
-  channel estimator), the context records are 880-bit flop arrays, and the
-  FFT's ready is the AND of four units' combinational readies.
+- The context records are 880-bit flop arrays read by ten ports (the
+  controller is about 223,000 cells), and the FFT's ready is the AND of four
+  units' combinational readies.
 - Not yet tested: an AGC step during a preamble at the top level, a
   descriptor push in the detection cycle, and the 1,000-burst back-to-back
   run.
