@@ -45,30 +45,50 @@ checked there:
 Corner cases
 ------------
 
-==========================================================  ==========================
+==========================================================  =============================================
 Case                                                        Test
-==========================================================  ==========================
-Carrier offset at the fractional wrap of ±2 spacings        top level, not yet passing
-Register or descriptor write in the detection cycle         controller testbench
-AGC step during the preamble                                not yet written
-Size change from 4,096 to 256 between adjacent bursts       FFT testbench
-Sink stall until overflow in mid-burst                      burst buffer testbench
-Reset in mid-traffic, access in the first cycle after it    controller testbench, top level
-==========================================================  ==========================
+==========================================================  =============================================
+Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``
+Register write in the arming and detection cycles           ``top_shadow_rx`` (swept around the capture
+                                                            cycle), ``top_shadow_in_burst_rx``,
+                                                            ``ctrl_shadow``
+Descriptor push in the detection cycle                      not yet written
+AGC step during the preamble                                ``bbuf_agc``, ``ctrl_hold`` (units only); not
+                                                            yet at the top level
+Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
+                                                            ``top_size_4096_to_256_rx``,
+                                                            ``top_size_4096_to_256_sync``
+Sink stall until overflow in mid-burst                      ``bbuf_overflow``, ``top_stall_overflow_rx``,
+                                                            ``top_stall_overflow_sync``
+Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
+                                                            ``top_reset_traffic_sync``, ``ctrl_reset``,
+                                                            the units' ``*_reset*`` tests
+==========================================================  =============================================
 
 Targets
 -------
 
-The targets are measured in simulation on bursts from the generator. Short
-versions run in CI. The 1,000-burst runs are make targets outside CI.
+The targets are measured in simulation of the RTL on bursts from the
+generator, against the floating-point model on the same bursts. Short
+versions of 20 bursts run in CI (``dv/tb/targets.tests``). The 1,000-burst
+runs are ``make targets``. The runs set the back-off register to CP/2.
 
-===================================================================  ================
-Target                                                               Status
-===================================================================  ================
-Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  not yet measured
-The same at -3 dB, one chain, five preambles                          not yet measured
-Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     not yet measured
-Fractional RMS error within 10 % of the floating-point model          not yet measured
-EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         not yet measured
-Back-to-back bursts of differing numerology at 450 Msps               not yet measured
-===================================================================  ================
+=====================================================================  ===========================================  ================
+Target                                                                 Result                                       Measured by
+=====================================================================  ===========================================  ================
+Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024   1,000 of 1,000                               ``make targets``
+The same at -3 dB, one chain, five preambles                           994 of 1,000                                 ``make targets``
+Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain      1,000 of 1,000                               ``make targets``
+Fractional RMS error within 10 % of the floating-point model           0.0250 against 0.0250 spacings               ``make targets``
+EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM          -22.19 against -22.20 dB (200 bursts only)   ``make targets``
+Back-to-back bursts of differing numerology at 450 Msps                ``top_b2b_numerology_rx`` (short runs only)  ``make test``
+=====================================================================  ===========================================  ================
+
+Formal proofs and planted faults
+--------------------------------
+
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``:
+the FIFOs are proved without a bound, the controller and the reorder buffer
+to a bounded depth. ``make mutants`` applies each row of
+``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test. Line and
+branch coverage is not measured yet.
