@@ -18,10 +18,13 @@ compared in order with the model's expected files, and a missing or extra
 beat fails the test. Each test has a cycle watchdog and starts from a random
 initial register state drawn from its seed.
 
-The hardest units have testbenches of their own: the FFT, the double
-correlator, the equalizer and demapper, the burst buffer and the burst
-controller. The RAM wrapper has a scoreboard test in both its behavioural and
-its macro-tiled form.
+The hardest units have testbenches of their own: the FFT and reorder
+buffer, the double correlator (with the coarse detector and fractional
+estimator around it), the equalizer and demapper, the burst buffer and the
+burst controller. Smaller benches check the channel estimator, tracking,
+the conditioner, the derotator and the sync-only formatter against the
+model. The RAM wrapper has a scoreboard test in both its behavioural and its
+macro-tiled form.
 
 Suites are the ``*.tests`` files under ``dv/``. ``make test`` runs all of
 them and closes with the number passed and failed. A test that fails for a
