@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/track
 rtl/common/mch_ram_sp.v
 rtl/track/mch_track_sine.v
 rtl/track/mch_track_lrcp.v
