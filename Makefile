@@ -9,7 +9,7 @@ include tools/synth.mk
 
 MUTANT_JOBS ?= $(shell nproc)
 
-all: lint test elab
+all: lint test elab formal mutants
 
 lint:
 	@for top in $(BUILDS); do \

@@ -85,6 +85,13 @@ def main():
     tests = read_suites(set(args.names))
     if not tests:
         sys.exit("no tests found")
+    names = [test["name"] for test in tests]
+    doubled = sorted({name for name in names if names.count(name) > 1})
+    if doubled:
+        sys.exit("tests named more than once: " + " ".join(doubled))
+    missing = sorted(set(args.names) - set(names))
+    if missing:
+        sys.exit("no such tests: " + " ".join(missing))
     known = read_known_failures()
     passed = failed = expected = 0
     build = os.path.abspath(args.build)
