@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They worked concrete
 cases through it and reported only faults they could show. A second review
-of the plan added cases S1 to S6. Each row gives the failing case, its
+of the plan added cases S1 to S6, and a review of the amendments after the
+first build added cases A1 to A6. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -167,10 +168,10 @@ Second review
        reduces the pilots of data symbols 0 and 1 against snapshots that the
        channel pass builds, so these two symbols still wait at the FFT
        output for the pass, and the backlog still grows by about N/2 + 256
-       samples per burst in the case above.
+       samples per burst in the case above. A1 closes it: symbols 0 and 1
+       now wait in the reorder buffer, not at the FFT output.
      - ``reo_budget_256``, ``reo_budget_512``, ``reo_budget_4096`` for the
-       reorder alone. The long back-to-back run at N = 4,096 that would show
-       the remaining growth is not written.
+       reorder alone, ``top_b2b_s3`` for the whole chain (A1).
    * - S4
      - Eight contexts are too few when short bursts (N = 256, every 1,472
        samples) follow a long one whose slot is held until about 36,500.
@@ -203,3 +204,91 @@ Second review
        reference, against -35 and 29 with EF alone). The same curve serves
        the threshold.
      - ``dcor_s6_silence``, ``dcor_s6_preceded``
+
+Review of the amendments
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Symbol j left the FFT only 32 cycles after the channel estimator
+       took symbol j - 2's last bin, so the FFT idled about 84 cycles every
+       second symbol, about N + 42 cycles per data symbol. At N = 256,
+       CP = 32 a long burst overflowed after about 1,500 symbols with
+       every sink ready, and ten-symbol bursts at N = 4,096, CP = 64 still
+       grew the backlog. Symbols 0 and 1 also waited for the channel pass
+       (S3).
+     - high
+     - Every data symbol is written into the reorder buffer as it leaves
+       the FFT. Tracking walks its pilot lattice out of the buffer once
+       the snapshot-done pulse for the symbol has come, and the output
+       pass starts when the estimate is ready. The reorder store is 48
+       blocks of 256 bins allocated by size. The bin pipeline costs N + 4
+       cycles per symbol at most, and the budget in the interface
+       specification is redone for every size.
+     - ``top_b2b_s3`` (eight bursts or more), ``top_b2b_long_256``
+       (2,000 data symbols at CP = 16), ``reo_fast``,
+       ``reo_budget_*``, the core checker's no-wait assertion
+   * - A2
+     - The channel estimate was restored to the data windows' position
+       while tracking still pre-rotated each symbol by its shift from the
+       full-band window. At N = 1,024, CP = 128 a 2-sample shift left a
+       residual ramp of 0.78 cycle across the band and a false drift.
+     - high
+     - The channel estimator removes and restores the same measured
+       full-band ramp, and tracking's per-window shift carries every
+       shift.
+     - ``chest_truth_*``, ``track_exact_shift_slip``
+   * - A3
+     - A (N = 4,096, CP = 512, one pair, one data symbol) then B1 and B2
+       (N = 256, CP = 32, the same), one CP apart, repeated: B2's
+       full-band preamble waited about 3,125 cycles for A's channel-store
+       bank, and the buffer overflowed within about ten groups. A third
+       bank by burst number alone moves the fault to groups of one long
+       and three short bursts.
+     - high
+     - The channel store becomes a ring of 48 blocks of 256 bins per
+       chain (three banks' worth), and a burst takes N/256 consecutive
+       blocks at its full-band preamble. The snapshot store is allocated
+       with it. The budget bounds the blocks in use at 9,594 bins.
+     - ``top_b2b_long_short`` (twelve groups or more), ``chest_blocks_*``
+   * - A4
+     - N = 256, CP = 32, one pair, one data symbol, W = 64, a burst every
+       896 samples: during an output stall all sixteen context slots
+       were taken after about 8,000 cycles while the backlog was 7,500 of
+       16,384, and the next burst got a late report.
+     - medium
+     - 32 context slots and a report queue to match. Every unit sizes its
+       per-context state from the context count parameter.
+     - ``ctrl_queue``, ``top_b2b_slots``
+   * - A5
+     - Tracking counted its 32-cycle snapshot lag from its own output
+       handshake, which now meets a skid stage. A 400-cycle sink stall let
+       symbol j's last pilot be reduced against symbol j - 2's snapshot,
+       and the late snapshot write could meet tracking's read on the
+       single-port RAM.
+     - medium
+     - The channel estimator sends a registered snapshot-done pulse after
+       the last snapshot write of a symbol, and tracking starts the
+       symbol's walk only after it. No fixed lag is assumed. The
+       estimator sends at most one snapshot write in any two cycles, and a
+       walk read waits for a cycle without a write.
+     - ``track_exact_snap_ahead`` (snapshot per symbol under a stalled
+       sink), ``track_snap_stall``, the track checker's entry-ownership
+       assertions
+   * - A6
+     - With feedback at a fixed window the reader waits for a correction,
+       but tracking sent nothing when nothing changed, so the reader would
+       hang.
+     - gap
+     - Tracking sends exactly one correction record per symbol, a null one
+       when nothing changes. An abort or overflow drops the burst's
+       outstanding records.
+     - ``bbuf_shifts``, ``top_b2b_long_256`` (slips in a long burst)

@@ -137,14 +137,14 @@ of its legal range, or when either of these budget rules fails:
 
 * Pass overlap (K > 1 only): W + 2 * span <= S * (N + CP), because the
   window RAM takes one update per clock.
-* Buffer backlog: N + CP + W + span + span/2 + 192 + N/2 + 256 <= 14,336,
-  which leaves at least 2,048 samples of the 16,384-sample burst buffer for
-  output stalls.
+* Buffer backlog: N + CP + W + span + span/2 + 192 <= 14,336, which
+  leaves at least 2,048 samples of the 16,384-sample burst buffer for
+  output stalls. The left side is the worst backlog of the budget below.
 
 Here span is the edge-search span latched from the ``SPAN`` register, or
 N/2 + CP where that register is zero or larger. For example, N = 4,096,
-CP = 1,024, span = 3,072 and W = 2,048 give 14,272 and pass. Note that with
-the legal ranges and the clamped span the backlog rule cannot fail (14,272
+CP = 1,024, span = 3,072 and W = 2,048 give 11,968 and pass. Note that with
+the legal ranges and the clamped span the backlog rule cannot fail (11,968
 is its largest value), so it is kept as a check of the budget only.
 
 Reports
@@ -257,18 +257,131 @@ Interrupt
 Throughput and latency
 ----------------------
 
-The figures below are the architecture's budget. A figure measured in
-simulation names the make target that measured it; a figure with no target
-has not been measured yet.
+The input never stalls, and the burst buffer is the only elastic element.
+The budget below shows that with every sink ready no sequence of legal
+descriptors overflows it. It rests on one rule: the FFT output waits only
+for output backpressure. It never waits for the channel pass, for
+channel-store space or for a pilot snapshot, so the reader takes N cycles
+per window against the N + CP samples that each symbol brings, and every
+symbol read pays back CP samples of backlog.
 
-=====================================  ===========================================  ===============
-Item                                   Figure                                       Measured by
-=====================================  ===========================================  ===============
-Input                                  4 chains x 1 sample per clock, never stalled  not measured
-Bin pipeline                           1 bin per clock for all chains               not measured
-LLR output                             1 data bin (8 LLRs) per clock                not measured
-Per symbol after the FFT               N + 8 cycles                                 not measured
-Decision                               window end + right span + span/2 + 64        not measured
-Per-burst channel pass                 at most N/2 + 256 cycles                     not measured
-Worst backlog                          at most 14,336 samples of 16,384             not measured
-=====================================  ===========================================  ===============
+We assume the smallest legal CP is 16. The descriptor's lower bound on CP
+may rise with N, never above N/8, and a larger CP only relaxes the budget.
+
+The figures in the table are design values. The last column names the test
+that checks each one, and the README's known issues say which of them do
+not pass yet.
+
+====================================  ==============================================  ===========================
+Item                                  Figure                                          Checked by
+====================================  ==============================================  ===========================
+Input                                 4 chains x 1 sample per clock, never stalled    not measured
+FFT                                   1 beat per clock, never held with every sink    ``top_b2b_*``
+                                      ready
+Skid stage                            1 cycle of latency, no bubble                   ``skid_*``
+Bin pipeline per data symbol          N + e cycles, e <= 4                            ``reo_fast``, ``top_b2b_*``
+Channel pass (P)                      at most N/2 + 80 cycles from the FULL window's  ``chest_*``
+                                      last beat to its snapshot-done pulse
+Pilot walk and estimate               at most 2 ceil(N/Df) + 56 cycles after the      ``track_*``
+                                      symbol's snapshot-done pulse
+Snapshot-done pulse for symbol j + 2  at most 32 cycles after the channel estimator   ``chest_*``
+                                      took symbol j's last bin
+Decision                              window end + right span + span/2 + 64           not measured
+Worst backlog                         N + CP + W + span + span/2 + 192, at most       ``top_b2b_*``
+                                      11,968 samples of 16,384
+====================================  ==============================================  ===========================
+
+**Per-symbol cost.** Every unit after the FFT handles one bin per clock.
+The reorder buffer, tracking and the channel estimator start a data symbol
+in the cycle after the previous one ended, and the budget allows any unit
+after the FFT at most four idle cycles per symbol. The bin pipeline
+therefore takes N + e cycles per data symbol with e <= 4 (e = 0 by design).
+This is below the smallest CP, so the output gains at least 12 cycles per
+symbol on the input even when it is the bottleneck.
+
+**Steady state within a burst.** The output pass of symbol j + 2 may start
+once its phase estimate is ready. The channel estimator takes symbol j's
+last bin at most 24 cycles after the reorder buffer read it (four cycles
+of reorder buffer, nine of tracking's output pipeline, the skid stages), it
+sends the snapshot-done pulse for j + 2 at most 32 cycles later, and the
+walk and estimate take at most 2 ceil(N/Df) + 56 cycles. Symbol j + 1's
+output pass lasts N cycles in between, so consecutive output passes follow
+each other with no wait when
+
+    2 ceil(N/Df) + 112 <= N
+
+The worst case is N = 256 with Df = 8: 176 <= 256.
+
+**Queued work.** Let Q be the output work queued in the bin pipeline: N + e
+cycles for every data symbol that has left the FFT and whose output pass
+has not ended. The first symbol of a burst also waits for its estimate,
+which adds at most
+
+    L(0) <= max(0, P - N) + 2 ceil(N/Df) + 64
+
+cycles, at most 128 at N = 256 and 1,088 at N = 4,096 (Df = 8). Otherwise Q
+grows only while the FFT runs at full rate on data symbols, by at most e
+per symbol, and each burst's two preambles let it shrink by 2N. The FFT
+runs at full rate only while the burst buffer holds a backlog, and each
+symbol read pays back at least 16 samples of it, so over a drain of the
+largest backlog Q grows by at most 4 x 11,968/16 = 2,992. Hence
+Q <= 4,096 + 1,088 + 2,992 = 8,176 cycles (5,184 with e = 0).
+
+**Reorder buffer.** The store holds the queued symbols and the one being
+written, at most 8,176 + 4,096 = 12,272 of its 12,288 bins, so the FFT
+never waits for space. At one size alone the margin is wider. At N = 4,096
+symbol j + 3 needs the blocks of symbol j, which are free in time when
+L(j) + e <= N, where L(j) is the time from symbol j's last beat at the FFT
+output to its first output read. With CP = 16 the largest backlog at this
+size is 9,448 samples, so L <= 1,088 + 4 x 591 = 3,452.
+
+**Channel store.** A burst holds N/256 of the 48 channel-store blocks from
+its FULL window's first beat until its last output pass ends, at most
+Q + 64 <= 8,240 cycles after its last data symbol left the FFT. Every later
+burst that leaves the FFT in that time brings at least three windows of
+its own size, so when a FULL window of size Ni arrives the blocks in use,
+its own included, hold at most
+
+    4,096 + Ni + (8,240 - Ni)/3 <= 9,573 bins
+
+of the 12,288. A FULL window therefore never waits for blocks. The snapshot
+store is allocated with the blocks and follows the same bound.
+
+**Other waits.** The integer offset search lends its grid store to the
+channel pass, which returns it within N/2 + 16 cycles of the FULL window's
+last beat, and the next SHORT window comes at least one data symbol (N
+cycles) later. The channel estimator's single preamble store is free for
+the same reason. Tracking never holds the FFT.
+
+**Backlog.** Because the reader is never held, the backlog rises only while
+a burst waits for its decision, and it is at most the detection backlog
+N + CP + W + span + span/2 + 192. That is 11,968 samples at N = 4,096,
+CP = 1,024 and W = 2,048, which leaves 4,416 samples for output stalls.
+
+The worked cases, with four chains and every sink ready:
+
+============================================  ===========  ===========  ===============
+Case                                          Input per    FFT cycles   Peak backlog
+                                              period       per period
+============================================  ===========  ===========  ===============
+Ten-symbol bursts (one pair, eight data) at   41,664       40,960       9,568
+N = 4,096, CP = 64, W = 2,048, one CP apart
+A (N = 4,096, CP = 512, one pair, one data)   16,128       13,824       10,688
+then B1, B2 (N = 256, CP = 32, one pair, one
+data), one CP apart, repeated
+One burst at N = 256, CP = 16, W = 2,048,     272 per      256 per      2,728
+2,000 data symbols                            symbol       symbol
+============================================  ===========  ===========  ===============
+
+In the first case the backlog falls by 704 samples per burst until the
+reader waits for each decision, L stays below 1,120, and two bursts hold 32
+channel-store blocks. In the second the FFT gains 2,304 cycles per group,
+B2's FULL window finds 31 free blocks while A's symbol is still in its
+output pass, and A's blocks are free again about 380 cycles before the next
+A's FULL window arrives. In the third the backlog drains at 16 samples per
+symbol for the first 171 symbols, L peaks below 820 cycles (four symbols of
+the 48 the store holds), and from then on each symbol leaves 16 cycles of
+slack. The peak backlogs are the detection backlogs of the descriptors, with
+W = 2,048 in every case.
+The top-level tests that measure these cases are ``top_b2b_s3``,
+``top_b2b_long_short`` and ``top_b2b_long_256``.

@@ -1,0 +1,85 @@
+Core and unit boundaries
+========================
+
+The core (``mch_core``) connects every unit up to the channel estimator's
+output, and both top modules put their last stage after it. We keep every
+unit boundary registered: a stream between two units is registered on its
+valid and on its ready, so no timing path runs from the logic of one unit
+into the logic of another in the same cycle. The core does this with one
+small block, the skid stage (``mch_skid``), placed on every valid/ready
+stream between units. Pulses without a ready (g, go, fine shift, snapshot
+writes and snapshot-done, frequency, slip, results, decisions, arming and
+abort) leave their units from registers.
+
+Skid stage
+----------
+
+A skid stage holds up to two beats. Its input ready and its output valid
+are register outputs. It takes a beat whenever it has a free entry, so the
+producer sees only a register, and it presents the older beat to the
+consumer, so the consumer's ready, combinational or not, ends at the
+stage's registers. With the consumer always ready a stream passes at one
+beat per cycle with one cycle of latency.
+
+=========================  ============================================
+Port                       Meaning
+=========================  ============================================
+``skid_in_valid``          Producer's beat
+``skid_in_ready``          The stage has a free entry (register)
+``skid_in_data``           Beat payload
+``skid_out_valid``         The stage holds a beat (register)
+``skid_out_ready``         The consumer takes it
+``skid_out_data``          Oldest beat held
+=========================  ============================================
+
+Beats leave in the order they entered, none is lost or duplicated, and the
+output holds valid and data stable while it is not taken. While ``rst_n`` is
+low both valids and the input ready are low, so nothing transfers, and the
+first cycle after release takes a beat. The bound checker
+(``dv/checkers/mch_skid_chk.sv``) asserts these rules and the occupancy,
+and it is bound to every instance.
+
+Streams
+-------
+
+=================================  ==========================================
+Stream                             Stage
+=================================  ==========================================
+burst buffer reader to derotator   one skid stage
+derotator to FFT                   one skid stage
+FFT to its four consumers          fork of four skid stages (below)
+reorder buffer to tracking         one skid stage
+tracking to channel estimator      one skid stage
+channel estimator to last stage    one skid stage
+controller jobs to burst buffer    one skid stage
+=================================  ==========================================
+
+The walk port between tracking and the reorder buffer has no ready. Its
+request is registered in tracking and again in the reorder buffer before
+the RAM address, and its answer comes from a register.
+
+FFT output fork
+---------------
+
+The FFT output goes to four consumers: the reorder buffer, the integer
+offset search, the channel estimator and tracking. Each has its own skid
+stage. The FFT's output register passes a beat on when all four stages have
+a free entry, so ``fft_out_ready`` is the AND of four register outputs.
+Each consumer then takes the beat from its own stage with its own ready,
+and the consumers may be up to two beats apart. A consumer that holds a
+window's first beat (the reorder buffer with a full store, the channel
+estimator without channel-store blocks, the integer offset search while the
+grid store is lent out) fills its stage, and the FFT waits one cycle later.
+
+No wait at the FFT output
+-------------------------
+
+With every sink of the block ready, the FFT output must never wait. The
+budget in the interface specification shows why no consumer holds in that
+case. The core's bound checker (``dv/checkers/mch_core_chk.sv``) keeps a
+flag that stays set while the output sink and the report sink have been
+ready in every cycle since reset. While it is set, the checker asserts that
+every valid FFT output beat is passed on in the cycle it is presented
+(``fft_out_valid`` implies ``fft_out_ready``). It also records the peak
+backlog of the burst buffer, the samples written but not yet read, and
+prints it at the end of each test.
