@@ -59,4 +59,5 @@ rtl/track/mch_track_loop.v
 rtl/track/mch_track_est.v
 rtl/track/mch_track_out.v
 rtl/track/mch_track.v
+rtl/core/mch_skid.v
 rtl/core/mch_core.v

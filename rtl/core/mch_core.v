@@ -51,7 +51,7 @@ module mch_core (
 
   parameter SYNC_ONLY = 0;
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
 
   input wire clk;
   input wire rst_n;
@@ -162,7 +162,12 @@ module mch_core (
   wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] cond_stat;
 
   // burst buffer
+  wire ctrl_job_ready;
+  wire bbuf_job_valid;
   wire bbuf_job_ready;
+  wire [MCH_CTX_W-1:0] bbuf_job_ctx;
+  wire [MCH_TIME_W-1:0] bbuf_job_start;
+  wire bbuf_rd_ready;
   wire bbuf_rd_valid;
   wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] bbuf_rd_data;
   wire [MCH_REL_W-1:0] bbuf_rd_rel;
@@ -176,32 +181,63 @@ module mch_core (
   wire [MCH_FLAGS_W-1:0] bbuf_done_flags;
 
   // derotator
+  wire derot_in_valid;
   wire derot_in_ready;
+  wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] derot_in_data;
+  wire [MCH_REL_W-1:0] derot_in_rel;
+  wire derot_in_first;
+  wire derot_in_last;
+  wire [MCH_TAG_W-1:0] derot_in_tag;
+  wire derot_out_ready;
   wire derot_out_valid;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] derot_out_data;
   wire derot_out_first;
   wire derot_out_last;
   wire [MCH_TAG_W-1:0] derot_out_tag;
 
-  // fft, broadcast to four consumers that each take the beat on fft_out_take
+  // fft, forked to four consumers through a skid stage each
+  localparam integer BEAT_W = MCH_CHAINS * MCH_CPLX_W + MCH_BIN_W + 2 + MCH_TAG_W;
+  localparam integer FORK_N = 4;
+  localparam integer FORK_REO = 0;
+  localparam integer FORK_IOFF = 1;
+  localparam integer FORK_CHEST = 2;
+  localparam integer FORK_TRACK = 3;
+
+  wire fft_in_valid;
   wire fft_in_ready;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] fft_in_data;
+  wire fft_in_first;
+  wire fft_in_last;
+  wire [MCH_TAG_W-1:0] fft_in_tag;
   wire fft_out_valid;
   wire fft_out_ready;
-  wire fft_out_take;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] fft_out_data;
   wire [MCH_BIN_W-1:0] fft_out_bin;
   wire fft_out_first;
   wire fft_out_last;
   wire [MCH_TAG_W-1:0] fft_out_tag;
+  wire [FORK_N-1:0] fork_in_ready;
+  wire [FORK_N-1:0] fork_valid;
+  wire [FORK_N-1:0] fork_ready;
+  wire [FORK_N*BEAT_W-1:0] fork_beat;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] fork_data[0:FORK_N-1];
+  wire [MCH_BIN_W-1:0] fork_bin[0:FORK_N-1];
+  wire fork_first[0:FORK_N-1];
+  wire fork_last[0:FORK_N-1];
+  wire [MCH_TAG_W-1:0] fork_tag[0:FORK_N-1];
   wire reo_in_ready;
   wire ioff_in_ready;
   wire chest_in_ready;
   wire track_in_ready;
 
-  assign fft_out_ready = reo_in_ready & ioff_in_ready & chest_in_ready & track_in_ready;
-  assign fft_out_take = fft_out_valid & fft_out_ready;
+  assign fft_out_ready = &fork_in_ready;
+  assign fork_ready[FORK_REO] = reo_in_ready;
+  assign fork_ready[FORK_IOFF] = ioff_in_ready;
+  assign fork_ready[FORK_CHEST] = chest_in_ready;
+  assign fork_ready[FORK_TRACK] = track_in_ready;
 
   // reorder
+  wire reo_out_ready;
   wire reo_out_valid;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] reo_out_data;
   wire [MCH_BIN_W-1:0] reo_out_bin;
@@ -230,6 +266,16 @@ module mch_core (
   wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
   wire chest_cy_ready;
+  wire chest_out_valid;
+  wire chest_out_ready;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_out_y;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_out_h;
+  wire [MCH_CHAINS*MCH_NV_W-1:0] chest_out_nv;
+  wire [MCH_CLASS_W-1:0] chest_out_class;
+  wire [MCH_BIN_W-1:0] chest_out_bin;
+  wire chest_out_first;
+  wire chest_out_last;
+  wire [MCH_TAG_W-1:0] chest_out_tag;
   wire chest_res_valid;
   wire [MCH_CTX_W-1:0] chest_res_ctx;
   wire [MCH_FINE_W-1:0] chest_res_fine;
@@ -237,7 +283,22 @@ module mch_core (
   wire [MCH_FLAGS_W-1:0] chest_res_flags;
 
   // tracking
+  wire track_nat_valid;
   wire track_nat_ready;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_nat_data;
+  wire [MCH_BIN_W-1:0] track_nat_bin;
+  wire track_nat_first;
+  wire track_nat_last;
+  wire [MCH_TAG_W-1:0] track_nat_tag;
+  wire track_cy_ready;
+  wire chest_cy_valid;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_cy_data;
+  wire [MCH_BIN_W-1:0] chest_cy_bin;
+  wire [MCH_CLASS_W-1:0] chest_cy_class;
+  wire chest_cy_first;
+  wire chest_cy_last;
+  wire [MCH_TAG_W-1:0] chest_cy_tag;
+  reg chest_cy_done_q;
   wire track_cy_valid;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_cy_data;
   wire [MCH_BIN_W-1:0] track_cy_bin;
@@ -357,7 +418,7 @@ module mch_core (
       .ctrl_dec_frac(frac_dec_frac),
       .ctrl_dec_flags(frac_dec_flags),
       .ctrl_job_valid(ctrl_job_valid),
-      .ctrl_job_ready(bbuf_job_ready),
+      .ctrl_job_ready(ctrl_job_ready),
       .ctrl_job_ctx(ctrl_job_ctx),
       .ctrl_job_start(ctrl_job_start),
       .ctrl_rdone_valid(bbuf_done_valid),
@@ -438,10 +499,10 @@ module mch_core (
       .bbuf_wr_time(cond_out_time),
       .bbuf_wr_data(cond_out_data),
       .bbuf_wr_blank(cond_out_blank),
-      .bbuf_job_valid(ctrl_job_valid),
+      .bbuf_job_valid(bbuf_job_valid),
       .bbuf_job_ready(bbuf_job_ready),
-      .bbuf_job_ctx(ctrl_job_ctx),
-      .bbuf_job_start(ctrl_job_start),
+      .bbuf_job_ctx(bbuf_job_ctx),
+      .bbuf_job_start(bbuf_job_start),
       .bbuf_fine_valid(chest_fine_valid),
       .bbuf_fine_ctx(chest_fine_ctx),
       .bbuf_fine_delta(chest_fine_delta),
@@ -453,7 +514,7 @@ module mch_core (
       .bbuf_ctx_id(bbuf_ctx_id),
       .bbuf_ctx_rec(ctx_rd_rec[MCH_CTXP_BBUF*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .bbuf_rd_valid(bbuf_rd_valid),
-      .bbuf_rd_ready(derot_in_ready),
+      .bbuf_rd_ready(bbuf_rd_ready),
       .bbuf_rd_data(bbuf_rd_data),
       .bbuf_rd_rel(bbuf_rd_rel),
       .bbuf_rd_first(bbuf_rd_first),
@@ -466,23 +527,49 @@ module mch_core (
       .bbuf_done_flags(bbuf_done_flags)
   );
 
+  mch_skid #(
+      .WIDTH(MCH_CTX_W + MCH_TIME_W)
+  ) u_job_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .skid_in_valid(ctrl_job_valid),
+      .skid_in_ready(ctrl_job_ready),
+      .skid_in_data({ctrl_job_ctx, ctrl_job_start}),
+      .skid_out_valid(bbuf_job_valid),
+      .skid_out_ready(bbuf_job_ready),
+      .skid_out_data({bbuf_job_ctx, bbuf_job_start})
+  );
+
+  mch_skid #(
+      .WIDTH(MCH_CHAINS * MCH_SAMPLE_W + MCH_REL_W + 2 + MCH_TAG_W)
+  ) u_read_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .skid_in_valid(bbuf_rd_valid),
+      .skid_in_ready(bbuf_rd_ready),
+      .skid_in_data({bbuf_rd_tag, bbuf_rd_first, bbuf_rd_last, bbuf_rd_rel, bbuf_rd_data}),
+      .skid_out_valid(derot_in_valid),
+      .skid_out_ready(derot_in_ready),
+      .skid_out_data({derot_in_tag, derot_in_first, derot_in_last, derot_in_rel, derot_in_data})
+  );
+
   mch_derot u_derot (
       .clk(clk),
       .rst_n(rst_n),
-      .derot_in_valid(bbuf_rd_valid),
+      .derot_in_valid(derot_in_valid),
       .derot_in_ready(derot_in_ready),
-      .derot_in_data(bbuf_rd_data),
-      .derot_in_rel(bbuf_rd_rel),
-      .derot_in_first(bbuf_rd_first),
-      .derot_in_last(bbuf_rd_last),
-      .derot_in_tag(bbuf_rd_tag),
+      .derot_in_data(derot_in_data),
+      .derot_in_rel(derot_in_rel),
+      .derot_in_first(derot_in_first),
+      .derot_in_last(derot_in_last),
+      .derot_in_tag(derot_in_tag),
       .derot_corr_valid(track_freq_valid),
       .derot_corr_ctx(track_freq_ctx),
       .derot_corr_freq(track_freq_delta),
       .derot_ctx_id(derot_ctx_id),
       .derot_ctx_rec(ctx_rd_rec[MCH_CTXP_DEROT*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .derot_out_valid(derot_out_valid),
-      .derot_out_ready(fft_in_ready),
+      .derot_out_ready(derot_out_ready),
       .derot_out_data(derot_out_data),
       .derot_out_first(derot_out_first),
       .derot_out_last(derot_out_last),
@@ -561,15 +648,28 @@ module mch_core (
   // END acq-sync
 
   // BEGIN fft
+  mch_skid #(
+      .WIDTH(MCH_CHAINS * MCH_CPLX_W + 2 + MCH_TAG_W)
+  ) u_fft_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .skid_in_valid(derot_out_valid),
+      .skid_in_ready(derot_out_ready),
+      .skid_in_data({derot_out_tag, derot_out_first, derot_out_last, derot_out_data}),
+      .skid_out_valid(fft_in_valid),
+      .skid_out_ready(fft_in_ready),
+      .skid_out_data({fft_in_tag, fft_in_first, fft_in_last, fft_in_data})
+  );
+
   mch_fft u_fft (
       .clk(clk),
       .rst_n(rst_n),
-      .fft_in_valid(derot_out_valid),
+      .fft_in_valid(fft_in_valid),
       .fft_in_ready(fft_in_ready),
-      .fft_in_data(derot_out_data),
-      .fft_in_first(derot_out_first),
-      .fft_in_last(derot_out_last),
-      .fft_in_tag(derot_out_tag),
+      .fft_in_data(fft_in_data),
+      .fft_in_first(fft_in_first),
+      .fft_in_last(fft_in_last),
+      .fft_in_tag(fft_in_tag),
       .fft_out_valid(fft_out_valid),
       .fft_out_ready(fft_out_ready),
       .fft_out_data(fft_out_data),
@@ -579,16 +679,38 @@ module mch_core (
       .fft_out_tag(fft_out_tag)
   );
 
+  // the beat leaves the FFT when every consumer's stage has room
+  genvar f;
+  generate
+    for (f = 0; f < FORK_N; f = f + 1) begin : g_fork
+      mch_skid #(
+          .WIDTH(BEAT_W)
+      ) u_skid (
+          .clk(clk),
+          .rst_n(rst_n),
+          .skid_in_valid(fft_out_valid & fft_out_ready),
+          .skid_in_ready(fork_in_ready[f]),
+          .skid_in_data({fft_out_tag, fft_out_first, fft_out_last, fft_out_bin, fft_out_data}),
+          .skid_out_valid(fork_valid[f]),
+          .skid_out_ready(fork_ready[f]),
+          .skid_out_data(fork_beat[f*BEAT_W+:BEAT_W])
+      );
+
+      assign {fork_tag[f], fork_first[f], fork_last[f], fork_bin[f], fork_data[f]} =
+          fork_beat[f*BEAT_W+:BEAT_W];
+    end
+  endgenerate
+
   mch_reorder u_reorder (
       .clk(clk),
       .rst_n(rst_n),
-      .reo_in_take(fft_out_take),
+      .reo_in_take(fork_valid[FORK_REO] & reo_in_ready),
       .reo_in_ready(reo_in_ready),
-      .reo_in_data(fft_out_data),
-      .reo_in_bin(fft_out_bin),
-      .reo_in_first(fft_out_first),
-      .reo_in_last(fft_out_last),
-      .reo_in_tag(fft_out_tag),
+      .reo_in_data(fork_data[FORK_REO]),
+      .reo_in_bin(fork_bin[FORK_REO]),
+      .reo_in_first(fork_first[FORK_REO]),
+      .reo_in_last(fork_last[FORK_REO]),
+      .reo_in_tag(fork_tag[FORK_REO]),
       .reo_g_valid(ioff_g_valid),
       .reo_g_ctx(ioff_g_ctx),
       .reo_g(ioff_g),
@@ -597,7 +719,7 @@ module mch_core (
       .reo_ctx_id(reo_ctx_id),
       .reo_ctx_rec(ctx_rd_rec[MCH_CTXP_REORDER*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .reo_out_valid(reo_out_valid),
-      .reo_out_ready(track_nat_ready),
+      .reo_out_ready(reo_out_ready),
       .reo_out_data(reo_out_data),
       .reo_out_bin(reo_out_bin),
       .reo_out_first(reo_out_first),
@@ -606,19 +728,34 @@ module mch_core (
   );
   // END fft
 
+  mch_skid #(
+      .WIDTH(BEAT_W)
+  ) u_nat_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .skid_in_valid(reo_out_valid),
+      .skid_in_ready(reo_out_ready),
+      .skid_in_data({reo_out_tag, reo_out_first, reo_out_last, reo_out_bin, reo_out_data}),
+      .skid_out_valid(track_nat_valid),
+      .skid_out_ready(track_nat_ready),
+      .skid_out_data({
+        track_nat_tag, track_nat_first, track_nat_last, track_nat_bin, track_nat_data
+      })
+  );
+
   // BEGIN demod-est
   wire chest_grid_release;
 
   mch_ioff u_ioff (
       .clk(clk),
       .rst_n(rst_n),
-      .ioff_in_take(fft_out_take),
+      .ioff_in_take(fork_valid[FORK_IOFF] & ioff_in_ready),
       .ioff_in_ready(ioff_in_ready),
-      .ioff_in_data(fft_out_data),
-      .ioff_in_bin(fft_out_bin),
-      .ioff_in_first(fft_out_first),
-      .ioff_in_last(fft_out_last),
-      .ioff_in_tag(fft_out_tag),
+      .ioff_in_data(fork_data[FORK_IOFF]),
+      .ioff_in_bin(fork_bin[FORK_IOFF]),
+      .ioff_in_first(fork_first[FORK_IOFF]),
+      .ioff_in_last(fork_last[FORK_IOFF]),
+      .ioff_in_tag(fork_tag[FORK_IOFF]),
       .ioff_v_set(ioff_v_set),
       .ioff_v_addr(ioff_v_addr),
       .ioff_v_data(ctrl_v_data),
@@ -637,13 +774,13 @@ module mch_core (
   mch_chest u_chest (
       .clk(clk),
       .rst_n(rst_n),
-      .chest_in_take(fft_out_take),
+      .chest_in_take(fork_valid[FORK_CHEST] & chest_in_ready),
       .chest_in_ready(chest_in_ready),
-      .chest_in_data(fft_out_data),
-      .chest_in_bin(fft_out_bin),
-      .chest_in_first(fft_out_first),
-      .chest_in_last(fft_out_last),
-      .chest_in_tag(fft_out_tag),
+      .chest_in_data(fork_data[FORK_CHEST]),
+      .chest_in_bin(fork_bin[FORK_CHEST]),
+      .chest_in_first(fork_first[FORK_CHEST]),
+      .chest_in_last(fork_last[FORK_CHEST]),
+      .chest_in_tag(fork_tag[FORK_CHEST]),
       .chest_g_valid(ioff_g_valid),
       .chest_g_ctx(ioff_g_ctx),
       .chest_g(ioff_g),
@@ -675,24 +812,24 @@ module mch_core (
       .chest_snap_odd(chest_snap_odd),
       .chest_snap_idx(chest_snap_idx),
       .chest_snap_data(chest_snap_data),
-      .chest_cy_valid(track_cy_valid),
+      .chest_cy_valid(chest_cy_valid),
       .chest_cy_ready(chest_cy_ready),
-      .chest_cy_data(track_cy_data),
-      .chest_cy_bin(track_cy_bin),
-      .chest_cy_class(track_cy_class),
-      .chest_cy_first(track_cy_first),
-      .chest_cy_last(track_cy_last),
-      .chest_cy_tag(track_cy_tag),
-      .chest_out_valid(core_out_valid),
-      .chest_out_ready(core_out_ready),
-      .chest_out_y(core_out_y),
-      .chest_out_h(core_out_h),
-      .chest_out_nv(core_out_nv),
-      .chest_out_class(core_out_class),
-      .chest_out_bin(core_out_bin),
-      .chest_out_first(core_out_first),
-      .chest_out_last(core_out_last),
-      .chest_out_tag(core_out_tag),
+      .chest_cy_data(chest_cy_data),
+      .chest_cy_bin(chest_cy_bin),
+      .chest_cy_class(chest_cy_class),
+      .chest_cy_first(chest_cy_first),
+      .chest_cy_last(chest_cy_last),
+      .chest_cy_tag(chest_cy_tag),
+      .chest_out_valid(chest_out_valid),
+      .chest_out_ready(chest_out_ready),
+      .chest_out_y(chest_out_y),
+      .chest_out_h(chest_out_h),
+      .chest_out_nv(chest_out_nv),
+      .chest_out_class(chest_out_class),
+      .chest_out_bin(chest_out_bin),
+      .chest_out_first(chest_out_first),
+      .chest_out_last(chest_out_last),
+      .chest_out_tag(chest_out_tag),
       .chest_res_valid(chest_res_valid),
       .chest_res_ctx(chest_res_ctx),
       .chest_res_fine(chest_res_fine),
@@ -701,24 +838,87 @@ module mch_core (
   );
   // END demod-est
 
+  localparam integer OUT_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CHAINS * MCH_NV_W + MCH_CLASS_W +
+      MCH_BIN_W + 2 + MCH_TAG_W;
+
+  mch_skid #(
+      .WIDTH(OUT_W)
+  ) u_out_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .skid_in_valid(chest_out_valid),
+      .skid_in_ready(chest_out_ready),
+      .skid_in_data({
+        chest_out_tag,
+        chest_out_first,
+        chest_out_last,
+        chest_out_bin,
+        chest_out_class,
+        chest_out_nv,
+        chest_out_h,
+        chest_out_y
+      }),
+      .skid_out_valid(core_out_valid),
+      .skid_out_ready(core_out_ready),
+      .skid_out_data({
+        core_out_tag,
+        core_out_first,
+        core_out_last,
+        core_out_bin,
+        core_out_class,
+        core_out_nv,
+        core_out_h,
+        core_out_y
+      })
+  );
+
+  mch_skid #(
+      .WIDTH(BEAT_W + MCH_CLASS_W)
+  ) u_cy_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .skid_in_valid(track_cy_valid),
+      .skid_in_ready(track_cy_ready),
+      .skid_in_data({
+        track_cy_tag, track_cy_first, track_cy_last, track_cy_class, track_cy_bin, track_cy_data
+      }),
+      .skid_out_valid(chest_cy_valid),
+      .skid_out_ready(chest_cy_ready),
+      .skid_out_data({
+        chest_cy_tag, chest_cy_first, chest_cy_last, chest_cy_class, chest_cy_bin, chest_cy_data
+      })
+  );
+
+  // Tracking's snapshot lag counts from the channel estimator's take of a data symbol's last
+  // bin, not from the skid stage's, because the snapshot writes follow that take.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_cy_done_q <= 1'b0;
+    end else begin
+      chest_cy_done_q <= chest_cy_valid & chest_cy_ready & chest_cy_last &
+          (chest_cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
+    end
+  end
+
   // BEGIN demod-track
   mch_track u_track (
       .clk(clk),
       .rst_n(rst_n),
-      .track_in_take(fft_out_take),
+      .track_in_take(fork_valid[FORK_TRACK] & track_in_ready),
       .track_in_ready(track_in_ready),
-      .track_in_data(fft_out_data),
-      .track_in_bin(fft_out_bin),
-      .track_in_first(fft_out_first),
-      .track_in_last(fft_out_last),
-      .track_in_tag(fft_out_tag),
-      .track_nat_valid(reo_out_valid),
+      .track_in_data(fork_data[FORK_TRACK]),
+      .track_in_bin(fork_bin[FORK_TRACK]),
+      .track_in_first(fork_first[FORK_TRACK]),
+      .track_in_last(fork_last[FORK_TRACK]),
+      .track_in_tag(fork_tag[FORK_TRACK]),
+      .track_nat_valid(track_nat_valid),
       .track_nat_ready(track_nat_ready),
-      .track_nat_data(reo_out_data),
-      .track_nat_bin(reo_out_bin),
-      .track_nat_first(reo_out_first),
-      .track_nat_last(reo_out_last),
-      .track_nat_tag(reo_out_tag),
+      .track_nat_data(track_nat_data),
+      .track_nat_bin(track_nat_bin),
+      .track_nat_first(track_nat_first),
+      .track_nat_last(track_nat_last),
+      .track_nat_tag(track_nat_tag),
+      .track_cy_done(chest_cy_done_q),
       .track_g_valid(ioff_g_valid),
       .track_g_ctx(ioff_g_ctx),
       .track_g(ioff_g),
@@ -738,7 +938,7 @@ module mch_core (
       .track_ctx_id(track_ctx_id),
       .track_ctx_rec(ctx_rd_rec[MCH_CTXP_TRACK*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .track_cy_valid(track_cy_valid),
-      .track_cy_ready(chest_cy_ready),
+      .track_cy_ready(track_cy_ready),
       .track_cy_data(track_cy_data),
       .track_cy_bin(track_cy_bin),
       .track_cy_class(track_cy_class),

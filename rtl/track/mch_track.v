@@ -45,6 +45,7 @@ module mch_track (
     track_cy_first,
     track_cy_last,
     track_cy_tag,
+    track_cy_done,
     track_freq_valid,
     track_freq_ctx,
     track_freq_delta,
@@ -102,6 +103,7 @@ module mch_track (
   output wire track_cy_first;
   output wire track_cy_last;
   output wire [MCH_TAG_W-1:0] track_cy_tag;
+  input wire track_cy_done;
   output wire track_freq_valid;
   output wire [MCH_CTX_W-1:0] track_freq_ctx;
   output wire [MCH_PHASE_W-1:0] track_freq_delta;
@@ -119,7 +121,6 @@ module mch_track (
   wire rec_valid;
   wire [REC_W-1:0] rec_data;
   wire rec_pop;
-  wire cy_done;
   wire snap_rd_en;
   wire [1:0] snap_rd_bank;
   wire [MCH_LATTICE_W-1:0] snap_rd_addr;
@@ -156,7 +157,7 @@ module mch_track (
       .est_snap_rd_bank(snap_rd_bank),
       .est_snap_rd_addr(snap_rd_addr),
       .est_snap_rd_data(snap_rd_data),
-      .est_cy_done(cy_done),
+      .est_cy_done(track_cy_done),
       .est_rec_valid(rec_valid),
       .est_rec_data(rec_data),
       .est_rec_pop(rec_pop),
@@ -226,8 +227,7 @@ module mch_track (
       .out_cy_class(track_cy_class),
       .out_cy_first(track_cy_first),
       .out_cy_last(track_cy_last),
-      .out_cy_tag(track_cy_tag),
-      .out_cy_done(cy_done)
+      .out_cy_tag(track_cy_tag)
   );
 
 endmodule

@@ -21,8 +21,7 @@ module mch_track_out (
     out_cy_class,
     out_cy_first,
     out_cy_last,
-    out_cy_tag,
-    out_cy_done
+    out_cy_tag
 );
 
   `include "mch_all.vh"
@@ -53,7 +52,6 @@ module mch_track_out (
   output wire out_cy_first;
   output wire out_cy_last;
   output wire [MCH_TAG_W-1:0] out_cy_tag;
-  output wire out_cy_done;
 
   wire advance;
   wire nat_push;
@@ -240,13 +238,11 @@ module mch_track_out (
   );
 
   assign out_cy_valid = valid_pipe[STAGES];
-  assign out_cy_data = plain_pipe[STAGES] ? data_pipe[STAGES] : rotated_o9;
-  assign out_cy_bin = bin_pipe[STAGES];
+  assign out_cy_data  = plain_pipe[STAGES] ? data_pipe[STAGES] : rotated_o9;
+  assign out_cy_bin   = bin_pipe[STAGES];
   assign out_cy_class = plain_pipe[STAGES] ? MCH_CLASS_NULL : class_pipe[STAGES];
   assign out_cy_first = first_pipe[STAGES];
-  assign out_cy_last = last_pipe[STAGES];
-  assign out_cy_tag = tag_pipe[STAGES];
-  assign out_cy_done = out_cy_valid & out_cy_ready & out_cy_last &
-      (tag_pipe[STAGES][MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
+  assign out_cy_last  = last_pipe[STAGES];
+  assign out_cy_tag   = tag_pipe[STAGES];
 
 endmodule

@@ -58,6 +58,17 @@
   logic [MCH_RPT_COUNT_W-1:0] res_slips;
   logic [MCH_RPT_COUNT_W-1:0] res_stuffs;
 
+  // the channel estimator's take of a data symbol's last bin, registered as in the core
+  logic cy_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cy_done_q <= 1'b0;
+    end else begin
+      cy_done_q <= cy_valid & cy_ready & cy_last & (cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
+    end
+  end
+
   mch_track dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -101,6 +112,7 @@
       .track_cy_first(cy_first),
       .track_cy_last(cy_last),
       .track_cy_tag(cy_tag),
+      .track_cy_done(cy_done_q),
       .track_freq_valid(freq_valid),
       .track_freq_ctx(freq_ctx),
       .track_freq_delta(freq_delta),
