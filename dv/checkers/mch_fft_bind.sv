@@ -18,6 +18,7 @@ bind mch_fft mch_fft_chk u_fft_chk (
     .pad(pad_q),
     .beat_end(beat_end),
     .step(step),
+    .step_copy(step_copy),
     .tagq_push(tagq_push),
     .tagq_push_tag(beat_tag),
     .tagq_pop(tagq_pop),

@@ -18,6 +18,7 @@ module mch_fft_chk (
     pad,
     beat_end,
     step,
+    step_copy,
     tagq_push,
     tagq_push_tag,
     tagq_pop,
@@ -26,6 +27,7 @@ module mch_fft_chk (
 );
 
   `include "mch_all.vh"
+  `include "mch_fft.vh"
 
   input wire clk;
   input wire rst_n;
@@ -45,6 +47,7 @@ module mch_fft_chk (
   input wire pad;
   input wire beat_end;
   input wire step;
+  input wire [MCH_FFT_STAGES-1:0] step_copy;
   input wire tagq_push;
   input wire [MCH_TAG_W-1:0] tagq_push_tag;
   input wire tagq_pop;
@@ -117,6 +120,10 @@ module mch_fft_chk (
 
   a_out_has_tag :
   assert property (@(posedge clk) disable iff (!rst_n) fft_out_valid |-> !tagq_empty);
+
+  // every stage's copy of the step enable follows the original
+  a_step_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) step_copy == {MCH_FFT_STAGES{step}});
 
   // input window contract and stepping
   a_in_first_at_start :

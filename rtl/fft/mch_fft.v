@@ -105,6 +105,23 @@ module mch_fft (
   assign accept = fft_in_valid & fft_in_ready;
   assign step = can_move & (accept | pad_q | (~win_open_q & ~tagq_empty));
 
+  // Step enable copies, one per stage. The step enables every register of the pipeline, so
+  // each stage forms it from its own copies of the window and output state instead of
+  // sharing one net from a single register. Synthesis must keep the copies apart.
+  localparam integer STEP_COPIES = MCH_FFT_STAGES;
+
+  (* keep = "true" *)reg  [STEP_COPIES-1:0] dup_open_q;
+  (* keep = "true" *)reg  [STEP_COPIES-1:0] dup_pad_q;
+  (* keep = "true" *)reg  [STEP_COPIES-1:0] dup_out_valid_q;
+  wire [STEP_COPIES-1:0] step_copy;
+  wire [STEP_COPIES-1:0] copy_can_move;
+  wire [STEP_COPIES-1:0] copy_accept;
+
+  assign copy_can_move = ~dup_out_valid_q | {STEP_COPIES{fft_out_ready}};
+  assign copy_accept = {STEP_COPIES{fft_in_valid & rst_n & ~tagq_full}} & copy_can_move & ~dup_pad_q |
+      {STEP_COPIES{fft_in_valid & rst_n}} & copy_can_move & ~dup_pad_q & dup_open_q;
+  assign step_copy = copy_can_move & (copy_accept | dup_pad_q | (~dup_open_q & {STEP_COPIES{~tagq_empty}}));
+
   // window sequencing and padding
   assign beat_pos = win_open_q ? win_pos_q : {MCH_FFT_POS_W{1'b0}};
   assign beat_mask = win_open_q ? win_mask_q : pos_mask(fft_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
@@ -125,6 +142,20 @@ module mch_fft (
       win_pos_q <= win_pos_q + 1'b1;
       win_open_q <= ~beat_end;
       pad_q <= ~beat_end;
+    end
+  end
+
+  // copies of the window state, same next state as the originals
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dup_open_q <= {STEP_COPIES{1'b0}};
+      dup_pad_q  <= {STEP_COPIES{1'b0}};
+    end else if (accept) begin
+      dup_open_q <= {STEP_COPIES{~beat_end}};
+      dup_pad_q  <= {STEP_COPIES{~beat_end & fft_in_last}};
+    end else if (step && pad_q) begin
+      dup_open_q <= {STEP_COPIES{~beat_end}};
+      dup_pad_q  <= {STEP_COPIES{~beat_end}};
     end
   end
 
@@ -250,7 +281,7 @@ module mch_fft (
       ) u_bf (
           .clk(clk),
           .rst_n(rst_n),
-          .bf_step(step),
+          .bf_step(step_copy[s]),
           .bf_in_valid(stage_valid[s]),
           .bf_in_first(stage_first[s]),
           .bf_in_pos(stage_pos[s]),
@@ -267,7 +298,7 @@ module mch_fft (
         ) u_twiddle (
             .clk(clk),
             .rst_n(rst_n),
-            .tw_step(step),
+            .tw_step(step_copy[s]),
             .tw_in_valid(bf_valid),
             .tw_in_first(bf_first),
             .tw_in_pos(bf_pos),
@@ -314,6 +345,16 @@ module mch_fft (
     end else if (fft_out_ready) begin
       // taken while the pipeline holds for a missing input sample
       out_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dup_out_valid_q <= {STEP_COPIES{1'b0}};
+    end else if (step) begin
+      dup_out_valid_q <= {STEP_COPIES{stage_valid[MCH_FFT_STAGES]}};
+    end else if (fft_out_ready) begin
+      dup_out_valid_q <= {STEP_COPIES{1'b0}};
     end
   end
 
