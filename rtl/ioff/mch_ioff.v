@@ -53,6 +53,8 @@ module mch_ioff (
   output wire [MCH_G_W-1:0] ioff_g;
   output wire [MCH_FLAGS_W-1:0] ioff_g_flags;
 
+  localparam [MCH_NLOG2_W-1:0] NLOG2_MAX = MCH_NLOG2_MAX[MCH_NLOG2_W-1:0];
+
   integer c;
 
   // beat decode
@@ -61,8 +63,8 @@ module mch_ioff (
   wire in_bad = ioff_in_tag[MCH_TAG_BAD_BIT];
   wire in_short = (in_kind == MCH_KIND_SHORT);
   wire in_full = (in_kind == MCH_KIND_FULL);
-  wire in_grid_bin = (ioff_in_bin[1:0] == 2'd0);
-  wire [MCH_GRID_W-1:0] in_grid = ioff_in_bin[MCH_BIN_W-1:2];
+  wire in_grid_bin = (ioff_in_bin[MCH_IOFF_GRID_SHIFT-1:0] == {MCH_IOFF_GRID_SHIFT{1'b0}});
+  wire [MCH_GRID_W-1:0] in_grid = ioff_in_bin[MCH_BIN_W-1:MCH_IOFF_GRID_SHIFT];
 
   wire short_write = ioff_in_take & in_short & ~in_bad & in_grid_bin;
   wire full_grid = ioff_in_take & in_full & ~in_bad & in_grid_bin;
@@ -74,7 +76,7 @@ module mch_ioff (
   // search can decide as soon as the last of them is in. This puts g ahead of
   // the window's end and so ahead of every data symbol of the burst.
   wire [MCH_NLOG2_W-1:0] in_nlog2 = ioff_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
-  wire [MCH_GRID_W-1:0] grid_final = MCH_IOFF_GRID_FULL >> (4'd12 - in_nlog2);
+  wire [MCH_GRID_W-1:0] grid_final = MCH_IOFF_GRID_FULL >> (NLOG2_MAX - in_nlog2);
   reg [MCH_GRID_W-1:0] grid_count_q;
   wire grid_last = full_grid & ~ioff_in_first & (grid_count_q == grid_final);
 
@@ -104,7 +106,7 @@ module mch_ioff (
   end
 
   // burst context, latched from the short preamble
-  reg short_first_d1_q;
+  reg short_first_dly_q;
   reg tset_q;
   reg [MCH_CHAINS-1:0] mask_q;
   reg [MCH_FRAC_W-1:0] frac_q;
@@ -113,13 +115,13 @@ module mch_ioff (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      short_first_d1_q <= 1'b0;
+      short_first_dly_q <= 1'b0;
       tset_q <= 1'b0;
       mask_q <= {MCH_CHAINS{1'b0}};
       frac_q <= {MCH_FRAC_W{1'b0}};
     end else begin
-      short_first_d1_q <= short_first;
-      if (short_first_d1_q) begin
+      short_first_dly_q <= short_first;
+      if (short_first_dly_q) begin
         tset_q <= ioff_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_TSET_BIT];
         mask_q <= ioff_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
         frac_q <= ioff_ctx_rec[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
@@ -176,154 +178,148 @@ module mch_ioff (
   end
 
   // stage 3: operands
-  reg s3_vld_q;
-  reg [MCH_IOFF_GRID_WORD_W-1:0] s3_y1_q;
-  reg [MCH_IOFF_GRID_WORD_W-1:0] s3_y2_q;
-  reg [MCH_V_W-1:0] s3_v_q;
+  reg vld_s3;
+  reg [MCH_IOFF_GRID_WORD_W-1:0] y1_s3;
+  reg [MCH_IOFF_GRID_WORD_W-1:0] y2_s3;
+  reg [MCH_V_W-1:0] v_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_vld_q <= 1'b0;
+      vld_s3 <= 1'b0;
     end else begin
-      s3_vld_q <= full_vld_q[1];
+      vld_s3 <= full_vld_q[1];
     end
   end
 
   always @(posedge clk) begin
-    s3_y1_q <= grid_rdata;
-    s3_y2_q <= y2_dly_q[2*MCH_IOFF_GRID_WORD_W-1:MCH_IOFF_GRID_WORD_W];
-    s3_v_q  <= ioff_v_data;
+    y1_s3 <= grid_rdata;
+    y2_s3 <= y2_dly_q[2*MCH_IOFF_GRID_WORD_W-1:MCH_IOFF_GRID_WORD_W];
+    v_s3  <= ioff_v_data;
   end
 
   // stage 4: products Y1 * conj(Y2)
-  reg s4_vld_q;
-  reg [MCH_V_W-1:0] s4_v_q;
-  reg signed [2*MCH_FFT_W-1:0] s4_rr_q[0:MCH_CHAINS-1];
-  reg signed [2*MCH_FFT_W-1:0] s4_ii_q[0:MCH_CHAINS-1];
-  reg signed [2*MCH_FFT_W-1:0] s4_ir_q[0:MCH_CHAINS-1];
-  reg signed [2*MCH_FFT_W-1:0] s4_ri_q[0:MCH_CHAINS-1];
+  reg vld_s4;
+  reg [MCH_V_W-1:0] v_s4;
+  reg signed [2*MCH_FFT_W-1:0] rr_s4[0:MCH_CHAINS-1];
+  reg signed [2*MCH_FFT_W-1:0] ii_s4[0:MCH_CHAINS-1];
+  reg signed [2*MCH_FFT_W-1:0] ir_s4[0:MCH_CHAINS-1];
+  reg signed [2*MCH_FFT_W-1:0] ri_s4[0:MCH_CHAINS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_vld_q <= 1'b0;
+      vld_s4 <= 1'b0;
     end else begin
-      s4_vld_q <= s3_vld_q;
+      vld_s4 <= vld_s3;
     end
   end
 
   always @(posedge clk) begin
-    s4_v_q <= s3_v_q;
+    v_s4 <= v_s3;
     for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      s4_rr_q[c] <= $signed(
-          s3_y1_q[c*MCH_CPLX_W+:MCH_FFT_W]
+      rr_s4[c] <= $signed(y1_s3[c*MCH_CPLX_W+:MCH_FFT_W]) * $signed(y2_s3[c*MCH_CPLX_W+:MCH_FFT_W]);
+      ii_s4[c] <= $signed(
+          y1_s3[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
       ) * $signed(
-          s3_y2_q[c*MCH_CPLX_W+:MCH_FFT_W]
+          y2_s3[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
       );
-      s4_ii_q[c] <= $signed(
-          s3_y1_q[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+      ir_s4[c] <= $signed(
+          y1_s3[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
       ) * $signed(
-          s3_y2_q[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+          y2_s3[c*MCH_CPLX_W+:MCH_FFT_W]
       );
-      s4_ir_q[c] <= $signed(
-          s3_y1_q[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+      ri_s4[c] <= $signed(
+          y1_s3[c*MCH_CPLX_W+:MCH_FFT_W]
       ) * $signed(
-          s3_y2_q[c*MCH_CPLX_W+:MCH_FFT_W]
-      );
-      s4_ri_q[c] <= $signed(
-          s3_y1_q[c*MCH_CPLX_W+:MCH_FFT_W]
-      ) * $signed(
-          s3_y2_q[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+          y2_s3[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
       );
     end
   end
 
   // stage 5: per-chain products, masked
-  reg s5_vld_q;
-  reg [MCH_V_W-1:0] s5_v_q;
-  reg signed [MCH_IOFF_PROD_W-1:0] s5_re_q[0:MCH_CHAINS-1];
-  reg signed [MCH_IOFF_PROD_W-1:0] s5_im_q[0:MCH_CHAINS-1];
+  reg vld_s5;
+  reg [MCH_V_W-1:0] v_s5;
+  reg signed [MCH_IOFF_PROD_W-1:0] re_s5[0:MCH_CHAINS-1];
+  reg signed [MCH_IOFF_PROD_W-1:0] im_s5[0:MCH_CHAINS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s5_vld_q <= 1'b0;
+      vld_s5 <= 1'b0;
     end else begin
-      s5_vld_q <= s4_vld_q;
+      vld_s5 <= vld_s4;
     end
   end
 
   always @(posedge clk) begin
-    s5_v_q <= s4_v_q;
+    v_s5 <= v_s4;
     for (c = 0; c < MCH_CHAINS; c = c + 1) begin
       if (mask_q[c]) begin
-        s5_re_q[c] <= {s4_rr_q[c][2*MCH_FFT_W-1], s4_rr_q[c]} +
-            {s4_ii_q[c][2*MCH_FFT_W-1], s4_ii_q[c]};
-        s5_im_q[c] <= {s4_ir_q[c][2*MCH_FFT_W-1], s4_ir_q[c]} -
-            {s4_ri_q[c][2*MCH_FFT_W-1], s4_ri_q[c]};
+        re_s5[c] <= {rr_s4[c][2*MCH_FFT_W-1], rr_s4[c]} + {ii_s4[c][2*MCH_FFT_W-1], ii_s4[c]};
+        im_s5[c] <= {ir_s4[c][2*MCH_FFT_W-1], ir_s4[c]} - {ri_s4[c][2*MCH_FFT_W-1], ri_s4[c]};
       end else begin
-        s5_re_q[c] <= {MCH_IOFF_PROD_W{1'b0}};
-        s5_im_q[c] <= {MCH_IOFF_PROD_W{1'b0}};
+        re_s5[c] <= {MCH_IOFF_PROD_W{1'b0}};
+        im_s5[c] <= {MCH_IOFF_PROD_W{1'b0}};
       end
     end
   end
 
   // stage 6: chain pairs
-  reg s6_vld_q;
-  reg [MCH_V_W-1:0] s6_v_q;
-  reg signed [MCH_IOFF_PAIR_W-1:0] s6_re0_q;
-  reg signed [MCH_IOFF_PAIR_W-1:0] s6_re1_q;
-  reg signed [MCH_IOFF_PAIR_W-1:0] s6_im0_q;
-  reg signed [MCH_IOFF_PAIR_W-1:0] s6_im1_q;
+  reg vld_s6;
+  reg [MCH_V_W-1:0] v_s6;
+  reg signed [MCH_IOFF_PAIR_W-1:0] re0_s6;
+  reg signed [MCH_IOFF_PAIR_W-1:0] re1_s6;
+  reg signed [MCH_IOFF_PAIR_W-1:0] im0_s6;
+  reg signed [MCH_IOFF_PAIR_W-1:0] im1_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s6_vld_q <= 1'b0;
+      vld_s6 <= 1'b0;
     end else begin
-      s6_vld_q <= s5_vld_q;
+      vld_s6 <= vld_s5;
     end
   end
 
   always @(posedge clk) begin
-    s6_v_q <= s5_v_q;
-    s6_re0_q <= {{2{s5_re_q[0][MCH_IOFF_PROD_W-1]}}, s5_re_q[0]} +
-        {{2{s5_re_q[1][MCH_IOFF_PROD_W-1]}}, s5_re_q[1]};
-    s6_re1_q <= {{2{s5_re_q[2][MCH_IOFF_PROD_W-1]}}, s5_re_q[2]} +
-        {{2{s5_re_q[3][MCH_IOFF_PROD_W-1]}}, s5_re_q[3]};
-    s6_im0_q <= {{2{s5_im_q[0][MCH_IOFF_PROD_W-1]}}, s5_im_q[0]} +
-        {{2{s5_im_q[1][MCH_IOFF_PROD_W-1]}}, s5_im_q[1]};
-    s6_im1_q <= {{2{s5_im_q[2][MCH_IOFF_PROD_W-1]}}, s5_im_q[2]} +
-        {{2{s5_im_q[3][MCH_IOFF_PROD_W-1]}}, s5_im_q[3]};
+    v_s6 <= v_s5;
+    re0_s6 <= {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {re_s5[0][MCH_IOFF_PROD_W-1]}}, re_s5[0]} +
+        {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {re_s5[1][MCH_IOFF_PROD_W-1]}}, re_s5[1]};
+    re1_s6 <= {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {re_s5[2][MCH_IOFF_PROD_W-1]}}, re_s5[2]} +
+        {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {re_s5[3][MCH_IOFF_PROD_W-1]}}, re_s5[3]};
+    im0_s6 <= {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {im_s5[0][MCH_IOFF_PROD_W-1]}}, im_s5[0]} +
+        {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {im_s5[1][MCH_IOFF_PROD_W-1]}}, im_s5[1]};
+    im1_s6 <= {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {im_s5[2][MCH_IOFF_PROD_W-1]}}, im_s5[2]} +
+        {{(MCH_IOFF_PAIR_W - MCH_IOFF_PROD_W) {im_s5[3][MCH_IOFF_PROD_W-1]}}, im_s5[3]};
   end
 
   // stage 7: Z = sum >> 6
-  reg s7_vld_q;
-  reg [MCH_V_W-1:0] s7_v_q;
-  reg signed [MCH_IOFF_Z_W-1:0] s7_zre_q;
-  reg signed [MCH_IOFF_Z_W-1:0] s7_zim_q;
+  reg vld_s7;
+  reg [MCH_V_W-1:0] v_s7;
+  reg signed [MCH_IOFF_Z_W-1:0] zre_s7;
+  reg signed [MCH_IOFF_Z_W-1:0] zim_s7;
   // The low bits fall away in the shift to 29 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MCH_IOFF_PAIR_W-1:0] zre_full = s6_re0_q + s6_re1_q;
-  wire signed [MCH_IOFF_PAIR_W-1:0] zim_full = s6_im0_q + s6_im1_q;
+  wire signed [MCH_IOFF_PAIR_W-1:0] zre_full = re0_s6 + re1_s6;
+  wire signed [MCH_IOFF_PAIR_W-1:0] zim_full = im0_s6 + im1_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s7_vld_q <= 1'b0;
+      vld_s7 <= 1'b0;
     end else begin
-      s7_vld_q <= s6_vld_q;
+      vld_s7 <= vld_s6;
     end
   end
 
   always @(posedge clk) begin
-    s7_v_q   <= s6_v_q;
-    s7_zre_q <= zre_full[MCH_IOFF_PAIR_W-1:MCH_IOFF_Z_SHIFT];
-    s7_zim_q <= zim_full[MCH_IOFF_PAIR_W-1:MCH_IOFF_Z_SHIFT];
+    v_s7   <= v_s6;
+    zre_s7 <= zre_full[MCH_IOFF_PAIR_W-1:MCH_IOFF_Z_SHIFT];
+    zim_s7 <= zim_full[MCH_IOFF_PAIR_W-1:MCH_IOFF_Z_SHIFT];
   end
 
   // hypotheses B(g) += Z * conj(j^code)
   reg signed [MCH_IOFF_ACC_W-1:0] acc_re_q[0:MCH_IOFF_HYP-1];
   reg signed [MCH_IOFF_ACC_W-1:0] acc_im_q[0:MCH_IOFF_HYP-1];
-  wire [MCH_IOFF_Z_W-1:0] neg_zre = ~s7_zre_q + 1'b1;
-  wire [MCH_IOFF_Z_W-1:0] neg_zim = ~s7_zim_q + 1'b1;
+  wire [MCH_IOFF_Z_W-1:0] neg_zre = ~zre_s7 + 1'b1;
+  wire [MCH_IOFF_Z_W-1:0] neg_zim = ~zim_s7 + 1'b1;
 
   genvar hyp;
   generate
@@ -332,22 +328,22 @@ module mch_ioff (
       reg [MCH_IOFF_Z_W-1:0] rot_im;
 
       always @(*) begin
-        case (s7_v_q[2*hyp+:2])
-          2'd0: begin
-            rot_re = s7_zre_q;
-            rot_im = s7_zim_q;
+        case (v_s7[MCH_IOFF_CODE_W*hyp+:MCH_IOFF_CODE_W])
+          MCH_IOFF_TURN_0: begin
+            rot_re = zre_s7;
+            rot_im = zim_s7;
           end
-          2'd1: begin
-            rot_re = s7_zim_q;
+          MCH_IOFF_TURN_1: begin
+            rot_re = zim_s7;
             rot_im = neg_zre;
           end
-          2'd2: begin
+          MCH_IOFF_TURN_2: begin
             rot_re = neg_zre;
             rot_im = neg_zim;
           end
           default: begin
             rot_re = neg_zim;
-            rot_im = s7_zre_q;
+            rot_im = zre_s7;
           end
         endcase
       end
@@ -359,7 +355,7 @@ module mch_ioff (
         end else if (full_first) begin
           acc_re_q[hyp] <= {MCH_IOFF_ACC_W{1'b0}};
           acc_im_q[hyp] <= {MCH_IOFF_ACC_W{1'b0}};
-        end else if (s7_vld_q) begin
+        end else if (vld_s7) begin
           acc_re_q[hyp] <= acc_re_q[hyp] +
               {{(MCH_IOFF_ACC_W - MCH_IOFF_Z_W) {rot_re[MCH_IOFF_Z_W-1]}}, rot_re};
           acc_im_q[hyp] <= acc_im_q[hyp] +
@@ -372,20 +368,20 @@ module mch_ioff (
   // argmax scan, one hypothesis a cycle
   reg scan_run_q;
   reg [MCH_IOFF_HYP_W-1:0] scan_idx_q;
-  reg sa_vld_q;
-  reg sa_last_q;
-  reg [MCH_IOFF_HYP_W-1:0] sa_idx_q;
-  reg signed [MCH_IOFF_ACC_W-1:0] sa_re_q;
-  reg signed [MCH_IOFF_ACC_W-1:0] sa_im_q;
-  reg sb_vld_q;
-  reg sb_last_q;
-  reg [MCH_IOFF_HYP_W-1:0] sb_idx_q;
-  reg [MCH_IOFF_ACC_W-1:0] sb_are_q;
-  reg [MCH_IOFF_ACC_W-1:0] sb_aim_q;
-  reg sc_vld_q;
-  reg sc_last_q;
-  reg [MCH_IOFF_HYP_W-1:0] sc_idx_q;
-  reg [MCH_IOFF_MET_W-1:0] sc_met_q;
+  reg scan_vld_s1;
+  reg scan_last_s1;
+  reg [MCH_IOFF_HYP_W-1:0] scan_idx_s1;
+  reg signed [MCH_IOFF_ACC_W-1:0] scan_re_s1;
+  reg signed [MCH_IOFF_ACC_W-1:0] scan_im_s1;
+  reg scan_vld_s2;
+  reg scan_last_s2;
+  reg [MCH_IOFF_HYP_W-1:0] scan_idx_s2;
+  reg [MCH_IOFF_ACC_W-1:0] scan_are_s2;
+  reg [MCH_IOFF_ACC_W-1:0] scan_aim_s2;
+  reg scan_vld_s3;
+  reg scan_last_s3;
+  reg [MCH_IOFF_HYP_W-1:0] scan_idx_s3;
+  reg [MCH_IOFF_MET_W-1:0] scan_met_s3;
   reg [MCH_IOFF_MET_W-1:0] best_met_q;
   reg [MCH_IOFF_HYP_W-1:0] best_idx_q;
   reg best_any_q;
@@ -406,35 +402,35 @@ module mch_ioff (
       end
     end
   end
-  wire [MCH_IOFF_ACC_W-1:0] abs_re = sa_re_q[MCH_IOFF_ACC_W-1] ? (~sa_re_q + 1'b1) : sa_re_q;
-  wire [MCH_IOFF_ACC_W-1:0] abs_im = sa_im_q[MCH_IOFF_ACC_W-1] ? (~sa_im_q + 1'b1) : sa_im_q;
-  wire re_big = (sb_are_q >= sb_aim_q);
-  wire [MCH_IOFF_ACC_W-1:0] met_max = re_big ? sb_are_q : sb_aim_q;
-  wire [MCH_IOFF_ACC_W-2:0] met_half = re_big ? sb_aim_q[MCH_IOFF_ACC_W-1:1] : sb_are_q[MCH_IOFF_ACC_W-1:1];
-  wire take_best = sc_vld_q & (~best_any_q | (sc_met_q > best_met_q));
+  wire [MCH_IOFF_ACC_W-1:0] abs_re = scan_re_s1[MCH_IOFF_ACC_W-1] ? (~scan_re_s1 + 1'b1) : scan_re_s1;
+  wire [MCH_IOFF_ACC_W-1:0] abs_im = scan_im_s1[MCH_IOFF_ACC_W-1] ? (~scan_im_s1 + 1'b1) : scan_im_s1;
+  wire re_big = (scan_are_s2 >= scan_aim_s2);
+  wire [MCH_IOFF_ACC_W-1:0] met_max = re_big ? scan_are_s2 : scan_aim_s2;
+  wire [MCH_IOFF_ACC_W-2:0] met_half = re_big ? scan_aim_s2[MCH_IOFF_ACC_W-1:1] : scan_are_s2[MCH_IOFF_ACC_W-1:1];
+  wire take_best = scan_vld_s3 & (~best_any_q | (scan_met_s3 > best_met_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_run_q <= 1'b0;
-      scan_idx_q <= {MCH_IOFF_HYP_W{1'b0}};
-      sa_vld_q   <= 1'b0;
-      sa_last_q  <= 1'b0;
-      sa_idx_q   <= {MCH_IOFF_HYP_W{1'b0}};
-      sa_re_q    <= {MCH_IOFF_ACC_W{1'b0}};
-      sa_im_q    <= {MCH_IOFF_ACC_W{1'b0}};
-      sb_vld_q   <= 1'b0;
-      sb_last_q  <= 1'b0;
-      sb_idx_q   <= {MCH_IOFF_HYP_W{1'b0}};
-      sb_are_q   <= {MCH_IOFF_ACC_W{1'b0}};
-      sb_aim_q   <= {MCH_IOFF_ACC_W{1'b0}};
-      sc_vld_q   <= 1'b0;
-      sc_last_q  <= 1'b0;
-      sc_idx_q   <= {MCH_IOFF_HYP_W{1'b0}};
-      sc_met_q   <= {MCH_IOFF_MET_W{1'b0}};
-      best_met_q <= {MCH_IOFF_MET_W{1'b0}};
-      best_idx_q <= {MCH_IOFF_HYP_W{1'b0}};
-      best_any_q <= 1'b0;
-      done_q     <= 1'b0;
+      scan_run_q   <= 1'b0;
+      scan_idx_q   <= {MCH_IOFF_HYP_W{1'b0}};
+      scan_vld_s1  <= 1'b0;
+      scan_last_s1 <= 1'b0;
+      scan_idx_s1  <= {MCH_IOFF_HYP_W{1'b0}};
+      scan_re_s1   <= {MCH_IOFF_ACC_W{1'b0}};
+      scan_im_s1   <= {MCH_IOFF_ACC_W{1'b0}};
+      scan_vld_s2  <= 1'b0;
+      scan_last_s2 <= 1'b0;
+      scan_idx_s2  <= {MCH_IOFF_HYP_W{1'b0}};
+      scan_are_s2  <= {MCH_IOFF_ACC_W{1'b0}};
+      scan_aim_s2  <= {MCH_IOFF_ACC_W{1'b0}};
+      scan_vld_s3  <= 1'b0;
+      scan_last_s3 <= 1'b0;
+      scan_idx_s3  <= {MCH_IOFF_HYP_W{1'b0}};
+      scan_met_s3  <= {MCH_IOFF_MET_W{1'b0}};
+      best_met_q   <= {MCH_IOFF_MET_W{1'b0}};
+      best_idx_q   <= {MCH_IOFF_HYP_W{1'b0}};
+      best_any_q   <= 1'b0;
+      done_q       <= 1'b0;
     end else begin
       if (scan_start) begin
         scan_run_q <= 1'b1;
@@ -446,39 +442,43 @@ module mch_ioff (
         scan_idx_q <= scan_idx_q + 1'b1;
       end
 
-      sa_vld_q  <= scan_run_q;
-      sa_last_q <= scan_run_q & (scan_idx_q == MCH_IOFF_HYP_LAST);
-      sa_idx_q  <= scan_idx_q;
-      sa_re_q   <= scan_re;
-      sa_im_q   <= scan_im;
+      scan_vld_s1  <= scan_run_q;
+      scan_last_s1 <= scan_run_q & (scan_idx_q == MCH_IOFF_HYP_LAST);
+      scan_idx_s1  <= scan_idx_q;
+      scan_re_s1   <= scan_re;
+      scan_im_s1   <= scan_im;
 
-      sb_vld_q  <= sa_vld_q;
-      sb_last_q <= sa_last_q;
-      sb_idx_q  <= sa_idx_q;
-      sb_are_q  <= abs_re;
-      sb_aim_q  <= abs_im;
+      scan_vld_s2  <= scan_vld_s1;
+      scan_last_s2 <= scan_last_s1;
+      scan_idx_s2  <= scan_idx_s1;
+      scan_are_s2  <= abs_re;
+      scan_aim_s2  <= abs_im;
 
-      sc_vld_q  <= sb_vld_q;
-      sc_last_q <= sb_last_q;
-      sc_idx_q  <= sb_idx_q;
-      sc_met_q  <= {1'b0, met_max} + {2'b00, met_half};
+      scan_vld_s3  <= scan_vld_s2;
+      scan_last_s3 <= scan_last_s2;
+      scan_idx_s3  <= scan_idx_s2;
+      scan_met_s3  <= {1'b0, met_max} + {2'b00, met_half};
 
       if (scan_start) begin
         best_any_q <= 1'b0;
       end else if (take_best) begin
         best_any_q <= 1'b1;
-        best_met_q <= sc_met_q;
-        best_idx_q <= sc_idx_q;
+        best_met_q <= scan_met_s3;
+        best_idx_q <= scan_idx_s3;
       end
-      done_q <= sc_vld_q & sc_last_q;
+      done_q <= scan_vld_s3 & scan_last_s3;
     end
   end
 
   // result
   wire [MCH_G_W-1:0] g_value = best_idx_q - MCH_IOFF_G_BIAS;
-  wire signed [MCH_FRAC_W+4:0] frac_ext = {{5{frac_q[MCH_FRAC_W-1]}}, frac_q};
-  wire signed [MCH_FRAC_W+4:0] g_ext = {g_value[MCH_G_W-1], g_value, 15'd0};
-  wire signed [MCH_FRAC_W+4:0] total = frac_ext + g_ext;
+  wire signed [MCH_IOFF_TOTAL_W-1:0] frac_ext = {
+    {(MCH_IOFF_TOTAL_W - MCH_FRAC_W) {frac_q[MCH_FRAC_W-1]}}, frac_q
+  };
+  wire signed [MCH_IOFF_TOTAL_W-1:0] g_ext = {
+    g_value[MCH_G_W-1], g_value, {MCH_IOFF_G_SHIFT{1'b0}}
+  };
+  wire signed [MCH_IOFF_TOTAL_W-1:0] total = frac_ext + g_ext;
   wire g_edge = (best_idx_q == {MCH_IOFF_HYP_W{1'b0}}) | (best_idx_q == MCH_IOFF_HYP_LAST);
   wire out_range = (total > MCH_IOFF_OFFSET_HIGH) | (total < MCH_IOFF_OFFSET_LOW);
 
