@@ -52,6 +52,7 @@ module mch_core (
   parameter SYNC_ONLY = 0;
 
   `include "mch_all.vh"
+  `include "mch_track.vh"
 
   input wire clk;
   input wire rst_n;
@@ -236,7 +237,14 @@ module mch_core (
   assign fork_ready[FORK_CHEST] = chest_in_ready;
   assign fork_ready[FORK_TRACK] = track_in_ready;
 
-  // reorder
+  // reorder and the pilot walk
+  wire reo_head_valid;
+  wire [MCH_TAG_W-1:0] reo_head_tag;
+  wire track_walk_valid;
+  wire [MCH_BIN_W-1:0] track_walk_bin;
+  wire track_walk_pop;
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] reo_walk_data;
+  wire track_credit;
   wire reo_out_ready;
   wire reo_out_valid;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] reo_out_data;
@@ -298,7 +306,6 @@ module mch_core (
   wire chest_cy_first;
   wire chest_cy_last;
   wire [MCH_TAG_W-1:0] chest_cy_tag;
-  reg chest_cy_done_q;
   wire track_cy_valid;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_cy_data;
   wire [MCH_BIN_W-1:0] track_cy_bin;
@@ -714,8 +721,13 @@ module mch_core (
       .reo_g_valid(ioff_g_valid),
       .reo_g_ctx(ioff_g_ctx),
       .reo_g(ioff_g),
-      .reo_go_valid(chest_go_valid),
-      .reo_go_ctx(chest_go_ctx),
+      .reo_head_valid(reo_head_valid),
+      .reo_head_tag(reo_head_tag),
+      .reo_walk_valid(track_walk_valid),
+      .reo_walk_bin(track_walk_bin),
+      .reo_walk_pop(track_walk_pop),
+      .reo_walk_data(reo_walk_data),
+      .reo_credit(track_credit),
       .reo_ctx_id(reo_ctx_id),
       .reo_ctx_rec(ctx_rd_rec[MCH_CTXP_REORDER*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .reo_out_valid(reo_out_valid),
@@ -889,14 +901,62 @@ module mch_core (
       })
   );
 
-  // Tracking's snapshot lag counts from the channel estimator's take of a data symbol's last
-  // bin, not from the skid stage's, because the snapshot writes follow that take.
+  // Snapshot-done pulses. The channel estimator writes the snapshots of data symbols 0 and 1
+  // before its go pulse, and those of symbol j + 2 within three cycles of taking symbol j's
+  // last bin, whatever its output does. The pulse for j + 2 is sent SNAP_LAG cycles after that
+  // take, and a go that meets it waits one cycle.
+  localparam integer SNAP_LAG = MCH_TRK_SNAP_LAG;
+  localparam integer DONE_W = 1 + MCH_CTX_W + MCH_SYM_W;
+
+  reg [DONE_W-1:0] done_line_q[0:SNAP_LAG-1];
+  reg go_pend_q;
+  reg [MCH_CTX_W-1:0] go_ctx_q;
+  reg sdone_valid_q;
+  reg [MCH_CTX_W-1:0] sdone_ctx_q;
+  reg [MCH_SYM_W-1:0] sdone_sym_q;
+  wire [DONE_W-1:0] done_entry;
+  wire done_out_valid;
+  wire go_now;
+  wire [MCH_CTX_W-1:0] go_now_ctx;
+  integer lag;
+
+  assign done_entry = {
+    chest_cy_valid & chest_cy_ready & chest_cy_last &
+        (chest_cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA) & ~chest_cy_tag[MCH_TAG_BAD_BIT],
+    chest_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W],
+    chest_cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] + {{(MCH_SYM_W - 2) {1'b0}}, 2'd2}
+  };
+  assign done_out_valid = done_line_q[SNAP_LAG-1][DONE_W-1];
+  assign go_now = go_pend_q | chest_go_valid;
+  assign go_now_ctx = go_pend_q ? go_ctx_q : chest_go_ctx;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chest_cy_done_q <= 1'b0;
+      for (lag = 0; lag < SNAP_LAG; lag = lag + 1) begin
+        done_line_q[lag] <= {DONE_W{1'b0}};
+      end
+      go_pend_q <= 1'b0;
+      go_ctx_q <= {MCH_CTX_W{1'b0}};
+      sdone_valid_q <= 1'b0;
+      sdone_ctx_q <= {MCH_CTX_W{1'b0}};
+      sdone_sym_q <= {MCH_SYM_W{1'b0}};
     end else begin
-      chest_cy_done_q <= chest_cy_valid & chest_cy_ready & chest_cy_last &
-          (chest_cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
+      done_line_q[0] <= done_entry;
+      for (lag = 1; lag < SNAP_LAG; lag = lag + 1) begin
+        done_line_q[lag] <= done_line_q[lag-1];
+      end
+      go_pend_q <= go_now & done_out_valid;
+      if (chest_go_valid) begin
+        go_ctx_q <= chest_go_ctx;
+      end
+      sdone_valid_q <= done_out_valid | go_now;
+      if (done_out_valid) begin
+        sdone_ctx_q <= done_line_q[SNAP_LAG-1][MCH_SYM_W+:MCH_CTX_W];
+        sdone_sym_q <= done_line_q[SNAP_LAG-1][0+:MCH_SYM_W];
+      end else if (go_now) begin
+        sdone_ctx_q <= go_now_ctx;
+        sdone_sym_q <= {{(MCH_SYM_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -906,8 +966,6 @@ module mch_core (
       .rst_n(rst_n),
       .track_in_take(fork_valid[FORK_TRACK] & track_in_ready),
       .track_in_ready(track_in_ready),
-      .track_in_data(fork_data[FORK_TRACK]),
-      .track_in_bin(fork_bin[FORK_TRACK]),
       .track_in_first(fork_first[FORK_TRACK]),
       .track_in_last(fork_last[FORK_TRACK]),
       .track_in_tag(fork_tag[FORK_TRACK]),
@@ -918,12 +976,19 @@ module mch_core (
       .track_nat_first(track_nat_first),
       .track_nat_last(track_nat_last),
       .track_nat_tag(track_nat_tag),
-      .track_cy_done(chest_cy_done_q),
+      .track_head_valid(reo_head_valid),
+      .track_head_tag(reo_head_tag),
+      .track_walk_valid(track_walk_valid),
+      .track_walk_bin(track_walk_bin),
+      .track_walk_pop(track_walk_pop),
+      .track_walk_data(reo_walk_data),
+      .track_credit(track_credit),
+      .track_sdone_valid(sdone_valid_q),
+      .track_sdone_ctx(sdone_ctx_q),
+      .track_sdone_sym(sdone_sym_q),
       .track_g_valid(ioff_g_valid),
       .track_g_ctx(ioff_g_ctx),
       .track_g(ioff_g),
-      .track_go_valid(chest_go_valid),
-      .track_go_ctx(chest_go_ctx),
       .track_pn_set(track_pn_set),
       .track_pn_addr(track_pn_addr),
       .track_pn_data(ctrl_track_pn_data),

@@ -1,8 +1,9 @@
-// Reorder buffer: data symbols go from the FFT's bit-reversed order to natural order.
-// Three banks are written in rotation at each beat's natural bin and read out in the
-// same rotation, output bin k from address (k + 4g) mod N. A burst's symbols are read
-// only after its channel pass (go). A bad window is not stored and leaves as a single
-// terminator beat in its place in the order.
+// Reorder buffer: data symbols wait here from the FFT until tracking and the channel
+// estimator are done with them. The store is a ring of small single-port blocks, and a symbol
+// takes as many consecutive blocks as its size needs, so the writer, tracking's pilot walk and
+// the natural-order output pass always work on different blocks. The walk reads single bins on
+// request; the output pass starts on an estimate credit from tracking and reads bin k from
+// address (k + 4g) mod N. A bad window takes a record but no block and leaves as one beat.
 module mch_reorder (
     clk,
     rst_n,
@@ -16,8 +17,13 @@ module mch_reorder (
     reo_g_valid,
     reo_g_ctx,
     reo_g,
-    reo_go_valid,
-    reo_go_ctx,
+    reo_head_valid,
+    reo_head_tag,
+    reo_walk_valid,
+    reo_walk_bin,
+    reo_walk_pop,
+    reo_walk_data,
+    reo_credit,
     reo_ctx_id,
     reo_ctx_rec,
     reo_out_valid,
@@ -36,9 +42,16 @@ module mch_reorder (
   localparam integer ENTRY_W = DATA_W + MCH_BIN_W + 2 + MCH_TAG_W;
   localparam [MCH_NLOG2_W-1:0] NLOG2_MIN = MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
   localparam [MCH_NLOG2_W-1:0] NLOG2_MAX = MCH_NLOG2_MAX[MCH_NLOG2_W-1:0];
-  localparam integer LAST_BANK_INDEX = MCH_REO_BANKS - 1;
-  localparam [MCH_REO_BANK_W-1:0] LAST_BANK = LAST_BANK_INDEX[MCH_REO_BANK_W-1:0];
+  localparam integer BLOCK_AW = MCH_NLOG2_MIN;
+  localparam integer SPAN_W = MCH_NLOG2_MAX - MCH_NLOG2_MIN;
+  localparam integer BLOCKS = MCH_REO_BANKS << SPAN_W;
+  localparam integer BLOCK_W = $clog2(BLOCKS);
+  localparam integer REC_AW = BLOCK_W;
+  localparam integer RECS = 1 << REC_AW;
+  localparam integer COUNT_W = BLOCK_W + 1;
+  localparam [COUNT_W-1:0] BLOCK_COUNT = BLOCKS[COUNT_W-1:0];
   localparam [MCH_REO_FIFO_AW:0] FIFO_DEPTH = MCH_REO_FIFO_DEPTH[MCH_REO_FIFO_AW:0];
+  localparam integer PIPE = MCH_RAM_LAT + 2;
 
   input wire clk;
   input wire rst_n;
@@ -52,11 +65,16 @@ module mch_reorder (
   input wire reo_g_valid;
   input wire [MCH_CTX_W-1:0] reo_g_ctx;
   input wire [MCH_G_W-1:0] reo_g;
-  input wire reo_go_valid;
-  input wire [MCH_CTX_W-1:0] reo_go_ctx;
+  output wire reo_head_valid;
+  output wire [MCH_TAG_W-1:0] reo_head_tag;
+  input wire reo_walk_valid;
+  input wire [MCH_BIN_W-1:0] reo_walk_bin;
+  input wire reo_walk_pop;
+  output wire [DATA_W-1:0] reo_walk_data;
+  input wire reo_credit;
   output wire [MCH_CTX_W-1:0] reo_ctx_id;
-  // The record is not needed: the size and the symbol flags come with the tag, and g
-  // and the release come on their own strobes.
+  // The record is not needed: the size and the symbol flags come with the tag, and g comes
+  // on its own strobe.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_CTX_REC_W-1:0] reo_ctx_rec;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -68,297 +86,398 @@ module mch_reorder (
   output wire reo_out_last;
   output wire [MCH_TAG_W-1:0] reo_out_tag;
 
-  function [MCH_BIN_W-1:0] bin_mask;
+  function [MCH_NLOG2_W-1:0] clamp_nlog2;
     input [MCH_NLOG2_W-1:0] nlog2;
-    reg [MCH_NLOG2_W-1:0] clamped;
     begin
       if (nlog2 < NLOG2_MIN) begin
-        clamped = NLOG2_MIN;
+        clamp_nlog2 = NLOG2_MIN;
       end else if (nlog2 > NLOG2_MAX) begin
-        clamped = NLOG2_MAX;
+        clamp_nlog2 = NLOG2_MAX;
       end else begin
-        clamped = nlog2;
+        clamp_nlog2 = nlog2;
       end
-      bin_mask = ~({MCH_BIN_W{1'b1}} << clamped);
     end
   endfunction
 
-  function [MCH_REO_BANK_W-1:0] next_bank;
-    input [MCH_REO_BANK_W-1:0] bank;
+  function [MCH_BIN_W-1:0] bin_mask;
+    input [MCH_NLOG2_W-1:0] nlog2;
     begin
-      next_bank = (bank == LAST_BANK) ? {MCH_REO_BANK_W{1'b0}} : bank + 1'b1;
+      bin_mask = ~({MCH_BIN_W{1'b1}} << clamp_nlog2(nlog2));
     end
   endfunction
 
-  // bank states and tags; the arrays are read through loops over the banks so that a
-  // two-bit index never reads past the third entry
-  reg [1:0] bank_state_q[0:MCH_REO_BANKS-1];
-  reg [MCH_TAG_W-1:0] bank_tag_q[0:MCH_REO_BANKS-1];
-  reg [MCH_REO_BANK_W-1:0] wr_bank_q;
-  reg [MCH_REO_BANK_W-1:0] rd_bank_q;
+  function [COUNT_W-1:0] block_span;
+    input [MCH_NLOG2_W-1:0] nlog2;
+    begin
+      block_span = {{(COUNT_W - 1) {1'b0}}, 1'b1} << (clamp_nlog2(nlog2) - NLOG2_MIN);
+    end
+  endfunction
 
-  // per-context g and release
+  // block number modulo the ring size
+  function [BLOCK_W-1:0] ring_add;
+    input [BLOCK_W-1:0] base;
+    input [COUNT_W-1:0] step;
+    reg [COUNT_W:0] sum;
+    begin
+      sum = {1'b0, base} + {1'b0, step};
+      if (sum >= {1'b0, BLOCK_COUNT}) begin
+        sum = sum - {1'b0, BLOCK_COUNT};
+      end
+      ring_add = sum[BLOCK_W-1:0];
+    end
+  endfunction
+
+  function [COUNT_W-1:0] bin_block;
+    input [SPAN_W-1:0] upper;
+    begin
+      bin_block = {{(COUNT_W - SPAN_W) {1'b0}}, upper};
+    end
+  endfunction
+
+  function [MCH_BIN_W-1:0] g_offset;
+    input [MCH_G_W-1:0] g;
+    begin
+      g_offset = {{(MCH_BIN_W - MCH_G_W - 2) {g[MCH_G_W-1]}}, g, 2'b00};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // symbol records: tag and first block; written, walked and output strictly in order
+  reg [MCH_TAG_W-1:0] rec_tag_q[0:RECS-1];
+  reg [BLOCK_W-1:0] rec_base_q[0:RECS-1];
+  reg [REC_AW:0] wr_rec_q;
+  reg [REC_AW:0] done_rec_q;
+  reg [REC_AW:0] walk_rec_q;
+  reg [REC_AW:0] out_rec_q;
+  reg [REC_AW:0] free_rec_q;
+
+  // block ring
+  reg [BLOCK_W-1:0] alloc_q;
+  reg [COUNT_W-1:0] free_blocks_q;
+
+  // per-context g
   reg [MCH_G_W-1:0] g_table_q[0:MCH_CTX_NUM-1];
-  reg [MCH_CTX_NUM-1:0] go_q;
 
-  reg wr_bank_free;
-  reg head_full;
-  reg [MCH_TAG_W-1:0] head_tag_sel;
-  integer j;
-  integer bank_index;
-
-  always @(*) begin
-    wr_bank_free = 1'b0;
-    head_full = 1'b0;
-    head_tag_sel = bank_tag_q[0];
-    for (j = 0; j < MCH_REO_BANKS; j = j + 1) begin
-      if (wr_bank_q == j[MCH_REO_BANK_W-1:0]) begin
-        wr_bank_free = (bank_state_q[j] == MCH_REO_FREE);
-      end
-      if (rd_bank_q == j[MCH_REO_BANK_W-1:0]) begin
-        head_full = (bank_state_q[j] == MCH_REO_FULL);
-        head_tag_sel = bank_tag_q[j];
-      end
-    end
-  end
-
-  // write side
-  wire in_is_data;
-  wire in_bad;
-  wire wr_take;
-  wire wr_open;
-  reg wr_store_q;
-  reg wr_end_q;
-  reg [MCH_REO_BANK_W-1:0] wr_slot_q;
-  reg [MCH_BIN_W-1:0] wr_addr_q;
-  reg [DATA_W-1:0] wr_data_q;
-
-  assign in_is_data = (reo_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
-  assign in_bad = reo_in_tag[MCH_TAG_BAD_BIT];
-  assign reo_in_ready = ~(in_is_data & reo_in_first) | wr_bank_free;
-  assign wr_take = reo_in_take & in_is_data;
-  assign wr_open = wr_take & reo_in_first;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_bank_q  <= {MCH_REO_BANK_W{1'b0}};
-      wr_store_q <= 1'b0;
-      wr_end_q   <= 1'b0;
-      wr_slot_q  <= {MCH_REO_BANK_W{1'b0}};
-    end else begin
-      wr_store_q <= wr_take & ~in_bad;
-      wr_end_q   <= wr_take & reo_in_last;
-      if (wr_take) begin
-        wr_slot_q <= wr_bank_q;
-      end
-      if (wr_take && reo_in_last) begin
-        wr_bank_q <= next_bank(wr_bank_q);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wr_take) begin
-      wr_addr_q <= reo_in_bin;
-      wr_data_q <= reo_in_data;
-    end
-  end
-
-  // read side
-  wire [MCH_TAG_W-1:0] head_tag;
-  wire [MCH_CTX_W-1:0] head_ctx;
-  wire head_bad;
-  wire head_ready;
-  wire rd_start;
-  wire rd_issue;
-  wire rd_done;
-  wire fifo_room;
-  reg rd_active_q;
-  reg rd_bad_q;
-  reg [MCH_BIN_W-1:0] rd_count_q;
-  reg [MCH_BIN_W-1:0] rd_mask_q;
-  reg [MCH_BIN_W-1:0] rd_offset_q;
-  reg [MCH_TAG_W-1:0] rd_tag_q;
-  wire [MCH_BIN_W-1:0] rd_addr;
-
-  assign head_tag = head_tag_sel;
-  assign head_ctx = head_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  assign head_bad = head_tag[MCH_TAG_BAD_BIT];
-  assign head_ready = head_full & (head_bad | go_q[head_ctx]);
-  assign rd_start = ~rd_active_q & head_ready;
-  assign rd_issue = rd_active_q & fifo_room;
-  assign rd_done = rd_issue & (rd_bad_q | (rd_count_q == rd_mask_q));
-  assign rd_addr = (rd_count_q + rd_offset_q) & rd_mask_q;
-  assign reo_ctx_id = head_full ? head_ctx : {MCH_CTX_W{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_bank_q <= {MCH_REO_BANK_W{1'b0}};
-      rd_active_q <= 1'b0;
-      rd_bad_q <= 1'b0;
-      rd_count_q <= {MCH_BIN_W{1'b0}};
-      rd_mask_q <= {MCH_BIN_W{1'b0}};
-      rd_offset_q <= {MCH_BIN_W{1'b0}};
-    end else if (rd_start) begin
-      rd_active_q <= 1'b1;
-      rd_bad_q <= head_bad;
-      rd_count_q <= {MCH_BIN_W{1'b0}};
-      rd_mask_q <= bin_mask(head_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
-      rd_offset_q <= {
-        {(MCH_BIN_W - MCH_G_W - 2) {g_table_q[head_ctx][MCH_G_W-1]}}, g_table_q[head_ctx], 2'b00
-      };
-    end else if (rd_issue) begin
-      rd_count_q <= rd_count_q + 1'b1;
-      if (rd_done) begin
-        rd_active_q <= 1'b0;
-        rd_bank_q   <= next_bank(rd_bank_q);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_start) begin
-      rd_tag_q <= head_tag;
-    end
-  end
-
-  // bank state updates: open on the first take, FULL after the last write, FREE after
-  // the last read issue
-  genvar b;
-  generate
-    for (b = 0; b < MCH_REO_BANKS; b = b + 1) begin : g_state
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bank_state_q[b] <= MCH_REO_FREE;
-        end else if (wr_open && wr_bank_q == b) begin
-          bank_state_q[b] <= MCH_REO_WRITING;
-        end else if (wr_end_q && wr_slot_q == b) begin
-          bank_state_q[b] <= MCH_REO_FULL;
-        end else if (rd_done && rd_bank_q == b) begin
-          bank_state_q[b] <= MCH_REO_FREE;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (wr_open && wr_bank_q == b) begin
-          bank_tag_q[b] <= reo_in_tag;
-        end
-      end
-    end
-  endgenerate
-
-  // g table and release flags
   always @(posedge clk) begin
     if (reo_g_valid) begin
       g_table_q[reo_g_ctx] <= reo_g;
     end
   end
 
-  genvar k;
-  generate
-    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin : g_release
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          go_q[k] <= 1'b0;
-        end else if (reo_go_valid && reo_go_ctx == k) begin
-          go_q[k] <= 1'b1;
-        end else if (reo_g_valid && reo_g_ctx == k) begin
-          go_q[k] <= 1'b0;
-        end else if (rd_done && rd_tag_q[MCH_TAG_LAST_BIT] &&
-                     rd_tag_q[MCH_TAG_CTX_LSB+:MCH_CTX_W] == k) begin
-          go_q[k] <= 1'b0;
-        end
-      end
-    end
-  endgenerate
+  // ---------------------------------------------------------------------------------------
+  // write side
+  wire in_is_data;
+  wire in_bad;
+  wire [COUNT_W-1:0] in_span;
+  wire [REC_AW:0] rec_used;
+  wire wr_take;
+  wire wr_open;
+  wire wr_grab;
+  wire [BLOCK_W-1:0] beat_base;
+  reg [BLOCK_W-1:0] cur_base_q;
+  reg wr_store_q;
+  reg wr_end_q;
+  reg [BLOCK_W-1:0] wr_block_q;
+  reg [BLOCK_AW-1:0] wr_word_q;
+  reg [DATA_W-1:0] wr_data_q;
+  wire out_done;
+  wire out_free_blocks;
+  reg [COUNT_W-1:0] c_span_q;
 
-  // bank RAMs, one per chain and bank
-  wire [DATA_W-1:0] bank_rdata[0:MCH_REO_BANKS-1];
-
-  generate
-    for (b = 0; b < MCH_REO_BANKS; b = b + 1) begin : g_bank
-      wire bank_write;
-      wire bank_read;
-      genvar c;
-
-      assign bank_write = wr_store_q & (wr_slot_q == b);
-      assign bank_read  = rd_issue & ~rd_bad_q & (rd_bank_q == b);
-
-      for (c = 0; c < MCH_CHAINS; c = c + 1) begin : g_chain
-        mch_ram_sp #(
-            .DEPTH(MCH_NMAX),
-            .WIDTH(MCH_CPLX_W),
-            .AW(MCH_BIN_W)
-        ) u_ram (
-            .clk(clk),
-            .ram_en(bank_write | bank_read),
-            .ram_we(bank_write),
-            .ram_addr(bank_write ? wr_addr_q : rd_addr),
-            .ram_wdata(wr_data_q[c*MCH_CPLX_W+:MCH_CPLX_W]),
-            .ram_rdata(bank_rdata[b][c*MCH_CPLX_W+:MCH_CPLX_W])
-        );
-      end
-    end
-  endgenerate
-
-  // read pipeline: two cycles in the RAM, one for the bank select
-  reg [MCH_REO_RD_LAT-1:0] pipe_valid_q;
-  reg [MCH_REO_RD_LAT-1:0] pipe_bad_q;
-  reg [MCH_REO_RD_LAT-1:0] pipe_first_q;
-  reg [MCH_REO_RD_LAT-1:0] pipe_last_q;
-  reg [MCH_REO_BANK_W-1:0] pipe_bank_q[0:MCH_REO_RD_LAT-1];
-  reg [MCH_BIN_W-1:0] pipe_bin_q[0:MCH_REO_RD_LAT-1];
-  reg [MCH_TAG_W-1:0] pipe_tag_q[0:MCH_REO_RD_LAT-1];
-  reg [DATA_W-1:0] sel_data_q;
-  reg [DATA_W-1:0] read_word;
-
-  always @(*) begin
-    read_word = bank_rdata[0];
-    for (bank_index = 1; bank_index < MCH_REO_BANKS; bank_index = bank_index + 1) begin
-      if (pipe_bank_q[MCH_RAM_LAT-1] == bank_index[MCH_REO_BANK_W-1:0]) begin
-        read_word = bank_rdata[bank_index];
-      end
-    end
-  end
-  wire [MCH_TAG_W-1:0] issue_tag;
-  integer i;
-
-  assign issue_tag = rd_bad_q ? (rd_tag_q | ({{(MCH_TAG_W - 1) {1'b0}}, 1'b1} << MCH_TAG_LAST_BIT))
-                              : rd_tag_q;
+  assign in_is_data = (reo_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
+  assign in_bad = reo_in_tag[MCH_TAG_BAD_BIT];
+  assign in_span = block_span(reo_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
+  assign rec_used = wr_rec_q - free_rec_q;
+  assign reo_in_ready = rst_n & (~(in_is_data & reo_in_first) |
+      ((rec_used != RECS[REC_AW:0]) & (in_bad | (free_blocks_q >= in_span))));
+  assign wr_take = reo_in_take & in_is_data;
+  assign wr_open = wr_take & reo_in_first;
+  assign wr_grab = wr_open & ~in_bad;
+  assign beat_base = reo_in_first ? alloc_q : cur_base_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_valid_q <= {MCH_REO_RD_LAT{1'b0}};
+      wr_rec_q <= {(REC_AW + 1) {1'b0}};
+      done_rec_q <= {(REC_AW + 1) {1'b0}};
+      alloc_q <= {BLOCK_W{1'b0}};
+      free_blocks_q <= BLOCK_COUNT;
+      wr_store_q <= 1'b0;
+      wr_end_q <= 1'b0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[MCH_REO_RD_LAT-2:0], rd_issue};
+      wr_store_q <= wr_take & ~in_bad;
+      wr_end_q   <= wr_take & reo_in_last;
+      if (wr_open) begin
+        wr_rec_q <= wr_rec_q + 1'b1;
+      end
+      if (wr_end_q) begin
+        done_rec_q <= done_rec_q + 1'b1;
+      end
+      if (wr_grab) begin
+        alloc_q <= ring_add(alloc_q, in_span);
+      end
+      free_blocks_q <= free_blocks_q - (wr_grab ? in_span : {COUNT_W{1'b0}}) +
+          (out_free_blocks ? c_span_q : {COUNT_W{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    pipe_bad_q <= {pipe_bad_q[MCH_REO_RD_LAT-2:0], rd_bad_q};
-    pipe_first_q <= {pipe_first_q[MCH_REO_RD_LAT-2:0], rd_count_q == {MCH_BIN_W{1'b0}}};
-    pipe_last_q <= {pipe_last_q[MCH_REO_RD_LAT-2:0], rd_bad_q | (rd_count_q == rd_mask_q)};
-    pipe_bank_q[0] <= rd_bank_q;
-    pipe_bin_q[0] <= rd_count_q;
-    pipe_tag_q[0] <= issue_tag;
-    for (i = 1; i < MCH_REO_RD_LAT; i = i + 1) begin
-      pipe_bank_q[i] <= pipe_bank_q[i-1];
-      pipe_bin_q[i]  <= pipe_bin_q[i-1];
-      pipe_tag_q[i]  <= pipe_tag_q[i-1];
+    if (wr_open) begin
+      rec_tag_q[wr_rec_q[REC_AW-1:0]] <= reo_in_tag;
+      rec_base_q[wr_rec_q[REC_AW-1:0]] <= alloc_q;
+      cur_base_q <= alloc_q;
     end
-    sel_data_q <= pipe_bad_q[MCH_RAM_LAT-1] ? {DATA_W{1'b0}} : read_word;
+    if (wr_take) begin
+      wr_block_q <= ring_add(beat_base, bin_block(reo_in_bin[BLOCK_AW+:SPAN_W]));
+      wr_word_q  <= reo_in_bin[BLOCK_AW-1:0];
+      wr_data_q  <= reo_in_data;
+    end
   end
 
+  // ---------------------------------------------------------------------------------------
+  // pilot walk: the oldest complete record that tracking has not popped
+  reg head_valid_q;
+  reg [MCH_TAG_W-1:0] head_tag_q;
+  reg [BLOCK_W-1:0] head_base_q;
+  reg [MCH_BIN_W-1:0] head_mask_q;
+  reg [MCH_BIN_W-1:0] head_offset_q;
+  reg walk_en_s1;
+  reg [BLOCK_W-1:0] walk_block_s1;
+  reg [BLOCK_AW-1:0] walk_word_s1;
+  reg [BLOCKS-1:0] walk_hot_s2;
+  reg [BLOCKS-1:0] walk_hot_s3;
+  reg [DATA_W-1:0] walk_data_s4;
+  wire [MCH_BIN_W-1:0] walk_addr;
+  wire [MCH_TAG_W-1:0] walk_rec_tag;
+
+  assign walk_rec_tag = rec_tag_q[walk_rec_q[REC_AW-1:0]];
+  assign walk_addr = (reo_walk_bin + head_offset_q) & head_mask_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_rec_q   <= {(REC_AW + 1) {1'b0}};
+      head_valid_q <= 1'b0;
+      walk_en_s1   <= 1'b0;
+    end else begin
+      if (reo_walk_pop) begin
+        walk_rec_q <= walk_rec_q + 1'b1;
+      end
+      head_valid_q <= ~reo_walk_pop & (walk_rec_q != done_rec_q);
+      walk_en_s1   <= reo_walk_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    head_tag_q <= walk_rec_tag;
+    head_base_q <= rec_base_q[walk_rec_q[REC_AW-1:0]];
+    head_mask_q <= bin_mask(walk_rec_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
+    head_offset_q <= g_offset(g_table_q[walk_rec_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]]);
+    walk_block_s1 <= ring_add(head_base_q, bin_block(walk_addr[BLOCK_AW+:SPAN_W]));
+    walk_word_s1 <= walk_addr[BLOCK_AW-1:0];
+    walk_hot_s2 <= walk_en_s1 ? ({{(BLOCKS - 1) {1'b0}}, 1'b1} << walk_block_s1) : {BLOCKS{1'b0}};
+    walk_hot_s3 <= walk_hot_s2;
+  end
+
+  assign reo_head_valid = head_valid_q;
+  assign reo_head_tag   = head_tag_q;
+  assign reo_walk_data  = walk_data_s4;
+
+  // ---------------------------------------------------------------------------------------
+  // output pass: the next record waits in the head register, the current one is read out
+  reg [MCH_REO_CREDIT_W-1:0] credit_q;
+  reg next_valid_q;
+  reg [MCH_TAG_W-1:0] next_tag_q;
+  reg [BLOCK_W-1:0] next_base_q;
+  reg [MCH_BIN_W-1:0] next_mask_q;
+  reg [MCH_BIN_W-1:0] next_offset_q;
+  reg [COUNT_W-1:0] next_span_q;
+  reg c_active_q;
+  reg c_bad_q;
+  reg [MCH_BIN_W-1:0] c_count_q;
+  reg [MCH_BIN_W-1:0] c_mask_q;
+  reg [MCH_BIN_W-1:0] c_offset_q;
+  reg [BLOCK_W-1:0] c_base_q;
+  reg [MCH_TAG_W-1:0] c_tag_q;
+  wire [MCH_TAG_W-1:0] out_rec_tag;
+  wire next_load;
+  wire next_bad;
+  wire next_go;
+  wire out_issue;
+  wire out_start;
+  wire fifo_room;
+  wire [MCH_BIN_W-1:0] out_addr;
+
+  assign out_rec_tag = rec_tag_q[out_rec_q[REC_AW-1:0]];
+  assign next_load = ~next_valid_q & (out_rec_q != walk_rec_q);
+  assign next_bad = next_tag_q[MCH_TAG_BAD_BIT];
+  assign next_go = next_valid_q & (next_bad | (credit_q != {MCH_REO_CREDIT_W{1'b0}}));
+  assign out_issue = c_active_q & fifo_room;
+  assign out_done = out_issue & (c_bad_q | (c_count_q == c_mask_q));
+  assign out_free_blocks = out_done & ~c_bad_q;
+  assign out_start = next_go & (~c_active_q | out_done);
+  assign out_addr = (c_count_q + c_offset_q) & c_mask_q;
+  assign reo_ctx_id = next_tag_q[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_rec_q <= {(REC_AW + 1) {1'b0}};
+      free_rec_q <= {(REC_AW + 1) {1'b0}};
+      credit_q <= {MCH_REO_CREDIT_W{1'b0}};
+      next_valid_q <= 1'b0;
+      c_active_q <= 1'b0;
+      c_bad_q <= 1'b0;
+      c_count_q <= {MCH_BIN_W{1'b0}};
+      c_mask_q <= {MCH_BIN_W{1'b0}};
+    end else begin
+      credit_q <= credit_q + {{(MCH_REO_CREDIT_W - 1) {1'b0}}, reo_credit} -
+          {{(MCH_REO_CREDIT_W - 1) {1'b0}}, out_start & ~next_bad};
+      if (next_load) begin
+        next_valid_q <= 1'b1;
+        out_rec_q <= out_rec_q + 1'b1;
+      end else if (out_start) begin
+        next_valid_q <= 1'b0;
+      end
+      if (out_done) begin
+        free_rec_q <= free_rec_q + 1'b1;
+      end
+      if (out_start) begin
+        c_active_q <= 1'b1;
+        c_bad_q <= next_bad;
+        c_count_q <= {MCH_BIN_W{1'b0}};
+        c_mask_q <= next_mask_q;
+      end else if (out_issue) begin
+        c_count_q <= c_count_q + 1'b1;
+        if (out_done) begin
+          c_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_load) begin
+      next_tag_q <= out_rec_tag;
+      next_base_q <= rec_base_q[out_rec_q[REC_AW-1:0]];
+      next_mask_q <= bin_mask(out_rec_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
+      next_offset_q <= g_offset(g_table_q[out_rec_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]]);
+      next_span_q <= block_span(out_rec_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
+    end
+    if (out_start) begin
+      c_offset_q <= next_offset_q;
+      c_base_q <= next_base_q;
+      c_span_q <= next_span_q;
+      c_tag_q <= next_bad ? (next_tag_q | ({{(MCH_TAG_W - 1) {1'b0}}, 1'b1} << MCH_TAG_LAST_BIT)) :
+          next_tag_q;
+    end
+  end
+
+  // read pipeline of the output pass: address, two cycles of RAM, block select
+  reg [PIPE-1:1] out_valid_s;
+  reg [PIPE-1:1] out_bad_s;
+  reg [PIPE-1:1] out_first_s;
+  reg [PIPE-1:1] out_last_s;
+  reg [MCH_BIN_W-1:0] out_bin_s[1:PIPE-1];
+  reg [MCH_TAG_W-1:0] out_tag_s[1:PIPE-1];
+  reg out_en_s1;
+  reg [BLOCK_W-1:0] out_block_s1;
+  reg [BLOCK_AW-1:0] out_word_s1;
+  reg [BLOCKS-1:0] out_hot_s2;
+  reg [BLOCKS-1:0] out_hot_s3;
+  reg [DATA_W-1:0] out_data_s4;
+  reg out_push_s4;
+  reg out_first_s4;
+  reg out_last_s4;
+  reg [MCH_BIN_W-1:0] out_bin_s4;
+  reg [MCH_TAG_W-1:0] out_tag_s4;
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_s <= {(PIPE - 1) {1'b0}};
+      out_en_s1   <= 1'b0;
+      out_push_s4 <= 1'b0;
+    end else begin
+      out_valid_s <= {out_valid_s[PIPE-2:1], out_issue};
+      out_en_s1   <= out_issue & ~c_bad_q;
+      out_push_s4 <= out_valid_s[PIPE-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    out_bad_s <= {out_bad_s[PIPE-2:1], c_bad_q};
+    out_first_s <= {out_first_s[PIPE-2:1], c_count_q == {MCH_BIN_W{1'b0}}};
+    out_last_s <= {out_last_s[PIPE-2:1], c_bad_q | (c_count_q == c_mask_q)};
+    out_bin_s[1] <= c_bad_q ? {MCH_BIN_W{1'b0}} : c_count_q;
+    out_tag_s[1] <= c_tag_q;
+    for (i = 2; i < PIPE; i = i + 1) begin
+      out_bin_s[i] <= out_bin_s[i-1];
+      out_tag_s[i] <= out_tag_s[i-1];
+    end
+    out_block_s1 <= ring_add(c_base_q, bin_block(out_addr[BLOCK_AW+:SPAN_W]));
+    out_word_s1  <= out_addr[BLOCK_AW-1:0];
+    out_hot_s2   <= out_en_s1 ? ({{(BLOCKS - 1) {1'b0}}, 1'b1} << out_block_s1) : {BLOCKS{1'b0}};
+    out_hot_s3   <= out_hot_s2;
+    out_first_s4 <= out_first_s[PIPE-1];
+    out_last_s4  <= out_last_s[PIPE-1];
+    out_bin_s4   <= out_bin_s[PIPE-1];
+    out_tag_s4   <= out_tag_s[PIPE-1];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // blocks: the three engines never address the same block in one cycle
+  wire [DATA_W-1:0] block_rdata[0:BLOCKS-1];
+  reg [DATA_W-1:0] walk_word;
+  reg [DATA_W-1:0] out_word;
+  integer r;
+
+  genvar b;
+  generate
+    for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
+      wire write_here;
+      wire walk_here;
+      wire out_here;
+
+      assign write_here = wr_store_q & (wr_block_q == b);
+      assign walk_here  = walk_en_s1 & (walk_block_s1 == b);
+      assign out_here   = out_en_s1 & (out_block_s1 == b);
+
+      mch_ram_sp #(
+          .DEPTH(1 << BLOCK_AW),
+          .WIDTH(DATA_W),
+          .AW(BLOCK_AW)
+      ) u_ram (
+          .clk(clk),
+          .ram_en(write_here | walk_here | out_here),
+          .ram_we(write_here),
+          .ram_addr(write_here ? wr_word_q : (walk_here ? walk_word_s1 : out_word_s1)),
+          .ram_wdata(wr_data_q),
+          .ram_rdata(block_rdata[b])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    walk_word = {DATA_W{1'b0}};
+    out_word  = {DATA_W{1'b0}};
+    for (r = 0; r < BLOCKS; r = r + 1) begin
+      walk_word = walk_word | (block_rdata[r] & {DATA_W{walk_hot_s3[r]}});
+      out_word  = out_word | (block_rdata[r] & {DATA_W{out_hot_s3[r]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    walk_data_s4 <= walk_word;
+    out_data_s4  <= out_bad_s[PIPE-1] ? {DATA_W{1'b0}} : out_word;
+  end
+
+  // ---------------------------------------------------------------------------------------
   // output FIFO; a read is issued only when the FIFO has room for everything in flight
   reg [ENTRY_W-1:0] fifo_mem[0:MCH_REO_FIFO_DEPTH-1];
   reg [MCH_REO_FIFO_AW:0] fifo_wr_q;
   reg [MCH_REO_FIFO_AW:0] fifo_rd_q;
   reg [MCH_REO_FIFO_AW:0] fifo_used_q;
-  wire fifo_push;
   wire fifo_pop;
   wire [ENTRY_W-1:0] fifo_head;
 
-  assign fifo_push = pipe_valid_q[MCH_REO_RD_LAT-1];
   assign fifo_pop  = reo_out_valid & reo_out_ready;
   assign fifo_room = (fifo_used_q != FIFO_DEPTH);
 
@@ -368,28 +487,24 @@ module mch_reorder (
       fifo_rd_q   <= {(MCH_REO_FIFO_AW + 1) {1'b0}};
       fifo_used_q <= {(MCH_REO_FIFO_AW + 1) {1'b0}};
     end else begin
-      if (fifo_push) begin
+      if (out_push_s4) begin
         fifo_wr_q <= fifo_wr_q + 1'b1;
       end
       if (fifo_pop) begin
         fifo_rd_q <= fifo_rd_q + 1'b1;
       end
-      if (rd_issue && !fifo_pop) begin
+      if (out_issue && !fifo_pop) begin
         fifo_used_q <= fifo_used_q + 1'b1;
-      end else if (!rd_issue && fifo_pop) begin
+      end else if (!out_issue && fifo_pop) begin
         fifo_used_q <= fifo_used_q - 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (fifo_push) begin
+    if (out_push_s4) begin
       fifo_mem[fifo_wr_q[MCH_REO_FIFO_AW-1:0]] <= {
-        pipe_tag_q[MCH_REO_RD_LAT-1],
-        pipe_last_q[MCH_REO_RD_LAT-1],
-        pipe_first_q[MCH_REO_RD_LAT-1],
-        pipe_bin_q[MCH_REO_RD_LAT-1],
-        sel_data_q
+        out_tag_s4, out_last_s4, out_first_s4, out_bin_s4, out_data_s4
       };
     end
   end

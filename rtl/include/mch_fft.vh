@@ -20,12 +20,9 @@ localparam integer MCH_FFT_TW_LAT = 7;
 localparam integer MCH_FFT_TAGQ_DEPTH = 32;
 localparam integer MCH_FFT_TAGQ_AW = 5;
 
-// reorder buffer
+// reorder buffer: a ring of blocks of 2^MCH_NLOG2_MIN bins, three symbols of the largest size
 localparam integer MCH_REO_BANKS = 3;
-localparam integer MCH_REO_BANK_W = 2;
 localparam integer MCH_REO_FIFO_DEPTH = 8;
 localparam integer MCH_REO_FIFO_AW = 3;
-localparam integer MCH_REO_RD_LAT = MCH_RAM_LAT + 1;
-localparam [1:0] MCH_REO_FREE = 2'd0;
-localparam [1:0] MCH_REO_WRITING = 2'd1;
-localparam [1:0] MCH_REO_FULL = 2'd2;
+localparam integer MCH_REO_CREDIT_W = 8;
+localparam integer MCH_REO_WALK_LAT = MCH_RAM_LAT + 2;

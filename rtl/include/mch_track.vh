@@ -41,8 +41,8 @@ localparam integer MCH_TRK_COUNT_W = 16;
 localparam integer MCH_TRK_SNAP_LAG = 32;
 
 // queues
-localparam integer MCH_TRK_NAT_DEPTH = 32;
-localparam integer MCH_TRK_NAT_AW = 5;
+localparam integer MCH_TRK_NAT_DEPTH = 8;
+localparam integer MCH_TRK_NAT_AW = 3;
 localparam integer MCH_TRK_EST_DEPTH = 8;
 localparam integer MCH_TRK_EST_AW = 3;
 localparam integer MCH_TRK_EST_LIMIT = 6;

@@ -1,14 +1,12 @@
-// Tracking: per data symbol, pilot phase estimate at the FFT output and the phase-ramp
-// correction of the same symbol in natural order, with the per-context frequency and
-// sampling loops. This level holds the pilot snapshot banks and joins the estimate and
-// output halves.
+// Tracking: per data symbol, a pilot phase estimate from a walk of the symbol's pilots in the
+// reorder buffer and the phase-ramp correction of the same symbol in natural order, with the
+// per-context frequency and sampling loops. This level holds the pilot snapshot banks, takes
+// the preamble window events from the FFT port and joins the walk, estimate and output parts.
 module mch_track (
     clk,
     rst_n,
     track_in_take,
     track_in_ready,
-    track_in_data,
-    track_in_bin,
     track_in_first,
     track_in_last,
     track_in_tag,
@@ -19,11 +17,19 @@ module mch_track (
     track_nat_first,
     track_nat_last,
     track_nat_tag,
+    track_head_valid,
+    track_head_tag,
+    track_walk_valid,
+    track_walk_bin,
+    track_walk_pop,
+    track_walk_data,
+    track_credit,
+    track_sdone_valid,
+    track_sdone_ctx,
+    track_sdone_sym,
     track_g_valid,
     track_g_ctx,
     track_g,
-    track_go_valid,
-    track_go_ctx,
     track_pn_set,
     track_pn_addr,
     track_pn_data,
@@ -45,7 +51,6 @@ module mch_track (
     track_cy_first,
     track_cy_last,
     track_cy_tag,
-    track_cy_done,
     track_freq_valid,
     track_freq_ctx,
     track_freq_delta,
@@ -65,8 +70,6 @@ module mch_track (
   input wire rst_n;
   input wire track_in_take;
   output wire track_in_ready;
-  input wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_in_data;
-  input wire [MCH_BIN_W-1:0] track_in_bin;
   input wire track_in_first;
   input wire track_in_last;
   input wire [MCH_TAG_W-1:0] track_in_tag;
@@ -77,11 +80,19 @@ module mch_track (
   input wire track_nat_first;
   input wire track_nat_last;
   input wire [MCH_TAG_W-1:0] track_nat_tag;
+  input wire track_head_valid;
+  input wire [MCH_TAG_W-1:0] track_head_tag;
+  output wire track_walk_valid;
+  output wire [MCH_BIN_W-1:0] track_walk_bin;
+  output wire track_walk_pop;
+  input wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_walk_data;
+  output reg track_credit;
+  input wire track_sdone_valid;
+  input wire [MCH_CTX_W-1:0] track_sdone_ctx;
+  input wire [MCH_SYM_W-1:0] track_sdone_sym;
   input wire track_g_valid;
   input wire [MCH_CTX_W-1:0] track_g_ctx;
   input wire [MCH_G_W-1:0] track_g;
-  input wire track_go_valid;
-  input wire [MCH_CTX_W-1:0] track_go_ctx;
   output wire track_pn_set;
   output wire [MCH_TBL_PN_AW-1:0] track_pn_addr;
   input wire [MCH_TBL_PN_DW-1:0] track_pn_data;
@@ -103,7 +114,6 @@ module mch_track (
   output wire track_cy_first;
   output wire track_cy_last;
   output wire [MCH_TAG_W-1:0] track_cy_tag;
-  input wire track_cy_done;
   output wire track_freq_valid;
   output wire [MCH_CTX_W-1:0] track_freq_ctx;
   output wire [MCH_PHASE_W-1:0] track_freq_delta;
@@ -129,35 +139,94 @@ module mch_track (
   reg [1:0] rd_bank_s2;
   wire [MCH_TRK_SNAP_BANKS*MCH_TRK_SNAP_W-1:0] bank_rdata;
 
-  assign track_ctx_id = track_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  // preamble window events at the FFT port; tracking never holds the FFT
+  wire [MCH_KIND_W-1:0] in_kind;
+  wire event_short;
+  wire event_full;
+  wire event_bad;
+
+  assign track_in_ready = rst_n;
+  assign in_kind = track_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W];
+  assign event_short = track_in_take & track_in_first & (in_kind == MCH_KIND_SHORT);
+  assign event_full = track_in_take & track_in_last & (in_kind == MCH_KIND_FULL);
+  assign event_bad = track_in_take & track_in_last & track_in_tag[MCH_TAG_BAD_BIT] &
+      (in_kind != MCH_KIND_DATA);
+
+  // walk of the pilots out of the reorder buffer
+  wire est_busy;
+  wire est_ready;
+  wire est_done;
+  wire beat_valid;
+  wire [MCH_BIN_W-1:0] beat_bin;
+  wire beat_first;
+  wire beat_last;
+  wire [MCH_TAG_W-1:0] beat_tag;
+  wire [MCH_PAT_W-1:0] beat_offset;
+  wire clear_valid;
+  wire [MCH_CTX_W-1:0] clear_ctx;
+
+  // a new burst in a slot forgets the slot's snapshot state
+  assign clear_valid = track_g_valid | event_short;
+  assign clear_ctx   = track_g_valid ? track_g_ctx : track_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+
+  mch_track_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_head_valid(track_head_valid),
+      .walk_head_tag(track_head_tag),
+      .walk_req_valid(track_walk_valid),
+      .walk_req_bin(track_walk_bin),
+      .walk_pop(track_walk_pop),
+      .walk_sdone_valid(track_sdone_valid),
+      .walk_sdone_ctx(track_sdone_ctx),
+      .walk_sdone_sym(track_sdone_sym),
+      .walk_clear_valid(clear_valid),
+      .walk_clear_ctx(clear_ctx),
+      .walk_ctx_id(track_ctx_id),
+      .walk_ctx_rec(track_ctx_rec),
+      .walk_pat_set(track_pat_set),
+      .walk_pat_addr(track_pat_addr),
+      .walk_pat_data(track_pat_data),
+      .walk_est_busy(est_busy),
+      .walk_est_ready(est_ready),
+      .walk_est_done(est_done),
+      .walk_beat_valid(beat_valid),
+      .walk_beat_bin(beat_bin),
+      .walk_beat_first(beat_first),
+      .walk_beat_last(beat_last),
+      .walk_beat_tag(beat_tag),
+      .walk_beat_offset(beat_offset)
+  );
 
   mch_track_est u_est (
       .clk(clk),
       .rst_n(rst_n),
-      .est_in_take(track_in_take),
-      .est_in_ready(track_in_ready),
-      .est_in_data(track_in_data),
-      .est_in_bin(track_in_bin),
-      .est_in_first(track_in_first),
-      .est_in_last(track_in_last),
-      .est_in_tag(track_in_tag),
+      .est_in_take(beat_valid),
+      .est_in_data(track_walk_data),
+      .est_in_bin(beat_bin),
+      .est_in_first(beat_first),
+      .est_in_last(beat_last),
+      .est_in_tag(beat_tag),
+      .est_in_offset(beat_offset),
+      .est_ev_short(event_short),
+      .est_ev_full(event_full),
+      .est_ev_bad(event_bad),
+      .est_ev_ctx(track_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]),
+      .est_ev_shift(track_in_tag[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W]),
       .est_ctx_rec(track_ctx_rec),
       .est_g_valid(track_g_valid),
       .est_g_ctx(track_g_ctx),
       .est_g(track_g),
-      .est_go_valid(track_go_valid),
-      .est_go_ctx(track_go_ctx),
       .est_pn_addr(track_pn_addr),
       .est_pn_data(track_pn_data),
-      .est_pat_addr(track_pat_addr),
-      .est_pat_data(track_pat_data),
       .est_pn_set(track_pn_set),
-      .est_pat_set(track_pat_set),
       .est_snap_rd_en(snap_rd_en),
       .est_snap_rd_bank(snap_rd_bank),
       .est_snap_rd_addr(snap_rd_addr),
       .est_snap_rd_data(snap_rd_data),
-      .est_cy_done(track_cy_done),
+      .est_busy(est_busy),
+      .est_ready(est_ready),
+      .est_done(est_done),
       .est_rec_valid(rec_valid),
       .est_rec_data(rec_data),
       .est_rec_pop(rec_pop),
@@ -172,6 +241,15 @@ module mch_track (
       .est_res_slips(track_res_slips),
       .est_res_stuffs(track_res_stuffs)
   );
+
+  // one credit per estimate, so the reorder buffer starts the output pass with it ready
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_credit <= 1'b0;
+    end else begin
+      track_credit <= rec_valid;
+    end
+  end
 
   // pilot snapshot banks: {burst parity, data-symbol parity}, written by the channel estimator
   genvar b;

@@ -1,35 +1,38 @@
-// Pilot phase estimate of each data symbol as it leaves the FFT. Every beat is classified
+// Pilot phase estimate of each data symbol from its pilot walk. Every walked bin is classified
 // against the pilot lattice, and pilot bins are pre-rotated by the predicted ramp, multiplied
 // by the conjugate snapshot of H and summed per half band. The symbol's parameters are kept
 // in two banks, so that one symbol's tail and the next one's head share the pipeline, and the
-// sums go to the loop half at the symbol's last beat.
+// sums go to the loop half at the walk's last beat. Window events of the preambles arrive from
+// the FFT port on their own and update the per-context binding state.
 module mch_track_est (
     clk,
     rst_n,
     est_in_take,
-    est_in_ready,
     est_in_data,
     est_in_bin,
     est_in_first,
     est_in_last,
     est_in_tag,
+    est_in_offset,
+    est_ev_short,
+    est_ev_full,
+    est_ev_bad,
+    est_ev_ctx,
+    est_ev_shift,
     est_ctx_rec,
     est_g_valid,
     est_g_ctx,
     est_g,
-    est_go_valid,
-    est_go_ctx,
     est_pn_addr,
     est_pn_data,
-    est_pat_addr,
-    est_pat_data,
     est_pn_set,
-    est_pat_set,
     est_snap_rd_en,
     est_snap_rd_bank,
     est_snap_rd_addr,
     est_snap_rd_data,
-    est_cy_done,
+    est_busy,
+    est_ready,
+    est_done,
     est_rec_valid,
     est_rec_data,
     est_rec_pop,
@@ -53,12 +56,17 @@ module mch_track_est (
   input wire clk;
   input wire rst_n;
   input wire est_in_take;
-  output wire est_in_ready;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] est_in_data;
   input wire [MCH_BIN_W-1:0] est_in_bin;
   input wire est_in_first;
   input wire est_in_last;
   input wire [MCH_TAG_W-1:0] est_in_tag;
+  input wire [MCH_PAT_W-1:0] est_in_offset;
+  input wire est_ev_short;
+  input wire est_ev_full;
+  input wire est_ev_bad;
+  input wire [MCH_CTX_W-1:0] est_ev_ctx;
+  input wire [MCH_SHIFT_W-1:0] est_ev_shift;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the numerology, chain mask, table set and loop registers are used
   input wire [MCH_CTX_REC_W-1:0] est_ctx_rec;
@@ -66,19 +74,16 @@ module mch_track_est (
   input wire est_g_valid;
   input wire [MCH_CTX_W-1:0] est_g_ctx;
   input wire [MCH_G_W-1:0] est_g;
-  input wire est_go_valid;
-  input wire [MCH_CTX_W-1:0] est_go_ctx;
   output wire [MCH_TBL_PN_AW-1:0] est_pn_addr;
   input wire [MCH_TBL_PN_DW-1:0] est_pn_data;
-  output wire [MCH_TBL_PAT_AW-1:0] est_pat_addr;
-  input wire [MCH_PAT_W-1:0] est_pat_data;
   output wire est_pn_set;
-  output wire est_pat_set;
   output wire est_snap_rd_en;
   output wire [1:0] est_snap_rd_bank;
   output wire [MCH_LATTICE_W-1:0] est_snap_rd_addr;
   input wire [MCH_TRK_SNAP_W-1:0] est_snap_rd_data;
-  input wire est_cy_done;
+  output wire est_busy;
+  output wire est_ready;
+  output wire est_done;
   output wire est_rec_valid;
   output wire [REC_W-1:0] est_rec_data;
   input wire est_rec_pop;
@@ -103,88 +108,66 @@ module mch_track_est (
   // ---------------------------------------------------------------------------------------
   // per-context state
   reg [MCH_G_W-1:0] ctx_g[0:CTXN-1];
-  reg ctx_go[0:CTXN-1];
   reg ctx_parity[0:CTXN-1];
   reg [MCH_SHIFT_W-1:0] ctx_full_shift[0:CTXN-1];
 
   // ---------------------------------------------------------------------------------------
   // input register
-  reg r1_valid;
-  reg [DATA_W-1:0] r1_data;
-  reg [MCH_BIN_W-1:0] r1_bin;
-  reg r1_first;
-  reg r1_last;
-  reg [MCH_TAG_W-1:0] r1_tag;
+  reg valid_s1;
+  reg [DATA_W-1:0] data_s1;
+  reg [MCH_BIN_W-1:0] bin_s1;
+  reg first_s1;
+  reg last_s1;
+  reg [MCH_TAG_W-1:0] tag_s1;
+  reg [MCH_PAT_W-1:0] offset_s1;
 
-  wire [MCH_CTX_W-1:0] in_ctx;
   wire [MCH_KIND_W-1:0] in_kind;
-  wire [MCH_SYM_W-1:0] in_sym;
   wire in_data_start;
-  wire [MCH_CTX_W-1:0] r1_ctx;
-  wire [MCH_KIND_W-1:0] r1_kind;
-  wire [MCH_SYM_W-1:0] r1_sym;
-  wire r1_is_data;
-  wire r1_start;
-  wire r1_bad;
+  wire [MCH_CTX_W-1:0] ctx_s1;
+  wire [MCH_KIND_W-1:0] kind_s1;
+  wire [MCH_SYM_W-1:0] sym_s1;
+  wire is_data_s1;
+  wire start_s1;
 
-  reg [MCH_TRK_COUNT_W-1:0] in_seq;
-  reg [MCH_TRK_COUNT_W-1:0] out_seq;
-  reg [MCH_TRK_SNAP_LAG-1:0] done_pipe;
   reg [MCH_TRK_EST_AW+1:0] outstanding;
-  wire snapshot_ready;
   wire divider_busy;
-  wire [MCH_TRK_COUNT_W-1:0] seq_gap;
   wire est_drop;
 
-  assign in_ctx = est_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
   assign in_kind = est_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W];
-  assign in_sym = est_in_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
   assign in_data_start = est_in_first & (in_kind == MCH_KIND_DATA);
 
-  // a data symbol waits for its snapshot bank and for room in the estimate queue
-  assign seq_gap = in_seq - out_seq;
-  assign snapshot_ready = (in_sym < 2) ? ctx_go[in_ctx] : (seq_gap <= 1);
-  assign est_in_ready = ~(in_data_start & (~snapshot_ready | divider_busy |
-      (outstanding >= EST_LIMIT)));
+  // the walk starts a symbol only while the dividers are free and the estimate queue has room
+  assign est_busy = divider_busy | (outstanding >= EST_LIMIT);
+  assign est_done = est_rec_valid | est_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid <= 1'b0;
+      valid_s1 <= 1'b0;
     end else begin
-      r1_valid <= est_in_take;
+      valid_s1 <= est_in_take;
     end
   end
 
   always @(posedge clk) begin
-    r1_data  <= est_in_data;
-    r1_bin   <= est_in_bin;
-    r1_first <= est_in_first;
-    r1_last  <= est_in_last;
-    r1_tag   <= est_in_tag;
+    data_s1 <= est_in_data;
+    bin_s1 <= est_in_bin;
+    first_s1 <= est_in_first;
+    last_s1 <= est_in_last;
+    tag_s1 <= est_in_tag;
+    offset_s1 <= est_in_offset;
   end
 
-  assign r1_ctx = r1_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  assign r1_kind = r1_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W];
-  assign r1_sym = r1_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
-  assign r1_is_data = r1_valid & (r1_kind == MCH_KIND_DATA);
-  assign r1_start = r1_is_data & r1_first;
-  assign r1_bad = r1_tag[MCH_TAG_BAD_BIT];
+  assign ctx_s1 = tag_s1[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  assign kind_s1 = tag_s1[MCH_TAG_KIND_LSB+:MCH_KIND_W];
+  assign sym_s1 = tag_s1[MCH_TAG_SYM_LSB+:MCH_SYM_W];
+  assign is_data_s1 = valid_s1 & (kind_s1 == MCH_KIND_DATA);
+  assign start_s1 = is_data_s1 & first_s1;
 
-  // snapshot release: the channel estimator has taken symbol j-2 and had its lag
+  // estimates started and not yet taken by the output pass
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_seq <= {MCH_TRK_COUNT_W{1'b0}};
-      out_seq <= {MCH_TRK_COUNT_W{1'b0}};
-      done_pipe <= {MCH_TRK_SNAP_LAG{1'b0}};
       outstanding <= {(MCH_TRK_EST_AW + 2) {1'b0}};
     end else begin
-      if (est_in_take && in_data_start) begin
-        in_seq <= in_seq + 1'b1;
-      end
-      done_pipe <= {done_pipe[MCH_TRK_SNAP_LAG-2:0], est_cy_done};
-      if (done_pipe[MCH_TRK_SNAP_LAG-1]) begin
-        out_seq <= out_seq + 1'b1;
-      end
       outstanding <= outstanding + {{(MCH_TRK_EST_AW + 1) {1'b0}}, est_in_take & in_data_start} -
           {{(MCH_TRK_EST_AW + 1) {1'b0}}, est_rec_pop} - {{(MCH_TRK_EST_AW + 1) {1'b0}}, est_drop};
     end
@@ -222,15 +205,15 @@ module mch_track_est (
   reg ru_busy_q;
   wire ru_done;
   reg bank_tset[0:1];
-  reg [MCH_PAT_W-1:0] pattern_step;
+  reg [MCH_PAT_W-1:0] offset_hold;
   reg pattern_fresh_s2;
   reg pattern_fresh_s3;
+  reg params_ready_q;
 
   wire [MCH_USED_W-1:0] rec_used;
   wire [MCH_DESC_PSPACE_W-1:0] rec_spacing;
-  wire [MCH_DESC_PPERIOD_W-1:0] rec_period;
   wire [MCH_CP_W-1:0] rec_cp;
-  wire [MCH_NLOG2_W-1:0] r1_nlog2;
+  wire [MCH_NLOG2_W-1:0] nlog2_s1;
   wire [MCH_SHIFT_W-1:0] rel_shift;
   wire [MCH_TRK_DRIFT_W-1:0] drift_used;
   wire signed [MCH_TRK_RAMP_W+4:0] ramp_base;
@@ -238,7 +221,6 @@ module mch_track_est (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_TRK_RAMP_W+12:0] ramp_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MCH_PAT_W-1:0] pattern_next;
   wire [MCH_CP_W+1:0] symbol_len;
   wire [MCH_TRK_RU_W-1:0] ru_value;
   wire [MCH_TRK_RS_W-1:0] rs_value;
@@ -247,20 +229,17 @@ module mch_track_est (
 
   assign rec_used = est_ctx_rec[MCH_TRK_USED_LSB+:MCH_USED_W];
   assign rec_spacing = est_ctx_rec[MCH_TRK_PSPACE_LSB+:MCH_DESC_PSPACE_W];
-  assign rec_period = est_ctx_rec[MCH_TRK_PPER_LSB+:MCH_DESC_PPERIOD_W];
   assign rec_cp = est_ctx_rec[MCH_TRK_CP_LSB+:MCH_CP_W];
-  assign r1_nlog2 = r1_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
-  assign rel_shift = r1_tag[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W] - ctx_full_shift[r1_ctx];
+  assign nlog2_s1 = tag_s1[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
+  assign rel_shift = tag_s1[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W] - ctx_full_shift[ctx_s1];
 
   assign ramp_base = $signed(
       {{9{rel_shift[MCH_SHIFT_W-1]}}, rel_shift, 8'd0}
   ) - $signed(
       {{(MCH_TRK_RAMP_W + 5 - MCH_TRK_DRIFT_W) {drift_used[MCH_TRK_DRIFT_W-1]}}, drift_used}
   );
-  assign ramp_scaled = {{8{ramp_base[MCH_TRK_RAMP_W+4]}}, ramp_base} << (5'd16 - {1'b0, r1_nlog2});
-  assign pattern_next = (r1_sym == {MCH_SYM_W{1'b0}}) ? {MCH_PAT_W{1'b0}} :
-      ((pattern_step + 1'b1 == rec_period) ? {MCH_PAT_W{1'b0}} : pattern_step + 1'b1);
-  assign symbol_len = ({{(MCH_CP_W + 1) {1'b0}}, 1'b1} << r1_nlog2) + {2'b00, rec_cp};
+  assign ramp_scaled = {{8{ramp_base[MCH_TRK_RAMP_W+4]}}, ramp_base} << (5'd16 - {1'b0, nlog2_s1});
+  assign symbol_len = ({{(MCH_CP_W + 1) {1'b0}}, 1'b1} << nlog2_s1) + {2'b00, rec_cp};
   assign divider_busy = ru_busy | rs_busy;
 
   mch_track_div #(
@@ -283,45 +262,56 @@ module mch_track_est (
   ) u_div_symbol (
       .clk(clk),
       .rst_n(rst_n),
-      .div_start(r1_start),
+      .div_start(start_s1),
       .div_divisor(symbol_len),
       .div_busy(rs_busy),
       .div_quotient(rs_value)
   );
 
-  assign est_pat_addr = pattern_next[MCH_TBL_PAT_AW-1:0];
-  assign est_pat_set  = est_ctx_rec[MCH_TRK_TSET_BIT];
-  assign est_pn_set   = bank_tset[p_bank[3]];
+  assign est_pn_set = bank_tset[p_bank[3]];
+  assign est_ready  = params_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_bank <= 1'b0;
-      pattern_step <= {MCH_PAT_W{1'b0}};
       pattern_fresh_s2 <= 1'b0;
       pattern_fresh_s3 <= 1'b0;
+      params_ready_q <= 1'b0;
     end else begin
-      pattern_fresh_s2 <= r1_start;
+      pattern_fresh_s2 <= start_s1;
       pattern_fresh_s3 <= pattern_fresh_s2;
-      if (r1_start) begin
+      if (start_s1) begin
         sym_bank <= ~sym_bank;
-        pattern_step <= pattern_next;
       end
+      // the symbol's dividers have delivered, so its sums may reach the loop
+      if (start_s1) begin
+        params_ready_q <= 1'b0;
+      end else if (ru_done) begin
+        params_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // lattice offset of the walked symbol, chosen by the walk
+  always @(posedge clk) begin
+    if (start_s1) begin
+      offset_hold <= offset_s1;
     end
   end
 
   // the bank of the new symbol is the one the previous symbol did not use
   always @(posedge clk) begin
-    if (r1_start) begin
-      bank_nlog2[~sym_bank] <= r1_nlog2;
+    if (start_s1) begin
+      bank_nlog2[~sym_bank] <= nlog2_s1;
       bank_tset[~sym_bank] <= est_ctx_rec[MCH_TRK_TSET_BIT];
       bank_used[~sym_bank] <= rec_used;
       bank_spacing[~sym_bank] <= rec_spacing;
       bank_mask[~sym_bank] <= est_ctx_rec[MCH_TRK_MASK_LSB+:MCH_CHAINS];
-      bank_g[~sym_bank] <= ctx_g[r1_ctx];
+      bank_g[~sym_bank] <= ctx_g[ctx_s1];
       bank_shift[~sym_bank] <= rel_shift;
       bank_drift[~sym_bank] <= drift_used;
       bank_ramp[~sym_bank] <= ramp_scaled[MCH_TRK_RAMP_W-1:0];
-      bank_snap[~sym_bank] <= {ctx_parity[r1_ctx], r1_sym[0]};
+      bank_snap[~sym_bank] <= {ctx_parity[ctx_s1], sym_s1[0]};
       bank_cp[~sym_bank] <= rec_cp;
       bank_kf[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+:4];
       bank_kt[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+8+:4];
@@ -330,8 +320,8 @@ module mch_track_est (
     if (pattern_fresh_s3) begin
       bank_offset[sym_bank] <= offset_now;
     end
-    if (r1_is_data && r1_last) begin
-      bank_tag[r1_start?~sym_bank : sym_bank] <= r1_tag;
+    if (is_data_s1 && last_s1) begin
+      bank_tag[start_s1?~sym_bank : sym_bank] <= tag_s1;
     end
     if (geo_done) begin
       bank_clo[sym_bank] <= geo_clo;
@@ -354,23 +344,11 @@ module mch_track_est (
 
   assign ru_done = ru_busy_q & ~(ru_busy | rs_busy);
 
-  // lattice offset: pattern entry mod Df, read two cycles after the symbol start
-  wire [MCH_PAT_W:0] offset_1;
-  wire [MCH_PAT_W:0] offset_2;
-  // three subtractions leave the entry below 32
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCH_PAT_W:0] offset_3;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // lattice offset of the symbol, held from its first beat
   wire [MCH_DESC_PSPACE_W-1:0] spacing_now;
 
   assign spacing_now = bank_spacing[sym_bank];
-  assign offset_1 = ({1'b0, est_pat_data} >= {1'b0, spacing_now[MCH_PAT_W-1:0]} && spacing_now <= 6'd31) ?
-      ({1'b0, est_pat_data} - {1'b0, spacing_now[MCH_PAT_W-1:0]}) : {1'b0, est_pat_data};
-  assign offset_2 = (offset_1 >= {1'b0, spacing_now[MCH_PAT_W-1:0]} && spacing_now <= 6'd31) ?
-      (offset_1 - {1'b0, spacing_now[MCH_PAT_W-1:0]}) : offset_1;
-  assign offset_3 = (offset_2 >= {1'b0, spacing_now[MCH_PAT_W-1:0]} && spacing_now <= 6'd31) ?
-      (offset_2 - {1'b0, spacing_now[MCH_PAT_W-1:0]}) : offset_2;
-  assign offset_now = offset_3[MCH_PAT_W-1:0];
+  assign offset_now  = offset_hold;
 
   // ---------------------------------------------------------------------------------------
   // pilot geometry of the symbol
@@ -393,17 +371,17 @@ module mch_track_est (
 
   // ---------------------------------------------------------------------------------------
   // beat pipeline: r2 (bank ready), r3 (subcarrier), r4..r6 (lattice), r11 (pre-rotated)
-  reg [DATA_W-1:0] r2_data;
-  reg [MCH_BIN_W-1:0] r2_bin;
-  reg [MCH_BIN_W-1:0] r3_n;
-  reg r3_first;
-  wire [MCH_BIN_W-1:0] r2_n;
-  wire [MCH_NLOG2_W-1:0] r2_nlog2;
+  reg [DATA_W-1:0] data_s2;
+  reg [MCH_BIN_W-1:0] bin_s2;
+  reg [MCH_BIN_W-1:0] n_s3;
+  reg first_s3;
+  wire [MCH_BIN_W-1:0] n_s2;
+  wire [MCH_NLOG2_W-1:0] nlog2_s2;
   // only the mask below N is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCH_BIN_W:0] r2_size;
+  wire [MCH_BIN_W:0] size_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg r2_first;
+  reg first_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,129 +389,129 @@ module mch_track_est (
       p_bank  <= {(PIPE - 1) {1'b0}};
       p_last  <= {(PIPE - 1) {1'b0}};
     end else begin
-      p_valid <= {p_valid[PIPE-1:2], r1_is_data};
-      p_bank  <= {p_bank[PIPE-1:2], r1_start ? ~sym_bank : sym_bank};
-      p_last  <= {p_last[PIPE-1:2], r1_last};
+      p_valid <= {p_valid[PIPE-1:2], is_data_s1};
+      p_bank  <= {p_bank[PIPE-1:2], start_s1 ? ~sym_bank : sym_bank};
+      p_last  <= {p_last[PIPE-1:2], last_s1};
     end
   end
 
   always @(posedge clk) begin
-    r2_data <= r1_data;
-    r2_bin <= r1_bin;
-    r2_first <= r1_first;
-    r3_n <= r2_n;
-    r3_first <= r2_first;
+    data_s2 <= data_s1;
+    bin_s2 <= bin_s1;
+    first_s2 <= first_s1;
+    n_s3 <= n_s2;
+    first_s3 <= first_s2;
   end
 
-  assign r2_nlog2 = bank_nlog2[p_bank[2]];
-  assign r2_size = {{MCH_BIN_W{1'b0}}, 1'b1} << r2_nlog2;
-  assign r2_n = (r2_bin - {{(MCH_BIN_W - MCH_G_W - 2) {bank_g[p_bank[2]][MCH_G_W-1]}}, bank_g[p_bank[2]], 2'b00}) &
-      (r2_size[MCH_BIN_W-1:0] - 1'b1);
+  assign nlog2_s2 = bank_nlog2[p_bank[2]];
+  assign size_s2 = {{MCH_BIN_W{1'b0}}, 1'b1} << nlog2_s2;
+  // the walk names the subcarrier itself; the reorder buffer has applied the offset
+  assign n_s2 = bin_s2 & (size_s2[MCH_BIN_W-1:0] - 1'b1);
 
   // pilot PN bit, read with the subcarrier index
-  assign est_pn_addr = r3_n[MCH_BIN_W-1:5];
-  reg [4:0] pn_bit_r4;
-  reg [4:0] pn_bit_r5;
+  assign est_pn_addr = n_s3[MCH_BIN_W-1:5];
+  reg [4:0] pn_bit_s4;
+  reg [4:0] pn_bit_s5;
   reg [PIPE:6] p_pn;
 
   always @(posedge clk) begin
-    pn_bit_r4 <= r3_n[4:0];
-    pn_bit_r5 <= pn_bit_r4;
-    p_pn <= {p_pn[PIPE-1:6], est_pn_data[pn_bit_r5]};
+    pn_bit_s4 <= n_s3[4:0];
+    pn_bit_s5 <= pn_bit_s4;
+    p_pn <= {p_pn[PIPE-1:6], est_pn_data[pn_bit_s5]};
   end
 
   // lattice
-  wire [MCH_TRK_K_W-1:0] k_r4;
-  wire [MCH_CLASS_W-1:0] class_r6;
-  wire [MCH_LATTICE_W-1:0] index_r6;
-  wire lower_r6;
-  wire [MCH_PAT_W-1:0] offset_r3;
+  wire [MCH_TRK_K_W-1:0] k_s4;
+  wire [MCH_CLASS_W-1:0] class_s6;
+  wire [MCH_LATTICE_W-1:0] index_s6;
+  wire lower_s6;
+  wire [MCH_PAT_W-1:0] offset_s3;
 
-  assign offset_r3 = (r3_first && pattern_fresh_s3) ? offset_now : bank_offset[p_bank[3]];
+  assign offset_s3 = (first_s3 && pattern_fresh_s3) ? offset_now : bank_offset[p_bank[3]];
 
   mch_track_lattice u_lattice (
       .clk(clk),
       .lat_advance(1'b1),
-      .lat_bin(r3_n),
+      .lat_bin(n_s3),
       .lat_nlog2(bank_nlog2[p_bank[3]]),
       .lat_used(bank_used[p_bank[3]]),
       .lat_spacing(bank_spacing[p_bank[3]]),
-      .lat_offset(offset_r3),
-      .lat_k_s1(k_r4),
-      .lat_class(class_r6),
-      .lat_index(index_r6),
-      .lat_lower(lower_r6)
+      .lat_offset(offset_s3),
+      .lat_k_s1(k_s4),
+      .lat_class(class_s6),
+      .lat_index(index_s6),
+      .lat_lower(lower_s6)
   );
 
   // snapshot read of the pilot's lattice index
-  wire pilot_r6;
+  wire pilot_s6;
 
-  assign pilot_r6 = p_valid[6] & (class_r6 == MCH_CLASS_PILOT);
-  assign est_snap_rd_en = pilot_r6;
+  assign pilot_s6 = p_valid[6] & (class_s6 == MCH_CLASS_PILOT);
+  assign est_snap_rd_en = pilot_s6;
   assign est_snap_rd_bank = bank_snap[p_bank[6]];
-  assign est_snap_rd_addr = index_r6;
+  assign est_snap_rd_addr = index_s6;
 
   reg [PIPE:7] p_pilot;
   reg [PIPE:7] p_lower;
-  reg [DATA_W-1:0] snap_r9;
-  reg [DATA_W-1:0] snap_r10;
-  reg [DATA_W-1:0] snap_r11;
+  reg [DATA_W-1:0] snap_s9;
+  reg [DATA_W-1:0] snap_s10;
+  reg [DATA_W-1:0] snap_s11;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_pilot <= {(PIPE - 6) {1'b0}};
     end else begin
-      p_pilot <= {p_pilot[PIPE-1:7], pilot_r6};
+      p_pilot <= {p_pilot[PIPE-1:7], pilot_s6};
     end
   end
 
   always @(posedge clk) begin
-    p_lower  <= {p_lower[PIPE-1:7], lower_r6};
-    snap_r9  <= est_snap_rd_data;
-    snap_r10 <= snap_r9;
-    snap_r11 <= snap_r10;
+    p_lower  <= {p_lower[PIPE-1:7], lower_s6};
+    snap_s9  <= est_snap_rd_data;
+    snap_s10 <= snap_s9;
+    snap_s11 <= snap_s10;
   end
 
   // predicted ramp at the pilot: (k r_p) mod 2^24, rounded to the table index
   // the products are kept modulo 2^24
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_lo_r5;
-  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_hi_r5;
+  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_lo_s5;
+  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_hi_s5;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [MCH_TRK_RAMP_W-1:0] ramp_r6;
-  reg [MCH_TRK_IDX_W-1:0] index_r7;
-  reg [MCH_TRK_RAMP_W-1:0] ramp_pred_r4;
+  reg [MCH_TRK_RAMP_W-1:0] ramp_s6;
+  reg [MCH_TRK_IDX_W-1:0] index_s7;
+  reg [MCH_TRK_RAMP_W-1:0] ramp_pred_s4;
   // the table index is the top ten bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_TRK_RAMP_W-1:0] ramp_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ramp_rounded = ramp_r6 + 24'd8192;
+  assign ramp_rounded = ramp_s6 + 24'd8192;
 
   always @(posedge clk) begin
-    ramp_pred_r4 <= bank_ramp[p_bank[3]];
-    ramp_lo_r5 <= $signed(k_r4) * $signed({1'b0, ramp_pred_r4[MCH_TRK_HALF_W-1:0]});
-    ramp_hi_r5 <= $signed(k_r4) * $signed({1'b0, ramp_pred_r4[MCH_TRK_RAMP_W-1:MCH_TRK_HALF_W]});
-    ramp_r6 <= ramp_lo_r5[MCH_TRK_RAMP_W-1:0] + {ramp_hi_r5[MCH_TRK_HALF_W-1:0], {MCH_TRK_HALF_W{1'b0}}};
-    index_r7 <= ramp_rounded[MCH_TRK_RAMP_W-1-:MCH_TRK_IDX_W];
+    ramp_pred_s4 <= bank_ramp[p_bank[3]];
+    ramp_lo_s5 <= $signed(k_s4) * $signed({1'b0, ramp_pred_s4[MCH_TRK_HALF_W-1:0]});
+    ramp_hi_s5 <= $signed(k_s4) * $signed({1'b0, ramp_pred_s4[MCH_TRK_RAMP_W-1:MCH_TRK_HALF_W]});
+    ramp_s6 <= ramp_lo_s5[MCH_TRK_RAMP_W-1:0] + {ramp_hi_s5[MCH_TRK_HALF_W-1:0], {MCH_TRK_HALF_W{1'b0}}};
+    index_s7 <= ramp_rounded[MCH_TRK_RAMP_W-1-:MCH_TRK_IDX_W];
   end
 
-  wire [MCH_TRK_TRIG_W-1:0] cos_r9;
-  wire [MCH_TRK_TRIG_W-1:0] sin_r9;
+  wire [MCH_TRK_TRIG_W-1:0] cos_s9;
+  wire [MCH_TRK_TRIG_W-1:0] sin_s9;
   reg [DATA_W-1:0] data_pipe[3:9];
-  wire [DATA_W-1:0] rotated_r11;
+  wire [DATA_W-1:0] rotated_s11;
 
   mch_track_sincos u_sincos (
       .clk(clk),
       .sc_advance(1'b1),
-      .sc_index(index_r7),
-      .sc_cos(cos_r9),
-      .sc_sin(sin_r9)
+      .sc_index(index_s7),
+      .sc_cos(cos_s9),
+      .sc_sin(sin_s9)
   );
 
   integer d;
   always @(posedge clk) begin
-    data_pipe[3] <= r2_data;
+    data_pipe[3] <= data_s2;
     for (d = 4; d <= 9; d = d + 1) begin
       data_pipe[d] <= data_pipe[d-1];
     end
@@ -543,15 +521,15 @@ module mch_track_est (
       .clk(clk),
       .rot_advance(1'b1),
       .rot_in(data_pipe[9]),
-      .rot_cos(cos_r9),
-      .rot_sin(sin_r9),
-      .rot_out(rotated_r11)
+      .rot_cos(cos_s9),
+      .rot_sin(sin_s9),
+      .rot_out(rotated_s11)
   );
 
   // pilot term: sign * sum over chains of floor(Z conj(H) / 16)
-  reg signed [2*MCH_CHAINS*ZSUM_W-1:0] term_r13;
-  reg signed [ZSUM_W-1:0] zr_r14;
-  reg signed [ZSUM_W-1:0] zi_r14;
+  reg signed [2*MCH_CHAINS*ZSUM_W-1:0] term_s13;
+  reg signed [ZSUM_W-1:0] zr_s14;
+  reg signed [ZSUM_W-1:0] zi_s14;
   wire signed [ZSUM_W-1:0] zr_sum;
   wire signed [ZSUM_W-1:0] zi_sum;
 
@@ -562,7 +540,7 @@ module mch_track_est (
       reg signed [2*MCH_FFT_W-1:0] zqhq;
       reg signed [2*MCH_FFT_W-1:0] zqhr;
       reg signed [2*MCH_FFT_W-1:0] zrhq;
-      reg enable_r12;
+      reg enable_s12;
       wire signed [MCH_FFT_W-1:0] zr;
       wire signed [MCH_FFT_W-1:0] zq;
       wire signed [MCH_FFT_W-1:0] hr;
@@ -570,25 +548,25 @@ module mch_track_est (
       wire signed [MCH_TRK_PROD_W-1:0] re_full;
       wire signed [MCH_TRK_PROD_W-1:0] im_full;
 
-      assign zr = rotated_r11[c*MCH_CPLX_W+:MCH_FFT_W];
-      assign zq = rotated_r11[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W];
-      assign hr = snap_r11[c*MCH_CPLX_W+:MCH_FFT_W];
-      assign hq = snap_r11[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W];
+      assign zr = rotated_s11[c*MCH_CPLX_W+:MCH_FFT_W];
+      assign zq = rotated_s11[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W];
+      assign hr = snap_s11[c*MCH_CPLX_W+:MCH_FFT_W];
+      assign hq = snap_s11[c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W];
 
       always @(posedge clk) begin
         zrhr <= zr * hr;
         zqhq <= zq * hq;
         zqhr <= zq * hr;
         zrhq <= zr * hq;
-        enable_r12 <= bank_mask[p_bank[11]][c];
+        enable_s12 <= bank_mask[p_bank[11]][c];
       end
 
       assign re_full = {zrhr[2*MCH_FFT_W-1], zrhr} + {zqhq[2*MCH_FFT_W-1], zqhq};
       assign im_full = {zqhr[2*MCH_FFT_W-1], zqhr} - {zrhq[2*MCH_FFT_W-1], zrhq};
 
       always @(posedge clk) begin
-        term_r13[2*c*ZSUM_W+:ZSUM_W] <= chain_term(re_full, enable_r12);
-        term_r13[(2*c+1)*ZSUM_W+:ZSUM_W] <= chain_term(im_full, enable_r12);
+        term_s13[2*c*ZSUM_W+:ZSUM_W] <= chain_term(re_full, enable_s12);
+        term_s13[(2*c+1)*ZSUM_W+:ZSUM_W] <= chain_term(im_full, enable_s12);
       end
     end
   endgenerate
@@ -632,21 +610,21 @@ module mch_track_est (
   endfunction
 
   assign zr_sum = sum4(
-      term_r13[0*ZSUM_W+:ZSUM_W],
-      term_r13[2*ZSUM_W+:ZSUM_W],
-      term_r13[4*ZSUM_W+:ZSUM_W],
-      term_r13[6*ZSUM_W+:ZSUM_W]
+      term_s13[0*ZSUM_W+:ZSUM_W],
+      term_s13[2*ZSUM_W+:ZSUM_W],
+      term_s13[4*ZSUM_W+:ZSUM_W],
+      term_s13[6*ZSUM_W+:ZSUM_W]
   );
   assign zi_sum = sum4(
-      term_r13[1*ZSUM_W+:ZSUM_W],
-      term_r13[3*ZSUM_W+:ZSUM_W],
-      term_r13[5*ZSUM_W+:ZSUM_W],
-      term_r13[7*ZSUM_W+:ZSUM_W]
+      term_s13[1*ZSUM_W+:ZSUM_W],
+      term_s13[3*ZSUM_W+:ZSUM_W],
+      term_s13[5*ZSUM_W+:ZSUM_W],
+      term_s13[7*ZSUM_W+:ZSUM_W]
   );
 
   always @(posedge clk) begin
-    zr_r14 <= zr_sum;
-    zi_r14 <= zi_sum;
+    zr_s14 <= zr_sum;
+    zi_s14 <= zi_sum;
   end
 
   // half-band sums
@@ -654,15 +632,15 @@ module mch_track_est (
   reg signed [MCH_TRK_ACC_W-1:0] acc_lo_i;
   reg signed [MCH_TRK_ACC_W-1:0] acc_hi_r;
   reg signed [MCH_TRK_ACC_W-1:0] acc_hi_i;
-  wire add_r14;
-  wire start_r14;
-  wire negate_r14;
+  wire add_s14;
+  wire start_s14;
+  wire negate_s14;
   wire signed [MCH_TRK_ACC_W-1:0] zr_wide;
   wire signed [MCH_TRK_ACC_W-1:0] zi_wide;
   wire [MCH_TRK_ACC_W-1:0] negate_mask;
   wire [MCH_TRK_ACC_W-1:0] negate_carry;
-  wire hit_lo_r14;
-  wire hit_hi_r14;
+  wire hit_lo_s14;
+  wire hit_hi_s14;
   wire [MCH_TRK_ACC_W-1:0] addend_r;
   wire [MCH_TRK_ACC_W-1:0] addend_i;
   wire [MCH_TRK_ACC_W-1:0] base_lo_r;
@@ -672,83 +650,96 @@ module mch_track_est (
   reg [PIPE:3] p_first;
 
   always @(posedge clk) begin
-    p_first <= {p_first[PIPE-1:3], r2_first};
+    p_first <= {p_first[PIPE-1:3], first_s2};
   end
 
-  assign add_r14 = p_valid[14] & p_pilot[14];
-  assign start_r14 = p_valid[14] & p_first[14];
-  assign zr_wide = {{(MCH_TRK_ACC_W - ZSUM_W) {zr_r14[ZSUM_W-1]}}, zr_r14};
-  assign zi_wide = {{(MCH_TRK_ACC_W - ZSUM_W) {zi_r14[ZSUM_W-1]}}, zi_r14};
+  assign add_s14 = p_valid[14] & p_pilot[14];
+  assign start_s14 = p_valid[14] & p_first[14];
+  assign zr_wide = {{(MCH_TRK_ACC_W - ZSUM_W) {zr_s14[ZSUM_W-1]}}, zr_s14};
+  assign zi_wide = {{(MCH_TRK_ACC_W - ZSUM_W) {zi_s14[ZSUM_W-1]}}, zi_s14};
 
   // The PN sign is applied as an inversion and a carry-in of the accumulating add, which keeps
   // the negation out of the chain sum's stage.
-  assign negate_r14 = p_pn[14];
-  assign negate_mask = {MCH_TRK_ACC_W{negate_r14}};
-  assign negate_carry = {{(MCH_TRK_ACC_W - 1) {1'b0}}, negate_r14};
+  assign negate_s14 = p_pn[14];
+  assign negate_mask = {MCH_TRK_ACC_W{negate_s14}};
+  assign negate_carry = {{(MCH_TRK_ACC_W - 1) {1'b0}}, negate_s14};
   assign addend_r = zr_wide ^ negate_mask;
   assign addend_i = zi_wide ^ negate_mask;
-  assign hit_lo_r14 = add_r14 & p_lower[14];
-  assign hit_hi_r14 = add_r14 & ~p_lower[14];
-  assign base_lo_r = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_lo_r;
-  assign base_lo_i = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_lo_i;
-  assign base_hi_r = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_hi_r;
-  assign base_hi_i = start_r14 ? {MCH_TRK_ACC_W{1'b0}} : acc_hi_i;
+  assign hit_lo_s14 = add_s14 & p_lower[14];
+  assign hit_hi_s14 = add_s14 & ~p_lower[14];
+  assign base_lo_r = start_s14 ? {MCH_TRK_ACC_W{1'b0}} : acc_lo_r;
+  assign base_lo_i = start_s14 ? {MCH_TRK_ACC_W{1'b0}} : acc_lo_i;
+  assign base_hi_r = start_s14 ? {MCH_TRK_ACC_W{1'b0}} : acc_hi_r;
+  assign base_hi_i = start_s14 ? {MCH_TRK_ACC_W{1'b0}} : acc_hi_i;
 
   always @(posedge clk) begin
-    if (hit_lo_r14) begin
+    if (hit_lo_s14) begin
       acc_lo_r <= base_lo_r + addend_r + negate_carry;
       acc_lo_i <= base_lo_i + addend_i + negate_carry;
-    end else if (start_r14) begin
+    end else if (start_s14) begin
       acc_lo_r <= {MCH_TRK_ACC_W{1'b0}};
       acc_lo_i <= {MCH_TRK_ACC_W{1'b0}};
     end
-    if (hit_hi_r14) begin
+    if (hit_hi_s14) begin
       acc_hi_r <= base_hi_r + addend_r + negate_carry;
       acc_hi_i <= base_hi_i + addend_i + negate_carry;
-    end else if (start_r14) begin
+    end else if (start_s14) begin
       acc_hi_r <= {MCH_TRK_ACC_W{1'b0}};
       acc_hi_i <= {MCH_TRK_ACC_W{1'b0}};
     end
   end
 
   // ---------------------------------------------------------------------------------------
-  // binding state: g, channel pass done, FULL window shift and burst parity
+  // binding state: g, FULL window shift and burst parity, from the preamble window events.
+  // An event waits while a walk's first beat queries the loop, which shares the context port.
   wire short_start;
-  wire full_end;
   wire bad_end;
+  wire event_fire;
+  reg event_pend_q;
+  reg event_short_q;
+  reg event_bad_q;
+  reg [MCH_CTX_W-1:0] event_ctx_q;
   reg burst_count;
   integer x;
 
-  assign short_start = r1_valid & r1_first & (r1_kind == MCH_KIND_SHORT);
-  assign full_end = r1_valid & r1_last & (r1_kind == MCH_KIND_FULL);
-  assign bad_end = r1_valid & r1_last & r1_bad & (r1_kind != MCH_KIND_DATA);
+  assign event_fire = event_pend_q & ~start_s1;
+  assign short_start = event_fire & event_short_q;
+  assign bad_end = event_fire & event_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pend_q  <= 1'b0;
+      event_short_q <= 1'b0;
+      event_bad_q   <= 1'b0;
+      event_ctx_q   <= {MCH_CTX_W{1'b0}};
+    end else if (est_ev_short || est_ev_bad) begin
+      event_pend_q  <= 1'b1;
+      event_short_q <= est_ev_short;
+      event_bad_q   <= est_ev_bad;
+      event_ctx_q   <= est_ev_ctx;
+    end else if (event_fire) begin
+      event_pend_q <= 1'b0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (x = 0; x < CTXN; x = x + 1) begin
         ctx_g[x] <= {MCH_G_W{1'b0}};
-        ctx_go[x] <= 1'b0;
         ctx_parity[x] <= 1'b0;
         ctx_full_shift[x] <= {MCH_SHIFT_W{1'b0}};
       end
       burst_count <= 1'b0;
     end else begin
       if (est_g_valid) begin
-        ctx_g[est_g_ctx]  <= est_g;
-        ctx_go[est_g_ctx] <= 1'b0;
+        ctx_g[est_g_ctx] <= est_g;
       end
-      if (est_go_valid) begin
-        ctx_go[est_go_ctx] <= 1'b1;
+      if (est_ev_full) begin
+        ctx_full_shift[est_ev_ctx] <= est_ev_shift;
       end
-      if (full_end) begin
-        ctx_full_shift[r1_ctx] <= r1_tag[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W];
-      end
-      // a slot's release from its previous burst must not let this burst's first symbols
-      // through before the new channel pass
-      if (short_start) begin
-        ctx_parity[r1_ctx] <= burst_count;
+      if (est_ev_short) begin
+        ctx_parity[est_ev_ctx] <= burst_count;
         burst_count <= ~burst_count;
-        ctx_go[r1_ctx] <= 1'b0;
       end
     end
   end
@@ -794,8 +785,8 @@ module mch_track_est (
       .lp_bank1(bank_pack[1]),
       .lp_short_start(short_start),
       .lp_bad_end(bad_end),
-      .lp_event_ctx(r1_ctx),
-      .lp_query_sym(r1_sym),
+      .lp_event_ctx(event_fire ? event_ctx_q : ctx_s1),
+      .lp_query_sym(sym_s1),
       .lp_drift_used(drift_used),
       .lp_drop(est_drop),
       .lp_rec_valid(est_rec_valid),

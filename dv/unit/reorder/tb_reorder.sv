@@ -1,9 +1,12 @@
 // Reorder buffer testbench: random bursts of preambles and data symbols in bit-reversed
-// order, g and release strobes, random input gaps and output stalls. The scoreboard
-// keeps each data symbol in natural order and expects bin k to carry bin (k + 4g) mod N.
+// order, g strobes, random input gaps and output stalls. A walker plays tracking: it walks a
+// random pilot lattice of each symbol, checks every word, pops the record and sends the
+// estimate credit later. The scoreboard keeps each data symbol in natural order and expects
+// bin k to carry bin (k + 4g) mod N, both on the walk port and at the output.
 module tb_reorder;
 
   `include "mch_all.vh"
+  `include "mch_fft.vh"
 
   localparam integer DATA_W = MCH_CHAINS * MCH_CPLX_W;
   localparam integer BEAT_W = 2 + MCH_BIN_W + MCH_TAG_W + DATA_W;
@@ -22,8 +25,13 @@ module tb_reorder;
   logic reo_g_valid;
   logic [MCH_CTX_W-1:0] reo_g_ctx;
   logic [MCH_G_W-1:0] reo_g;
-  logic reo_go_valid;
-  logic [MCH_CTX_W-1:0] reo_go_ctx;
+  logic reo_head_valid;
+  logic [MCH_TAG_W-1:0] reo_head_tag;
+  logic reo_walk_valid;
+  logic [MCH_BIN_W-1:0] reo_walk_bin;
+  logic reo_walk_pop;
+  logic [DATA_W-1:0] reo_walk_data;
+  logic reo_credit;
   logic [MCH_CTX_W-1:0] reo_ctx_id;
   logic reo_out_valid;
   logic reo_out_ready;
@@ -48,8 +56,13 @@ module tb_reorder;
       .reo_g_valid(reo_g_valid),
       .reo_g_ctx(reo_g_ctx),
       .reo_g(reo_g),
-      .reo_go_valid(reo_go_valid),
-      .reo_go_ctx(reo_go_ctx),
+      .reo_head_valid(reo_head_valid),
+      .reo_head_tag(reo_head_tag),
+      .reo_walk_valid(reo_walk_valid),
+      .reo_walk_bin(reo_walk_bin),
+      .reo_walk_pop(reo_walk_pop),
+      .reo_walk_data(reo_walk_data),
+      .reo_credit(reo_credit),
       .reo_ctx_id(reo_ctx_id),
       .reo_ctx_rec({MCH_CTX_REC_W{1'b0}}),
       .reo_out_valid(reo_out_valid),
@@ -86,15 +99,28 @@ module tb_reorder;
   logic [BEAT_W-1:0] expected[$];
   int burst_of_beat[$];
   int outstanding[MCH_CTX_NUM];
+  int walk_checks;
+  int walk_errors;
 
-  // g and release strobes scheduled by the stimulus
+  // g strobes scheduled by the stimulus
   typedef struct {
     int due;
-    bit is_go;
     logic [MCH_CTX_W-1:0] ctx;
     logic [MCH_G_W-1:0] g;
   } strobe_t;
   strobe_t strobes[$];
+
+  // data symbols as sent, for the walker: tag, g, size and the natural bins
+  typedef struct {
+    logic [MCH_TAG_W-1:0] tag;
+    int g;
+    int nlog2;
+    int full_end;
+    logic [DATA_W-1:0] natural[];
+  } symbol_t;
+  symbol_t sent[$];
+  int full_end_cycle[MCH_CTX_NUM];
+  int out_end_cycle[$];
 
   function automatic [MCH_BIN_W-1:0] reverse_bits(input int value, input int bits);
     reverse_bits = '0;
@@ -168,12 +194,10 @@ module tb_reorder;
                     natural);
       end
 
-      // In the budget run g comes 32 cycles after the full-band preamble and the
-      // release one channel pass (N/2 + 256) later.
+      // g comes within 40 cycles of the full-band preamble's end
       due = cycle + ((budget != 0) ? 32 : $urandom_range(40));
-      strobes.push_back('{due, 1'b0, ctx[MCH_CTX_W-1:0], g[MCH_G_W-1:0]});
-      strobes.push_back('{due + ((budget != 0) ? n / 2 + 256 : 1 + $urandom_range(go_delay)), 1'b1,
-                        ctx[MCH_CTX_W-1:0], '0});
+      strobes.push_back('{due, ctx[MCH_CTX_W-1:0], g[MCH_G_W-1:0]});
+      full_end_cycle[ctx] = cycle;
 
       for (int j = 0; j < ndata + bad_end; j++) begin
         automatic bit bad = bad_end && (j == ndata);
@@ -193,6 +217,16 @@ module tb_reorder;
             burst_of_beat.push_back(ctx);
             outstanding[ctx]++;
           end
+        end
+        begin
+          symbol_t entry;
+          entry.tag = tag;
+          entry.g = g;
+          entry.nlog2 = nlog2;
+          entry.full_end = full_end_cycle[ctx];
+          entry.natural = new[n];
+          for (int i = 0; i < n; i++) entry.natural[i] = natural[i];
+          sent.push_back(entry);
         end
         send_symbol(tag, nlog2, natural);
       end
@@ -232,6 +266,8 @@ module tb_reorder;
       expected.delete();
       burst_of_beat.delete();
       strobes.delete();
+      sent.delete();
+      out_end_cycle.delete();
       for (int c = 0; c < MCH_CTX_NUM; c++) outstanding[c] = 0;
       wait (rst_n === 1'b1);
       @(negedge clk);
@@ -242,23 +278,125 @@ module tb_reorder;
 
   // strobes fire when due, one per cycle
   always @(posedge clk) begin
-    reo_g_valid  <= 1'b0;
-    reo_go_valid <= 1'b0;
+    reo_g_valid <= 1'b0;
     if (strobes.size() != 0) begin
       automatic int pick = -1;
       for (int i = 0; i < strobes.size(); i++) begin
         if (pick < 0 && strobes[i].due <= cycle) pick = i;
       end
       if (pick >= 0) begin
-        if (strobes[pick].is_go) begin
-          reo_go_valid <= 1'b1;
-          reo_go_ctx   <= strobes[pick].ctx;
-        end else begin
-          reo_g_valid <= 1'b1;
-          reo_g_ctx <= strobes[pick].ctx;
-          reo_g <= strobes[pick].g;
-        end
+        reo_g_valid <= 1'b1;
+        reo_g_ctx <= strobes[pick].ctx;
+        reo_g <= strobes[pick].g;
         strobes.delete(pick);
+      end
+    end
+  end
+
+  // The walker plays tracking. A symbol's walk starts once its snapshot would be written: for
+  // symbols 0 and 1 a channel pass after the full-band preamble (N + 160 + N/8 in the budget
+  // run, random up to go_delay otherwise), later ones 56 cycles after the output of the symbol
+  // two before has left. It reads a random lattice, one bin every other cycle in the budget run,
+  // and sends the credit 50 cycles after its last read.
+  logic [DATA_W-1:0] walk_expect_q[$];
+  int credit_due[$];
+  int walk_index;
+  int walk_symbols;
+
+  task automatic walk_one();
+    symbol_t entry;
+    int n;
+    int spacing;
+    int offset;
+    int ready_at;
+    int sym;
+    entry = sent[0];
+    n = 1 << entry.nlog2;
+    sym = entry.tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
+    if (budget != 0 && sym < 2) begin
+      ready_at = entry.full_end + n + 160 + n / 8;
+    end else if (budget != 0) begin
+      while (out_end_cycle.size() <= walk_symbols - 2) @(negedge clk);
+      ready_at = out_end_cycle[walk_symbols-2] + 56;
+    end else begin
+      ready_at = cycle + ((sym < 2) ? $urandom_range(go_delay) : $urandom_range(30));
+    end
+    while (cycle < ready_at) @(negedge clk);
+    if (entry.tag[MCH_TAG_BAD_BIT]) begin
+      reo_walk_pop = 1'b1;
+      @(negedge clk);
+      reo_walk_pop = 1'b0;
+    end else begin
+      spacing = $urandom_range(32, 8);
+      offset = $urandom_range(spacing - 1);
+      for (int bin = offset; bin < n; bin += spacing) begin
+        while (budget == 0 && $urandom_range(99) < 20) @(negedge clk);
+        if (budget != 0 && cycle % 2 == 1) @(negedge clk);
+        reo_walk_valid = 1'b1;
+        reo_walk_bin = bin[MCH_BIN_W-1:0];
+        reo_walk_pop = (bin + spacing >= n);
+        walk_expect_q.push_back(entry.natural[(bin+4*entry.g)&(n-1)]);
+        @(negedge clk);
+        reo_walk_valid = 1'b0;
+        reo_walk_pop = 1'b0;
+      end
+      credit_due.push_back(cycle + ((budget != 0) ? 50 : $urandom_range(80, 10)));
+    end
+    void'(sent.pop_front());
+    walk_symbols++;
+    // the head drops for a cycle after a pop
+    @(negedge clk);
+  endtask
+
+  initial begin
+    walk_checks = 0;
+    walk_errors = 0;
+    forever begin
+      reo_walk_valid = 1'b0;
+      reo_walk_pop = 1'b0;
+      reo_walk_bin = '0;
+      walk_symbols = 0;
+      walk_expect_q.delete();
+      wait (rst_n === 1'b1);
+      fork
+        forever begin
+          @(negedge clk);
+          if (reo_head_valid && sent.size() != 0) begin
+            if (reo_head_tag !== sent[0].tag) begin
+              $display("TEST FAILED: walk head tag %h, expected %h", reo_head_tag, sent[0].tag);
+              errors++;
+            end
+            walk_one();
+          end
+        end
+        wait (rst_n === 1'b0);
+      join_any
+      disable fork;
+    end
+  end
+
+  // walk answers four cycles after each request, and credits when due
+  logic [MCH_REO_WALK_LAT-1:0] walk_pipe;
+
+  always @(posedge clk) begin
+    reo_credit <= 1'b0;
+    if (!rst_n) begin
+      walk_pipe <= '0;
+      credit_due.delete();
+    end else begin
+      walk_pipe <= {walk_pipe[MCH_REO_WALK_LAT-2:0], reo_walk_valid};
+      if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+        reo_credit <= 1'b1;
+        void'(credit_due.pop_front());
+      end
+      if (walk_pipe[MCH_REO_WALK_LAT-1]) begin
+        walk_checks++;
+        if (walk_expect_q.size() == 0 || reo_walk_data !== walk_expect_q[0]) begin
+          if (walk_errors < 10) $display("TEST FAILED: walk word at cycle %0d", cycle);
+          walk_errors++;
+          errors++;
+        end
+        if (walk_expect_q.size() != 0) void'(walk_expect_q.pop_front());
       end
     end
   end
@@ -267,9 +405,9 @@ module tb_reorder;
   always @(posedge clk) begin
     took <= reo_in_take;
     other_ready <= ($urandom_range(99) >= other_stall);
-    // the budget run's sink takes N + 8 cycles per symbol
+    // the budget run's sink takes N + 2 cycles per symbol
     if (budget != 0) begin
-      if (reo_out_valid && reo_out_ready && reo_out_last) sink_pause <= 8;
+      if (reo_out_valid && reo_out_ready && reo_out_last) sink_pause <= 2;
       else if (sink_pause != 0) sink_pause <= sink_pause - 1;
       reo_out_ready <= !(reo_out_valid && reo_out_ready && reo_out_last) && sink_pause <= 1;
     end else begin
@@ -322,6 +460,7 @@ module tb_reorder;
           errors++;
         end
         if (reo_out_tag[MCH_TAG_BAD_BIT]) terminators++;
+        if (reo_out_last) out_end_cycle.push_back(cycle);
         outstanding[burst_of_beat[0]]--;
         void'(expected.pop_front());
         void'(burst_of_beat.pop_front());
@@ -338,14 +477,18 @@ module tb_reorder;
         $display("TEST FAILED: output still valid after the last beat");
         errors++;
       end
-      $display("tb_reorder: input held %0d cycles for a free bank, %0d terminators", held_cycles,
-               terminators);
+      $display("tb_reorder: input held %0d cycles for free blocks, %0d terminators, %0d walk words",
+               held_cycles, terminators, walk_checks);
+      if (walk_checks == 0) begin
+        $display("TEST FAILED: no walk word was checked");
+        errors++;
+      end
       if (budget != 0 && held_cycles != 0) begin
         $display("TEST FAILED: the input was held in the budget run");
         errors++;
       end
       if (expect_hold != 0 && held_cycles == 0) begin
-        $display("TEST FAILED: the banks never filled up");
+        $display("TEST FAILED: the store never filled up");
         errors++;
       end
       if (errors == 0) $display("TEST PASSED (%0d beats compared)", compared);

@@ -4,6 +4,7 @@
 module tb_track;
 
   `include "mch_all.vh"
+  `include "mch_track.vh"
 
   localparam integer DATA_W = MCH_CHAINS * MCH_CPLX_W;
   localparam real PI = 3.14159265358979;
@@ -162,8 +163,8 @@ module tb_track;
       in_first = (i == 0);
       in_last = (i == n_size - 1);
       in_tag = make_tag(ctx, kind, j, last);
-      // the bad bit is final on the window's last beat only
-      in_tag[MCH_TAG_BAD_BIT] = bad && (i == n_size - 1);
+      // the FFT carries a window's bad bit on every beat
+      in_tag[MCH_TAG_BAD_BIT] = bad;
       in_data = (kind == MCH_KIND_DATA) ? sample(j, n) : '0;
       @(posedge clk);
       while (!in_ready) @(posedge clk);
@@ -172,9 +173,6 @@ module tb_track;
     in_valid = 1'b0;
   endtask
 
-  int nat_queue[$];
-  int ctx_queue[$];
-  int last_queue[$];
   int errors;
   int checked;
   int symbols_done;
@@ -264,9 +262,6 @@ module tb_track;
       #0.1 go_valid = 1'b0;
       for (int j = 0; j < nsym; j++) begin
         send_window(ctx, MCH_KIND_DATA, j, j == nsym - 1, bad_last && j == nsym - 1);
-        nat_queue.push_back(j);
-        ctx_queue.push_back(ctx);
-        last_queue.push_back((j == nsym - 1) ? (bad_last ? 2 : 1) : 0);
       end
       // a burst aborted in its SHORT window: no pass, no data, only the burst result
       for (int a = 0; a < abort_bursts; a++) begin
@@ -275,37 +270,6 @@ module tb_track;
         ctx_table[abort_ctx] = record;
         aborted[abort_ctx] = 1'b1;
         send_window(abort_ctx, MCH_KIND_SHORT, 0, 1, 1);
-      end
-    end
-  end
-
-  // reorder stand-in: each finished symbol in natural order
-  initial begin
-    nat_valid = 1'b0;
-    forever begin
-      @(posedge clk);
-      #0.2;
-      if (nat_queue.size() > 0) begin
-        int j;
-        int ctx;
-        int last;
-        j = nat_queue.pop_front();
-        ctx = ctx_queue.pop_front();
-        last = last_queue.pop_front();
-        // a bad window comes back from the reorder buffer as one beat
-        for (int n = 0; n < ((last == 2) ? 1 : n_size); n++) begin
-          nat_valid = 1'b1;
-          nat_bin = n;
-          nat_first = (n == 0);
-          nat_last = (n == n_size - 1) || (last == 2);
-          nat_tag = make_tag(ctx, MCH_KIND_DATA, j, last != 0);
-          nat_tag[MCH_TAG_BAD_BIT] = (last == 2);
-          nat_data = (last == 2) ? '0 : sample(j, n);
-          @(posedge clk);
-          while (!nat_ready) @(posedge clk);
-          #0.2;
-        end
-        nat_valid = 1'b0;
       end
     end
   end

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/unit/track
 rtl/common/mch_ram_sp.v
+rtl/fft/mch_reorder.v
 rtl/track/mch_track_sine.v
 rtl/track/mch_track_lrcp.v
 rtl/track/mch_track_sincos.v
@@ -11,6 +12,7 @@ rtl/track/mch_track_div.v
 rtl/common/mch_fifo.v
 rtl/track/mch_track_geom.v
 rtl/track/mch_track_loop.v
+rtl/track/mch_track_walk.v
 rtl/track/mch_track_est.v
 rtl/track/mch_track_out.v
 rtl/track/mch_track.v

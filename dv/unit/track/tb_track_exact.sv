@@ -1,9 +1,10 @@
-// Bit-exact tracking testbench: bursts from gen_track.py go in at the FFT output and back from
-// a reorder stand-in; every corrected bin, class, frequency step, slip request and burst result
-// must equal the reference model's.
+// Bit-exact tracking testbench: bursts from gen_track.py go in at the FFT output, through the
+// reorder buffer and tracking's pilot walk; every corrected bin, class, frequency step, slip
+// request and burst result must equal the reference model's.
 module tb_track_exact;
 
   `include "mch_all.vh"
+  `include "mch_track.vh"
 
   localparam integer DATA_W = MCH_CHAINS * MCH_CPLX_W;
 
@@ -202,37 +203,6 @@ module tb_track_exact;
           end
           beat(first, last, bin, tag, data);
         end
-        nat_pending++;
-      end
-    end
-  end
-
-  // reorder stand-in: each finished symbol in natural order
-  initial begin
-    nat_valid = 1'b0;
-    forever begin
-      @(posedge clk);
-      #0.2;
-      if (nat_pending > 0) begin
-        nat_pending--;
-        for (int i = 0; i < n_size; i++) begin
-          int first, last, bin;
-          logic [MCH_TAG_W-1:0] tag;
-          logic [DATA_W-1:0] data;
-          if ($fscanf(nat_file, "%d %d %h %h %h", first, last, bin, tag, data) != 5) begin
-            $fatal(1, "TEST FAILED: short natural-order vectors");
-          end
-          nat_valid = 1'b1;
-          nat_first = first;
-          nat_last = last;
-          nat_bin = bin;
-          nat_tag = tag;
-          nat_data = data;
-          @(posedge clk);
-          while (!nat_ready) @(posedge clk);
-          #0.2;
-        end
-        nat_valid = 1'b0;
       end
     end
   end

@@ -1,4 +1,6 @@
-// Clock, stimulus signals, table models and the tracking unit shared by both tracking benches
+// Clock, stimulus signals, table models, the reorder buffer and the tracking unit shared by both
+// tracking benches. The FFT-order beats go to the reorder buffer and to tracking's FFT port, and
+// tracking walks the pilots out of the reorder buffer as in the core.
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   always #1 clk = ~clk;
@@ -58,14 +60,83 @@
   logic [MCH_RPT_COUNT_W-1:0] res_slips;
   logic [MCH_RPT_COUNT_W-1:0] res_stuffs;
 
-  // the channel estimator's take of a data symbol's last bin, registered as in the core
-  logic cy_done_q;
+  // reorder buffer between the FFT-order stimulus and tracking
+  logic reo_ready;
+  logic trk_ready;
+  logic head_valid;
+  logic [MCH_TAG_W-1:0] head_tag;
+  logic walk_valid;
+  logic [MCH_BIN_W-1:0] walk_bin;
+  logic walk_pop;
+  logic [DATA_W-1:0] walk_data;
+  logic credit;
+  logic [MCH_CTX_W-1:0] reo_ctx_id;
+
+  assign in_ready = reo_ready & trk_ready;
+
+  mch_reorder u_reorder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reo_in_take(in_take),
+      .reo_in_ready(reo_ready),
+      .reo_in_data(in_data),
+      .reo_in_bin(in_bin),
+      .reo_in_first(in_first),
+      .reo_in_last(in_last),
+      .reo_in_tag(in_tag),
+      .reo_g_valid(g_valid),
+      .reo_g_ctx(g_ctx),
+      .reo_g(g_value),
+      .reo_head_valid(head_valid),
+      .reo_head_tag(head_tag),
+      .reo_walk_valid(walk_valid),
+      .reo_walk_bin(walk_bin),
+      .reo_walk_pop(walk_pop),
+      .reo_walk_data(walk_data),
+      .reo_credit(credit),
+      .reo_ctx_id(reo_ctx_id),
+      .reo_ctx_rec('0),
+      .reo_out_valid(nat_valid),
+      .reo_out_ready(nat_ready),
+      .reo_out_data(nat_data),
+      .reo_out_bin(nat_bin),
+      .reo_out_first(nat_first),
+      .reo_out_last(nat_last),
+      .reo_out_tag(nat_tag)
+  );
+
+  // Snapshot-done pulses as the core forms them: one at go for symbols 0 and 1, and one for
+  // symbol j + 2 MCH_TRK_SNAP_LAG cycles after the channel estimator took symbol j's last bin.
+  logic sdone_valid;
+  logic [MCH_CTX_W-1:0] sdone_ctx;
+  logic [MCH_SYM_W-1:0] sdone_sym;
+  logic [MCH_TRK_SNAP_LAG-1:0] done_line;
+  logic [MCH_CTX_W-1:0] done_ctx[MCH_TRK_SNAP_LAG];
+  logic [MCH_SYM_W-1:0] done_sym[MCH_TRK_SNAP_LAG];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cy_done_q <= 1'b0;
+      done_line <= '0;
+      sdone_valid <= 1'b0;
     end else begin
-      cy_done_q <= cy_valid & cy_ready & cy_last & (cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA);
+      done_line <= {done_line[MCH_TRK_SNAP_LAG-2:0],
+                    cy_valid & cy_ready & cy_last & ~cy_tag[MCH_TAG_BAD_BIT] &
+                    (cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA)};
+      sdone_valid <= done_line[MCH_TRK_SNAP_LAG-1] | go_valid;
+      sdone_ctx <= done_line[MCH_TRK_SNAP_LAG-1] ? done_ctx[MCH_TRK_SNAP_LAG-1] : go_ctx;
+      sdone_sym <= done_line[MCH_TRK_SNAP_LAG-1] ? done_sym[MCH_TRK_SNAP_LAG-1] : MCH_SYM_W'(1);
+      if (done_line[MCH_TRK_SNAP_LAG-1] && go_valid) begin
+        $display("TEST FAILED: go met a snapshot-done pulse; the bench does not merge them");
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_ctx[0] <= cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+    done_sym[0] <= cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] + MCH_SYM_W'(2);
+    for (int i = 1; i < MCH_TRK_SNAP_LAG; i++) begin
+      done_ctx[i] <= done_ctx[i-1];
+      done_sym[i] <= done_sym[i-1];
     end
   end
 
@@ -73,9 +144,7 @@
       .clk(clk),
       .rst_n(rst_n),
       .track_in_take(in_take),
-      .track_in_ready(in_ready),
-      .track_in_data(in_data),
-      .track_in_bin(in_bin),
+      .track_in_ready(trk_ready),
       .track_in_first(in_first),
       .track_in_last(in_last),
       .track_in_tag(in_tag),
@@ -86,11 +155,19 @@
       .track_nat_first(nat_first),
       .track_nat_last(nat_last),
       .track_nat_tag(nat_tag),
+      .track_head_valid(head_valid),
+      .track_head_tag(head_tag),
+      .track_walk_valid(walk_valid),
+      .track_walk_bin(walk_bin),
+      .track_walk_pop(walk_pop),
+      .track_walk_data(walk_data),
+      .track_credit(credit),
+      .track_sdone_valid(sdone_valid),
+      .track_sdone_ctx(sdone_ctx),
+      .track_sdone_sym(sdone_sym),
       .track_g_valid(g_valid),
       .track_g_ctx(g_ctx),
       .track_g(g_value),
-      .track_go_valid(go_valid),
-      .track_go_ctx(go_ctx),
       .track_pn_set(pn_set),
       .track_pn_addr(pn_addr),
       .track_pn_data(pn_data),
@@ -112,7 +189,6 @@
       .track_cy_first(cy_first),
       .track_cy_last(cy_last),
       .track_cy_tag(cy_tag),
-      .track_cy_done(cy_done_q),
       .track_freq_valid(freq_valid),
       .track_freq_ctx(freq_ctx),
       .track_freq_delta(freq_delta),
