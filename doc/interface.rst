@@ -279,9 +279,9 @@ Input                                 4 chains x 1 sample per clock, never stall
 FFT                                   1 beat per clock, never held with every sink    ``top_b2b_*``
                                       ready
 Skid stage                            1 cycle of latency, no bubble                   ``skid_*``
-Bin pipeline per data symbol          N + e cycles, e <= 4                            ``reo_fast``, ``top_b2b_*``
-Channel pass (P)                      at most N/2 + 80 cycles from the FULL window's  ``chest_*``
-                                      last beat to its snapshot-done pulse
+Bin pipeline per data symbol          N + e cycles, e <= 2 for the whole chain        ``reo_fast``, ``top_b2b_*``
+Channel pass (P)                      at most N + 160 + N/8 cycles from the FULL      ``chest_*``
+                                      window's last beat to its snapshot-done pulse
 Pilot walk and estimate               at most 2 ceil(N/Df) + 56 cycles after the      ``track_*``
                                       symbol's snapshot-done pulse
 Snapshot-done pulse for symbol j + 2  at most 32 cycles after the channel estimator   ``chest_*``
@@ -293,11 +293,23 @@ Worst backlog                         N + CP + W + span + span/2 + 192, at most 
 
 **Per-symbol cost.** Every unit after the FFT handles one bin per clock.
 The reorder buffer, tracking and the channel estimator start a data symbol
-in the cycle after the previous one ended, and the budget allows any unit
-after the FFT at most four idle cycles per symbol. The bin pipeline
-therefore takes N + e cycles per data symbol with e <= 4 (e = 0 by design).
-This is below the smallest CP, so the output gains at least 12 cycles per
-symbol on the input even when it is the bottleneck.
+in the cycle after the previous one ended. The budget allows the whole chain
+after the FFT, skid stages included, at most two idle cycles per data symbol
+in total, because idle cycles of different units at different points of a
+symbol add up. The bin pipeline therefore takes N + e cycles per data symbol
+with e <= 2 (e = 0 by design). This is below the smallest CP, so the output
+gains at least 14 cycles per symbol on the input even when it is the
+bottleneck.
+
+**Channel pass.** The channel estimator's pass takes two sweeps of its
+preamble store and ends with the snapshot-done pulse of symbols 0 and 1 at
+most N + 160 cycles after the FULL window's last beat. Its snapshot writes
+share tracking's snapshot store with the snapshot writes of an earlier
+burst's output pass, at one write per two cycles in total. The output
+pass's writes go first and the channel pass waits, so the pass may take up
+to N/8 cycles more: P <= N + 160 + N/8. Example: a pass at N = 256, Df = 8
+(about 63 writes) that runs beside the last output pass of a burst at
+N = 4,096, Df = 8 (one write every eight cycles) is held about 21 cycles.
 
 **Steady state within a burst.** The output pass of symbol j + 2 may start
 once its phase estimate is ready. The channel estimator takes symbol j's
@@ -319,30 +331,30 @@ which adds at most
 
     L(0) <= max(0, P - N) + 2 ceil(N/Df) + 64
 
-cycles, at most 128 at N = 256 and 1,088 at N = 4,096 (Df = 8). Otherwise Q
+cycles, at most 320 at N = 256 and 1,760 at N = 4,096 (Df = 8). Otherwise Q
 grows only while the FFT runs at full rate on data symbols, by at most e
 per symbol, and each burst's two preambles let it shrink by 2N. The FFT
 runs at full rate only while the burst buffer holds a backlog, and each
 symbol read pays back at least 16 samples of it, so over a drain of the
-largest backlog Q grows by at most 4 x 11,968/16 = 2,992. Hence
-Q <= 4,096 + 1,088 + 2,992 = 8,176 cycles (5,184 with e = 0).
+largest backlog Q grows by at most 2 x 11,968/16 = 1,496. Hence
+Q <= 4,096 + 1,760 + 1,496 = 7,352 cycles (5,856 with e = 0).
 
 **Reorder buffer.** The store holds the queued symbols and the one being
-written, at most 8,176 + 4,096 = 12,272 of its 12,288 bins, so the FFT
+written, at most 7,352 + 4,096 = 11,448 of its 12,288 bins, so the FFT
 never waits for space. At one size alone the margin is wider. At N = 4,096
 symbol j + 3 needs the blocks of symbol j, which are free in time when
 L(j) + e <= N, where L(j) is the time from symbol j's last beat at the FFT
 output to its first output read. With CP = 16 the largest backlog at this
-size is 9,448 samples, so L <= 1,088 + 4 x 591 = 3,452.
+size is 9,448 samples, so L <= 1,760 + 2 x 591 = 2,942.
 
 **Channel store.** A burst holds N/256 of the 48 channel-store blocks from
 its FULL window's first beat until its last output pass ends, at most
-Q + 64 <= 8,240 cycles after its last data symbol left the FFT. Every later
+Q + 64 <= 7,416 cycles after its last data symbol left the FFT. Every later
 burst that leaves the FFT in that time brings at least three windows of
 its own size, so when a FULL window of size Ni arrives the blocks in use,
 its own included, hold at most
 
-    4,096 + Ni + (8,240 - Ni)/3 <= 9,573 bins
+    4,096 + Ni + (7,416 - Ni)/3 <= 9,299 bins
 
 of the 12,288. A FULL window therefore never waits for blocks. The snapshot
 store is allocated with the blocks and follows the same bound.
@@ -353,8 +365,23 @@ last beat, and the next SHORT window comes at least one data symbol (N
 cycles) later. The channel estimator's single preamble store is free for
 the same reason. Tracking never holds the FFT.
 
-**Backlog.** Because the reader is never held, the backlog rises only while
-a burst waits for its decision, and it is at most the detection backlog
+**Correction records.** The burst buffer applies the correction record of
+data symbol j to window j + D(N), and it waits for the record if the record
+is late (see the burst buffer document). The record of symbol j leaves
+tracking three cycles after its estimate, so it is in time while the bin
+pipeline's lag behind the reader stays below about D N - 4,286 -
+2 ceil(N/Df) cycles: 770 at N = 256 (Df = 8), 1,218 at 512, 2,626 at 1,024,
+3,394 at 2,048 and 6,978 at 4,096. Within bursts of one size L stays below
+these limits (at N = 256 and CP = 16 it peaks at 320 + 2 x 171 = 662). The
+lag can pass the limit when short bursts follow a long one whose output is
+still queued. The reader then waits until the record arrives, at most the
+queued work less the limit (about 2,500 cycles at N = 256 after a burst at
+N = 4,096), and the backlog grows by that wait once per such change of
+size. This case is not yet worked in full or tested.
+
+**Backlog.** Apart from the waits for correction records above, the reader
+is never held, so the backlog rises only while a burst waits for its
+decision, and it is at most the detection backlog
 N + CP + W + span + span/2 + 192. That is 11,968 samples at N = 4,096,
 CP = 1,024 and W = 2,048, which leaves 4,416 samples for output stalls.
 
@@ -366,22 +393,25 @@ Case                                          Input per    FFT cycles   Peak bac
 ============================================  ===========  ===========  ===============
 Ten-symbol bursts (one pair, eight data) at   41,664       40,960       9,568
 N = 4,096, CP = 64, W = 2,048, one CP apart
-A (N = 4,096, CP = 512, one pair, one data)   16,128       13,824       10,688
-then B1, B2 (N = 256, CP = 32, one pair, one
-data), one CP apart, repeated
+A (N = 4,096, CP = 512, W = 2,048, one pair,  16,128       13,824       10,688
+one data) then B1, B2 (N = 256, CP = 32,
+W = 16, one pair, one data), one CP apart,
+repeated
 One burst at N = 256, CP = 16, W = 2,048,     272 per      256 per      2,728
 2,000 data symbols                            symbol       symbol
 ============================================  ===========  ===========  ===============
 
 In the first case the backlog falls by 704 samples per burst until the
-reader waits for each decision, L stays below 1,120, and two bursts hold 32
+reader waits for each decision, L stays below 1,776, and two bursts hold 32
 channel-store blocks. In the second the FFT gains 2,304 cycles per group,
-B2's FULL window finds 31 free blocks while A's symbol is still in its
-output pass, and A's blocks are free again about 380 cycles before the next
-A's FULL window arrives. In the third the backlog drains at 16 samples per
-symbol for the first 171 symbols, L peaks below 820 cycles (four symbols of
-the 48 the store holds), and from then on each symbol leaves 16 cycles of
-slack. The peak backlogs are the detection backlogs of the descriptors, with
-W = 2,048 in every case.
+and B2's FULL window finds 31 free blocks while A's symbol is still in its
+output pass. A's blocks can still be held when the next A's FULL window
+arrives, about 290 cycles too early, and that window finds 30 free blocks.
+The B bursts need a short window: B2's window is armed only after B1's
+decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 16 samples per
+symbol for the first 171 symbols, L peaks below 662 cycles (three symbols of
+the 48 the store holds), and from then on each symbol leaves at least 14
+cycles of slack. The peak backlogs are the detection backlogs of the
+descriptors.
 The top-level tests that measure these cases are ``top_b2b_s3``,
 ``top_b2b_long_short`` and ``top_b2b_long_256``.

@@ -81,5 +81,30 @@ flag that stays set while the output sink and the report sink have been
 ready in every cycle since reset. While it is set, the checker asserts that
 every valid FFT output beat is passed on in the cycle it is presented
 (``fft_out_valid`` implies ``fft_out_ready``). It also records the peak
-backlog of the burst buffer, the samples written but not yet read, and
-prints it at the end of each test.
+backlog of the burst buffer, the samples written but not yet read, sampled
+whenever the reader issues a read, and the number of cycles the FFT output
+waited while armed. Both are printed once per test, from the checker's final
+block, as these two lines::
+
+    core: peak burst-buffer backlog 2728 samples
+    core: FFT output waits with every sink ready 0 cycles
+
+An abort, or a window tagged bad because it lost samples, disarms the
+assertion until the next reset, because the end of such a burst can
+legitimately hold a preamble window while its terminator waits.
+
+Snapshot-done pulses
+--------------------
+
+Until the channel estimator sends its own snapshot-done pulse and writes
+the block-ring snapshot store, the core forms the pulse from the signals
+the estimator has today. It sends symbol index 1 for a context when the
+estimator pulses go, and index j + 2 when 32 cycles have passed since the
+estimator took the last bin of data symbol j on its corrected-bin input. The
+estimator writes the snapshots of symbol j + 2 within three cycles of that
+take, whatever its output does, so the pulse never runs ahead of the
+writes. A go that meets a pulse waits one cycle. Tracking then keeps its
+four snapshot banks of 512 entries, selected by burst parity and symbol
+parity, which is safe as long as the channel estimator's own two parity
+banks hold a burst's full-band preamble until the burst two before has
+finished its output.

@@ -162,11 +162,9 @@ Capacity and waits
 ------------------
 
 The FFT waits at this unit only when the store is full, which the budget
-rules out with every sink ready: the output pass lags the FFT by at most
-a few hundred cycles plus four cycles per data symbol while a backlog is
-drained, which is at most about 4,700 cycles, and the store holds three
-symbols at N = 4,096 and 48 at N = 256 (see the budget in the interface
-specification). The bound checker counts the cycles in which a data
+rules out with every sink ready. The output work queued behind the FFT is
+at most 7,352 cycles, so the store never holds more than 11,448 of its
+12,288 bins (see the budget in the interface specification). The bound checker counts the cycles in which a data
 window's first beat waits at this unit while every sink of the block has
 been ready since reset, and the core checker asserts that there are none.
 
