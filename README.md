@@ -95,11 +95,17 @@ bursts of the planned 1,000. Place and route has not been run.
 
 These are open. Each is also described where it arises.
 
-- Review case S3 is only partly fixed: the third reorder bank is built, but
-  data symbols 0 and 1 of each burst still wait at the FFT output for the
-  channel pass, because tracking reduces their pilots against snapshots
-  that the pass builds. Long runs of back-to-back bursts at N = 4,096 with a
-  short CP can therefore still overflow the buffer. No test shows it yet.
+- Continuous reception is built on the reorder buffer's side: data symbols
+  wait in a 48-block store allocated by size and tracking walks their
+  pilots out of it, so the FFT no longer waits for the channel pass or for
+  a pilot snapshot. The channel estimator's block ring (review case A3),
+  its own snapshot-done pulse and the one-write-per-two-cycles snapshot
+  store are not built yet. Until they are, the core forms the
+  snapshot-done pulses and a full-band preamble can still wait for a
+  channel-store bank after a long burst.
+- The reader can wait for a correction record when short bursts follow a
+  long one whose output is still queued. The wait is bounded in the
+  budget but not worked in full or tested.
 - Noiseless timing is not inside the CP for every numerology. The decided
   position moves by 23 to 49 samples between table sets, so no single
   back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
@@ -108,9 +114,9 @@ These are open. Each is also described where it arises.
   lead before smoothing, which costs about 1.5 dB of EVM, and its noise
   variance reads about 0.23 U/N of the true value, which makes the LLR
   scaling optimistic.
-- `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
-  (the tracking beat queue and the sync-only output queue) and must move
-  behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
+- `make synth` fails on the sync-only build: the sync-only output queue
+  (8,896 bits) is a register FIFO over 4,096 bits and must move behind the
+  RAM wrapper. The tracking beat queue is now 8 entries (1,464 bits). The channel estimator misses 2,222 ps by 16 ps on
   its slope products. Place and route (`make pnr`) is not written.
 - Line and branch coverage is not measured in CI. Under Verilator the unit
   checkers' reset assertions fire at the first edge from a random initial
@@ -118,8 +124,7 @@ These are open. Each is also described where it arises.
 - The controller and reorder proofs are bounded (24 to 30 cycles); their
   unbounded runs did not finish in ten minutes.
 - The context records are 880-bit flop arrays read by ten ports (the
-  controller is about 223,000 cells), and the FFT's ready is the AND of four
-  units' combinational readies.
+  controller is about 223,000 cells).
 - Not yet tested: an AGC step during a preamble at the top level, a
   descriptor push in the detection cycle, and the 1,000-burst back-to-back
   run.
