@@ -1,45 +1,50 @@
-// Reorder buffer bank ownership and output FIFO bound for the prover, bound into mch_reorder
+// Reorder buffer block ownership, record order and output FIFO bound for the prover, bound into
+// mch_reorder
 module mch_formal_reorder_props #(
-    parameter integer BANKS = 3,
-    parameter integer BANK_W = 2,
+    parameter integer BLOCKS = 48,
+    parameter integer BLOCK_W = 6,
+    parameter integer REC_AW = 6,
     parameter integer FIFO_AW = 3,
     parameter integer FIFO_DEPTH = 8,
-    parameter integer RD_LAT = 3
+    parameter integer PIPE = 4
 ) (
     input wire clk,
     input wire rst_n,
-    input wire [2*BANKS-1:0] bank_state,
-    input wire wr_open,
-    input wire [BANK_W-1:0] wr_bank_q,
-    input wire wr_store_q,
-    input wire [BANK_W-1:0] wr_slot_q,
-    input wire rd_issue,
-    input wire rd_bad_q,
-    input wire rd_start,
-    input wire [BANK_W-1:0] rd_bank_q,
-    input wire [RD_LAT-1:0] pipe_valid_q,
+    input wire write_en,
+    input wire [BLOCK_W-1:0] write_block,
+    input wire walk_en,
+    input wire [BLOCK_W-1:0] walk_block,
+    input wire out_en,
+    input wire [BLOCK_W-1:0] out_block,
+    input wire [BLOCK_W:0] free_blocks,
+    input wire [REC_AW:0] wr_rec,
+    input wire [REC_AW:0] done_rec,
+    input wire [REC_AW:0] walk_rec,
+    input wire [REC_AW:0] out_rec,
+    input wire [REC_AW:0] free_rec,
+    input wire [PIPE-1:1] out_valid_s,
+    input wire out_push,
     input wire [FIFO_AW:0] fifo_wr_q,
     input wire [FIFO_AW:0] fifo_rd_q,
     input wire [FIFO_AW:0] fifo_used_q
 );
 
-  localparam [1:0] FREE = 2'd0;
-  localparam [1:0] WRITING = 2'd1;
-  localparam [1:0] FULL = 2'd2;
-
   reg init_q = 1'b1;
-  integer b;
   integer i;
   reg [FIFO_AW:0] in_pipe;
+  wire [REC_AW:0] recs_done = wr_rec - done_rec;
+  wire [REC_AW:0] recs_walk = wr_rec - walk_rec;
+  wire [REC_AW:0] recs_out = wr_rec - out_rec;
+  wire [REC_AW:0] recs_free = wr_rec - free_rec;
 
   always @(posedge clk) begin
     init_q <= 1'b0;
   end
 
   always @(*) begin
-    in_pipe = {(FIFO_AW + 1) {1'b0}};
-    for (i = 0; i < RD_LAT; i = i + 1) begin
-      in_pipe = in_pipe + {{FIFO_AW{1'b0}}, pipe_valid_q[i]};
+    in_pipe = {{FIFO_AW{1'b0}}, out_push};
+    for (i = 1; i < PIPE; i = i + 1) begin
+      in_pipe = in_pipe + {{FIFO_AW{1'b0}}, out_valid_s[i]};
     end
   end
 
@@ -47,22 +52,20 @@ module mch_formal_reorder_props #(
 
   always @(posedge clk) begin
     if (rst_n && !init_q) begin
-      for (b = 0; b < BANKS; b = b + 1) begin
-        // written only while WRITING, read only when FULL
-        if (wr_store_q && wr_slot_q == b) begin
-          assert (bank_state[2*b+:2] == WRITING);
-        end
-        if (rd_issue && !rd_bad_q && rd_bank_q == b) begin
-          assert (bank_state[2*b+:2] == FULL);
-        end
-        if (wr_open && wr_bank_q == b) begin
-          assert (bank_state[2*b+:2] == FREE);
-        end
-        assert (bank_state[2*b+:2] != 2'd3);
-      end
-      if (rd_start) begin
-        assert (bank_state[2*rd_bank_q+:2] == FULL);
-      end
+      // the writer, the walk and the output pass never meet on a block
+      assert (!(write_en && walk_en && write_block == walk_block));
+      assert (!(write_en && out_en && write_block == out_block));
+      assert (!(walk_en && out_en && walk_block == out_block));
+      assert (!write_en || write_block < BLOCKS);
+      assert (!walk_en || walk_block < BLOCKS);
+      assert (!out_en || out_block < BLOCKS);
+      assert (free_blocks <= BLOCKS);
+
+      // records are completed, walked, started and retired in order
+      assert (recs_done <= recs_walk);
+      assert (recs_walk <= recs_out);
+      assert (recs_out <= recs_free);
+      assert (recs_free <= (1 << REC_AW));
 
       // every read in flight has its FIFO entry reserved
       assert (fifo_used_q == fifo_fill + in_pipe);

@@ -1,4 +1,5 @@
-// Reorder buffer harness: numbered FFT windows in, symbol order and bins out
+// Reorder buffer harness: numbered FFT windows in, a free walker and credits, symbol order and
+// bins out
 module mch_formal_reorder_top (
     clk,
     rst_n,
@@ -13,8 +14,10 @@ module mch_formal_reorder_top (
     reo_g_valid,
     reo_g_ctx,
     reo_g,
-    reo_go_valid,
-    reo_go_ctx,
+    walk_want,
+    walk_bin,
+    walk_end,
+    credit_want,
     reo_out_ready
 );
 
@@ -37,8 +40,10 @@ module mch_formal_reorder_top (
   input wire reo_g_valid;
   input wire [MCH_CTX_W-1:0] reo_g_ctx;
   input wire [MCH_G_W-1:0] reo_g;
-  input wire reo_go_valid;
-  input wire [MCH_CTX_W-1:0] reo_go_ctx;
+  input wire walk_want;
+  input wire [2:0] walk_bin;
+  input wire walk_end;
+  input wire credit_want;
   input wire reo_out_ready;
 
   reg init_q = 1'b1;
@@ -102,6 +107,24 @@ module mch_formal_reorder_top (
   wire reo_out_last;
   wire [MCH_TAG_W-1:0] reo_out_tag;
   wire [MCH_CTX_W-1:0] reo_ctx_id;
+  wire reo_head_valid;
+  wire [MCH_TAG_W-1:0] reo_head_tag;
+  wire [DATA_W-1:0] reo_walk_data;
+
+  // tracking: walks only the complete record at the head, and sends a credit only for a good
+  // record it has popped
+  wire walk_valid = walk_want & reo_head_valid & ~reo_head_tag[MCH_TAG_BAD_BIT];
+  wire walk_pop = walk_end & reo_head_valid;
+  reg [3:0] owed_q;
+  wire credit = credit_want & (owed_q != 4'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= 4'd0;
+    end else begin
+      owed_q <= owed_q + {3'd0, walk_pop & ~reo_head_tag[MCH_TAG_BAD_BIT]} - {3'd0, credit};
+    end
+  end
 
   mch_reorder u_reorder (
       .clk(clk),
@@ -109,15 +132,20 @@ module mch_formal_reorder_top (
       .reo_in_take(reo_in_take),
       .reo_in_ready(reo_in_ready),
       .reo_in_data({DATA_W{1'b0}}),
-      .reo_in_bin({{(MCH_BIN_W - 3) {1'b0}}, in_bin}),
+      .reo_in_bin({{(MCH_BIN_W - 3) {1'b0}}, in_bin & in_mask}),
       .reo_in_first(in_first),
       .reo_in_last(in_last),
       .reo_in_tag(in_tag),
       .reo_g_valid(reo_g_valid),
       .reo_g_ctx(reo_g_ctx),
       .reo_g(reo_g),
-      .reo_go_valid(reo_go_valid),
-      .reo_go_ctx(reo_go_ctx),
+      .reo_head_valid(reo_head_valid),
+      .reo_head_tag(reo_head_tag),
+      .reo_walk_valid(walk_valid),
+      .reo_walk_bin({{(MCH_BIN_W - 3) {1'b0}}, walk_bin}),
+      .reo_walk_pop(walk_pop),
+      .reo_walk_data(reo_walk_data),
+      .reo_credit(credit),
       .reo_ctx_id(reo_ctx_id),
       .reo_ctx_rec({MCH_CTX_REC_W{1'b0}}),
       .reo_out_valid(reo_out_valid),
