@@ -123,14 +123,14 @@ module mch_track_out (
   reg [MCH_TAG_W-1:0] tag_pipe[1:STAGES];
   reg [DATA_W-1:0] data_pipe[1:STAGES];
   reg [MCH_CLASS_W-1:0] class_pipe[5:STAGES];
-  reg [MCH_TRK_ANG_W-1:0] angle_o1;
-  reg [MCH_TRK_RAMP_W-1:0] ramp_o1;
-  reg [MCH_TRK_RAMP_W-1:0] ramp_o2;
-  reg [MCH_TRK_ANG_W-1:0] angle_o2;
-  reg [MCH_TRK_ANG_W-1:0] angle_o3;
-  reg [MCH_USED_W-1:0] used_o1;
-  reg [MCH_DESC_PSPACE_W-1:0] spacing_o1;
-  reg [MCH_PAT_W-1:0] offset_o1;
+  reg [MCH_TRK_ANG_W-1:0] angle_s1;
+  reg [MCH_TRK_RAMP_W-1:0] ramp_s1;
+  reg [MCH_TRK_RAMP_W-1:0] ramp_s2;
+  reg [MCH_TRK_ANG_W-1:0] angle_s2;
+  reg [MCH_TRK_ANG_W-1:0] angle_s3;
+  reg [MCH_USED_W-1:0] used_s1;
+  reg [MCH_DESC_PSPACE_W-1:0] spacing_s1;
+  reg [MCH_PAT_W-1:0] offset_s1;
   integer s;
 
   assign advance = ~(valid_pipe[STAGES] & ~out_cy_ready);
@@ -156,20 +156,20 @@ module mch_track_out (
         tag_pipe[s]  <= tag_pipe[s-1];
         data_pipe[s] <= data_pipe[s-1];
       end
-      {angle_o1, ramp_o1, used_o1, spacing_o1, offset_o1} <= head_rec;
-      ramp_o2 <= ramp_o1;
-      angle_o2 <= angle_o1;
-      angle_o3 <= angle_o2;
+      {angle_s1, ramp_s1, used_s1, spacing_s1, offset_s1} <= head_rec;
+      ramp_s2 <= ramp_s1;
+      angle_s2 <= angle_s1;
+      angle_s3 <= angle_s2;
     end
   end
 
   // classification
-  wire [MCH_TRK_K_W-1:0] k_o2;
-  wire [MCH_CLASS_W-1:0] class_o4;
+  wire [MCH_TRK_K_W-1:0] k_s2;
+  wire [MCH_CLASS_W-1:0] class_s4;
   // the output pass needs the class only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCH_LATTICE_W-1:0] index_o4;
-  wire lower_o4;
+  wire [MCH_LATTICE_W-1:0] index_s4;
+  wire lower_s4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mch_track_lattice u_lattice (
@@ -177,18 +177,18 @@ module mch_track_out (
       .lat_advance(advance),
       .lat_bin(bin_pipe[1]),
       .lat_nlog2(tag_pipe[1][MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]),
-      .lat_used(used_o1),
-      .lat_spacing(spacing_o1),
-      .lat_offset(offset_o1),
-      .lat_k_s1(k_o2),
-      .lat_class(class_o4),
-      .lat_index(index_o4),
-      .lat_lower(lower_o4)
+      .lat_used(used_s1),
+      .lat_spacing(spacing_s1),
+      .lat_offset(offset_s1),
+      .lat_k_s1(k_s2),
+      .lat_class(class_s4),
+      .lat_index(index_s4),
+      .lat_lower(lower_s4)
   );
 
   always @(posedge clk) begin
     if (advance) begin
-      class_pipe[5] <= class_o4;
+      class_pipe[5] <= class_s4;
       for (s = 6; s <= STAGES; s = s + 1) begin
         class_pipe[s] <= class_pipe[s-1];
       end
@@ -198,47 +198,47 @@ module mch_track_out (
   // correction phase (256 th + k r) mod 2^24, rounded to the table index
   // the products and the sum are kept modulo 2^24
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_lo_o3;
-  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_hi_o3;
+  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_lo_s3;
+  reg signed [MCH_TRK_K_W+MCH_TRK_HALF_W:0] ramp_hi_s3;
   wire [MCH_TRK_RAMP_W-1:0] phase_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [MCH_TRK_RAMP_W-1:0] phase_o4;
-  reg [MCH_TRK_IDX_W-1:0] index_o5;
-  wire [MCH_TRK_TRIG_W-1:0] cos_o7;
-  wire [MCH_TRK_TRIG_W-1:0] sin_o7;
-  wire [DATA_W-1:0] rotated_o9;
+  reg [MCH_TRK_RAMP_W-1:0] phase_s4;
+  reg [MCH_TRK_IDX_W-1:0] index_s5;
+  wire [MCH_TRK_TRIG_W-1:0] cos_s7;
+  wire [MCH_TRK_TRIG_W-1:0] sin_s7;
+  wire [DATA_W-1:0] rotated_s9;
 
-  assign phase_rounded = phase_o4 + 24'd8192;
+  assign phase_rounded = phase_s4 + 24'd8192;
 
   always @(posedge clk) begin
     if (advance) begin
-      ramp_lo_o3 <= $signed(k_o2) * $signed({1'b0, ramp_o2[MCH_TRK_HALF_W-1:0]});
-      ramp_hi_o3 <= $signed(k_o2) * $signed({1'b0, ramp_o2[MCH_TRK_RAMP_W-1:MCH_TRK_HALF_W]});
-      phase_o4 <= {angle_o3, 8'd0} + ramp_lo_o3[MCH_TRK_RAMP_W-1:0] +
-          {ramp_hi_o3[MCH_TRK_HALF_W-1:0], {MCH_TRK_HALF_W{1'b0}}};
-      index_o5 <= phase_rounded[MCH_TRK_RAMP_W-1-:MCH_TRK_IDX_W];
+      ramp_lo_s3 <= $signed(k_s2) * $signed({1'b0, ramp_s2[MCH_TRK_HALF_W-1:0]});
+      ramp_hi_s3 <= $signed(k_s2) * $signed({1'b0, ramp_s2[MCH_TRK_RAMP_W-1:MCH_TRK_HALF_W]});
+      phase_s4 <= {angle_s3, 8'd0} + ramp_lo_s3[MCH_TRK_RAMP_W-1:0] +
+          {ramp_hi_s3[MCH_TRK_HALF_W-1:0], {MCH_TRK_HALF_W{1'b0}}};
+      index_s5 <= phase_rounded[MCH_TRK_RAMP_W-1-:MCH_TRK_IDX_W];
     end
   end
 
   mch_track_sincos u_sincos (
       .clk(clk),
       .sc_advance(advance),
-      .sc_index(index_o5),
-      .sc_cos(cos_o7),
-      .sc_sin(sin_o7)
+      .sc_index(index_s5),
+      .sc_cos(cos_s7),
+      .sc_sin(sin_s7)
   );
 
   mch_track_rot u_rot (
       .clk(clk),
       .rot_advance(advance),
       .rot_in(data_pipe[7]),
-      .rot_cos(cos_o7),
-      .rot_sin(sin_o7),
-      .rot_out(rotated_o9)
+      .rot_cos(cos_s7),
+      .rot_sin(sin_s7),
+      .rot_out(rotated_s9)
   );
 
   assign out_cy_valid = valid_pipe[STAGES];
-  assign out_cy_data  = plain_pipe[STAGES] ? data_pipe[STAGES] : rotated_o9;
+  assign out_cy_data  = plain_pipe[STAGES] ? data_pipe[STAGES] : rotated_s9;
   assign out_cy_bin   = bin_pipe[STAGES];
   assign out_cy_class = plain_pipe[STAGES] ? MCH_CLASS_NULL : class_pipe[STAGES];
   assign out_cy_first = first_pipe[STAGES];
