@@ -43,7 +43,13 @@ checked there:
 * each burst runs on the configuration bound at its detection (controller
   checker);
 * every stream holds valid and data while stalled, and nothing transfers
-  during reset.
+  during reset;
+* every skid stage between units keeps its beats in order, loses and
+  duplicates none, and passes one beat per cycle when both sides are
+  willing (skid checker on every instance, ``skid_*`` unit tests);
+* the FFT output never waits while every sink of the block has been ready
+  since reset (core checker, which also prints the peak burst-buffer
+  backlog of each top-level test).
 
 Corner cases
 ------------
