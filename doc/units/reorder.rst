@@ -190,14 +190,15 @@ Test                   What it covers
 ``reo_late_go``        Late estimates, so the store fills and the input waits
 ``reo_heavy_stall``    50 to 70% gaps and stalls
 ``reo_fast``           Prompt estimates, always-ready sink, no gap inside a
-                       symbol; consecutive symbols must leave with no idle
-                       cycle
+                       symbol
 ``reo_macro``          Blocks tiled from the PDK macro models
 ``reo_reset_mid``      Reset in mid-traffic, then new bursts from the first
                        cycle after release
 ``reo_budget_*``       Ten-symbol bursts back to back at N = 256, 512 and
-                       4,096 with the estimate timing of the budget; the
-                       input must never wait
+                       4,096 with the walk and estimate timing of the budget
+                       (P = N + 160 + N/8, a read every other cycle, the
+                       credit 50 cycles after the walk, a sink that idles
+                       two cycles per symbol); the input must never wait
 =====================  ========================================================
 
 Not covered: tag sizes outside 8..12 (clamped).
