@@ -50,10 +50,10 @@ module mch_track_chk (
   input wire [MCH_DELTA_W-1:0] track_slip_delta;
   input wire track_res_valid;
   input wire track_snap_valid;
-  input wire track_snap_bank;
+  input wire [MCH_TRK_BURST_W-1:0] track_snap_bank;
   input wire track_snap_odd;
   input wire snap_rd_en;
-  input wire [1:0] snap_rd_bank;
+  input wire [MCH_TRK_SNAP_SEL_W-1:0] snap_rd_bank;
   input wire [MCH_TRK_NAT_AW:0] beat_count;
   input wire [MCH_TRK_EST_AW:0] rec_count;
   input wire rec_pop;

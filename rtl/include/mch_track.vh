@@ -47,8 +47,12 @@ localparam integer MCH_TRK_EST_DEPTH = 8;
 localparam integer MCH_TRK_EST_AW = 3;
 localparam integer MCH_TRK_EST_LIMIT = 6;
 
-// snapshot banks: burst parity and data-symbol parity
-localparam integer MCH_TRK_SNAP_BANKS = 4;
+// snapshot banks: one pair (even and odd data symbols) per channel-store bank, which bursts
+// take in the order of their SHORT windows, as the channel estimator does
+localparam integer MCH_TRK_BURST_BANKS = 2;
+localparam integer MCH_TRK_BURST_W = 1;
+localparam integer MCH_TRK_SNAP_BANKS = 2 * MCH_TRK_BURST_BANKS;
+localparam integer MCH_TRK_SNAP_SEL_W = MCH_TRK_BURST_W + 1;
 localparam integer MCH_TRK_SNAP_DEPTH = 512;
 localparam integer MCH_TRK_SNAP_W = MCH_CHAINS * MCH_CPLX_W;
 

@@ -100,7 +100,7 @@ module mch_track (
   output wire [MCH_TBL_PAT_AW-1:0] track_pat_addr;
   input wire [MCH_PAT_W-1:0] track_pat_data;
   input wire track_snap_valid;
-  input wire track_snap_bank;
+  input wire [MCH_TRK_BURST_W-1:0] track_snap_bank;
   input wire track_snap_odd;
   input wire [MCH_LATTICE_W-1:0] track_snap_idx;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_snap_data;
@@ -132,11 +132,11 @@ module mch_track (
   wire [REC_W-1:0] rec_data;
   wire rec_pop;
   wire snap_rd_en;
-  wire [1:0] snap_rd_bank;
+  wire [MCH_TRK_SNAP_SEL_W-1:0] snap_rd_bank;
   wire [MCH_LATTICE_W-1:0] snap_rd_addr;
   reg [MCH_TRK_SNAP_W-1:0] snap_rd_data;
-  reg [1:0] rd_bank_s1;
-  reg [1:0] rd_bank_s2;
+  reg [MCH_TRK_SNAP_SEL_W-1:0] rd_bank_s1;
+  reg [MCH_TRK_SNAP_SEL_W-1:0] rd_bank_s2;
   wire [MCH_TRK_SNAP_BANKS*MCH_TRK_SNAP_W-1:0] bank_rdata;
 
   // preamble window events at the FFT port; tracking never holds the FFT
@@ -251,15 +251,16 @@ module mch_track (
     end
   end
 
-  // pilot snapshot banks: {burst parity, data-symbol parity}, written by the channel estimator
+  // pilot snapshot banks: {burst bank, data-symbol parity}, written by the channel estimator
   genvar b;
   generate
     for (b = 0; b < MCH_TRK_SNAP_BANKS; b = b + 1) begin : g_snap
       wire write_here;
       wire read_here;
 
-      assign write_here = track_snap_valid & ({track_snap_bank, track_snap_odd} == b[1:0]);
-      assign read_here  = snap_rd_en & (snap_rd_bank == b[1:0]);
+      assign write_here = track_snap_valid &
+          ({track_snap_bank, track_snap_odd} == b[MCH_TRK_SNAP_SEL_W-1:0]);
+      assign read_here = snap_rd_en & (snap_rd_bank == b[MCH_TRK_SNAP_SEL_W-1:0]);
 
       mch_ram_sp #(
           .DEPTH(MCH_TRK_SNAP_DEPTH),

@@ -78,7 +78,7 @@ module mch_track_est (
   input wire [MCH_TBL_PN_DW-1:0] est_pn_data;
   output wire est_pn_set;
   output wire est_snap_rd_en;
-  output wire [1:0] est_snap_rd_bank;
+  output wire [MCH_TRK_SNAP_SEL_W-1:0] est_snap_rd_bank;
   output wire [MCH_LATTICE_W-1:0] est_snap_rd_addr;
   input wire [MCH_TRK_SNAP_W-1:0] est_snap_rd_data;
   output wire est_busy;
@@ -103,12 +103,14 @@ module mch_track_est (
   localparam integer CHAIN_TERM_W = MCH_TRK_PROD_W - 4;
   localparam integer ZSUM_W = CHAIN_TERM_W + 2;
   localparam integer PIPE = 14;
+  localparam integer BURST_LAST_INDEX = MCH_TRK_BURST_BANKS - 1;
+  localparam [MCH_TRK_BURST_W-1:0] BURST_LAST = BURST_LAST_INDEX[MCH_TRK_BURST_W-1:0];
   localparam [MCH_TRK_EST_AW+1:0] EST_LIMIT = MCH_TRK_EST_LIMIT[MCH_TRK_EST_AW+1:0];
 
   // ---------------------------------------------------------------------------------------
   // per-context state
   reg [MCH_G_W-1:0] ctx_g[0:CTXN-1];
-  reg ctx_parity[0:CTXN-1];
+  reg [MCH_TRK_BURST_W-1:0] ctx_bank[0:CTXN-1];
   reg [MCH_SHIFT_W-1:0] ctx_full_shift[0:CTXN-1];
 
   // ---------------------------------------------------------------------------------------
@@ -186,7 +188,7 @@ module mch_track_est (
   reg [MCH_SHIFT_W-1:0] bank_shift[0:1];
   reg [MCH_TRK_DRIFT_W-1:0] bank_drift[0:1];
   reg [MCH_TRK_RAMP_W-1:0] bank_ramp[0:1];
-  reg [1:0] bank_snap[0:1];
+  reg [MCH_TRK_SNAP_SEL_W-1:0] bank_snap[0:1];
   reg [MCH_CP_W-1:0] bank_cp[0:1];
   reg [3:0] bank_kf[0:1];
   reg [3:0] bank_kt[0:1];
@@ -311,7 +313,7 @@ module mch_track_est (
       bank_shift[~sym_bank] <= rel_shift;
       bank_drift[~sym_bank] <= drift_used;
       bank_ramp[~sym_bank] <= ramp_scaled[MCH_TRK_RAMP_W-1:0];
-      bank_snap[~sym_bank] <= {ctx_parity[ctx_s1], sym_s1[0]};
+      bank_snap[~sym_bank] <= {ctx_bank[ctx_s1], sym_s1[0]};
       bank_cp[~sym_bank] <= rec_cp;
       bank_kf[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+:4];
       bank_kt[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+8+:4];
@@ -690,7 +692,7 @@ module mch_track_est (
   end
 
   // ---------------------------------------------------------------------------------------
-  // binding state: g, FULL window shift and burst parity, from the preamble window events.
+  // binding state: g, FULL window shift and burst bank, from the preamble window events.
   // An event waits while a walk's first beat queries the loop, which shares the context port.
   wire short_start;
   wire bad_end;
@@ -699,7 +701,7 @@ module mch_track_est (
   reg event_short_q;
   reg event_bad_q;
   reg [MCH_CTX_W-1:0] event_ctx_q;
-  reg burst_count;
+  reg [MCH_TRK_BURST_W-1:0] burst_count;
   integer x;
 
   assign event_fire = event_pend_q & ~start_s1;
@@ -726,10 +728,10 @@ module mch_track_est (
     if (!rst_n) begin
       for (x = 0; x < CTXN; x = x + 1) begin
         ctx_g[x] <= {MCH_G_W{1'b0}};
-        ctx_parity[x] <= 1'b0;
+        ctx_bank[x] <= {MCH_TRK_BURST_W{1'b0}};
         ctx_full_shift[x] <= {MCH_SHIFT_W{1'b0}};
       end
-      burst_count <= 1'b0;
+      burst_count <= {MCH_TRK_BURST_W{1'b0}};
     end else begin
       if (est_g_valid) begin
         ctx_g[est_g_ctx] <= est_g;
@@ -738,8 +740,8 @@ module mch_track_est (
         ctx_full_shift[est_ev_ctx] <= est_ev_shift;
       end
       if (est_ev_short) begin
-        ctx_parity[est_ev_ctx] <= burst_count;
-        burst_count <= ~burst_count;
+        ctx_bank[est_ev_ctx] <= burst_count;
+        burst_count <= (burst_count == BURST_LAST) ? {MCH_TRK_BURST_W{1'b0}} : burst_count + 1'b1;
       end
     end
   end
