@@ -103,8 +103,8 @@ estimator pulses go, and index j + 2 when 32 cycles have passed since the
 estimator took the last bin of data symbol j on its corrected-bin input. The
 estimator writes the snapshots of symbol j + 2 within three cycles of that
 take, whatever its output does, so the pulse never runs ahead of the
-writes. A go that meets a pulse waits one cycle. Tracking then keeps its
-four snapshot banks of 512 entries, selected by burst parity and symbol
-parity, which is safe as long as the channel estimator's own two parity
-banks hold a burst's full-band preamble until the burst two before has
-finished its output.
+writes. A go that meets a pulse waits one cycle. Tracking then keeps one
+pair of snapshot banks per channel-store bank, taken in the same order as
+the estimator takes its banks, so a burst's snapshots are rewritten only
+after the burst that held the same channel-store bank has finished its
+output.
