@@ -51,8 +51,12 @@ FFT to its four consumers          fork of four skid stages (below)
 reorder buffer to tracking         one skid stage
 tracking to channel estimator      one skid stage
 channel estimator to last stage    one skid stage
-controller jobs to burst buffer    one skid stage
 =================================  ==========================================
+
+The controller's job stream to the burst buffer gets no stage: its valid is
+a register and its ready is the reader's idle state, and a job must stay in
+the controller until the reader takes it, so that an abort can still drop
+it there.
 
 The walk port between tracking and the reorder buffer has no ready. Its
 request is registered in tracking and again in the reorder buffer before

@@ -164,10 +164,6 @@ module mch_core (
 
   // burst buffer
   wire ctrl_job_ready;
-  wire bbuf_job_valid;
-  wire bbuf_job_ready;
-  wire [MCH_CTX_W-1:0] bbuf_job_ctx;
-  wire [MCH_TIME_W-1:0] bbuf_job_start;
   wire bbuf_rd_ready;
   wire bbuf_rd_valid;
   wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] bbuf_rd_data;
@@ -506,10 +502,10 @@ module mch_core (
       .bbuf_wr_time(cond_out_time),
       .bbuf_wr_data(cond_out_data),
       .bbuf_wr_blank(cond_out_blank),
-      .bbuf_job_valid(bbuf_job_valid),
-      .bbuf_job_ready(bbuf_job_ready),
-      .bbuf_job_ctx(bbuf_job_ctx),
-      .bbuf_job_start(bbuf_job_start),
+      .bbuf_job_valid(ctrl_job_valid),
+      .bbuf_job_ready(ctrl_job_ready),
+      .bbuf_job_ctx(ctrl_job_ctx),
+      .bbuf_job_start(ctrl_job_start),
       .bbuf_fine_valid(chest_fine_valid),
       .bbuf_fine_ctx(chest_fine_ctx),
       .bbuf_fine_delta(chest_fine_delta),
@@ -532,19 +528,6 @@ module mch_core (
       .bbuf_done_nsym(bbuf_done_nsym),
       .bbuf_done_status(bbuf_done_status),
       .bbuf_done_flags(bbuf_done_flags)
-  );
-
-  mch_skid #(
-      .WIDTH(MCH_CTX_W + MCH_TIME_W)
-  ) u_job_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .skid_in_valid(ctrl_job_valid),
-      .skid_in_ready(ctrl_job_ready),
-      .skid_in_data({ctrl_job_ctx, ctrl_job_start}),
-      .skid_out_valid(bbuf_job_valid),
-      .skid_out_ready(bbuf_job_ready),
-      .skid_out_data({bbuf_job_ctx, bbuf_job_start})
   );
 
   mch_skid #(
