@@ -127,7 +127,7 @@ Ports
 ========================  ======  =====  ===================================================
 Port                      Dir     Width  Meaning
 ========================  ======  =====  ===================================================
-``ioff_in_take``          in      1      The FFT beat is taken by all four consumers
+``ioff_in_take``          in      1      The FFT beat is taken from this unit's skid stage
 ``ioff_in_ready``         out     1      Low while a SHORT beat must wait for the grid store
 ``ioff_in_data``          in      128    Four chains of {Q, I}, 16-bit
 ``ioff_in_bin``           in      12     Natural bin index

@@ -134,7 +134,7 @@ Ports
 =========================  ======  ===========================================
 Port                       Dir     Meaning
 =========================  ======  ===========================================
-``reo_in_valid``           in      FFT beat valid, from the unit's skid stage
+``reo_in_take``            in      The beat is taken from this unit's skid stage
 ``reo_in_ready``           out     This unit takes the beat
 ``reo_in_data``            in      Four chains of {Q, I}, 16-bit
 ``reo_in_bin``             in      Natural bin index of the beat
