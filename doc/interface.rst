@@ -280,9 +280,9 @@ FFT                                   1 beat per clock, never held with every si
                                       ready
 Skid stage                            1 cycle of latency, no bubble                   ``skid_*``
 Bin pipeline per data symbol          N + e cycles, e <= 2 for the whole chain        ``reo_fast``, ``top_b2b_*``
-Channel pass (P)                      at most N + 160 + N/8 cycles from the FULL      ``chest_*``
-                                      window's last beat to its snapshot-done pulse
-Pilot walk and estimate               at most 2 ceil(N/Df) + 56 cycles after the      ``track_*``
+Channel pass (P)                      at most N + 160 cycles from the FULL window's   ``chest_*``
+                                      last beat to its snapshot-done pulse
+Pilot walk and estimate               at most 3 ceil(N/Df) + 56 cycles after the      ``track_*``
                                       symbol's snapshot-done pulse
 Snapshot-done pulse for symbol j + 2  at most 32 cycles after the channel estimator   ``chest_*``
                                       took symbol j's last bin
@@ -303,33 +303,30 @@ bottleneck.
 
 **Channel pass.** The channel estimator's pass takes two sweeps of its
 preamble store and ends with the snapshot-done pulse of symbols 0 and 1 at
-most N + 160 cycles after the FULL window's last beat. Its snapshot writes
-share tracking's snapshot store with the snapshot writes of an earlier
-burst's output pass, at one write per two cycles in total. The output
-pass's writes go first and the channel pass waits, so the pass may take up
-to N/8 cycles more: P <= N + 160 + N/8. Example: a pass at N = 256, Df = 8
-(about 63 writes) that runs beside the last output pass of a burst at
-N = 4,096, Df = 8 (one write every eight cycles) is held about 21 cycles.
+most P = N + 160 cycles after the FULL window's last beat. Its snapshot
+writes and those of an earlier burst's output pass go into tracking's
+snapshot store at any rate, and tracking's walk gives way to them, so a walk
+reads at least three words every eight cycles.
 
 **Steady state within a burst.** The output pass of symbol j + 2 may start
 once its phase estimate is ready. The channel estimator takes symbol j's
 last bin at most 24 cycles after the reorder buffer read it (four cycles
 of reorder buffer, nine of tracking's output pipeline, the skid stages), it
 sends the snapshot-done pulse for j + 2 at most 32 cycles later, and the
-walk and estimate take at most 2 ceil(N/Df) + 56 cycles. Symbol j + 1's
+walk and estimate take at most 3 ceil(N/Df) + 56 cycles. Symbol j + 1's
 output pass lasts N cycles in between, so consecutive output passes follow
 each other with no wait when
 
-    2 ceil(N/Df) + 112 <= N
+    3 ceil(N/Df) + 112 <= N
 
-The worst case is N = 256 with Df = 8: 176 <= 256.
+The worst case is N = 256 with Df = 8: 208 <= 256.
 
 **Queued work.** Let Q be the output work queued in the bin pipeline: N + e
 cycles for every data symbol that has left the FFT and whose output pass
 has not ended. The first symbol of a burst also waits for its estimate,
 which adds at most
 
-    L(0) <= max(0, P - N) + 2 ceil(N/Df) + 64
+    L(0) <= max(0, P - N) + 3 ceil(N/Df) + 64
 
 cycles, at most 320 at N = 256 and 1,760 at N = 4,096 (Df = 8). Otherwise Q
 grows only while the FFT runs at full rate on data symbols, by at most e
@@ -370,8 +367,8 @@ data symbol j to window j + D(N), and it waits for the record if the record
 is late (see the burst buffer document). The record of symbol j leaves
 tracking three cycles after its estimate, so it is in time while the bin
 pipeline's lag behind the reader stays below about D N - 4,286 -
-2 ceil(N/Df) cycles: 770 at N = 256 (Df = 8), 1,218 at 512, 2,626 at 1,024,
-3,394 at 2,048 and 6,978 at 4,096. Within bursts of one size L stays below
+3 ceil(N/Df) cycles: 738 at N = 256 (Df = 8), 1,154 at 512, 2,498 at 1,024,
+3,138 at 2,048 and 6,466 at 4,096. Within bursts of one size L stays below
 these limits (at N = 256 and CP = 16 it peaks at 320 + 2 x 171 = 662). The
 lag can pass the limit when short bursts follow a long one whose output is
 still queued. The reader then waits until the record arrives, at most the

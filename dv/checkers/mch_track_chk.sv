@@ -18,10 +18,8 @@ module mch_track_chk (
     track_slip_delta,
     track_res_valid,
     track_snap_valid,
-    track_snap_bank,
-    track_snap_odd,
+    snap_write,
     snap_rd_en,
-    snap_rd_bank,
     beat_count,
     rec_count,
     rec_pop,
@@ -50,10 +48,8 @@ module mch_track_chk (
   input wire [MCH_DELTA_W-1:0] track_slip_delta;
   input wire track_res_valid;
   input wire track_snap_valid;
-  input wire [MCH_TRK_BURST_W-1:0] track_snap_bank;
-  input wire track_snap_odd;
+  input wire snap_write;
   input wire snap_rd_en;
-  input wire [MCH_TRK_SNAP_SEL_W-1:0] snap_rd_bank;
   input wire [MCH_TRK_NAT_AW:0] beat_count;
   input wire [MCH_TRK_EST_AW:0] rec_count;
   input wire rec_pop;
@@ -79,10 +75,9 @@ module mch_track_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       track_cy_valid && track_cy_tag[MCH_TAG_BAD_BIT] |-> track_cy_class == MCH_CLASS_NULL);
 
-  // the channel estimator's snapshot writes never meet a read of the same bank
+  // a snapshot write never lands in the cycle of a walk's snapshot read
   snapshot_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(track_snap_valid && snap_rd_en && ({track_snap_bank, track_snap_odd} == snap_rd_bank)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_write && snap_rd_en));
 
   // queues
   beat_queue_bound :

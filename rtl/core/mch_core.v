@@ -943,6 +943,36 @@ module mch_core (
     end
   end
 
+  // Snapshot addresses. The channel estimator writes a burst's snapshots into the bank of its
+  // burst parity, counted over SHORT windows in the order it takes them, so the first channel-
+  // store block of a burst is 16 times that parity.
+  localparam integer BASE_STEP_W = 4;
+
+  reg burst_parity_q;
+  reg [MCH_CTX_NUM-1:0] ctx_parity_q;
+  wire [MCH_TRK_BASE_W-1:0] snap_base;
+  wire [MCH_TRK_BASE_W-1:0] sdone_base;
+  wire chest_short_start;
+
+  assign chest_short_start = fork_valid[FORK_CHEST] & chest_in_ready & fork_first[FORK_CHEST] &
+      (fork_tag[FORK_CHEST][MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
+  assign snap_base = {
+    {(MCH_TRK_BASE_W - BASE_STEP_W - 1) {1'b0}}, chest_snap_bank, {BASE_STEP_W{1'b0}}
+  };
+  assign sdone_base = {
+    {(MCH_TRK_BASE_W - BASE_STEP_W - 1) {1'b0}}, ctx_parity_q[sdone_ctx_q], {BASE_STEP_W{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_parity_q <= 1'b0;
+      ctx_parity_q   <= {MCH_CTX_NUM{1'b0}};
+    end else if (chest_short_start) begin
+      burst_parity_q <= ~burst_parity_q;
+      ctx_parity_q[fork_tag[FORK_CHEST][MCH_TAG_CTX_LSB+:MCH_CTX_W]] <= burst_parity_q;
+    end
+  end
+
   // BEGIN demod-track
   mch_track u_track (
       .clk(clk),
@@ -969,6 +999,7 @@ module mch_core (
       .track_sdone_valid(sdone_valid_q),
       .track_sdone_ctx(sdone_ctx_q),
       .track_sdone_sym(sdone_sym_q),
+      .track_sdone_base(sdone_base),
       .track_g_valid(ioff_g_valid),
       .track_g_ctx(ioff_g_ctx),
       .track_g(ioff_g),
@@ -979,7 +1010,7 @@ module mch_core (
       .track_pat_addr(track_pat_addr),
       .track_pat_data(ctrl_pat_data),
       .track_snap_valid(chest_snap_valid),
-      .track_snap_bank(chest_snap_bank),
+      .track_snap_base(snap_base),
       .track_snap_odd(chest_snap_odd),
       .track_snap_idx(chest_snap_idx),
       .track_snap_data(chest_snap_data),

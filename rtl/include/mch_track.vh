@@ -47,13 +47,14 @@ localparam integer MCH_TRK_EST_DEPTH = 8;
 localparam integer MCH_TRK_EST_AW = 3;
 localparam integer MCH_TRK_EST_LIMIT = 6;
 
-// snapshot banks: one pair (even and odd data symbols) per channel-store bank, which bursts
-// take in the order of their SHORT windows, as the channel estimator does
-localparam integer MCH_TRK_BURST_BANKS = 2;
-localparam integer MCH_TRK_BURST_W = 1;
-localparam integer MCH_TRK_SNAP_BANKS = 2 * MCH_TRK_BURST_BANKS;
-localparam integer MCH_TRK_SNAP_SEL_W = MCH_TRK_BURST_W + 1;
-localparam integer MCH_TRK_SNAP_DEPTH = 512;
+// snapshot store: a ring of 64 entries per 256-bin channel-store block. The entry of lattice
+// index m for data symbol j of a burst whose first block is B is (64 B + 2 m + (j mod 2)) mod
+// 3,072. A write lands MCH_TRK_SNAP_WR_LAG cycles after it arrives, in the cycle in which a walk
+// read issued one cycle after its arrival would reach the store, so the walk skips that cycle.
+localparam integer MCH_TRK_SNAP_ENTRIES = 3072;
+localparam integer MCH_TRK_SNAP_AW = 12;
+localparam integer MCH_TRK_BASE_W = 6;
+localparam integer MCH_TRK_SNAP_WR_LAG = 11;
 localparam integer MCH_TRK_SNAP_W = MCH_CHAINS * MCH_CPLX_W;
 
 // symbol parameters handed from the estimate half to the loop half

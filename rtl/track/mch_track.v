@@ -1,6 +1,6 @@
 // Tracking: per data symbol, a pilot phase estimate from a walk of the symbol's pilots in the
 // reorder buffer and the phase-ramp correction of the same symbol in natural order, with the
-// per-context frequency and sampling loops. This level holds the pilot snapshot banks, takes
+// per-context frequency and sampling loops. This level holds the pilot snapshot store, takes
 // the preamble window events from the FFT port and joins the walk, estimate and output parts.
 module mch_track (
     clk,
@@ -27,6 +27,7 @@ module mch_track (
     track_sdone_valid,
     track_sdone_ctx,
     track_sdone_sym,
+    track_sdone_base,
     track_g_valid,
     track_g_ctx,
     track_g,
@@ -37,7 +38,7 @@ module mch_track (
     track_pat_addr,
     track_pat_data,
     track_snap_valid,
-    track_snap_bank,
+    track_snap_base,
     track_snap_odd,
     track_snap_idx,
     track_snap_data,
@@ -90,6 +91,7 @@ module mch_track (
   input wire track_sdone_valid;
   input wire [MCH_CTX_W-1:0] track_sdone_ctx;
   input wire [MCH_SYM_W-1:0] track_sdone_sym;
+  input wire [MCH_TRK_BASE_W-1:0] track_sdone_base;
   input wire track_g_valid;
   input wire [MCH_CTX_W-1:0] track_g_ctx;
   input wire [MCH_G_W-1:0] track_g;
@@ -100,7 +102,7 @@ module mch_track (
   output wire [MCH_TBL_PAT_AW-1:0] track_pat_addr;
   input wire [MCH_PAT_W-1:0] track_pat_data;
   input wire track_snap_valid;
-  input wire [MCH_TRK_BURST_W-1:0] track_snap_bank;
+  input wire [MCH_TRK_BASE_W-1:0] track_snap_base;
   input wire track_snap_odd;
   input wire [MCH_LATTICE_W-1:0] track_snap_idx;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_snap_data;
@@ -132,12 +134,8 @@ module mch_track (
   wire [REC_W-1:0] rec_data;
   wire rec_pop;
   wire snap_rd_en;
-  wire [MCH_TRK_SNAP_SEL_W-1:0] snap_rd_bank;
-  wire [MCH_LATTICE_W-1:0] snap_rd_addr;
-  reg [MCH_TRK_SNAP_W-1:0] snap_rd_data;
-  reg [MCH_TRK_SNAP_SEL_W-1:0] rd_bank_s1;
-  reg [MCH_TRK_SNAP_SEL_W-1:0] rd_bank_s2;
-  wire [MCH_TRK_SNAP_BANKS*MCH_TRK_SNAP_W-1:0] bank_rdata;
+  wire [MCH_TRK_SNAP_AW-1:0] snap_rd_addr;
+  wire [MCH_TRK_SNAP_W-1:0] snap_rd_data;
 
   // preamble window events at the FFT port; tracking never holds the FFT
   wire [MCH_KIND_W-1:0] in_kind;
@@ -162,6 +160,7 @@ module mch_track (
   wire beat_last;
   wire [MCH_TAG_W-1:0] beat_tag;
   wire [MCH_PAT_W-1:0] beat_offset;
+  wire [MCH_TRK_BASE_W-1:0] beat_base;
   wire clear_valid;
   wire [MCH_CTX_W-1:0] clear_ctx;
 
@@ -180,6 +179,8 @@ module mch_track (
       .walk_sdone_valid(track_sdone_valid),
       .walk_sdone_ctx(track_sdone_ctx),
       .walk_sdone_sym(track_sdone_sym),
+      .walk_sdone_base(track_sdone_base),
+      .walk_snap_busy(track_snap_valid),
       .walk_clear_valid(clear_valid),
       .walk_clear_ctx(clear_ctx),
       .walk_ctx_id(track_ctx_id),
@@ -195,7 +196,8 @@ module mch_track (
       .walk_beat_first(beat_first),
       .walk_beat_last(beat_last),
       .walk_beat_tag(beat_tag),
-      .walk_beat_offset(beat_offset)
+      .walk_beat_offset(beat_offset),
+      .walk_beat_base(beat_base)
   );
 
   mch_track_est u_est (
@@ -208,6 +210,7 @@ module mch_track (
       .est_in_last(beat_last),
       .est_in_tag(beat_tag),
       .est_in_offset(beat_offset),
+      .est_in_base(beat_base),
       .est_ev_short(event_short),
       .est_ev_full(event_full),
       .est_ev_bad(event_bad),
@@ -221,7 +224,6 @@ module mch_track (
       .est_pn_data(track_pn_data),
       .est_pn_set(track_pn_set),
       .est_snap_rd_en(snap_rd_en),
-      .est_snap_rd_bank(snap_rd_bank),
       .est_snap_rd_addr(snap_rd_addr),
       .est_snap_rd_data(snap_rd_data),
       .est_busy(est_busy),
@@ -251,40 +253,57 @@ module mch_track (
     end
   end
 
-  // pilot snapshot banks: {burst bank, data-symbol parity}, written by the channel estimator
-  genvar b;
-  generate
-    for (b = 0; b < MCH_TRK_SNAP_BANKS; b = b + 1) begin : g_snap
-      wire write_here;
-      wire read_here;
+  // Snapshot store. A write from the channel estimator is delayed so that it lands in the cycle
+  // in which a walk read issued one cycle after its arrival would reach the store; the walk
+  // issues no read in that cycle, so the single port never takes both.
+  localparam [MCH_TRK_SNAP_AW:0] SNAP_ENTRIES = MCH_TRK_SNAP_ENTRIES[MCH_TRK_SNAP_AW:0];
+  localparam integer LAG = MCH_TRK_SNAP_WR_LAG;
+  wire [MCH_TRK_SNAP_AW:0] write_entry;
+  // the wrapped entry is below 3,072, so its top bit is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_TRK_SNAP_AW:0] write_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LAG-1:0] write_valid_q;
+  reg [MCH_TRK_SNAP_AW-1:0] write_addr_q[0:LAG-1];
+  reg [MCH_TRK_SNAP_W-1:0] write_data_q[0:LAG-1];
+  wire write_now;
+  integer w;
 
-      assign write_here = track_snap_valid &
-          ({track_snap_bank, track_snap_odd} == b[MCH_TRK_SNAP_SEL_W-1:0]);
-      assign read_here = snap_rd_en & (snap_rd_bank == b[MCH_TRK_SNAP_SEL_W-1:0]);
+  assign write_entry = {1'b0, track_snap_base, 6'd0} +
+      {{(MCH_TRK_SNAP_AW - MCH_LATTICE_W) {1'b0}}, track_snap_idx, track_snap_odd};
+  assign write_wrap = write_entry - SNAP_ENTRIES;
+  assign write_now = write_valid_q[LAG-1];
 
-      mch_ram_sp #(
-          .DEPTH(MCH_TRK_SNAP_DEPTH),
-          .WIDTH(MCH_TRK_SNAP_W),
-          .AW(MCH_LATTICE_W)
-      ) u_ram (
-          .clk(clk),
-          .ram_en(write_here | read_here),
-          .ram_we(write_here),
-          .ram_addr(write_here ? track_snap_idx : snap_rd_addr),
-          .ram_wdata(track_snap_data),
-          .ram_rdata(bank_rdata[b*MCH_TRK_SNAP_W+:MCH_TRK_SNAP_W])
-      );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= {LAG{1'b0}};
+    end else begin
+      write_valid_q <= {write_valid_q[LAG-2:0], track_snap_valid};
     end
-  endgenerate
+  end
 
   always @(posedge clk) begin
-    rd_bank_s1 <= snap_rd_bank;
-    rd_bank_s2 <= rd_bank_s1;
+    write_addr_q[0] <= (write_entry >= SNAP_ENTRIES) ? write_wrap[MCH_TRK_SNAP_AW-1:0] :
+        write_entry[MCH_TRK_SNAP_AW-1:0];
+    write_data_q[0] <= track_snap_data;
+    for (w = 1; w < LAG; w = w + 1) begin
+      write_addr_q[w] <= write_addr_q[w-1];
+      write_data_q[w] <= write_data_q[w-1];
+    end
   end
 
-  always @(*) begin
-    snap_rd_data = bank_rdata[rd_bank_s2*MCH_TRK_SNAP_W+:MCH_TRK_SNAP_W];
-  end
+  mch_ram_sp #(
+      .DEPTH(MCH_TRK_SNAP_ENTRIES),
+      .WIDTH(MCH_TRK_SNAP_W),
+      .AW(MCH_TRK_SNAP_AW)
+  ) u_snapshots (
+      .clk(clk),
+      .ram_en(write_now | snap_rd_en),
+      .ram_we(write_now),
+      .ram_addr(write_now ? write_addr_q[LAG-1] : snap_rd_addr),
+      .ram_wdata(write_data_q[LAG-1]),
+      .ram_rdata(snap_rd_data)
+  );
 
   mch_track_out u_out (
       .clk(clk),

@@ -14,6 +14,7 @@ module mch_track_est (
     est_in_last,
     est_in_tag,
     est_in_offset,
+    est_in_base,
     est_ev_short,
     est_ev_full,
     est_ev_bad,
@@ -27,7 +28,6 @@ module mch_track_est (
     est_pn_data,
     est_pn_set,
     est_snap_rd_en,
-    est_snap_rd_bank,
     est_snap_rd_addr,
     est_snap_rd_data,
     est_busy,
@@ -62,6 +62,7 @@ module mch_track_est (
   input wire est_in_last;
   input wire [MCH_TAG_W-1:0] est_in_tag;
   input wire [MCH_PAT_W-1:0] est_in_offset;
+  input wire [MCH_TRK_BASE_W-1:0] est_in_base;
   input wire est_ev_short;
   input wire est_ev_full;
   input wire est_ev_bad;
@@ -78,8 +79,7 @@ module mch_track_est (
   input wire [MCH_TBL_PN_DW-1:0] est_pn_data;
   output wire est_pn_set;
   output wire est_snap_rd_en;
-  output wire [MCH_TRK_SNAP_SEL_W-1:0] est_snap_rd_bank;
-  output wire [MCH_LATTICE_W-1:0] est_snap_rd_addr;
+  output wire [MCH_TRK_SNAP_AW-1:0] est_snap_rd_addr;
   input wire [MCH_TRK_SNAP_W-1:0] est_snap_rd_data;
   output wire est_busy;
   output wire est_ready;
@@ -103,14 +103,12 @@ module mch_track_est (
   localparam integer CHAIN_TERM_W = MCH_TRK_PROD_W - 4;
   localparam integer ZSUM_W = CHAIN_TERM_W + 2;
   localparam integer PIPE = 14;
-  localparam integer BURST_LAST_INDEX = MCH_TRK_BURST_BANKS - 1;
-  localparam [MCH_TRK_BURST_W-1:0] BURST_LAST = BURST_LAST_INDEX[MCH_TRK_BURST_W-1:0];
+  localparam [MCH_TRK_SNAP_AW:0] SNAP_ENTRIES = MCH_TRK_SNAP_ENTRIES[MCH_TRK_SNAP_AW:0];
   localparam [MCH_TRK_EST_AW+1:0] EST_LIMIT = MCH_TRK_EST_LIMIT[MCH_TRK_EST_AW+1:0];
 
   // ---------------------------------------------------------------------------------------
   // per-context state
   reg [MCH_G_W-1:0] ctx_g[0:CTXN-1];
-  reg [MCH_TRK_BURST_W-1:0] ctx_bank[0:CTXN-1];
   reg [MCH_SHIFT_W-1:0] ctx_full_shift[0:CTXN-1];
 
   // ---------------------------------------------------------------------------------------
@@ -122,6 +120,7 @@ module mch_track_est (
   reg last_s1;
   reg [MCH_TAG_W-1:0] tag_s1;
   reg [MCH_PAT_W-1:0] offset_s1;
+  reg [MCH_TRK_BASE_W-1:0] base_s1;
 
   wire [MCH_KIND_W-1:0] in_kind;
   wire in_data_start;
@@ -157,6 +156,7 @@ module mch_track_est (
     last_s1 <= est_in_last;
     tag_s1 <= est_in_tag;
     offset_s1 <= est_in_offset;
+    base_s1 <= est_in_base;
   end
 
   assign ctx_s1 = tag_s1[MCH_TAG_CTX_LSB+:MCH_CTX_W];
@@ -188,7 +188,8 @@ module mch_track_est (
   reg [MCH_SHIFT_W-1:0] bank_shift[0:1];
   reg [MCH_TRK_DRIFT_W-1:0] bank_drift[0:1];
   reg [MCH_TRK_RAMP_W-1:0] bank_ramp[0:1];
-  reg [MCH_TRK_SNAP_SEL_W-1:0] bank_snap[0:1];
+  reg [MCH_TRK_BASE_W-1:0] bank_base[0:1];
+  reg bank_odd[0:1];
   reg [MCH_CP_W-1:0] bank_cp[0:1];
   reg [3:0] bank_kf[0:1];
   reg [3:0] bank_kt[0:1];
@@ -313,7 +314,8 @@ module mch_track_est (
       bank_shift[~sym_bank] <= rel_shift;
       bank_drift[~sym_bank] <= drift_used;
       bank_ramp[~sym_bank] <= ramp_scaled[MCH_TRK_RAMP_W-1:0];
-      bank_snap[~sym_bank] <= {ctx_bank[ctx_s1], sym_s1[0]};
+      bank_base[~sym_bank] <= base_s1;
+      bank_odd[~sym_bank] <= sym_s1[0];
       bank_cp[~sym_bank] <= rec_cp;
       bank_kf[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+:4];
       bank_kt[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+8+:4];
@@ -449,9 +451,20 @@ module mch_track_est (
   wire pilot_s6;
 
   assign pilot_s6 = p_valid[6] & (class_s6 == MCH_CLASS_PILOT);
+
+  // snapshot entry (64 B + 2 m + (j mod 2)) mod 3,072
+  wire [MCH_TRK_SNAP_AW:0] entry_s6;
+  // the wrapped entry is below 3,072, so its top bit is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_TRK_SNAP_AW:0] entry_wrap_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry_s6 = {1'b0, bank_base[p_bank[6]], 6'd0} +
+      {{(MCH_TRK_SNAP_AW - MCH_LATTICE_W) {1'b0}}, index_s6, bank_odd[p_bank[6]]};
   assign est_snap_rd_en = pilot_s6;
-  assign est_snap_rd_bank = bank_snap[p_bank[6]];
-  assign est_snap_rd_addr = index_s6;
+  assign entry_wrap_s6 = entry_s6 - SNAP_ENTRIES;
+  assign est_snap_rd_addr = (entry_s6 >= SNAP_ENTRIES) ? entry_wrap_s6[MCH_TRK_SNAP_AW-1:0] :
+      entry_s6[MCH_TRK_SNAP_AW-1:0];
 
   reg [PIPE:7] p_pilot;
   reg [PIPE:7] p_lower;
@@ -692,7 +705,7 @@ module mch_track_est (
   end
 
   // ---------------------------------------------------------------------------------------
-  // binding state: g, FULL window shift and burst bank, from the preamble window events.
+  // binding state: g and FULL window shift, from the preamble window events.
   // An event waits while a walk's first beat queries the loop, which shares the context port.
   wire short_start;
   wire bad_end;
@@ -701,7 +714,6 @@ module mch_track_est (
   reg event_short_q;
   reg event_bad_q;
   reg [MCH_CTX_W-1:0] event_ctx_q;
-  reg [MCH_TRK_BURST_W-1:0] burst_count;
   integer x;
 
   assign event_fire = event_pend_q & ~start_s1;
@@ -728,20 +740,14 @@ module mch_track_est (
     if (!rst_n) begin
       for (x = 0; x < CTXN; x = x + 1) begin
         ctx_g[x] <= {MCH_G_W{1'b0}};
-        ctx_bank[x] <= {MCH_TRK_BURST_W{1'b0}};
         ctx_full_shift[x] <= {MCH_SHIFT_W{1'b0}};
       end
-      burst_count <= {MCH_TRK_BURST_W{1'b0}};
     end else begin
       if (est_g_valid) begin
         ctx_g[est_g_ctx] <= est_g;
       end
       if (est_ev_full) begin
         ctx_full_shift[est_ev_ctx] <= est_ev_shift;
-      end
-      if (est_ev_short) begin
-        ctx_bank[est_ev_ctx] <= burst_count;
-        burst_count <= (burst_count == BURST_LAST) ? {MCH_TRK_BURST_W{1'b0}} : burst_count + 1'b1;
       end
     end
   end

@@ -14,6 +14,8 @@ module mch_track_walk (
     walk_sdone_valid,
     walk_sdone_ctx,
     walk_sdone_sym,
+    walk_sdone_base,
+    walk_snap_busy,
     walk_clear_valid,
     walk_clear_ctx,
     walk_ctx_id,
@@ -29,7 +31,8 @@ module mch_track_walk (
     walk_beat_first,
     walk_beat_last,
     walk_beat_tag,
-    walk_beat_offset
+    walk_beat_offset,
+    walk_beat_base
 );
 
   `include "mch_all.vh"
@@ -58,6 +61,8 @@ module mch_track_walk (
   input wire walk_sdone_valid;
   input wire [MCH_CTX_W-1:0] walk_sdone_ctx;
   input wire [MCH_SYM_W-1:0] walk_sdone_sym;
+  input wire [MCH_TRK_BASE_W-1:0] walk_sdone_base;
+  input wire walk_snap_busy;
   input wire walk_clear_valid;
   input wire [MCH_CTX_W-1:0] walk_clear_ctx;
   output wire [MCH_CTX_W-1:0] walk_ctx_id;
@@ -77,23 +82,27 @@ module mch_track_walk (
   output wire walk_beat_last;
   output wire [MCH_TAG_W-1:0] walk_beat_tag;
   output wire [MCH_PAT_W-1:0] walk_beat_offset;
+  output wire [MCH_TRK_BASE_W-1:0] walk_beat_base;
 
   // snapshot-done state per context
   reg [CTXN-1:0] sdone_valid_q;
   reg [MCH_SYM_W-1:0] sdone_sym_q[0:CTXN-1];
+  reg [MCH_TRK_BASE_W-1:0] sdone_base_q[0:CTXN-1];
   integer x;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sdone_valid_q <= {CTXN{1'b0}};
       for (x = 0; x < CTXN; x = x + 1) begin
-        sdone_sym_q[x] <= {MCH_SYM_W{1'b0}};
+        sdone_sym_q[x]  <= {MCH_SYM_W{1'b0}};
+        sdone_base_q[x] <= {MCH_TRK_BASE_W{1'b0}};
       end
     end else begin
       for (x = 0; x < CTXN; x = x + 1) begin
         if (walk_sdone_valid && walk_sdone_ctx == x[MCH_CTX_W-1:0]) begin
           sdone_valid_q[x] <= 1'b1;
           sdone_sym_q[x]   <= walk_sdone_sym;
+          sdone_base_q[x]  <= walk_sdone_base;
         end else if (walk_clear_valid && walk_clear_ctx == x[MCH_CTX_W-1:0]) begin
           sdone_valid_q[x] <= 1'b0;
         end
@@ -118,6 +127,7 @@ module mch_track_walk (
   // walk sequencer
   reg [2:0] state_q;
   reg [MCH_TAG_W-1:0] tag_q;
+  reg [MCH_TRK_BASE_W-1:0] base_q;
   reg [MCH_PAT_W-1:0] pattern_step_q;
   reg [1:0] table_wait_q;
   reg [MCH_BIN_W:0] n_q;
@@ -230,7 +240,8 @@ module mch_track_walk (
           age_q <= {AGE_W{1'b0}};
         end
         WALK: begin
-          if (!walk_last || last_allowed) begin
+          // a snapshot write arriving now lands in the store when this read would
+          if (!walk_snap_busy && (!walk_last || last_allowed)) begin
             walk_req_valid <= 1'b1;
             beat_issue_q <= 1'b1;
             walk_req_bin <= n_q[MCH_BIN_W-1:0];
@@ -256,7 +267,8 @@ module mch_track_walk (
 
   always @(posedge clk) begin
     if (start_good || start_bad) begin
-      tag_q <= walk_head_tag;
+      tag_q  <= walk_head_tag;
+      base_q <= sdone_base_q[head_ctx];
     end
   end
 
@@ -267,6 +279,7 @@ module mch_track_walk (
   reg [MCH_BIN_W-1:0] beat_bin_q[0:LAT-1];
   reg [MCH_TAG_W-1:0] beat_tag_q[0:LAT-1];
   reg [MCH_PAT_W-1:0] beat_offset_q[0:LAT-1];
+  reg [MCH_TRK_BASE_W-1:0] beat_base_q[0:LAT-1];
   reg req_first_q;
   integer d;
 
@@ -287,10 +300,12 @@ module mch_track_walk (
     beat_bin_q[0] <= walk_req_bin;
     beat_tag_q[0] <= tag_q;
     beat_offset_q[0] <= offset_q;
+    beat_base_q[0] <= base_q;
     for (d = 1; d < LAT; d = d + 1) begin
       beat_bin_q[d] <= beat_bin_q[d-1];
       beat_tag_q[d] <= beat_tag_q[d-1];
       beat_offset_q[d] <= beat_offset_q[d-1];
+      beat_base_q[d] <= beat_base_q[d-1];
     end
   end
 
@@ -300,5 +315,6 @@ module mch_track_walk (
   assign walk_beat_bin = beat_bin_q[LAT-1];
   assign walk_beat_tag = beat_tag_q[LAT-1];
   assign walk_beat_offset = beat_offset_q[LAT-1];
+  assign walk_beat_base = beat_base_q[LAT-1];
 
 endmodule

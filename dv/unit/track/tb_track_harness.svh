@@ -110,6 +110,24 @@
   logic sdone_valid;
   logic [MCH_CTX_W-1:0] sdone_ctx;
   logic [MCH_SYM_W-1:0] sdone_sym;
+  logic [MCH_TRK_BASE_W-1:0] sdone_base;
+
+  // The benches write a burst's snapshots into the bank of its parity over SHORT windows, so
+  // the burst's first channel-store block is 16 times that parity, as the core forms it.
+  logic burst_parity;
+  logic [MCH_CTX_NUM-1:0] ctx_parity;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_parity <= 1'b0;
+      ctx_parity <= '0;
+    end else if (in_take && in_first && in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT) begin
+      burst_parity <= ~burst_parity;
+      ctx_parity[in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] <= burst_parity;
+    end
+  end
+
+  assign sdone_base = {1'b0, ctx_parity[sdone_ctx], 4'd0};
   logic [MCH_TRK_SNAP_LAG-1:0] done_line;
   logic [MCH_CTX_W-1:0] done_ctx[MCH_TRK_SNAP_LAG];
   logic [MCH_SYM_W-1:0] done_sym[MCH_TRK_SNAP_LAG];
@@ -140,6 +158,26 @@
     end
   end
 
+  // Foreign snapshot writes, as another burst's channel pass would make them, into the upper
+  // third of the store, which the benches' bursts (bases 0 and 16) never use. They make the walk
+  // give way to arriving writes.
+  int snap_noise = 0;
+  logic noise_valid;
+  logic [MCH_TRK_BASE_W-1:0] noise_base;
+  logic noise_odd;
+  logic [MCH_LATTICE_W-1:0] noise_idx;
+  logic [DATA_W-1:0] noise_data;
+
+  initial void'($value$plusargs("snap_noise=%d", snap_noise));
+
+  always @(posedge clk) begin
+    noise_valid <= rst_n && (snap_noise > 0) && (($urandom % 100) < snap_noise);
+    noise_base <= MCH_TRK_BASE_W'(32 + ($urandom % 16));
+    noise_odd <= $urandom;
+    noise_idx <= MCH_LATTICE_W'($urandom % 32);
+    noise_data <= {$urandom, $urandom, $urandom, $urandom};
+  end
+
   mch_track dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -165,6 +203,7 @@
       .track_sdone_valid(sdone_valid),
       .track_sdone_ctx(sdone_ctx),
       .track_sdone_sym(sdone_sym),
+      .track_sdone_base(sdone_base),
       .track_g_valid(g_valid),
       .track_g_ctx(g_ctx),
       .track_g(g_value),
@@ -174,11 +213,11 @@
       .track_pat_set(pat_set),
       .track_pat_addr(pat_addr),
       .track_pat_data(pat_data),
-      .track_snap_valid(snap_valid),
-      .track_snap_bank(snap_bank),
-      .track_snap_odd(snap_odd),
-      .track_snap_idx(snap_idx),
-      .track_snap_data(snap_data),
+      .track_snap_valid(snap_valid | noise_valid),
+      .track_snap_base(snap_valid ? {1'b0, snap_bank, 4'd0} : noise_base),
+      .track_snap_odd(snap_valid ? snap_odd : noise_odd),
+      .track_snap_idx(snap_valid ? snap_idx : noise_idx),
+      .track_snap_data(snap_valid ? snap_data : noise_data),
       .track_ctx_id(ctx_id),
       .track_ctx_rec(ctx_rec),
       .track_cy_valid(cy_valid),
