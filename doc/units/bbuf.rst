@@ -24,11 +24,11 @@ bbuf_wr_time        in      64         Its sample time
 bbuf_wr_data        in      4 x 24     Samples {Q, I}
 bbuf_wr_blank       in      4          Blank flags
 bbuf_job_*          in      valid/rdy  Read job: ``ctx`` and ``start`` (64-bit absolute index)
-bbuf_fine_*         in      pulse      Fine-timing shift: ``ctx``, ``delta`` (12-bit signed)
-bbuf_slip_*         in      pulse      Slip or stuff: ``ctx``, ``delta`` (2-bit signed, +1 or -1)
+bbuf_fine_*         in      pulse      Record of the FULL window: ``ctx``, ``delta`` (12-bit signed)
+bbuf_cor_*          in      pulse      Record of a DATA window: ``ctx``, ``sym``, ``freq``, ``slip``
 bbuf_abort_*        in      pulse      Abort: ``ctx``
 bbuf_ctx_id/rec     out/in             Context read port (record one cycle after the id)
-bbuf_rd_*           out     valid/rdy  Samples, ``rel``, ``first``, ``last``, ``tag``
+bbuf_rd_*           out     valid/rdy  Samples, ``rel``, ``first``, ``last``, ``tag``, ``freq``
 bbuf_done_*         out     pulse      Burst end: ``ctx``, ``nsym``, ``status``, ``flags``
 ==================  ======  =========  =====================================================
 
@@ -66,14 +66,16 @@ k     kind    symbol index     first sample
 2+j   DATA    j                ``s_k = s_(k-1) + N + CP + shift_k``
 ====  ======  ===============  ===================================================
 
-``shift_k`` is the sum of the shifts taken for window k (see below), clamped
-below at -CP, so a window never overlaps the one before it. The excess of a
-clamped shift is dropped. The SHORT window takes pending shifts the same
-way, ``s_0 = start + shift_0``, although none can be pending that early.
+``shift_k`` is the shift of window k's correction record (see Corrections),
+clamped below at -CP, so a window never overlaps the one before it. The
+excess of a clamped shift is dropped. Windows without a record have
+``shift_k = 0``.
 
 Each beat of the read port carries one sample index r of the window (r from
-s_k to s_k + N - 1 in order), the four chains' samples at r, and
-``rel = r - ws`` (32 bits, the derotator's phase reference). ``first`` marks
+s_k to s_k + N - 1 in order), the four chains' samples at r,
+``rel = r - ws`` (32 bits, the derotator's phase reference) and ``freq``,
+the frequency step of the window's correction record (32 bits, zero when
+the window has no record or the record has no step). ``first`` marks
 r = s_k and ``last`` marks r = s_k + N - 1.
 
 The tag fields of every beat of window k:
@@ -126,21 +128,85 @@ caught up with the writer, and costs no throughput.
 The read port is a queue of 8 samples, so ``bbuf_rd_valid`` never depends on
 ``bbuf_rd_ready``.
 
-Shifts
-------
+Corrections
+-----------
 
-Fine-timing, slip and abort pulses are registered on arrival and act one
-cycle later. A fine-timing shift or a slip (positive: the window starts
-later) is taken only while its ``ctx`` equals the context of the burst being
-read, and is added to a pending sum. The pending sum is clamped, applied and
-cleared in the read slot that fixes the next window, the first read slot
-after the previous window's last read. The window is placed in the next
-cycle and its first read comes four cycles after the fixing slot at the
-earliest. A shift taken after the fixing slot goes to the window after.
-Fine and slip pulses in the same cycle both count. Shifts for any other
-context, or while no burst is being read, are dropped. A pulse therefore
-counts for a burst when it arrives between the cycle its job is accepted and
-the cycle before its last read is issued.
+A correction derived from window k of a burst (the fine-timing shift from
+the FULL window, a frequency step, a slip or a stuff from a DATA window)
+acts on window k + D of the same burst and on no other window. D depends on
+the FFT size only:
+
+=======  ======
+N        D
+=======  ======
+256      20
+512      11
+1,024    7
+2,048    4
+4,096    3
+=======  ======
+
+that is ``D = 1 + ceil((4,736 + N/2) / N)``. The CP does not enter, because
+the reader skips it. The figure covers the reader's largest lead over the
+record of window k, counted in samples read after window k's last sample:
+at most 4,144 in the FFT, 16 in the derotator, 8 in the read queue, and
+what the reader can add while the record is formed. For a DATA window that
+is the 48 cycles of tracking's estimate, loop and record path. For the FULL
+window it is the integer offset search, the channel pass (at most
+N/2 + 256 cycles) and the fine-timing angle, which together take at most
+N/2 + 568 cycles. The reader issues (D - 1) N samples between window k and
+window k + D, and with these values that is at least 4,864, so with every
+sink ready the record is there before its window is due.
+
+Every window k >= 1 of a burst that is not lost or terminating produces
+exactly one record:
+
+* the FULL window's record comes from the channel estimator on
+  ``bbuf_fine_*`` at the end of its channel pass, with the fine-timing
+  shift in ``delta`` (positive: later), or zero when the windows do not
+  shift,
+* each DATA window j's record comes from tracking on ``bbuf_cor_*`` after
+  its loop update, in symbol order, with ``sym`` = j, the frequency step in
+  ``freq`` (2^-32 cycles per sample, signed, zero for none) and the slip in
+  ``slip`` (+1 slip, -1 stuff, 0 none).
+
+Window m therefore takes its record as follows:
+
+===============  ===========================================  ===================
+m                record                                       effect
+===============  ===========================================  ===================
+0 .. D           none                                         shift 0, freq 0
+D + 1            FULL record                                  shift = ``delta``
+D + 2 + j        DATA record of symbol j                      shift = ``slip``,
+                                                              freq = ``freq``
+===============  ===========================================  ===================
+
+Records are registered on arrival and kept in arrival order, the FULL
+record in a register and the DATA records in a queue of 32 entries. A
+record is kept only while its ``ctx`` equals the context of the burst being
+read. A record for any other context, or one that arrives while no burst is
+being read, is dropped. At most D records of a burst are held at once
+(windows m - D to m - 1 while window m is due), so the queue never fills.
+
+**Wait rule.** Window m is fixed in the read slot after window m - 1's last
+read, as before, but for m >= D + 1 only once its record is held. A record
+that arrives in cycle t can fix a window in a read slot from t + 2 on. Until
+then the sequencer waits between the two windows, so no window is open at
+the FFT input and the pipeline behind it drains. A window that is about to
+be lost or to terminate the burst does not wait (see Overflow and Abort).
+The record is consumed when its window is fixed.
+
+**Drop rules.** Records of the burst being read whose window would lie past
+the burst's last window are never consumed. When the burst ends, normally,
+by abort or by overflow, every record it still holds is discarded, and
+records for it that arrive later are dropped by the context rule. A new job
+starts with an empty queue.
+
+Example: N = 1,024, CP = 128, ten data symbols (windows 0 to 11). Window 8
+(DATA 6) takes the FULL record, so a fine-timing shift of -3 moves DATA 6
+and every later window three samples earlier. Windows 9, 10 and 11 take the
+records of DATA 0, 1 and 2. The records of DATA 3 to 9 are discarded at the
+burst's end.
 
 Overflow
 --------
@@ -154,6 +220,14 @@ current window is marked ``bad`` and ``last``, it is still read to its end
 (so every window has N beats), and the burst ends with status OVERFLOW. A
 window whose first sample is already lost is read the same way.
 
+While the sequencer waits for a record, r is the first index after the
+previous window. When the check fires there, the waiting window is fixed at
+once without its record (shift 0, freq 0), marked ``bad`` and ``last`` from
+its first beat, and read without waiting for samples. The burst ends with
+status OVERFLOW. Because r lies before the window's start, this can end a
+burst up to CP samples earlier than the check at the window's own first
+sample would.
+
 Abort
 -----
 
@@ -161,8 +235,9 @@ An abort whose ``ctx`` is the burst being read ends the burst at the next
 window boundary. The window being read, if its first read has been issued,
 completes normally. The next window whose first read has not yet been issued
 becomes the terminating window: it carries ``bad`` and ``last`` from its
-first beat, is read without waiting for samples, and the burst ends with
-status ABORT. If the window being read is the burst's final window, the
+first beat, is read without waiting for samples or for its record, and the
+burst ends with status ABORT. A sequencer that is waiting for a record
+fixes the terminating window at once. If the window being read is the burst's final window, the
 burst ends normally and the abort has no effect. An abort for any other
 context is ignored.
 
@@ -200,16 +275,21 @@ Verification
 
 The unit testbench (``dv/unit/bbuf``) writes samples that are a known
 function of their time, starting just below a 2^32 boundary so that the
-modulo arithmetic wraps, and checks every beat: data, rel, markers and every
-tag field, against the window rules above computed in the testbench. Its
-cases cover N = 256 and 4,096, input gaps, fine shifts and slips (own burst,
-other contexts, a finished burst, a clamped shift), back-to-back short
-bursts with late feedback, overflow under a long read stall, abort, gain
-steps (also with the reader right behind the writer), the ageing of step
-records (two sample-time jumps bring a window 2^32 samples after a recorded
-step) and a reset in mid-burst. The bound checker (``dv/checkers/mch_bbuf_chk.sv``) asserts the
-handshakes, the queue bound, window length, consecutive samples, no overlap
-and the N + CP spacing plus the tag's shift.
+modulo arithmetic wraps, and checks every beat: data, rel, freq, markers and
+every tag field, against the window rules above computed in the testbench.
+It plays tracking and the channel estimator: each sends the record of a
+window a random delay after that window's last beat, so that the sequencer
+sometimes waits. Its cases cover N = 256 and 4,096, input gaps, records
+with shifts, slips and steps (own burst, other contexts, a finished burst,
+a clamped shift, records past the burst's end), back-to-back short bursts,
+overflow under a long read stall and while waiting for a record, abort
+while waiting, gain steps (also with the reader right behind the writer),
+the ageing of step records (two sample-time jumps bring a window 2^32
+samples after a recorded step) and a reset in mid-burst. The bound checker (``dv/checkers/mch_bbuf_chk.sv``) asserts the
+handshakes, the queue bound, window length, consecutive samples, no overlap,
+the N + CP spacing plus the tag's shift, DATA records in symbol order, one
+FULL record per burst, the record queue bound, and that no window m >= D + 1
+is fixed without its record unless it is bad.
 
 Reset
 -----
@@ -218,7 +298,7 @@ While ``rst_n`` is low, ``bbuf_rd_valid`` and ``bbuf_done_valid`` are low.
 ``bbuf_job_ready`` can be high, which is safe because the controller, reset
 with it, offers no job. The first cycle after reset accepts a job.
 Reset drops the burst being read without a ``done`` pulse, clears the output
-queue and the step record, and restarts both write indexes at zero. The RAM
+queue, the correction records and the step record, and restarts both write indexes at zero. The RAM
 keeps its contents, and the indexes are correct again after the first
 written pair, so a job that starts right after reset reads samples written
 before it.
