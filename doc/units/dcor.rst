@@ -54,7 +54,8 @@ K          descriptor [30:28]     Preamble pairs, 1 to 5 (0 counts as 1, above 5
 S          descriptor [63:56]     Pair spacing in symbols
 x          EDGE_X [15:0]          Left-edge fraction, unsigned, 16 fraction bits
 y          EDGE_Y [15:0]          Right-edge fraction, unsigned, 16 fraction bits
-z          BACKOFF [15:0]         Back-off in samples, signed
+cN         BACKOFF [15:0]         Back-off per sample of N, signed, 16 fraction bits
+cCP        BACKOFF [31:16]        Back-off per sample of CP, signed, 14 fraction bits
 span       SPAN [11:0]            Edge-search span, 0 or above N/2 + CP selects N/2 + CP
 thr        THRESH [17:0]          Detection threshold on the mean product, 16 fraction bits
 =========  =====================  ================================================
@@ -173,34 +174,41 @@ the sample at the end of the range, that is the window end plus the right
 span. For every legal span (at least 28) this meets the budget of window end
 + right span + span/2 + 64.
 
-Choosing the back-off
----------------------
+Back-off
+--------
+
+The back-off z is computed once per window, in the setup cycles after the
+arming, from the burst's own N and CP and the two coefficients of BACKOFF::
+
+    zN = cN 2^nlog2              (exact, 2^-16 samples)
+    zC = 4 cCP CP                (exact, 2^-16 samples)
+    z  = (zN + zC + 2^15) >> 16  (samples, signed, rounded half up)
+
+cN and cCP are the raw signed fields, so cN covers [-0.5, 0.5) and cCP
+[-2, 2). The size term is a shift by nlog2 and the CP term one 16 x 12
+product with registered operands, followed by one adder stage and the
+rounding, so nothing is divided. z lies within ±6,144 for every word and
+within ±4,096 for legal CP values. For example, the reset word 0x1F00_0B60
+(cN = 2,912 / 2^16, cCP = 7,936 / 2^14) gives z = 19 at N = 256, CP = 16,
+z = 27 at CP = 32, z = 61 at N = 1,024, CP = 32 and z = 108 at CP = 128.
 
 The midpoint of the edges does not fall on the CP of the short preamble by
 itself. Because y < x, the right edge lies further from the peak than the
-left one, and the back-off z moves the decision back. A noiseless burst after
-silence, with x = 0.25 and y = 0.15 and the default span, puts the timing in
-the middle of its CP with about these values of z (bit-true reference, mean
-over six burst contents):
+left one, and the back-off moves the decision back. A noiseless burst after
+silence lands t samples after the start of its CP for z = 0, and it is
+inside the CP for z from t - CP to t. The offset t grows with N, because
+the flanks of M scale with N, and with CP. At the reset edges the bit-true
+model puts the middle of the CP at about z = 0.044 N + 0.48 CP, which is
+where the reset coefficients come from. One coefficient pair then serves
+every numerology, and back-to-back bursts of different sizes need no
+register write between them.
 
-======  ======  ======
-N       CP      z
-======  ======  ======
-256     16      18
-256     32      23
-512     64      50
-1,024   32      64
-1,024   64      73
-1,024   128     99
-4,096   256     304
-4,096   1,024   675
-======  ======  ======
-
-The flanks of the curve carry products of the preamble with whatever follows
-it, so the noiseless timing still moves with the content of the burst, by
-about 5 samples either way at N = 256, 10 at N = 1,024 and 30 at N = 4,096. With
-the smallest CP that is most of the margin. Equal fractions x = y = 0.7 halve
-the spread and suit CP = N/16 better (z = 7 at N = 256, CP = 16).
+The flanks of the curve also carry products of the short preamble with the
+full-band preamble that follows it, so t moves with the preamble tables as
+well. The reset coefficients put the reset edges (x = 0.25, y = 0.15) in
+the middle of the CP on average over table sets. The smallest CP for which
+every table set stays inside with margin is the lower bound of the legal
+CP in the controller's descriptor rules.
 
 Abort
 -----

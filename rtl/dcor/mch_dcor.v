@@ -93,7 +93,9 @@ module mch_dcor (
   reg [MCH_SPACING_W-1:0] spacing_q;
   reg [MCH_ACQ_FRAC_REG_W-1:0] edge_x_q;
   reg [MCH_ACQ_FRAC_REG_W-1:0] edge_y_q;
-  reg signed [MCH_ACQ_FRAC_REG_W-1:0] backoff_q;
+  reg [MCH_NLOG2_W-1:0] nlog2_q;
+  reg signed [MCH_ACQ_BO_COEF_W-1:0] bo_size_q;
+  reg signed [MCH_ACQ_BO_COEF_W-1:0] bo_cp_q;
   reg [MCH_SPAN_W-1:0] span_reg_q;
   reg [MCH_ACQ_THRESH_W-1:0] thresh_q;
 
@@ -113,6 +115,15 @@ module mch_dcor (
   reg base_borrow_q;
   reg signed [DposW+1:0] setup_offset_q;
   reg [32:0] setup_low_q;
+
+  // back-off of the burst, z = cN N + cCP CP rounded to samples
+  reg signed [MCH_ACQ_BO_PROD_W-1:0] bo_size_s1;
+  reg signed [MCH_ACQ_BO_PROD_W-1:0] bo_cp_s1;
+  // Only the integer bits of the rounded sum are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [MCH_ACQ_BO_SUM_W-1:0] bo_sum_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [MCH_ACQ_BO_W-1:0] backoff_q;
 
   // input beat
   reg beat_valid_a;
@@ -289,7 +300,9 @@ module mch_dcor (
       spacing_q <= {MCH_SPACING_W{1'b0}};
       edge_x_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
       edge_y_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
-      backoff_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
+      nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
+      bo_size_q <= {MCH_ACQ_BO_COEF_W{1'b0}};
+      bo_cp_q <= {MCH_ACQ_BO_COEF_W{1'b0}};
       span_reg_q <= {MCH_SPAN_W{1'b0}};
       thresh_q <= {MCH_ACQ_THRESH_W{1'b0}};
     end else if (arm_hit) begin
@@ -306,12 +319,14 @@ module mch_dcor (
       end else begin
         pairs_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W];
       end
-      spacing_q  <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
-      edge_x_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W];
-      edge_y_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W];
-      backoff_q  <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+:MCH_ACQ_FRAC_REG_W];
+      spacing_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
+      edge_x_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W];
+      edge_y_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W];
+      nlog2_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+      bo_size_q  <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_SIZE_LSB+:MCH_ACQ_BO_COEF_W];
+      bo_cp_q    <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_CP_LSB+:MCH_ACQ_BO_COEF_W];
       span_reg_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_SPAN+:MCH_SPAN_W];
-      thresh_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W];
+      thresh_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W];
     end
   end
 
@@ -343,12 +358,22 @@ module mch_dcor (
           end
           kcp_q <= pairs_q * cp_half;
           symbol_len_q <= size_q + {2'b00, cp_q};
+          bo_size_s1 <= {{(MCH_ACQ_BO_PROD_W - MCH_ACQ_BO_COEF_W) {bo_size_q[MCH_ACQ_BO_COEF_W-1]}}, bo_size_q}
+                        <<< nlog2_q;
+          bo_cp_s1 <= bo_cp_q * $signed({1'b0, cp_q});
         end
         3'd1: begin
           range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
           win_end_q <= {2'b00, win_q} + {2'b00, span_q};
           thr_det_q <= thresh_q * kcp_q;
           delta_q <= spacing_q * symbol_len_q;
+          bo_sum_s2 <= $signed(
+              {{(MCH_ACQ_BO_SUM_W - MCH_ACQ_BO_PROD_W) {bo_size_s1[MCH_ACQ_BO_PROD_W-1]}}, bo_size_s1}
+          ) + $signed(
+              {{(MCH_ACQ_BO_SUM_W - MCH_ACQ_BO_PROD_W - 2) {bo_cp_s1[MCH_ACQ_BO_PROD_W-1]}}, bo_cp_s1, 2'b00}
+          ) + $signed(
+              MCH_ACQ_BO_HALF
+          );
           {base_borrow_q, base_q[31:0]} <= {1'b0, open_q[31:0]} - {21'd0, span_q};
         end
         3'd2: begin
@@ -356,6 +381,7 @@ module mch_dcor (
           pass_base_q[1] <= delta_q;
           pass_base_q[2] <= {delta_q[DposW-2:0], 1'b0};
           pass_base_q[4] <= {delta_q[DposW-3:0], 2'b00};
+          backoff_q <= bo_sum_s2[MCH_ACQ_BO_SUM_W-1-:MCH_ACQ_BO_W];
           base_q[MCH_TIME_W-1:32] <= open_q[MCH_TIME_W-1:32] - {31'd0, base_borrow_q};
         end
         3'd3: begin
@@ -614,7 +640,7 @@ module mch_dcor (
     decided_q <= $signed(
         {2'b00, edge_sum_q[IdxW:1]}
     ) - $signed(
-        {{(IdxW + 2 - MCH_ACQ_FRAC_REG_W) {backoff_q[MCH_ACQ_FRAC_REG_W-1]}}, backoff_q}
+        {{(IdxW + 2 - MCH_ACQ_BO_W) {backoff_q[MCH_ACQ_BO_W-1]}}, backoff_q}
     );
     lag_pos_q <= decided_q - $signed({4'b0000, span_q});
     if (lag_pos_q < 0) begin

@@ -47,6 +47,14 @@ localparam integer MCH_ACQ_KCP_W = 13;
 localparam integer MCH_ACQ_DIV_W = 16;
 localparam integer MCH_ACQ_SIZE_W = 13;
 
+// back-off: z = floor((cN 2^nlog2 + 4 cCP CP + 2^15) / 2^16), |z| < 2^13
+localparam integer MCH_ACQ_BO_COEF_W = 16;
+localparam integer MCH_ACQ_BO_FRAC = 16;
+localparam integer MCH_ACQ_BO_PROD_W = MCH_ACQ_BO_COEF_W + MCH_NLOG2_MAX;
+localparam integer MCH_ACQ_BO_SUM_W = MCH_ACQ_BO_PROD_W + 2;
+localparam integer MCH_ACQ_BO_W = MCH_ACQ_BO_SUM_W - MCH_ACQ_BO_FRAC;
+localparam [MCH_ACQ_BO_SUM_W-1:0] MCH_ACQ_BO_HALF = 30'h0000_8000;
+
 // fractional estimator
 localparam integer MCH_ACQ_ANGLE_W = 32;
 localparam integer MCH_ACQ_CORDIC_W = 26;

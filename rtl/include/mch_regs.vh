@@ -86,6 +86,10 @@ localparam integer MCH_COND_CTRL_AGC_EN = 2;
 localparam integer MCH_COND_CTRL_METER_EN = 3;
 localparam integer MCH_COND_CTRL_GAIN_LSB = 8;
 
+// back-off word fields: size coefficient (16 fraction bits), CP coefficient (14 fraction bits)
+localparam integer MCH_BACKOFF_SIZE_LSB = 0;
+localparam integer MCH_BACKOFF_CP_LSB = 16;
+
 // reset values: conditioner words
 localparam [31:0] MCH_COND_RESET_CTRL = 32'h0000_4009;
 localparam [31:0] MCH_COND_RESET_DC = 32'h0000_000A;
@@ -99,7 +103,7 @@ localparam [31:0] MCH_COND_RESET_METER = 32'h0000_0010;
 // reset values: shadowed words
 localparam [31:0] MCH_SHD_RESET_EDGE_X = 32'h0000_4000;
 localparam [31:0] MCH_SHD_RESET_EDGE_Y = 32'h0000_2666;
-localparam [31:0] MCH_SHD_RESET_BACKOFF = 32'h0000_0008;
+localparam [31:0] MCH_SHD_RESET_BACKOFF = 32'h1F00_0B60;
 localparam [31:0] MCH_SHD_RESET_SPAN = 32'h0000_0000;
 localparam [31:0] MCH_SHD_RESET_THRESH = 32'h0000_2000;
 localparam [31:0] MCH_SHD_RESET_FRAC_WEIGHTS = 32'h0040_4080;

@@ -95,6 +95,16 @@
 #define MCH_SHD_SPARE 15
 #define MCH_SHD_SPAN_MASK 0x00000FFFu
 
+/* BACKOFF: z = round(cN * N + cCP * CP), cN signed Q0.16 in [15:0], cCP signed Q2.14 in [31:16] */
+#define MCH_BACKOFF_SIZE_SHIFT 0
+#define MCH_BACKOFF_SIZE_MASK 0x0000FFFFu
+#define MCH_BACKOFF_CP_SHIFT 16
+#define MCH_BACKOFF_CP_MASK 0xFFFF0000u
+#define MCH_BACKOFF(size_q16, cp_q14) \
+  ((((uint32_t)(cp_q14) << MCH_BACKOFF_CP_SHIFT) & MCH_BACKOFF_CP_MASK) | \
+   ((uint32_t)(size_q16) & MCH_BACKOFF_SIZE_MASK))
+#define MCH_BACKOFF_RESET 0x1F000B60u
+
 /* table sets, write only */
 #define MCH_TSET_BASE(set) (0x4000u + 0x4000u * (set))
 #define MCH_TBL_X1(set, word) (MCH_TSET_BASE(set) + 0x0000u + 4u * (word))

@@ -107,6 +107,17 @@ def frac_of(fraction, value):
     return fraction * (value >> 16) + ((fraction * (value & 0xFFFF)) >> 16)
 
 
+def signed16(value):
+    value &= 0xFFFF
+    return value - ((value & 0x8000) << 1)
+
+
+def backoff_samples(word, n, cp):
+    """Back-off z of a BACKOFF word: cN in [15:0] (Q0.16), cCP in [31:16] (Q2.14)."""
+    size_coef, cp_coef = signed16(word), signed16(word >> 16)
+    return (size_coef * n + 4 * cp_coef * cp + (1 << 15)) >> 16
+
+
 def dcor(first_time, metric, lags, cfg):
     """Decision of one window.
 
@@ -179,7 +190,8 @@ def dcor(first_time, metric, lags, cfg):
             left = i
             break
     mid = (left + right) >> 1
-    decided = mid - cfg["backoff"]
+    z = backoff_samples(cfg["backoff"], n, cp)
+    decided = mid - z
     timing = last_base + decided - (n - 1)
     lag_index = decided - span
     clamp = lag_index < 0 or lag_index >= win
@@ -187,7 +199,7 @@ def dcor(first_time, metric, lags, cfg):
     if clamp:
         flags |= 1 << 9
     result.update(timing=timing, lags=lag_acc[lag_index], flags=flags, left=left,
-                  right=right, decided=decided)
+                  right=right, decided=decided, backoff=z)
     return result
 
 

@@ -30,12 +30,13 @@ SHD_EDGE_X, SHD_EDGE_Y, SHD_BACKOFF, SHD_SPAN, SHD_THRESH, SHD_WEIGHTS = 0, 1, 2
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
 AMPLITUDE = 350.0
+RESET_BACKOFF = 0x1F000B60
 WARMUP_EXTRA = 0
 
 
 class Window:
     def __init__(self, ctx, nlog2, cp, win, start, arm, pairs=1, spacing=2, mask=1, dopp=0,
-                 ramp=0, edge_x=0x4000, edge_y=0x2666, backoff=8, span=0, thresh=0x2000,
+                 ramp=0, edge_x=0x4000, edge_y=0x2666, backoff=RESET_BACKOFF, span=0, thresh=0x2000,
                  weights=0x00404080, late=None, open_time=None, truth=None, abort=None,
                  reset=False):
         self.__dict__.update(locals())
@@ -74,7 +75,7 @@ def record(window, time_window_start):
     shadow = 0
     shadow |= window.edge_x << (32 * SHD_EDGE_X)
     shadow |= window.edge_y << (32 * SHD_EDGE_Y)
-    shadow |= (window.backoff & 0xFFFF) << (32 * SHD_BACKOFF)
+    shadow |= (window.backoff & 0xFFFFFFFF) << (32 * SHD_BACKOFF)
     shadow |= window.span << (32 * SHD_SPAN)
     shadow |= window.thresh << (32 * SHD_THRESH)
     shadow |= window.weights << (32 * SHD_WEIGHTS)
@@ -112,7 +113,7 @@ def build(case, seed):
         place_burst(signal, rng, table, 10, 128, s0, offset=-1.3, chains=4, time0=time0)
         noise = AMPLITUDE
         dp = time0 + s0 + 128 + 1023
-        windows.append(Window(5, 10, 128, 512, dp - 300, 20, mask=0xF, backoff=100,
+        windows.append(Window(5, 10, 128, 512, dp - 300, 20, mask=0xF, backoff=backoff_word(100, 10, 128),
                               thresh=0x0800))
     elif case == "timeout":
         length = 4000
@@ -135,7 +136,7 @@ def build(case, seed):
         place_burst(signal, rng, table, 10, 64, s0, offset=-0.25, chains=3, time0=time0)
         noise = AMPLITUDE / 2
         dp = time0 + s0 + 64 + 1023
-        windows.append(Window(1, 10, 64, 300, dp - 150, 30, mask=0x7, span=100, backoff=32,
+        windows.append(Window(1, 10, 64, 300, dp - 150, 30, mask=0x7, span=100, backoff=backoff_word(32, 10, 64),
                               edge_x=0x0800, edge_y=0x0800))
     elif case == "k2_accum":
         length = 6000
@@ -255,9 +256,23 @@ def build(case, seed):
             last = s0 + (pairs - 1) * 2 * 1152
             windows.append(Window(index, 10, 128, 256, dp - 128 + int(rng.integers(-60, 60)),
                                   index * slot + 10, pairs=pairs, spacing=2,
-                                  mask=(1 << chains) - 1, backoff=99, thresh=0x0400,
+                                  mask=(1 << chains) - 1, backoff=backoff_word(99, 10, 128), thresh=0x0400,
                                   truth=(time0 + last, time0 + last + 128)))
         noise = AMPLITUDE / np.sqrt(10 ** (snr_db / 10))
+    elif case == "backoff_words":
+        # the reset word at N = 1,024 and a word with a negative size coefficient at N = 256
+        length = 9000
+        signal = np.zeros((4, length), complex)
+        s0 = 2000
+        place_burst(signal, rng, table, 10, 128, s0, offset=0.6, chains=2, time0=time0)
+        dp = time0 + s0 + 128 + 1023
+        windows.append(Window(2, 10, 128, 256, dp - 128, 10, mask=0x3,
+                              truth=(time0 + s0, time0 + s0 + 128)))
+        s1 = 6500
+        place_burst(signal, rng, table, 8, 32, s1, offset=-1.4, chains=2, time0=time0)
+        dp = time0 + s1 + 32 + 255
+        windows.append(Window(3, 8, 32, 256, dp - 100, 5000, mask=0x3,
+                              backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
     elif case == "gaps_n512":
         length = 5000
         signal = np.zeros((4, length), complex)
@@ -283,8 +298,17 @@ def build(case, seed):
 S6_BACKOFF = None
 
 
+def backoff_word(z, nlog2, cp):
+    """A BACKOFF word whose back-off at this numerology is exactly z, with cCP = 0.5."""
+    size_coef = (z - cp // 2) << (16 - nlog2)
+    assert -0x8000 <= size_coef < 0x8000
+    word = (0x2000 << 16) | (size_coef & 0xFFFF)
+    assert acq_ref.backoff_samples(word, 1 << nlog2, cp) == z
+    return word
+
+
 def calibrated_backoff(nlog2, cp, seed, edge_x=0x4000, edge_y=0x2666, span=0):
-    """Back-off that centres a noiseless burst of other content, alone after silence, in its CP."""
+    """Back-off word that centres a noiseless burst of other content, alone after silence, in its CP."""
     rng = np.random.default_rng(seed + 1000)
     table = tables.random_tables(seed + 1000)
     n = 1 << nlog2
@@ -297,7 +321,7 @@ def calibrated_backoff(nlog2, cp, seed, edge_x=0x4000, edge_y=0x2666, span=0):
     window = Window(0, nlog2, cp, 64, dp - 32, 0, backoff=0, edge_x=edge_x, edge_y=edge_y,
                     span=span)
     result = expected(0, samples, [window])[0]
-    return result["decision"]["timing"] - (s0 + cp // 2)
+    return backoff_word(result["decision"]["timing"] - (s0 + cp // 2), nlog2, cp)
 
 
 def expected(time0, samples, windows, blank=None):
@@ -333,9 +357,13 @@ def cross_check(chunk, blank, window, cfg, arm_time, metric, lags, decision, fra
     model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank)
     if not (np.array_equal(model_metric, metric) and np.array_equal(model_lags, lags)):
         raise SystemExit("reference model and transcription differ on the coarse metric")
+    backoff = window.backoff
+    if not hasattr(model_dcor, "backoff_samples"):
+        # a model from before the two-coefficient word reads BACKOFF[15:0] as samples
+        backoff = acq_ref.backoff_samples(window.backoff, 1 << window.nlog2, window.cp) & 0xFFFF
     model = model_dcor.decide(model_metric, model_lags, arm_time, cfg["open"], window.nlog2,
                               window.cp, window.win, window.pairs, window.spacing,
-                              decision["span"], window.edge_x, window.edge_y, window.backoff,
+                              decision["span"], window.edge_x, window.edge_y, backoff,
                               window.thresh, late=bool(cfg["late"]))
     same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
             and model["flags"] == decision["flags"])
@@ -359,7 +387,7 @@ def calibrate_s6(seed):
     result = expected(time0, samples, windows)[0]
     lo, hi = windows[0].truth
     centre = (lo + hi) // 2
-    S6_BACKOFF = result["decision"]["timing"] - centre
+    S6_BACKOFF = backoff_word(result["decision"]["timing"] - centre, 10, 32)
 
 
 def hexline(value, bits):
@@ -441,7 +469,7 @@ def main():
               f"ip={decision['peak_index']} left={decision['left']} right={decision['right']} "
               f"timing={decision['timing'] - time0 if decision['found'] else None} "
               f"truth={None if window.truth is None else (window.truth[0] - time0, window.truth[1] - time0)} "
-              f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff}")
+              f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff:#010x}")
         if window.truth is not None and decision["found"]:
             if not window.truth[0] <= decision["timing"] <= window.truth[1]:
                 print(f"reference timing of window {index} lies outside the CP")
