@@ -171,8 +171,11 @@ divider, which starts with the scan, needs 34. The decision therefore leaves
 at most max(span/2 + 36, 50) cycles after the beat, and with the detector's
 23 cycles and one input register at most max(span/2 + 60, 74) cycles after
 the sample at the end of the range, that is the window end plus the right
-span. For every legal span (at least 28) this meets the budget of window end
-+ right span + span/2 + 64.
+span. The fractional estimate follows exactly 33 cycles later, at most
+max(span/2 + 93, 107) cycles after that sample, which is the figure the
+controller's backlog rule must use. The unit testbench checks both bounds
+on every decision of an input without gaps, and the full-length scan of
+``dcor_span_bound`` comes within two cycles of the first.
 
 Back-off
 --------

@@ -461,7 +461,8 @@ def main():
         word |= met_start << 392
         word |= len(result["metric"]) << 424
         end = decision["base"] + (window.pairs - 1) * decision["delta"] + decision["length"] - 1
-        budget = decision["span"] // 2 + 64
+        # worst case of the decision after the range end, in samples at one sample per clock
+        budget = max(decision["span"] // 2 + 60, 74)
         word |= (end & ((1 << 64) - 1)) << 456
         word |= budget << 520
         win_lines.append(hexline(word, 552))

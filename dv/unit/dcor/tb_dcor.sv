@@ -3,6 +3,7 @@
 module tb_dcor;
 
   `include "mch_all.vh"
+  `include "mch_acq.vh"
 
   localparam integer MAX_SAMPLES = 1 << 15;
   localparam integer MAX_MET = 1 << 16;
@@ -249,6 +250,7 @@ module tb_dcor;
     end
     if (rst_n && fdec_valid) begin
       logic [WIN_W-1:0] line;
+      int budget_end;
       int index;
       index = fdec_index;
       while (index < params[3] && win_mem[index][119]) index++;
@@ -259,6 +261,11 @@ module tb_dcor;
       if (fdec_frac !== line[111:96])
         fail($sformatf("frac %0h, expected %0h", fdec_frac, line[111:96]));
       if (line[116] && fdec_timing !== line[63:0]) fail("timing not passed through");
+      budget_end = int'(last_in_time - line[519:456]);
+      $display("fractional %0d: %0d samples after the range end, budget %0d", index, budget_end,
+               line[551:520] + MCH_ACQ_FRAC_LATENCY);
+      if (!gaps && budget_end > int'(line[551:520]) + MCH_ACQ_FRAC_LATENCY)
+        fail("fractional estimate later than the budget");
       if (fdec_peak !== line[79:64] || fdec_flags !== line[95:80]) fail("peak or flags not passed");
       fdec_index <= index + 1;
       fdec_count <= fdec_count + 1;
