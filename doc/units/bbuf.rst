@@ -161,10 +161,14 @@ sink ready the record is there before its window is due.
 Every window k >= 1 of a burst that is not lost or terminating produces
 exactly one record:
 
-* the FULL window's record comes from the channel estimator on
-  ``bbuf_fine_*`` at the end of its channel pass, with the fine-timing
-  shift in ``delta`` (positive: later), or zero when the windows do not
-  shift,
+* the FULL window's record comes from the channel estimator at the end of
+  every channel pass, on ``bbuf_fine_*``, with the fine-timing shift in
+  ``delta`` (positive: later), or zero when the windows do not shift. The
+  channel estimator's result pulse (``chest_res_valid``, once per pass)
+  gives the record's valid and context, and its fine-timing pulse
+  (``chest_fine_*``, only when the windows shift, in the same cycle) gives
+  a nonzero ``delta``. The core joins the two, so a burst whose fine timing
+  stays within the threshold still releases window D + 1,
 * each DATA window j's record comes from tracking on ``bbuf_cor_*`` after
   its loop update, in symbol order, with ``sym`` = j, the frequency step in
   ``freq`` (2^-32 cycles per sample, signed, zero for none) and the slip in
