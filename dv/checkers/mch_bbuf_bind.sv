@@ -13,7 +13,19 @@ bind mch_bbuf mch_bbuf_chk u_bbuf_chk (
     .rd_first(bbuf_rd_first),
     .rd_last(bbuf_rd_last),
     .rd_tag(bbuf_rd_tag),
+    .rd_freq(bbuf_rd_freq),
     .done_valid(bbuf_done_valid),
     .queue_count(count_q),
-    .neg_cp(u_seq.neg_cp_q)
+    .neg_cp(u_seq.neg_cp_q),
+    .cor_sym(bbuf_cor_sym),
+    .job_take(u_seq.job_take),
+    .cor_hit(u_seq.cor_hit),
+    .cor_drop_full(u_seq.cor_drop_full),
+    .rec_count(u_seq.rec_count_q),
+    .fine_hit(u_seq.fine_hit),
+    .fix_now(u_seq.fix_now),
+    .need_record(u_seq.need_fine | u_seq.need_cor),
+    .rec_ready(u_seq.rec_ready),
+    .abort_pending(u_seq.abort_q),
+    .lost_now(u_seq.lost_now)
 );

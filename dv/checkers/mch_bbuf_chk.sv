@@ -1,4 +1,5 @@
-// Bound checker of the burst buffer: read handshake, window shape and spacing, job handshake
+// Bound checker of the burst buffer: read handshake, window shape and spacing, job handshake,
+// correction records
 module mch_bbuf_chk (
     clk,
     rst_n,
@@ -13,9 +14,21 @@ module mch_bbuf_chk (
     rd_first,
     rd_last,
     rd_tag,
+    rd_freq,
     done_valid,
     queue_count,
-    neg_cp
+    neg_cp,
+    cor_sym,
+    job_take,
+    cor_hit,
+    cor_drop_full,
+    rec_count,
+    fine_hit,
+    fix_now,
+    need_record,
+    rec_ready,
+    abort_pending,
+    lost_now
 );
 
   `include "mch_all.vh"
@@ -37,6 +50,18 @@ module mch_bbuf_chk (
   input wire done_valid;
   input wire [3:0] queue_count;
   input wire [MCH_BBUF_PEND_W-1:0] neg_cp;
+  input wire [MCH_PHASE_W-1:0] rd_freq;
+  input wire [MCH_SYM_W-1:0] cor_sym;
+  input wire job_take;
+  input wire cor_hit;
+  input wire cor_drop_full;
+  input wire [MCH_BBUF_REC_AW:0] rec_count;
+  input wire fine_hit;
+  input wire fix_now;
+  input wire need_record;
+  input wire rec_ready;
+  input wire abort_pending;
+  input wire lost_now;
 
   wire take = rd_valid & rd_ready;
   wire [MCH_BBUF_PEND_W-1:0] cp_word = {MCH_BBUF_PEND_W{1'b0}} - neg_cp;
@@ -64,6 +89,7 @@ module mch_bbuf_chk (
   wire [31:0] gap = rd_rel - last_rel;
   reg [MCH_TAG_W-1:0] prev_tag;
   reg [2:0] prev_flags;
+  reg [MCH_PHASE_W-1:0] prev_freq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,10 +102,12 @@ module mch_bbuf_chk (
       prev_shift <= {MCH_SHIFT_W{1'b0}};
       prev_tag <= {MCH_TAG_W{1'b0}};
       prev_flags <= 3'd0;
+      prev_freq <= {MCH_PHASE_W{1'b0}};
     end else if (take) begin
       prev_rel <= rd_rel;
       prev_tag <= rd_tag;
       prev_flags <= flags;
+      prev_freq <= rd_freq;
       beat <= rd_last ? 32'd0 : beat + 32'd1;
       in_window <= ~rd_last;
       if (rd_first) begin
@@ -141,5 +169,40 @@ module mch_bbuf_chk (
   else $error("bbuf: output queue overrun");
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
   else $error("bbuf: done longer than one cycle");
+
+  // correction records: DATA records in symbol order, one FULL record, queue never full
+  reg [MCH_SYM_W-1:0] cor_sym_q;
+  reg [MCH_SYM_W-1:0] next_sym;
+  reg fine_seen;
+
+  always @(posedge clk) cor_sym_q <= cor_sym;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_sym  <= {MCH_SYM_W{1'b0}};
+      fine_seen <= 1'b0;
+    end else if (job_take) begin
+      next_sym  <= {MCH_SYM_W{1'b0}};
+      fine_seen <= 1'b0;
+    end else begin
+      if (cor_hit) next_sym <= next_sym + 1'b1;
+      if (fine_hit) fine_seen <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) cor_hit |-> cor_sym_q == next_sym)
+  else $error("bbuf: correction record out of symbol order");
+  assert property (@(posedge clk) disable iff (!rst_n) fine_hit |-> !fine_seen)
+  else $error("bbuf: second record of the FULL window");
+  assert property (@(posedge clk) disable iff (!rst_n) !cor_drop_full)
+  else $error("bbuf: correction record dropped on a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) rec_count <= MCH_BBUF_REC_DEPTH)
+  else $error("bbuf: record queue overrun");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_now && need_record && !rec_ready |-> abort_pending || lost_now)
+  else $error("bbuf: window fixed without its record");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !rd_first |-> rd_freq == prev_freq)
+  else $error("bbuf: frequency step changed inside a window");
 
 endmodule

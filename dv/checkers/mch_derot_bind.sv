@@ -9,6 +9,7 @@ bind mch_derot mch_derot_chk u_derot_chk (
     .in_first(derot_in_first),
     .in_last(derot_in_last),
     .in_tag(derot_in_tag),
+    .in_freq(derot_in_freq),
     .out_valid(derot_out_valid),
     .out_ready(derot_out_ready),
     .out_data(derot_out_data),

@@ -9,6 +9,7 @@ module mch_derot_chk (
     in_first,
     in_last,
     in_tag,
+    in_freq,
     out_valid,
     out_ready,
     out_data,
@@ -30,6 +31,7 @@ module mch_derot_chk (
   input wire in_first;
   input wire in_last;
   input wire [MCH_TAG_W-1:0] in_tag;
+  input wire [MCH_PHASE_W-1:0] in_freq;
   input wire out_valid;
   input wire out_ready;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] out_data;
@@ -40,8 +42,8 @@ module mch_derot_chk (
   input wire [4:0] queue_count;
 
   wire take = out_valid & out_ready;
-  wire [MCH_CHAINS*MCH_SAMPLE_W+MCH_REL_W+2+MCH_TAG_W-1:0] in_word = {
-    in_data, in_rel, in_first, in_last, in_tag
+  wire [MCH_CHAINS*MCH_SAMPLE_W+MCH_REL_W+2+MCH_TAG_W+MCH_PHASE_W-1:0] in_word = {
+    in_data, in_rel, in_first, in_last, in_tag, in_freq
   };
   wire [MCH_CHAINS*MCH_CPLX_W+2+MCH_TAG_W-1:0] out_word = {out_data, out_first, out_last, out_tag};
   wire [31:0] n = 32'd1 << out_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];

@@ -13,9 +13,10 @@ module mch_track_chk (
     track_cy_first,
     track_cy_last,
     track_cy_tag,
-    track_freq_valid,
-    track_slip_valid,
-    track_slip_delta,
+    track_cor_valid,
+    track_cor_ctx,
+    track_cor_sym,
+    track_cor_slip,
     track_res_valid,
     track_snap_valid,
     track_snap_bank,
@@ -45,9 +46,10 @@ module mch_track_chk (
   input wire track_cy_first;
   input wire track_cy_last;
   input wire [MCH_TAG_W-1:0] track_cy_tag;
-  input wire track_freq_valid;
-  input wire track_slip_valid;
-  input wire [MCH_DELTA_W-1:0] track_slip_delta;
+  input wire track_cor_valid;
+  input wire [MCH_CTX_W-1:0] track_cor_ctx;
+  input wire [MCH_SYM_W-1:0] track_cor_sym;
+  input wire [MCH_DELTA_W-1:0] track_cor_slip;
   input wire track_res_valid;
   input wire track_snap_valid;
   input wire track_snap_bank;
@@ -62,7 +64,7 @@ module mch_track_chk (
 
   reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !(track_nat_valid && track_nat_ready) &&
-      !track_cy_valid && !track_freq_valid && !track_slip_valid && !track_res_valid);
+      !track_cy_valid && !track_cor_valid && !track_res_valid);
 
   cy_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,6 +101,24 @@ module mch_track_chk (
 
   slip_is_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_slip_valid |-> track_slip_delta == 2'b01 || track_slip_delta == 2'b11);
+      track_cor_valid |-> track_cor_slip != 2'b10);
+
+  // correction records of a context leave in symbol order, one per symbol
+  logic [MCH_SYM_W-1:0] next_sym[MCH_CTX_NUM];
+  logic [MCH_CTX_NUM-1:0] sym_known;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_known <= '0;
+    end else if (track_cor_valid) begin
+      sym_known[track_cor_ctx] <= 1'b1;
+      next_sym[track_cor_ctx] <= track_cor_sym + 1'b1;
+    end
+  end
+
+  records_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_cor_valid && sym_known[track_cor_ctx] && track_cor_sym != 0 |->
+      track_cor_sym == next_sym[track_cor_ctx]);
 
 endmodule

@@ -16,9 +16,11 @@ module mch_bbuf (
     bbuf_fine_valid,
     bbuf_fine_ctx,
     bbuf_fine_delta,
-    bbuf_slip_valid,
-    bbuf_slip_ctx,
-    bbuf_slip_delta,
+    bbuf_cor_valid,
+    bbuf_cor_ctx,
+    bbuf_cor_sym,
+    bbuf_cor_freq,
+    bbuf_cor_slip,
     bbuf_abort_valid,
     bbuf_abort_ctx,
     bbuf_ctx_id,
@@ -30,6 +32,7 @@ module mch_bbuf (
     bbuf_rd_first,
     bbuf_rd_last,
     bbuf_rd_tag,
+    bbuf_rd_freq,
     bbuf_done_valid,
     bbuf_done_ctx,
     bbuf_done_nsym,
@@ -56,9 +59,11 @@ module mch_bbuf (
   input wire bbuf_fine_valid;
   input wire [MCH_CTX_W-1:0] bbuf_fine_ctx;
   input wire [MCH_SHIFT_W-1:0] bbuf_fine_delta;
-  input wire bbuf_slip_valid;
-  input wire [MCH_CTX_W-1:0] bbuf_slip_ctx;
-  input wire [MCH_DELTA_W-1:0] bbuf_slip_delta;
+  input wire bbuf_cor_valid;
+  input wire [MCH_CTX_W-1:0] bbuf_cor_ctx;
+  input wire [MCH_SYM_W-1:0] bbuf_cor_sym;
+  input wire [MCH_PHASE_W-1:0] bbuf_cor_freq;
+  input wire [MCH_DELTA_W-1:0] bbuf_cor_slip;
   input wire bbuf_abort_valid;
   input wire [MCH_CTX_W-1:0] bbuf_abort_ctx;
   output wire [MCH_CTX_W-1:0] bbuf_ctx_id;
@@ -70,6 +75,7 @@ module mch_bbuf (
   output wire bbuf_rd_first;
   output wire bbuf_rd_last;
   output wire [MCH_TAG_W-1:0] bbuf_rd_tag;
+  output wire [MCH_PHASE_W-1:0] bbuf_rd_freq;
   output wire bbuf_done_valid;
   output wire [MCH_CTX_W-1:0] bbuf_done_ctx;
   output wire [MCH_SYM_W-1:0] bbuf_done_nsym;
@@ -77,7 +83,7 @@ module mch_bbuf (
   output wire [MCH_FLAGS_W-1:0] bbuf_done_flags;
 
   localparam integer DataW = MCH_CHAINS * MCH_SAMPLE_W;
-  localparam integer EntryW = MCH_TAG_W + 2 + MCH_REL_W + DataW;
+  localparam integer EntryW = MCH_PHASE_W + MCH_TAG_W + 2 + MCH_REL_W + DataW;
   localparam integer CountW = MCH_BBUF_QUEUE_AW + 1;
 
   // slot phase: read slot when high
@@ -149,6 +155,7 @@ module mch_bbuf (
   wire seq_issue_last_a;
   wire seq_issue_last_b;
   wire [MCH_TAG_W-1:0] seq_issue_tag;
+  wire [MCH_PHASE_W-1:0] seq_issue_freq;
   wire [MCH_BBUF_IDX_W-1:0] seq_win_start;
   wire seq_win_id;
   wire [MCH_BBUF_IDX_W-1:0] seq_win_mask;
@@ -168,9 +175,11 @@ module mch_bbuf (
       .seq_fine_valid(bbuf_fine_valid),
       .seq_fine_ctx(bbuf_fine_ctx),
       .seq_fine_delta(bbuf_fine_delta),
-      .seq_slip_valid(bbuf_slip_valid),
-      .seq_slip_ctx(bbuf_slip_ctx),
-      .seq_slip_delta(bbuf_slip_delta),
+      .seq_cor_valid(bbuf_cor_valid),
+      .seq_cor_ctx(bbuf_cor_ctx),
+      .seq_cor_sym(bbuf_cor_sym),
+      .seq_cor_freq(bbuf_cor_freq),
+      .seq_cor_slip(bbuf_cor_slip),
       .seq_abort_valid(bbuf_abort_valid),
       .seq_abort_ctx(bbuf_abort_ctx),
       .seq_ctx_id(bbuf_ctx_id),
@@ -189,6 +198,7 @@ module mch_bbuf (
       .seq_issue_last_a(seq_issue_last_a),
       .seq_issue_last_b(seq_issue_last_b),
       .seq_issue_tag(seq_issue_tag),
+      .seq_issue_freq(seq_issue_freq),
       .seq_win_start(seq_win_start),
       .seq_win_id(seq_win_id),
       .seq_win_mask(seq_win_mask),
@@ -247,6 +257,7 @@ module mch_bbuf (
   reg [1:0] meta_last_a_q;
   reg [1:0] meta_last_b_q;
   reg [2*MCH_TAG_W-1:0] meta_tag_q;
+  reg [2*MCH_PHASE_W-1:0] meta_freq_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,6 +269,7 @@ module mch_bbuf (
       meta_last_a_q <= 2'b00;
       meta_last_b_q <= 2'b00;
       meta_tag_q <= {(2 * MCH_TAG_W) {1'b0}};
+      meta_freq_q <= {(2 * MCH_PHASE_W) {1'b0}};
     end else begin
       meta_valid_q <= {meta_valid_q[0], seq_issue};
       meta_two_q <= {meta_two_q[0], seq_issue_two};
@@ -267,6 +279,7 @@ module mch_bbuf (
       meta_last_a_q <= {meta_last_a_q[0], seq_issue_last_a};
       meta_last_b_q <= {meta_last_b_q[0], seq_issue_last_b};
       meta_tag_q <= {meta_tag_q[0+:MCH_TAG_W], seq_issue_tag};
+      meta_freq_q <= {meta_freq_q[0+:MCH_PHASE_W], seq_issue_freq};
     end
   end
 
@@ -285,8 +298,11 @@ module mch_bbuf (
 
   wire [MCH_TAG_W-1:0] ret_tag = meta_tag_q[MCH_TAG_W+:MCH_TAG_W];
   wire [MCH_REL_W-1:0] ret_rel = meta_rel_q[MCH_REL_W+:MCH_REL_W];
-  wire [EntryW-1:0] entry_a = {ret_tag, meta_last_a_q[1], meta_first_q[1], ret_rel, data_a};
-  wire [EntryW-1:0] entry_b = {ret_tag, meta_last_b_q[1], 1'b0, ret_rel + 1'b1, data_b};
+  wire [MCH_PHASE_W-1:0] ret_freq = meta_freq_q[MCH_PHASE_W+:MCH_PHASE_W];
+  wire [EntryW-1:0] entry_a = {
+    ret_freq, ret_tag, meta_last_a_q[1], meta_first_q[1], ret_rel, data_a
+  };
+  wire [EntryW-1:0] entry_b = {ret_freq, ret_tag, meta_last_b_q[1], 1'b0, ret_rel + 1'b1, data_b};
   wire push_a = meta_valid_q[1];
   wire push_b = meta_valid_q[1] & meta_two_q[1];
 
@@ -337,5 +353,6 @@ module mch_bbuf (
   assign bbuf_rd_first = head[DataW+MCH_REL_W];
   assign bbuf_rd_last  = head[DataW+MCH_REL_W+1];
   assign bbuf_rd_tag   = head[DataW+MCH_REL_W+2+:MCH_TAG_W];
+  assign bbuf_rd_freq  = head[DataW+MCH_REL_W+2+MCH_TAG_W+:MCH_PHASE_W];
 
 endmodule

@@ -1,6 +1,7 @@
 // Window sequencer of the burst buffer. It takes one read job at a time, reads the burst's
-// context and walks its windows, issuing one RAM word read per read slot. Shifts, aborts,
-// overflow and gain-step hits are folded into the window being read.
+// context and walks its windows, issuing one RAM word read per read slot. Window m takes the
+// correction record of window m - D (fine shift, slip, frequency step) and waits for it between
+// windows; aborts, overflow and gain-step hits are folded into the window being read.
 module mch_bbuf_seq (
     clk,
     rst_n,
@@ -12,9 +13,11 @@ module mch_bbuf_seq (
     seq_fine_valid,
     seq_fine_ctx,
     seq_fine_delta,
-    seq_slip_valid,
-    seq_slip_ctx,
-    seq_slip_delta,
+    seq_cor_valid,
+    seq_cor_ctx,
+    seq_cor_sym,
+    seq_cor_freq,
+    seq_cor_slip,
     seq_abort_valid,
     seq_abort_ctx,
     seq_ctx_id,
@@ -33,6 +36,7 @@ module mch_bbuf_seq (
     seq_issue_last_a,
     seq_issue_last_b,
     seq_issue_tag,
+    seq_issue_freq,
     seq_win_start,
     seq_win_id,
     seq_win_mask,
@@ -61,9 +65,14 @@ module mch_bbuf_seq (
   input wire seq_fine_valid;
   input wire [MCH_CTX_W-1:0] seq_fine_ctx;
   input wire [MCH_SHIFT_W-1:0] seq_fine_delta;
-  input wire seq_slip_valid;
-  input wire [MCH_CTX_W-1:0] seq_slip_ctx;
-  input wire [MCH_DELTA_W-1:0] seq_slip_delta;
+  input wire seq_cor_valid;
+  input wire [MCH_CTX_W-1:0] seq_cor_ctx;
+  // Records arrive in symbol order; the index is checked by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCH_SYM_W-1:0] seq_cor_sym;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCH_PHASE_W-1:0] seq_cor_freq;
+  input wire [MCH_DELTA_W-1:0] seq_cor_slip;
   input wire seq_abort_valid;
   input wire [MCH_CTX_W-1:0] seq_abort_ctx;
   output wire [MCH_CTX_W-1:0] seq_ctx_id;
@@ -81,6 +90,7 @@ module mch_bbuf_seq (
   output wire seq_issue_last_a;
   output wire seq_issue_last_b;
   output wire [MCH_TAG_W-1:0] seq_issue_tag;
+  output wire [MCH_PHASE_W-1:0] seq_issue_freq;
   output wire [MCH_BBUF_IDX_W-1:0] seq_win_start;
   output wire seq_win_id;
   output wire [MCH_BBUF_IDX_W-1:0] seq_win_mask;
@@ -92,6 +102,7 @@ module mch_bbuf_seq (
   output wire [MCH_FLAGS_W-1:0] seq_done_flags;
 
   localparam integer NW = MCH_NLOG2_MAX + 2;
+  localparam integer RecW = MCH_PHASE_W + MCH_DELTA_W;
 
   // burst registers
   reg [MCH_BBUF_ST_W-1:0] state_q;
@@ -104,6 +115,7 @@ module mch_bbuf_seq (
   reg [MCH_BBUF_PEND_W-1:0] neg_cp_q;
   reg [NW-1:0] npcp_q;
   reg [MCH_BBUF_DSYM_W-1:0] last_k_q;
+  reg [MCH_BBUF_DSYM_W-1:0] fine_k_q;
   reg [MCH_CHAINS-1:0] mask_q;
   reg [MCH_BBUF_IDX_W-1:0] win_mask_q;
 
@@ -128,20 +140,29 @@ module mch_bbuf_seq (
   reg [MCH_BBUF_IDX_W-1:0] win_last_q;
   reg [MCH_BBUF_IDX_W-1:0] full_diff_q;
   reg [MCH_SHIFT_W-1:0] shift_sum_q;
-  reg [MCH_BBUF_PEND_W-1:0] pend_q;
   reg [MCH_BBUF_PEND_W-1:0] shift_q;
+  reg [MCH_PHASE_W-1:0] win_freq_q;
+  reg setup_lost_q;
   reg [MCH_BBUF_IDX_W-1:0] base_pos_q;
   reg [MCH_BBUF_IDX_W-1:0] base_rel_q;
 
-  // shift, slip and abort requests, registered on arrival
+  // correction records and aborts, registered on arrival
   reg fine_valid_q;
   reg [MCH_CTX_W-1:0] fine_ctx_q;
   reg [MCH_SHIFT_W-1:0] fine_delta_q;
-  reg slip_valid_q;
-  reg [MCH_CTX_W-1:0] slip_ctx_q;
-  reg [MCH_DELTA_W-1:0] slip_delta_q;
+  reg cor_valid_q;
+  reg [MCH_CTX_W-1:0] cor_ctx_q;
+  reg [RecW-1:0] cor_data_q;
   reg abort_valid_q;
   reg [MCH_CTX_W-1:0] abort_ctx_q;
+
+  // records held for the burst: the FULL window's and a queue of DATA windows'
+  reg fine_have_q;
+  reg [MCH_SHIFT_W-1:0] fine_shift_q;
+  reg [RecW-1:0] rec_mem[0:MCH_BBUF_REC_DEPTH-1];
+  reg [MCH_BBUF_REC_AW-1:0] rec_wr_q;
+  reg [MCH_BBUF_REC_AW-1:0] rec_rd_q;
+  reg [MCH_BBUF_REC_AW:0] rec_count_q;
 
   // burst results
   reg [MCH_SYM_W-1:0] nsym_q;
@@ -168,20 +189,30 @@ module mch_bbuf_seq (
   wire job_take = seq_job_valid & seq_job_ready;
   wire active = (state_q != MCH_BBUF_ST_IDLE);
   wire fine_hit = fine_valid_q & active & (fine_ctx_q == ctx_q);
-  wire slip_hit = slip_valid_q & active & (slip_ctx_q == ctx_q);
+  wire cor_own = cor_valid_q & active & (cor_ctx_q == ctx_q);
+  wire rec_full = (rec_count_q == MCH_BBUF_REC_DEPTH[MCH_BBUF_REC_AW:0]);
+  wire cor_hit = cor_own & ~rec_full;
+  // A full queue would drop a record; the bound checker asserts that it never happens.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cor_drop_full = cor_own & rec_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire abort_hit;
-  wire [MCH_BBUF_PEND_W-1:0] fine_ext = {
-    {(MCH_BBUF_PEND_W - MCH_SHIFT_W) {fine_delta_q[MCH_SHIFT_W-1]}}, fine_delta_q
-  };
-  wire [MCH_BBUF_PEND_W-1:0] slip_ext = {
-    {(MCH_BBUF_PEND_W - MCH_DELTA_W) {slip_delta_q[MCH_DELTA_W-1]}}, slip_delta_q
-  };
-  wire [MCH_BBUF_PEND_W-1:0] arrivals = (fine_hit ? fine_ext : {MCH_BBUF_PEND_W{1'b0}})
-                                    + (slip_hit ? slip_ext : {MCH_BBUF_PEND_W{1'b0}});
+
+  // the record of the window being fixed
+  wire need_fine = (k_q == fine_k_q);
+  wire need_cor = (k_q > fine_k_q);
+  wire rec_ready = need_fine ? fine_have_q : (need_cor ? (rec_count_q != 0) : 1'b1);
+  wire [RecW-1:0] rec_head = rec_mem[rec_rd_q];
+  wire [MCH_PHASE_W-1:0] rec_freq = rec_head[MCH_DELTA_W+:MCH_PHASE_W];
+  wire [MCH_DELTA_W-1:0] rec_slip = rec_head[0+:MCH_DELTA_W];
+  wire [MCH_BBUF_PEND_W-1:0] rec_shift = need_fine ?
+      {{(MCH_BBUF_PEND_W - MCH_SHIFT_W) {fine_shift_q[MCH_SHIFT_W-1]}}, fine_shift_q} :
+      (need_cor ? {{(MCH_BBUF_PEND_W - MCH_DELTA_W) {rec_slip[MCH_DELTA_W-1]}}, rec_slip} :
+      {MCH_BBUF_PEND_W{1'b0}});
 
   // shift clamp at -CP
-  wire clamp_low = $signed(pend_q) < $signed(neg_cp_q);
-  wire [MCH_BBUF_PEND_W-1:0] shift_now = clamp_low ? neg_cp_q : pend_q;
+  wire clamp_low = $signed(rec_shift) < $signed(neg_cp_q);
+  wire [MCH_BBUF_PEND_W-1:0] shift_now = clamp_low ? neg_cp_q : rec_shift;
   wire [MCH_BBUF_IDX_W-1:0] shift_ext = {
     {(MCH_BBUF_IDX_W - MCH_BBUF_PEND_W) {shift_q[MCH_BBUF_PEND_W-1]}}, shift_q
   };
@@ -193,6 +224,12 @@ module mch_bbuf_seq (
   wire avail_now = ~avail_diff_q[MCH_BBUF_IDX_W-1] & (avail_diff_q != {MCH_BBUF_IDX_W{1'b0}});
   wire full_now = ~full_diff_q[MCH_BBUF_IDX_W-1] & (full_diff_q != {MCH_BBUF_IDX_W{1'b0}});
   wire settled = (setup_age_q == 2'd3);
+
+  // fixing the next window: with its record, or at once when it is lost or terminates the burst
+  wire fix_now = (state_q == MCH_BBUF_ST_SETUP) & seq_rslot & (rec_ready | abort_q | lost_now);
+  wire fix_with_rec = fix_now & rec_ready;
+  wire rec_pop = fix_with_rec & need_cor;
+  wire fine_use = fix_with_rec & need_fine;
   wire agc_match = seq_agc_hit & (seq_agc_hit_id == win_id_q);
 
   // read issue
@@ -243,8 +280,10 @@ module mch_bbuf_seq (
       win_term_q <= 1'b0;
       setup_age_q <= 2'd0;
       shift_sum_q <= {MCH_SHIFT_W{1'b0}};
-      pend_q <= {MCH_BBUF_PEND_W{1'b0}};
       shift_q <= {MCH_BBUF_PEND_W{1'b0}};
+      win_freq_q <= {MCH_PHASE_W{1'b0}};
+      setup_lost_q <= 1'b0;
+      fine_k_q <= {MCH_BBUF_DSYM_W{1'b0}};
       base_pos_q <= {MCH_BBUF_IDX_W{1'b0}};
       base_rel_q <= {MCH_BBUF_IDX_W{1'b0}};
       nsym_q <= {MCH_SYM_W{1'b0}};
@@ -254,14 +293,7 @@ module mch_bbuf_seq (
     end else begin
       done_valid_q <= 1'b0;
 
-      // pending shift and abort
-      if (job_take) begin
-        pend_q <= {MCH_BBUF_PEND_W{1'b0}};
-      end else if (state_q == MCH_BBUF_ST_SETUP && seq_rslot) begin
-        pend_q <= arrivals;
-      end else begin
-        pend_q <= pend_q + arrivals;
-      end
+      // abort
       if (job_take) begin
         abort_q <= 1'b0;
       end else if (abort_hit) begin
@@ -275,7 +307,7 @@ module mch_bbuf_seq (
       end else if (in_read && seq_rslot && status_q == MCH_STATUS_OK) begin
         if (issue && term_now) begin
           status_q <= MCH_STATUS_ABORT;
-        end else if (lost_now && !term_now) begin
+        end else if ((lost_now || win_lost_q) && !term_now) begin
           status_q <= MCH_STATUS_OVERFLOW;
         end
       end
@@ -302,6 +334,7 @@ module mch_bbuf_seq (
           n_q <= rec_n;
           npcp_q <= rec_n + {{(NW - MCH_CP_W) {1'b0}}, rec_cp};
           last_k_q <= rec_ndata + 1'b1;
+          fine_k_q <= {{(MCH_BBUF_DSYM_W - MCH_FB_DELAY_W) {1'b0}}, fb_delay(rec_nlog2)} + 1'b1;
           mask_q <= rec_chains;
           win_mask_q <= ~({{(MCH_BBUF_IDX_W - NW) {1'b0}}, rec_n} - 1'b1);
           ws_q <= rec_ws;
@@ -315,11 +348,13 @@ module mch_bbuf_seq (
         end
 
         MCH_BBUF_ST_SETUP: begin
-          if (seq_rslot) begin
-            shift_q <= shift_now;
+          if (fix_now) begin
+            shift_q <= rec_ready ? shift_now : {MCH_BBUF_PEND_W{1'b0}};
+            win_freq_q <= (rec_ready && need_cor) ? rec_freq : {MCH_PHASE_W{1'b0}};
+            setup_lost_q <= ~rec_ready & ~abort_q;
             base_pos_q <= first_window ? start_q : next_nom_q;
             base_rel_q <= first_window ? rel0_q : next_rel_q;
-            shift_sum_q <= shift_sum_q + shift_now[MCH_SHIFT_W-1:0];
+            shift_sum_q <= shift_sum_q + (rec_ready ? shift_now[MCH_SHIFT_W-1:0] : {MCH_SHIFT_W{1'b0}});
             final_q <= (k_q == last_k_q);
             kind_q <= (k_q == 0) ? MCH_KIND_SHORT : ((k_q == 1) ? MCH_KIND_FULL : MCH_KIND_DATA);
             sym_q <= k_q[MCH_SYM_W-1:0] - {{(MCH_SYM_W - 2) {1'b0}}, 2'd2};
@@ -335,7 +370,7 @@ module mch_bbuf_seq (
           rel_pos_q <= base_rel_q + shift_ext;
           remain_q <= n_q;
           win_id_q <= ~win_id_q;
-          win_lost_q <= 1'b0;
+          win_lost_q <= setup_lost_q;
           win_agc_q <= 1'b0;
           win_term_q <= 1'b0;
           state_q <= MCH_BBUF_ST_READ;
@@ -388,22 +423,73 @@ module mch_bbuf_seq (
       fine_valid_q <= 1'b0;
       fine_ctx_q <= {MCH_CTX_W{1'b0}};
       fine_delta_q <= {MCH_SHIFT_W{1'b0}};
-      slip_valid_q <= 1'b0;
-      slip_ctx_q <= {MCH_CTX_W{1'b0}};
-      slip_delta_q <= {MCH_DELTA_W{1'b0}};
+      cor_valid_q <= 1'b0;
+      cor_ctx_q <= {MCH_CTX_W{1'b0}};
+      cor_data_q <= {RecW{1'b0}};
       abort_valid_q <= 1'b0;
       abort_ctx_q <= {MCH_CTX_W{1'b0}};
     end else begin
       fine_valid_q <= seq_fine_valid;
       fine_ctx_q <= seq_fine_ctx;
       fine_delta_q <= seq_fine_delta;
-      slip_valid_q <= seq_slip_valid;
-      slip_ctx_q <= seq_slip_ctx;
-      slip_delta_q <= seq_slip_delta;
+      cor_valid_q <= seq_cor_valid;
+      cor_ctx_q <= seq_cor_ctx;
+      cor_data_q <= {seq_cor_freq, seq_cor_slip};
       abort_valid_q <= seq_abort_valid;
       abort_ctx_q <= seq_abort_ctx;
     end
   end
+
+  // records of the burst being read; a new job starts with none
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_have_q <= 1'b0;
+      fine_shift_q <= {MCH_SHIFT_W{1'b0}};
+      rec_wr_q <= {MCH_BBUF_REC_AW{1'b0}};
+      rec_rd_q <= {MCH_BBUF_REC_AW{1'b0}};
+      rec_count_q <= {(MCH_BBUF_REC_AW + 1) {1'b0}};
+    end else if (job_take) begin
+      fine_have_q <= 1'b0;
+      rec_wr_q <= {MCH_BBUF_REC_AW{1'b0}};
+      rec_rd_q <= {MCH_BBUF_REC_AW{1'b0}};
+      rec_count_q <= {(MCH_BBUF_REC_AW + 1) {1'b0}};
+    end else begin
+      if (fine_hit) begin
+        fine_have_q  <= 1'b1;
+        fine_shift_q <= fine_delta_q;
+      end else if (fine_use) begin
+        fine_have_q <= 1'b0;
+      end
+      if (cor_hit) begin
+        rec_wr_q <= rec_wr_q + 1'b1;
+      end
+      if (rec_pop) begin
+        rec_rd_q <= rec_rd_q + 1'b1;
+      end
+      rec_count_q <= rec_count_q + {{MCH_BBUF_REC_AW{1'b0}}, cor_hit} -
+          {{MCH_BBUF_REC_AW{1'b0}}, rec_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cor_hit) begin
+      rec_mem[rec_wr_q] <= cor_data_q;
+    end
+  end
+
+  // correction delay D by FFT size
+  function [MCH_FB_DELAY_W-1:0] fb_delay;
+    input [MCH_NLOG2_W-1:0] nlog2;
+    begin
+      case (nlog2)
+        4'd8: fb_delay = MCH_FB_DELAY_256[MCH_FB_DELAY_W-1:0];
+        4'd9: fb_delay = MCH_FB_DELAY_512[MCH_FB_DELAY_W-1:0];
+        4'd10: fb_delay = MCH_FB_DELAY_1024[MCH_FB_DELAY_W-1:0];
+        4'd11: fb_delay = MCH_FB_DELAY_2048[MCH_FB_DELAY_W-1:0];
+        default: fb_delay = MCH_FB_DELAY_4096[MCH_FB_DELAY_W-1:0];
+      endcase
+    end
+  endfunction
 
   // next nominal window, computed while the current one is read
   always @(posedge clk or negedge rst_n) begin
@@ -447,6 +533,7 @@ module mch_bbuf_seq (
   assign seq_issue_last_a = (remain_q == 1);
   assign seq_issue_last_b = (remain_q == 2);
   assign seq_issue_tag = tag;
+  assign seq_issue_freq = win_freq_q;
   assign seq_win_start = win_start_q;
   assign seq_win_id = win_id_q;
   assign seq_win_mask = win_mask_q;

@@ -51,7 +51,7 @@ module mch_core (
 
   parameter SYNC_ONLY = 0;
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
 
   input wire clk;
   input wire rst_n;
@@ -169,6 +169,7 @@ module mch_core (
   wire bbuf_rd_first;
   wire bbuf_rd_last;
   wire [MCH_TAG_W-1:0] bbuf_rd_tag;
+  wire [MCH_PHASE_W-1:0] bbuf_rd_freq;
   wire bbuf_done_valid;
   wire [MCH_CTX_W-1:0] bbuf_done_ctx;
   wire [MCH_SYM_W-1:0] bbuf_done_nsym;
@@ -199,7 +200,7 @@ module mch_core (
   wire track_in_ready;
 
   assign fft_out_ready = reo_in_ready & ioff_in_ready & chest_in_ready & track_in_ready;
-  assign fft_out_take = fft_out_valid & fft_out_ready;
+  assign fft_out_take  = fft_out_valid & fft_out_ready;
 
   // reorder
   wire reo_out_valid;
@@ -222,7 +223,10 @@ module mch_core (
   wire chest_go_valid;
   wire [MCH_CTX_W-1:0] chest_go_ctx;
   wire chest_fine_valid;
+  // The burst buffer takes the FULL window's record with the context of chest_res_*.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_CTX_W-1:0] chest_fine_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MCH_SHIFT_W-1:0] chest_fine_delta;
   wire chest_snap_valid;
   wire chest_snap_bank;
@@ -245,12 +249,11 @@ module mch_core (
   wire track_cy_first;
   wire track_cy_last;
   wire [MCH_TAG_W-1:0] track_cy_tag;
-  wire track_freq_valid;
-  wire [MCH_CTX_W-1:0] track_freq_ctx;
-  wire [MCH_PHASE_W-1:0] track_freq_delta;
-  wire track_slip_valid;
-  wire [MCH_CTX_W-1:0] track_slip_ctx;
-  wire [MCH_DELTA_W-1:0] track_slip_delta;
+  wire track_cor_valid;
+  wire [MCH_CTX_W-1:0] track_cor_ctx;
+  wire [MCH_SYM_W-1:0] track_cor_sym;
+  wire [MCH_PHASE_W-1:0] track_cor_freq;
+  wire [MCH_DELTA_W-1:0] track_cor_slip;
   wire track_res_valid;
   wire [MCH_CTX_W-1:0] track_res_ctx;
   wire [MCH_RPT_COUNT_W-1:0] track_res_slips;
@@ -431,6 +434,9 @@ module mch_core (
 
   assign agc_hold = ctrl_hold;
 
+  // the FULL window's correction record: the end of the channel pass, zero without a shift
+  wire [MCH_SHIFT_W-1:0] fine_rec_delta = chest_fine_valid ? chest_fine_delta : {MCH_SHIFT_W{1'b0}};
+
   mch_bbuf u_bbuf (
       .clk(clk),
       .rst_n(rst_n),
@@ -442,12 +448,14 @@ module mch_core (
       .bbuf_job_ready(bbuf_job_ready),
       .bbuf_job_ctx(ctrl_job_ctx),
       .bbuf_job_start(ctrl_job_start),
-      .bbuf_fine_valid(chest_fine_valid),
-      .bbuf_fine_ctx(chest_fine_ctx),
-      .bbuf_fine_delta(chest_fine_delta),
-      .bbuf_slip_valid(track_slip_valid),
-      .bbuf_slip_ctx(track_slip_ctx),
-      .bbuf_slip_delta(track_slip_delta),
+      .bbuf_fine_valid(chest_res_valid),
+      .bbuf_fine_ctx(chest_res_ctx),
+      .bbuf_fine_delta(fine_rec_delta),
+      .bbuf_cor_valid(track_cor_valid),
+      .bbuf_cor_ctx(track_cor_ctx),
+      .bbuf_cor_sym(track_cor_sym),
+      .bbuf_cor_freq(track_cor_freq),
+      .bbuf_cor_slip(track_cor_slip),
       .bbuf_abort_valid(ctrl_abort_valid),
       .bbuf_abort_ctx(ctrl_abort_ctx),
       .bbuf_ctx_id(bbuf_ctx_id),
@@ -459,6 +467,7 @@ module mch_core (
       .bbuf_rd_first(bbuf_rd_first),
       .bbuf_rd_last(bbuf_rd_last),
       .bbuf_rd_tag(bbuf_rd_tag),
+      .bbuf_rd_freq(bbuf_rd_freq),
       .bbuf_done_valid(bbuf_done_valid),
       .bbuf_done_ctx(bbuf_done_ctx),
       .bbuf_done_nsym(bbuf_done_nsym),
@@ -476,9 +485,7 @@ module mch_core (
       .derot_in_first(bbuf_rd_first),
       .derot_in_last(bbuf_rd_last),
       .derot_in_tag(bbuf_rd_tag),
-      .derot_corr_valid(track_freq_valid),
-      .derot_corr_ctx(track_freq_ctx),
-      .derot_corr_freq(track_freq_delta),
+      .derot_in_freq(bbuf_rd_freq),
       .derot_ctx_id(derot_ctx_id),
       .derot_ctx_rec(ctx_rd_rec[MCH_CTXP_DEROT*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .derot_out_valid(derot_out_valid),
@@ -745,12 +752,11 @@ module mch_core (
       .track_cy_first(track_cy_first),
       .track_cy_last(track_cy_last),
       .track_cy_tag(track_cy_tag),
-      .track_freq_valid(track_freq_valid),
-      .track_freq_ctx(track_freq_ctx),
-      .track_freq_delta(track_freq_delta),
-      .track_slip_valid(track_slip_valid),
-      .track_slip_ctx(track_slip_ctx),
-      .track_slip_delta(track_slip_delta),
+      .track_cor_valid(track_cor_valid),
+      .track_cor_ctx(track_cor_ctx),
+      .track_cor_sym(track_cor_sym),
+      .track_cor_freq(track_cor_freq),
+      .track_cor_slip(track_cor_slip),
       .track_res_valid(track_res_valid),
       .track_res_ctx(track_res_ctx),
       .track_res_slips(track_res_slips),

@@ -1,7 +1,8 @@
 // Derotator: multiplies every beat read from the burst buffer by exp(-j*phase), with the phase
 // computed from the beat's rel by the NCO pipeline. The burst state (residual correction, phase
-// offset and epoch) changes only at a window's first beat. The pipeline never stalls; beats
-// wait for the FFT in an output queue, and the input takes a beat only when the queue has room.
+// offset and epoch) changes only at a window's first beat, by the frequency step that the burst
+// buffer sends with the window. The pipeline never stalls; beats wait for the FFT in an output
+// queue, and the input takes a beat only when the queue has room.
 module mch_derot (
     clk,
     rst_n,
@@ -12,9 +13,7 @@ module mch_derot (
     derot_in_first,
     derot_in_last,
     derot_in_tag,
-    derot_corr_valid,
-    derot_corr_ctx,
-    derot_corr_freq,
+    derot_in_freq,
     derot_ctx_id,
     derot_ctx_rec,
     derot_out_valid,
@@ -37,9 +36,7 @@ module mch_derot (
   input wire derot_in_first;
   input wire derot_in_last;
   input wire [MCH_TAG_W-1:0] derot_in_tag;
-  input wire derot_corr_valid;
-  input wire [MCH_CTX_W-1:0] derot_corr_ctx;
-  input wire [MCH_PHASE_W-1:0] derot_corr_freq;
+  input wire [MCH_PHASE_W-1:0] derot_in_freq;
   output wire [MCH_CTX_W-1:0] derot_ctx_id;
   // The derotator reads only the Doppler, ramp, FFT size and fractional offset of the record.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -75,75 +72,31 @@ module mch_derot (
   wire accept = derot_in_valid & derot_in_ready;
   wire pop = derot_out_valid & derot_out_ready;
 
-  // corrections, registered on arrival
-  reg corr_valid_q;
-  reg [MCH_CTX_W-1:0] corr_ctx_q;
-  reg [P-1:0] corr_freq_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_valid_q <= 1'b0;
-      corr_ctx_q   <= {MCH_CTX_W{1'b0}};
-      corr_freq_q  <= {P{1'b0}};
-    end else begin
-      corr_valid_q <= derot_corr_valid;
-      corr_ctx_q   <= derot_corr_ctx;
-      corr_freq_q  <= derot_corr_freq;
-    end
-  end
-
   // burst state
-  reg active_q;
-  reg [MCH_CTX_W-1:0] cur_ctx_q;
+  reg [P-1:0] freq0_q;
+  reg [P-1:0] freq1_q;
   reg [P-1:0] fc_q;
   reg [MCH_EPOCH_W-1:0] epoch_q;
-  reg [P-1:0] pend_q;
-  reg [MCH_EPOCH_W-1:0] pend_count_q;
-  reg pend_any_q;
 
-  wire [MCH_TAG_W-1:0] tag1 = tag_q[1];
-  wire new_burst = valid_q[1] & first_q[1] & (tag1[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
-  wire apply = valid_q[1] & first_q[1] & ~new_burst & pend_any_q;
-  wire end_burst = valid_q[1] & last_q[1] & tag1[MCH_TAG_LAST_BIT];
-  wire corr_take = corr_valid_q & active_q & (corr_ctx_q == cur_ctx_q);
-  wire [P-1:0] fc_beat = new_burst ? {P{1'b0}} : (apply ? fc_q + pend_q : fc_q);
+  wire [MCH_KIND_W-1:0] kind1 = tag_q[1][MCH_TAG_KIND_LSB+:MCH_KIND_W];
+  wire new_burst = valid_q[1] & first_q[1] & (kind1 == MCH_KIND_SHORT);
+  wire apply = valid_q[1] & first_q[1] & ~new_burst & (freq1_q != {P{1'b0}});
+  wire [P-1:0] fc_beat = new_burst ? {P{1'b0}} : (apply ? fc_q + freq1_q : fc_q);
   wire [MCH_EPOCH_W-1:0] epoch_beat = new_burst ? {MCH_EPOCH_W{1'b0}}
-                                    : (apply ? epoch_q + pend_count_q : epoch_q);
-  wire [P-1:0] corr_in = corr_take ? corr_freq_q : {P{1'b0}};
+                                    : (apply ? epoch_q + 1'b1 : epoch_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      cur_ctx_q <= {MCH_CTX_W{1'b0}};
+      freq0_q <= {P{1'b0}};
+      freq1_q <= {P{1'b0}};
       fc_q <= {P{1'b0}};
       epoch_q <= {MCH_EPOCH_W{1'b0}};
-      pend_q <= {P{1'b0}};
-      pend_count_q <= {MCH_EPOCH_W{1'b0}};
-      pend_any_q <= 1'b0;
     end else begin
-      if (new_burst) begin
-        active_q <= 1'b1;
-        cur_ctx_q <= tag1[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-        fc_q <= {P{1'b0}};
-        epoch_q <= {MCH_EPOCH_W{1'b0}};
-        pend_q <= {P{1'b0}};
-        pend_count_q <= {MCH_EPOCH_W{1'b0}};
-        pend_any_q <= 1'b0;
-      end else begin
-        if (end_burst) begin
-          active_q <= 1'b0;
-        end
-        if (apply) begin
-          fc_q <= fc_beat;
-          epoch_q <= epoch_beat;
-          pend_q <= corr_in;
-          pend_count_q <= {{(MCH_EPOCH_W - 1) {1'b0}}, corr_take};
-          pend_any_q <= corr_take;
-        end else begin
-          pend_q <= pend_q + corr_in;
-          pend_count_q <= pend_count_q + {{(MCH_EPOCH_W - 1) {1'b0}}, corr_take};
-          pend_any_q <= pend_any_q | corr_take;
-        end
+      freq0_q <= derot_in_freq;
+      freq1_q <= freq0_q;
+      if (new_burst || apply) begin
+        fc_q <= fc_beat;
+        epoch_q <= epoch_beat;
       end
     end
   end
@@ -195,7 +148,7 @@ module mch_derot (
       ramp2_q <= rec_ramp;
       clear2_q <= new_burst;
       apply2_q <= apply;
-      pend2_q <= pend_q;
+      pend2_q <= freq1_q;
     end
   end
 

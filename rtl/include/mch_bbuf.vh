@@ -14,6 +14,8 @@ localparam integer MCH_BBUF_DSYM_W = 16;
 localparam integer MCH_BBUF_STEP_NUM = 8;
 localparam integer MCH_BBUF_STEP_AW = 3;
 localparam integer MCH_BBUF_STEP_AGE_LOG2 = 20;
+localparam integer MCH_BBUF_REC_DEPTH = 32;
+localparam integer MCH_BBUF_REC_AW = 5;
 
 // sequencer states
 localparam integer MCH_BBUF_ST_W = 3;

@@ -42,6 +42,9 @@ localparam integer MCH_MET_W = 18;
 localparam integer MCH_LAG_W = 18;
 localparam integer MCH_LAGACC_W = 24;
 localparam integer MCH_DELTA_W = 2;
+localparam [1:0] MCH_SLIP_NONE = 2'b00;
+localparam [1:0] MCH_SLIP_LATER = 2'b01;
+localparam [1:0] MCH_SLIP_EARLIER = 2'b11;
 
 // burst buffer
 localparam integer MCH_BUF_DEPTH = 16384;
@@ -58,6 +61,14 @@ localparam integer MCH_LLR_NUM = 8;
 localparam integer MCH_GAIN_W = 8;
 localparam integer MCH_EPOCH_W = 4;
 localparam integer MCH_SHIFT_W = 12;
+
+// correction delay D in windows by FFT size (burst buffer, Corrections)
+localparam integer MCH_FB_DELAY_W = 5;
+localparam integer MCH_FB_DELAY_256 = 20;
+localparam integer MCH_FB_DELAY_512 = 11;
+localparam integer MCH_FB_DELAY_1024 = 7;
+localparam integer MCH_FB_DELAY_2048 = 4;
+localparam integer MCH_FB_DELAY_4096 = 3;
 
 // contexts
 localparam integer MCH_CTX_NUM = 16;

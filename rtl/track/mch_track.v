@@ -45,12 +45,11 @@ module mch_track (
     track_cy_first,
     track_cy_last,
     track_cy_tag,
-    track_freq_valid,
-    track_freq_ctx,
-    track_freq_delta,
-    track_slip_valid,
-    track_slip_ctx,
-    track_slip_delta,
+    track_cor_valid,
+    track_cor_ctx,
+    track_cor_sym,
+    track_cor_freq,
+    track_cor_slip,
     track_res_valid,
     track_res_ctx,
     track_res_slips,
@@ -102,12 +101,11 @@ module mch_track (
   output wire track_cy_first;
   output wire track_cy_last;
   output wire [MCH_TAG_W-1:0] track_cy_tag;
-  output wire track_freq_valid;
-  output wire [MCH_CTX_W-1:0] track_freq_ctx;
-  output wire [MCH_PHASE_W-1:0] track_freq_delta;
-  output wire track_slip_valid;
-  output wire [MCH_CTX_W-1:0] track_slip_ctx;
-  output wire [MCH_DELTA_W-1:0] track_slip_delta;
+  output wire track_cor_valid;
+  output wire [MCH_CTX_W-1:0] track_cor_ctx;
+  output wire [MCH_SYM_W-1:0] track_cor_sym;
+  output wire [MCH_PHASE_W-1:0] track_cor_freq;
+  output wire [MCH_DELTA_W-1:0] track_cor_slip;
   output wire track_res_valid;
   output wire [MCH_CTX_W-1:0] track_res_ctx;
   output wire [MCH_RPT_COUNT_W-1:0] track_res_slips;
@@ -160,12 +158,11 @@ module mch_track (
       .est_rec_valid(rec_valid),
       .est_rec_data(rec_data),
       .est_rec_pop(rec_pop),
-      .est_freq_valid(track_freq_valid),
-      .est_freq_ctx(track_freq_ctx),
-      .est_freq_delta(track_freq_delta),
-      .est_slip_valid(track_slip_valid),
-      .est_slip_ctx(track_slip_ctx),
-      .est_slip_delta(track_slip_delta),
+      .est_cor_valid(track_cor_valid),
+      .est_cor_ctx(track_cor_ctx),
+      .est_cor_sym(track_cor_sym),
+      .est_cor_freq(track_cor_freq),
+      .est_cor_slip(track_cor_slip),
       .est_res_valid(track_res_valid),
       .est_res_ctx(track_res_ctx),
       .est_res_slips(track_res_slips),

@@ -33,12 +33,11 @@ module mch_track_est (
     est_rec_valid,
     est_rec_data,
     est_rec_pop,
-    est_freq_valid,
-    est_freq_ctx,
-    est_freq_delta,
-    est_slip_valid,
-    est_slip_ctx,
-    est_slip_delta,
+    est_cor_valid,
+    est_cor_ctx,
+    est_cor_sym,
+    est_cor_freq,
+    est_cor_slip,
     est_res_valid,
     est_res_ctx,
     est_res_slips,
@@ -82,12 +81,11 @@ module mch_track_est (
   output wire est_rec_valid;
   output wire [REC_W-1:0] est_rec_data;
   input wire est_rec_pop;
-  output wire est_freq_valid;
-  output wire [MCH_CTX_W-1:0] est_freq_ctx;
-  output wire [MCH_PHASE_W-1:0] est_freq_delta;
-  output wire est_slip_valid;
-  output wire [MCH_CTX_W-1:0] est_slip_ctx;
-  output wire [MCH_DELTA_W-1:0] est_slip_delta;
+  output wire est_cor_valid;
+  output wire [MCH_CTX_W-1:0] est_cor_ctx;
+  output wire [MCH_SYM_W-1:0] est_cor_sym;
+  output wire [MCH_PHASE_W-1:0] est_cor_freq;
+  output wire [MCH_DELTA_W-1:0] est_cor_slip;
   output wire est_res_valid;
   output wire [MCH_CTX_W-1:0] est_res_ctx;
   output wire [MCH_RPT_COUNT_W-1:0] est_res_slips;
@@ -800,12 +798,11 @@ module mch_track_est (
       .lp_drop(est_drop),
       .lp_rec_valid(est_rec_valid),
       .lp_rec_data(est_rec_data),
-      .lp_freq_valid(est_freq_valid),
-      .lp_freq_ctx(est_freq_ctx),
-      .lp_freq_delta(est_freq_delta),
-      .lp_slip_valid(est_slip_valid),
-      .lp_slip_ctx(est_slip_ctx),
-      .lp_slip_delta(est_slip_delta),
+      .lp_cor_valid(est_cor_valid),
+      .lp_cor_ctx(est_cor_ctx),
+      .lp_cor_sym(est_cor_sym),
+      .lp_cor_freq(est_cor_freq),
+      .lp_cor_slip(est_cor_slip),
       .lp_res_valid(est_res_valid),
       .lp_res_ctx(est_res_ctx),
       .lp_res_slips(est_res_slips),

@@ -21,12 +21,11 @@ module mch_track_loop (
     lp_drop,
     lp_rec_valid,
     lp_rec_data,
-    lp_freq_valid,
-    lp_freq_ctx,
-    lp_freq_delta,
-    lp_slip_valid,
-    lp_slip_ctx,
-    lp_slip_delta,
+    lp_cor_valid,
+    lp_cor_ctx,
+    lp_cor_sym,
+    lp_cor_freq,
+    lp_cor_slip,
     lp_res_valid,
     lp_res_ctx,
     lp_res_slips,
@@ -61,12 +60,11 @@ module mch_track_loop (
   output wire lp_drop;
   output reg lp_rec_valid;
   output reg [REC_W-1:0] lp_rec_data;
-  output reg lp_freq_valid;
-  output reg [MCH_CTX_W-1:0] lp_freq_ctx;
-  output reg [MCH_PHASE_W-1:0] lp_freq_delta;
-  output reg lp_slip_valid;
-  output reg [MCH_CTX_W-1:0] lp_slip_ctx;
-  output reg [MCH_DELTA_W-1:0] lp_slip_delta;
+  output reg lp_cor_valid;
+  output reg [MCH_CTX_W-1:0] lp_cor_ctx;
+  output reg [MCH_SYM_W-1:0] lp_cor_sym;
+  output reg [MCH_PHASE_W-1:0] lp_cor_freq;
+  output reg [MCH_DELTA_W-1:0] lp_cor_slip;
   output reg lp_res_valid;
   output reg [MCH_CTX_W-1:0] lp_res_ctx;
   output reg [MCH_RPT_COUNT_W-1:0] lp_res_slips;
@@ -85,6 +83,7 @@ module mch_track_loop (
   reg [MCH_EPOCH_W-1:0] ctx_freq_epoch[0:CTXN-1];
   reg ctx_slip_pend[0:CTXN-1];
   reg [MCH_SHIFT_W-1:0] ctx_slip_shift[0:CTXN-1];
+  reg [MCH_SHIFT_W-1:0] ctx_fine[0:CTXN-1];
   reg [MCH_RPT_COUNT_W-1:0] ctx_slips[0:CTXN-1];
   reg [MCH_RPT_COUNT_W-1:0] ctx_stuffs[0:CTXN-1];
 
@@ -255,6 +254,9 @@ module mch_track_loop (
   wire signed [SAMPLES_W-1:0] slope_samples;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DM_W+4:0] window_err;
+  wire [MCH_FB_DELAY_W-1:0] loop_delay;
+  wire fine_symbol;
+  reg [MCH_SHIFT_W-1:0] track_shift_q;
   wire signed [DM_W+4:0] slip_limit;
   wire freq_hold;
   wire slip_hold;
@@ -266,11 +268,15 @@ module mch_track_loop (
   assign drift_now = ctx_drift[loop_ctx];
   assign slope_samples = {{(SAMPLES_W - SLOPE_W) {slope_meas[SLOPE_W-1]}}, slope_meas} <<<
       bank_nlog2[loop_bank];
+  // The fine-timing shift lands on data symbol D - 1, before any slip can act, so the shift of
+  // that symbol is the fine shift, and the window error counts only the shift beyond it.
+  assign loop_delay = fb_delay(bank_nlog2[loop_bank]);
+  assign fine_symbol = (loop_sym == {{(MCH_SYM_W - MCH_FB_DELAY_W) {1'b0}}, loop_delay} - 1'b1);
   assign window_err = $signed(
       {{(DM_W + 5 - MCH_TRK_DRIFT_W) {drift_next[MCH_TRK_DRIFT_W-1]}},
       drift_next[MCH_TRK_DRIFT_W-1:0]}
   ) - $signed(
-      {{3{loop_shift[MCH_SHIFT_W-1]}}, loop_shift, 8'd0}
+      {{3{track_shift_q[MCH_SHIFT_W-1]}}, track_shift_q, 8'd0}
   );
   assign slip_limit = $signed(
       {{(DM_W - 3) {1'b0}}, 8'd128}
@@ -278,7 +284,7 @@ module mch_track_loop (
       {{(DM_W - 3) {1'b0}}, bank_hyst[loop_bank]}
   );
   assign freq_hold = ctx_freq_pend[loop_ctx] & (ctx_freq_epoch[loop_ctx] == loop_epoch);
-  assign slip_hold = ctx_slip_pend[loop_ctx] & (ctx_slip_shift[loop_ctx] == loop_shift);
+  assign slip_hold = ctx_slip_pend[loop_ctx] & (ctx_slip_shift[loop_ctx] == track_shift_q);
 
   always @(posedge clk) begin
     if (cor_valid) begin
@@ -306,8 +312,9 @@ module mch_track_loop (
           (ctx_prev_shift[loop_ctx] == loop_shift);
     end
     if (loop_step[1]) begin
+      track_shift_q <= fine_symbol ? {MCH_SHIFT_W{1'b0}} : loop_shift - ctx_fine[loop_ctx];
       slope_meas <= slope_prod[12+:SLOPE_W];
-      phase_int  <= phase_prod[MCH_TRK_ANG_W-1:0] << (5'd16 - {1'b0, bank_nlog2[loop_bank]});
+      phase_int <= phase_prod[MCH_TRK_ANG_W-1:0] << (5'd16 - {1'b0, bank_nlog2[loop_bank]});
     end
     if (loop_step[2]) begin
       center_lo <= $signed({1'b0, slope_meas[MCH_TRK_HALF_W-1:0]}) * $signed(center_gain);
@@ -381,6 +388,7 @@ module mch_track_loop (
         ctx_freq_epoch[x] <= {MCH_EPOCH_W{1'b0}};
         ctx_slip_pend[x] <= 1'b0;
         ctx_slip_shift[x] <= {MCH_SHIFT_W{1'b0}};
+        ctx_fine[x] <= {MCH_SHIFT_W{1'b0}};
         ctx_slips[x] <= {MCH_RPT_COUNT_W{1'b0}};
         ctx_stuffs[x] <= {MCH_RPT_COUNT_W{1'b0}};
       end
@@ -392,6 +400,7 @@ module mch_track_loop (
         ctx_has_prev[lp_event_ctx] <= 1'b0;
         ctx_freq_pend[lp_event_ctx] <= 1'b0;
         ctx_slip_pend[lp_event_ctx] <= 1'b0;
+        ctx_fine[lp_event_ctx] <= {MCH_SHIFT_W{1'b0}};
         ctx_slips[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
         ctx_stuffs[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
       end
@@ -410,9 +419,12 @@ module mch_track_loop (
         end else begin
           ctx_freq_pend[loop_ctx] <= freq_hold;
         end
+        if (fine_symbol) begin
+          ctx_fine[loop_ctx] <= loop_shift;
+        end
         if (send_slip || send_stuff) begin
           ctx_slip_pend[loop_ctx]  <= 1'b1;
-          ctx_slip_shift[loop_ctx] <= loop_shift;
+          ctx_slip_shift[loop_ctx] <= track_shift_q;
         end else begin
           ctx_slip_pend[loop_ctx] <= slip_hold;
         end
@@ -425,6 +437,20 @@ module mch_track_loop (
       end
     end
   end
+
+  // correction delay D by FFT size (burst buffer, Corrections)
+  function [MCH_FB_DELAY_W-1:0] fb_delay;
+    input [MCH_NLOG2_W-1:0] nlog2;
+    begin
+      case (nlog2)
+        4'd8: fb_delay = MCH_FB_DELAY_256[MCH_FB_DELAY_W-1:0];
+        4'd9: fb_delay = MCH_FB_DELAY_512[MCH_FB_DELAY_W-1:0];
+        4'd10: fb_delay = MCH_FB_DELAY_1024[MCH_FB_DELAY_W-1:0];
+        4'd11: fb_delay = MCH_FB_DELAY_2048[MCH_FB_DELAY_W-1:0];
+        default: fb_delay = MCH_FB_DELAY_4096[MCH_FB_DELAY_W-1:0];
+      endcase
+    end
+  endfunction
 
   // outputs of the loop
   wire loop_res;
@@ -441,12 +467,11 @@ module mch_track_loop (
     if (!rst_n) begin
       lp_rec_valid <= 1'b0;
       lp_rec_data <= {REC_W{1'b0}};
-      lp_freq_valid <= 1'b0;
-      lp_freq_ctx <= {MCH_CTX_W{1'b0}};
-      lp_freq_delta <= {MCH_PHASE_W{1'b0}};
-      lp_slip_valid <= 1'b0;
-      lp_slip_ctx <= {MCH_CTX_W{1'b0}};
-      lp_slip_delta <= {MCH_DELTA_W{1'b0}};
+      lp_cor_valid <= 1'b0;
+      lp_cor_ctx <= {MCH_CTX_W{1'b0}};
+      lp_cor_sym <= {MCH_SYM_W{1'b0}};
+      lp_cor_freq <= {MCH_PHASE_W{1'b0}};
+      lp_cor_slip <= {MCH_DELTA_W{1'b0}};
       lp_res_valid <= 1'b0;
       lp_res_ctx <= {MCH_CTX_W{1'b0}};
       lp_res_slips <= {MCH_RPT_COUNT_W{1'b0}};
@@ -463,12 +488,12 @@ module mch_track_loop (
         bank_spacing[loop_bank],
         bank_offset[loop_bank]
       };
-      lp_freq_valid <= loop_write & send_freq;
-      lp_freq_ctx <= loop_ctx;
-      lp_freq_delta <= freq_step[MCH_PHASE_W-1:0];
-      lp_slip_valid <= loop_write & (send_slip | send_stuff);
-      lp_slip_ctx <= loop_ctx;
-      lp_slip_delta <= send_slip ? 2'b01 : 2'b11;
+      // one correction record per good symbol, null when nothing was sent
+      lp_cor_valid <= loop_write;
+      lp_cor_ctx <= loop_ctx;
+      lp_cor_sym <= loop_sym;
+      lp_cor_freq <= send_freq ? freq_step[MCH_PHASE_W-1:0] : {MCH_PHASE_W{1'b0}};
+      lp_cor_slip <= send_slip ? MCH_SLIP_LATER : (send_stuff ? MCH_SLIP_EARLIER : MCH_SLIP_NONE);
 
       // a bad window ends its burst: the counts go out after any loop result
       if (lp_bad_end || lp_drop) begin

@@ -1,14 +1,16 @@
 // Burst buffer testbench: a writer whose samples are a known function of time, a context
-// table, jobs, shifts and aborts, and a reader that checks every beat against the window
-// rules of the burst buffer document.
+// table, jobs, aborts, correction records sent the way tracking and the channel estimator
+// send them, and a reader that checks every beat against the window rules of the burst
+// buffer document.
 module tb_bbuf;
 
   `include "mch_all.vh"
+  `include "mch_bbuf.vh"
 
   localparam integer DataW = MCH_CHAINS * MCH_SAMPLE_W;
   localparam integer MaxBursts = 16;
   localparam integer MaxSteps = 64;
-  localparam integer MaxShifts = 64;
+  localparam integer MaxWindows = 64;
 
   reg clk = 1'b0;
   always #1 clk = ~clk;
@@ -26,9 +28,11 @@ module tb_bbuf;
   reg fine_valid = 1'b0;
   reg [MCH_CTX_W-1:0] fine_ctx = 0;
   reg [MCH_SHIFT_W-1:0] fine_delta = 0;
-  reg slip_valid = 1'b0;
-  reg [MCH_CTX_W-1:0] slip_ctx = 0;
-  reg [MCH_DELTA_W-1:0] slip_delta = 0;
+  reg cor_valid = 1'b0;
+  reg [MCH_CTX_W-1:0] cor_ctx = 0;
+  reg [MCH_SYM_W-1:0] cor_sym = 0;
+  reg [MCH_PHASE_W-1:0] cor_freq = 0;
+  reg [MCH_DELTA_W-1:0] cor_slip = 0;
   reg abort_valid = 1'b0;
   reg [MCH_CTX_W-1:0] abort_ctx = 0;
   wire [MCH_CTX_W-1:0] ctx_id;
@@ -40,6 +44,7 @@ module tb_bbuf;
   wire rd_first;
   wire rd_last;
   wire [MCH_TAG_W-1:0] rd_tag;
+  wire [MCH_PHASE_W-1:0] rd_freq;
   wire done_valid;
   wire [MCH_CTX_W-1:0] done_ctx;
   wire [MCH_SYM_W-1:0] done_nsym;
@@ -60,9 +65,11 @@ module tb_bbuf;
       .bbuf_fine_valid(fine_valid),
       .bbuf_fine_ctx(fine_ctx),
       .bbuf_fine_delta(fine_delta),
-      .bbuf_slip_valid(slip_valid),
-      .bbuf_slip_ctx(slip_ctx),
-      .bbuf_slip_delta(slip_delta),
+      .bbuf_cor_valid(cor_valid),
+      .bbuf_cor_ctx(cor_ctx),
+      .bbuf_cor_sym(cor_sym),
+      .bbuf_cor_freq(cor_freq),
+      .bbuf_cor_slip(cor_slip),
       .bbuf_abort_valid(abort_valid),
       .bbuf_abort_ctx(abort_ctx),
       .bbuf_ctx_id(ctx_id),
@@ -74,6 +81,7 @@ module tb_bbuf;
       .bbuf_rd_first(rd_first),
       .bbuf_rd_last(rd_last),
       .bbuf_rd_tag(rd_tag),
+      .bbuf_rd_freq(rd_freq),
       .bbuf_done_valid(done_valid),
       .bbuf_done_ctx(done_ctx),
       .bbuf_done_nsym(done_nsym),
@@ -108,13 +116,21 @@ module tb_bbuf;
   longint unsigned burst_ws[MaxBursts];
   integer burst_ctx[MaxBursts];
 
-  // shift schedule: injected when the first beat of (burst, window) is seen
-  integer shift_count = 0;
-  integer shift_burst[MaxShifts];
-  integer shift_window[MaxShifts];
-  integer shift_fine[MaxShifts];
-  integer shift_delta[MaxShifts];
-  integer shift_ctx[MaxShifts];
+  // correction records: the shift (fine for window 1, slip for DATA windows) and frequency
+  // step each window's record carries, and how long after the window's last beat it is sent
+  integer rec_shift[MaxBursts][MaxWindows];
+  reg [MCH_PHASE_W-1:0] rec_freq[MaxBursts][MaxWindows];
+  integer rec_delay_max = 60;
+  integer slip_percent = 0;
+  integer fine_shift[MaxBursts] = '{default: 0};
+  integer hold_burst = -1;
+  integer hold_window = -1;
+  integer hold_cycles = 0;
+  integer abort_wait_burst = -1;
+  integer noise_records = 1;
+  integer waits = 0;
+  integer wait_run = 0;
+  integer held_windows = 0;
 
   // gain steps: chain, time of the first blanked sample
   integer step_count = 0;
@@ -280,14 +296,16 @@ module tb_bbuf;
   integer cur_window = -1;
   integer beat_in_window = 0;
   longint unsigned win_s = 0;
-  integer pend_shift = 0;
-  integer next_pend = 0;
+  integer win_shift = 0;
   integer shift_sum = 0;
   integer good_data = 0;
   reg window_data_ok;
   reg window_overrun;
   reg abort_sent;
+  reg abort_request = 1'b0;
+  reg [MCH_PHASE_W-1:0] freq_first;
   reg term_window;
+  reg held_window;
   reg [2:0] first_flags;
   reg [MCH_FLAGS_W-1:0] exp_flags;
 
@@ -299,36 +317,129 @@ module tb_bbuf;
     end
   endfunction
 
-  // shift pulses, one per cycle, from a queue filled at window starts
-  integer pulse_queue[$];
+  // the correction delay D of the burst buffer document
+  function automatic integer fb_delay(input integer size_log2);
+    case (size_log2)
+      8: fb_delay = 20;
+      9: fb_delay = 11;
+      10: fb_delay = 7;
+      11: fb_delay = 4;
+      default: fb_delay = 3;
+    endcase
+  endfunction
 
-  task automatic inject(input integer b, input integer k);
-    integer e;
-    for (e = 0; e < shift_count; e = e + 1) begin
-      if (shift_burst[e] == b && shift_window[e] == k) begin
-        pulse_queue.push_back(e);
-        if (shift_ctx[e] == burst_ctx[b]) next_pend = next_pend + shift_delta[e];
-      end
+  // Records leave in order, each channel on its own: the FULL record of each burst, and the
+  // DATA records in symbol order. A record is queued with its release cycle when its window's
+  // last beat is read, as tracking would send it after the symbol's loop update.
+  longint unsigned cycle_now = 0;
+  longint unsigned fine_due[$];
+  integer fine_burst[$];
+  longint unsigned cor_due[$];
+  integer cor_burst[$];
+  integer cor_window[$];
+  longint unsigned cor_last_due = 0;
+  integer cor_last_burst = -1;
+
+  always @(posedge clk) cycle_now <= cycle_now + 1;
+
+  task automatic queue_record(input integer b, input integer k);
+    longint unsigned due;
+    due = cycle_now + $urandom_range(rec_delay_max);
+    if (b == hold_burst && k == hold_window) begin
+      due = cycle_now + hold_cycles;
+      held_windows = held_windows + 1;
+    end
+    if (k == 1) begin
+      fine_due.push_back(due);
+      fine_burst.push_back(b);
+    end else begin
+      if (b == cor_last_burst && due < cor_last_due) due = cor_last_due;
+      cor_last_due = due;
+      cor_last_burst = b;
+      cor_due.push_back(due);
+      cor_burst.push_back(b);
+      cor_window.push_back(k);
     end
   endtask
 
-  always @(posedge clk) begin : pulses
-    integer e;
+  always @(posedge clk) begin : records
+    integer b;
+    integer k;
     fine_valid <= 1'b0;
-    slip_valid <= 1'b0;
-    if (pulse_queue.size() != 0) begin
-      e = pulse_queue.pop_front();
-      if (shift_fine[e] != 0) begin
-        fine_valid <= 1'b1;
-        fine_ctx   <= shift_ctx[e][MCH_CTX_W-1:0];
-        fine_delta <= shift_delta[e][MCH_SHIFT_W-1:0];
-      end else begin
-        slip_valid <= 1'b1;
-        slip_ctx   <= shift_ctx[e][MCH_CTX_W-1:0];
-        slip_delta <= shift_delta[e][MCH_DELTA_W-1:0];
-      end
+    cor_valid  <= 1'b0;
+    // a held record of a finished burst goes out at once, ahead of the next burst's records
+    if (rst_n && fine_due.size() != 0 && (fine_due[0] <= cycle_now || fine_burst[0] < cur_burst)) begin
+      b = fine_burst.pop_front();
+      void'(fine_due.pop_front());
+      fine_valid <= 1'b1;
+      fine_ctx   <= burst_ctx[b][MCH_CTX_W-1:0];
+      fine_delta <= rec_shift[b][1][MCH_SHIFT_W-1:0];
+    end else if (rst_n && noise_records && $urandom_range(199) == 0) begin
+      // a record for a context that is not being read
+      fine_valid <= 1'b1;
+      fine_ctx   <= burst_ctx[cur_burst%bursts][MCH_CTX_W-1:0] + 4'd8;
+      fine_delta <= $urandom;
+    end
+    if (rst_n && cor_due.size() != 0 && (cor_due[0] <= cycle_now || cor_burst[0] < cur_burst)) begin
+      b = cor_burst.pop_front();
+      k = cor_window.pop_front();
+      void'(cor_due.pop_front());
+      cor_valid <= 1'b1;
+      cor_ctx   <= burst_ctx[b][MCH_CTX_W-1:0];
+      cor_sym   <= k - 2;
+      cor_freq  <= rec_freq[b][k];
+      cor_slip  <= rec_shift[b][k][MCH_DELTA_W-1:0];
+    end else if (rst_n && noise_records && $urandom_range(199) == 0) begin
+      cor_valid <= 1'b1;
+      cor_ctx   <= burst_ctx[cur_burst%bursts][MCH_CTX_W-1:0] + 4'd8;
+      cor_sym   <= $urandom;
+      cor_freq  <= $urandom;
+      cor_slip  <= 2'b01;
     end
   end
+
+  // cycles the sequencer spends waiting for a record
+  always @(posedge clk) begin
+    if (rst_n && dut.u_seq.state_q == MCH_BBUF_ST_SETUP && !dut.u_seq.rec_ready) begin
+      waits = waits + 1;
+      wait_run = wait_run + 1;
+    end else begin
+      wait_run = 0;
+    end
+  end
+
+  // an abort while the sequencer waits for a held record
+  always @(posedge clk) begin
+    if (rst_n && abort_wait_burst == cur_burst && dut.u_seq.state_q == MCH_BBUF_ST_SETUP &&
+        !dut.u_seq.rec_ready && !abort_sent && wait_run > 400) begin
+      abort_request = 1'b1;
+      abort_sent = 1;
+    end
+  end
+
+  // abort pulses, one cycle each, for the burst being read
+  always @(posedge clk) begin
+    abort_valid <= 1'b0;
+    if (abort_request) begin
+      abort_valid <= 1'b1;
+      abort_ctx   <= burst_ctx[cur_burst][MCH_CTX_W-1:0];
+      abort_request = 1'b0;
+    end
+  end
+
+  // the shift and step window k takes: the record of window k - D, or none
+  function automatic integer shift_for(input integer b, input integer k);
+    integer d;
+    d = fb_delay(nlog2);
+    shift_for = (k >= d + 1) ? rec_shift[b][k-d] : 0;
+    if (shift_for < -cp) shift_for = -cp;
+  endfunction
+
+  function automatic [MCH_PHASE_W-1:0] freq_for(input integer b, input integer k);
+    integer d;
+    d = fb_delay(nlog2);
+    freq_for = (k >= d + 2) ? rec_freq[b][k-d] : '0;
+  endfunction
 
   // reset in mid-burst: the burst being read is dropped and the next job, already waiting,
   // must be taken in the first cycle after the reset ends
@@ -343,7 +454,11 @@ module tb_bbuf;
     done_fifo_nsym.delete();
     done_fifo_status.delete();
     done_fifo_flags.delete();
-    pulse_queue.delete();
+    fine_due.delete();
+    fine_burst.delete();
+    cor_due.delete();
+    cor_burst.delete();
+    cor_window.delete();
     bursts_done = bursts_done + 1;
     cur_burst = cur_burst + 1;
     cur_window = -1;
@@ -366,24 +481,30 @@ module tb_bbuf;
         cur_window = cur_window + 1;
         if (cur_window == 0) begin
           win_s = burst_start[cur_burst];
-          pend_shift = 0;
-          next_pend = 0;
+          win_shift = 0;
           shift_sum = 0;
           good_data = 0;
           abort_sent = 0;
           exp_flags = 0;
         end else begin
-          pend_shift = next_pend;
-          next_pend  = 0;
-          if (pend_shift < -cp) pend_shift = -cp;
-          win_s = win_s + n + cp + pend_shift;
-          shift_sum = shift_sum + pend_shift;
+          win_shift = shift_for(cur_burst, cur_window);
+          // a window fixed at once because it is lost or terminates the burst may go without
+          // its record
+          if (rd_tag[MCH_TAG_BAD_BIT] && rd_rel !== win_s[31:0] + n + cp + win_shift
+              - burst_ws[cur_burst][31:0])
+            win_shift = 0;
+          win_s = win_s + n + cp + win_shift;
+          shift_sum = shift_sum + win_shift;
         end
+        if (!rd_tag[MCH_TAG_BAD_BIT] && rd_freq !== freq_for(cur_burst, cur_window))
+          fail($sformatf("burst %0d window %0d step %h, expected %h", cur_burst, cur_window,
+                         rd_freq, freq_for(cur_burst, cur_window)));
+        freq_first = rd_freq;
         window_data_ok = 1;
         window_overrun = 0;
         term_window = abort_sent;
+        held_window = (cur_burst == hold_burst && cur_window - fb_delay(nlog2) >= hold_window);
         first_flags = {rd_tag[MCH_TAG_AGC_BIT], rd_tag[MCH_TAG_BAD_BIT], rd_tag[MCH_TAG_LAST_BIT]};
-        inject(cur_burst, cur_window);
         if (cur_burst == stall_burst && cur_window == stall_window) stall_left = stall_cycles;
         if (cur_burst == reset_burst && cur_window == reset_window) begin
           fork
@@ -392,13 +513,12 @@ module tb_bbuf;
         end
         // an abort after a window's first beat makes the next window the terminator
         if (cur_burst == abort_burst && cur_window == abort_window) begin
-          abort_valid <= 1'b1;
-          abort_ctx   <= burst_ctx[cur_burst][MCH_CTX_W-1:0];
+          abort_request = 1'b1;
           abort_sent = 1;
         end
       end else begin
-        abort_valid <= 1'b0;
         if (beat_in_window == 0) fail("window without first beat");
+        if (rd_freq !== freq_first) fail("step changed inside a window");
       end
       r = win_s + beat_in_window;
       checks = checks + 1;
@@ -440,7 +560,7 @@ module tb_bbuf;
         final_window = (cur_window == ndata + 1);
         if (rd_tag[MCH_TAG_BAD_BIT]) begin
           bad_windows = bad_windows + 1;
-          if (!window_overrun && !term_window)
+          if (!window_overrun && !term_window && !held_window)
             fail($sformatf("burst %0d window %0d bad without cause", cur_burst, cur_window));
           if (!rd_tag[MCH_TAG_LAST_BIT]) fail("bad window without last");
         end else begin
@@ -449,6 +569,7 @@ module tb_bbuf;
           if (term_window) fail("terminating window not bad");
           if (rd_tag[MCH_TAG_LAST_BIT] !== final_window) fail("last-symbol bit");
           if (cur_window >= 2) good_data = good_data + 1;
+          if (cur_window >= 1) queue_record(cur_burst, cur_window);
         end
         // only an overflow may change the flags after the first beat
         if (!window_overrun && first_flags !== {rd_tag[MCH_TAG_AGC_BIT], rd_tag[MCH_TAG_BAD_BIT],
@@ -489,16 +610,6 @@ module tb_bbuf;
   end
 
   // scenarios
-  task automatic add_shift(input integer b, input integer k, input integer fine,
-                           input integer delta, input integer ctx);
-    shift_burst[shift_count] = b;
-    shift_window[shift_count] = k;
-    shift_fine[shift_count] = fine;
-    shift_delta[shift_count] = delta;
-    shift_ctx[shift_count] = ctx;
-    shift_count = shift_count + 1;
-  endtask
-
   task automatic add_step(input integer c, input longint unsigned t);
     step_chain[step_count] = c;
     step_time[step_count] = t;
@@ -536,33 +647,60 @@ module tb_bbuf;
         detect_lag = 100;
       end
       "shifts": begin
+        // fine shifts (one clamped at -CP), slips and steps on bursts long enough for them
         nlog2 = 8;
         cp = 32;
-        ndata = 10;
+        ndata = 27;
         bursts = 3;
         rd_percent = 90;
-        add_shift(0, 2, 1, 5, 0);
-        add_shift(0, 4, 0, 1, 0);
-        add_shift(0, 4, 1, -3, 0);
-        add_shift(0, 6, 0, -1, 0);
-        add_shift(0, 8, 1, -100, 0);
-        add_shift(1, 3, 1, 7, 0);
-        add_shift(1, 5, 0, 1, 0);
-        add_shift(1, 5, 1, 9, 5);
-        add_shift(1, 7, 1, -4, 1);
-        add_shift(2, 2, 1, 11, 1);
-        add_shift(2, 3, 0, -1, 2);
+        slip_percent = 30;
+        fine_shift[0] = 5;
+        fine_shift[1] = -100;
+        fine_shift[2] = 0;
       end
       "back2back": begin
+        // two-window bursts: every record lies past its burst's end
         nlog2 = 8;
         cp = 32;
         ndata = 0;
         bursts = 8;
         burst_gap = 1472 - 2 * 288;
         detect_lag = 2500;
-        for (b = 0; b < 7; b = b + 1) add_shift(b + 1, 0, 1, 3, b);
-        for (b = 0; b < 7; b = b + 1) add_shift(b + 1, 1, 0, 1, b);
-        add_shift(3, 0, 1, 2, 3);
+        for (b = 0; b < 8; b = b + 1) fine_shift[b] = 3;
+      end
+      "record_wait": begin
+        // records late by up to about 15 windows, so the sequencer waits for some of them
+        nlog2 = 9;
+        cp = 48;
+        ndata = 24;
+        bursts = 2;
+        rec_delay_max = 8000;
+        slip_percent = 20;
+        fine_shift[0] = -7;
+        fine_shift[1] = 2;
+      end
+      "overflow_wait": begin
+        // the records stop from DATA 3 of burst 1 on, so the sequencer waits until it loses
+        nlog2 = 8;
+        cp = 32;
+        ndata = 30;
+        bursts = 3;
+        hold_burst = 1;
+        hold_window = 5;
+        hold_cycles = 40000;
+        slip_percent = 20;
+      end
+      "abort_wait": begin
+        // an abort while the sequencer waits for a held record
+        nlog2 = 10;
+        cp = 64;
+        ndata = 14;
+        bursts = 3;
+        hold_burst = 1;
+        hold_window = 4;
+        hold_cycles = 30000;
+        abort_wait_burst = 1;
+        fine_shift[1] = -2;
       end
       "overflow": begin
         nlog2 = 8;
@@ -632,6 +770,13 @@ module tb_bbuf;
     n = 1 << nlog2;
     span = (ndata + 2) * (n + cp) + burst_gap;
     for (b = 0; b < bursts; b = b + 1) begin
+      integer k;
+      rec_shift[b][1] = fine_shift[b];
+      for (k = 2; k < MaxWindows; k = k + 1) begin
+        rec_shift[b][k] = 0;
+        if ($urandom_range(99) < slip_percent) rec_shift[b][k] = $urandom_range(1) ? 1 : -1;
+        rec_freq[b][k] = ($urandom_range(9) < 3) ? '0 : $urandom;
+      end
       burst_start[b] = time0 + 3000 + b * span + $urandom_range(7);
       burst_ws[b] = burst_start[b] - $urandom_range(200);
       burst_ctx[b] = b % MCH_CTX_NUM;
@@ -684,6 +829,10 @@ module tb_bbuf;
     if (test_case == "agc_close" && agc_windows < 3) fail("agc window count");
     if (test_case == "agc" && agc_windows != 3) fail("agc window count");
     if (test_case == "reset" && resets != 1) fail("reset not applied");
+    if (test_case == "record_wait" && waits == 0) fail("the sequencer never waited for a record");
+    if (test_case == "overflow_wait" && bad_windows != 1) fail("overflow while waiting not seen");
+    if (test_case == "abort_wait" && bad_windows != 1) fail("abort while waiting not seen");
+    $display("bbuf %s: %0d cycles waiting for records", test_case, waits);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Derotator vectors: windows of random bursts and corrections, expected from the reference model."""
+"""Derotator vectors: windows of random bursts with their frequency steps, expected from the reference model."""
 import os
 import random
 import sys
@@ -47,37 +47,30 @@ def main():
                 last = 1 if window == windows - 1 else 0
                 samples = np.array([[[rng.randint(-2048, 2047), rng.randint(-2048, 2047)]
                                      for _ in range(n)] for _ in range(defs.MCH_CHAINS)])
+                # the window's step rides on its beats and counts from its first beat; later beats
+                # carry other values, which the derotator must ignore, and so must a SHORT window
+                step = 0 if rng.random() < 0.4 else rng.choice([1, -1]) * rng.randint(1, 200000)
+                if kind != 0 and step != 0:
+                    nco.correct(step & MASK32)
                 rotated, epoch = nco.window(samples, rel)
                 tag = tag_word(ctx, kind, last, nlog2)
-                # corrections sent in the middle of the window count for the next one
-                corrections = {}
-                for _ in range(rng.choice([0, 1, 1, 2, 3])):
-                    beat = rng.randrange(8, n - 8)
-                    own = rng.random() < 0.8
-                    target = ctx if own else (ctx + rng.randint(1, 7)) % defs.MCH_CTX_NUM
-                    step = rng.randint(-200000, 200000) & MASK32
-                    corrections[beat] = (target, step)
                 for beat in range(n):
                     data = 0
                     for chain in range(defs.MCH_CHAINS):
                         i_part, q_part = samples[chain, beat]
                         data |= ((int(i_part) & 0xFFF) | ((int(q_part) & 0xFFF) << 12)) << (24 * chain)
-                    target, step = corrections.get(beat, (0, 0))
-                    valid = 1 if beat in corrections else 0
+                    freq = step & MASK32 if beat == 0 else rng.getrandbits(32)
                     beats.write(f"B {(rel + beat) & MASK32:08x} {int(beat == 0)} {int(beat == n - 1)} "
-                                f"{tag:010x} {data:024x} {valid} {target} {step:08x}\n")
+                                f"{tag:010x} {data:024x} {freq:08x}\n")
                     word = 0
                     for chain in range(defs.MCH_CHAINS):
                         i_part, q_part = rotated[chain, beat]
                         word |= ((int(i_part) & 0xFFFF) | ((int(q_part) & 0xFFFF) << 16)) << (32 * chain)
                     out_tag = tag | (epoch << defs.MCH_TAG_EPOCH_LSB)
                     expect.write(f"{word:032x} {int(beat == 0)} {int(beat == n - 1)} {out_tag:010x}\n")
-                for target, step in corrections.values():
-                    if target == ctx:
-                        nco.correct(step)
                 rel += n + rng.randint(16, 80)
-            # a late correction for the finished burst is dropped
-            beats.write(f"G {ctx} {rng.getrandbits(32):08x}\n")
+            # an idle gap between bursts
+            beats.write("G\n")
 
 
 if __name__ == "__main__":

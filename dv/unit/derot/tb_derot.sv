@@ -1,4 +1,4 @@
-// Derotator testbench: beats and corrections from vector files, every output beat compared with
+// Derotator testbench: beats and their frequency steps from vector files, every output beat compared with
 // the reference model's, under random input gaps and output backpressure.
 module tb_derot;
 
@@ -18,9 +18,7 @@ module tb_derot;
   reg in_first = 1'b0;
   reg in_last = 1'b0;
   reg [MCH_TAG_W-1:0] in_tag = 0;
-  reg corr_valid = 1'b0;
-  reg [MCH_CTX_W-1:0] corr_ctx = 0;
-  reg [MCH_PHASE_W-1:0] corr_freq = 0;
+  reg [MCH_PHASE_W-1:0] in_freq = 0;
   wire [MCH_CTX_W-1:0] ctx_id;
   reg [MCH_CTX_REC_W-1:0] ctx_rec = 0;
   wire out_valid;
@@ -40,9 +38,7 @@ module tb_derot;
       .derot_in_first(in_first),
       .derot_in_last(in_last),
       .derot_in_tag(in_tag),
-      .derot_corr_valid(corr_valid),
-      .derot_corr_ctx(corr_ctx),
-      .derot_corr_freq(corr_freq),
+      .derot_in_freq(in_freq),
       .derot_ctx_id(ctx_id),
       .derot_ctx_rec(ctx_rec),
       .derot_out_valid(out_valid),
@@ -104,8 +100,8 @@ module tb_derot;
     expect_file = $fopen({dir, "/expect.txt"}, "r");
   end
 
-  // beats and corrections, driven at the falling edge so that every handshake is decided by
-  // values that are stable at the next rising edge
+  // beats, driven at the falling edge so that every handshake is decided by values that are
+  // stable at the next rising edge
   initial begin : drive
     integer file;
     integer code;
@@ -115,9 +111,7 @@ module tb_derot;
     integer last;
     reg [MCH_TAG_W-1:0] tag;
     reg [DataW-1:0] data;
-    integer send;
-    integer target;
-    reg [31:0] step;
+    reg [31:0] freq;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
@@ -126,15 +120,14 @@ module tb_derot;
         file, "%s", kind
     ) == 1) begin
       if (kind == "B") begin
-        code = $fscanf(file, "%h %d %d %h %h %d %d %h", rel, first, last, tag, data, send, target,
-                       step);
-        if (code != 8) fail("beat line");
+        code = $fscanf(file, "%h %d %d %h %h %h", rel, first, last, tag, data, freq);
+        if (code != 6) fail("beat line");
         while ($urandom_range(
             99
         ) >= in_percent) begin
           in_valid = 1'b0;
+          in_freq  = $urandom;
           @(negedge clk);
-          corr_valid = 1'b0;
         end
         in_valid = 1'b1;
         in_rel   = rel;
@@ -142,34 +135,17 @@ module tb_derot;
         in_last  = last[0];
         in_tag   = tag;
         in_data  = data;
-        while (!in_ready) begin
-          @(negedge clk);
-          corr_valid = 1'b0;
-        end
+        in_freq  = freq;
+        while (!in_ready) @(negedge clk);
         @(negedge clk);
-        corr_valid = 1'b0;
-        beats_in   = beats_in + 1;
-        if (send != 0) begin
-          corr_valid = 1'b1;
-          corr_ctx   = target[MCH_CTX_W-1:0];
-          corr_freq  = step;
-        end
+        beats_in = beats_in + 1;
       end else begin
-        code = $fscanf(file, "%d %h", target, step);
-        if (code != 2) fail("gap line");
         in_valid = 1'b0;
-        repeat (6) @(negedge clk);
-        corr_valid = 1'b1;
-        corr_ctx   = target[MCH_CTX_W-1:0];
-        corr_freq  = step;
-        @(negedge clk);
-        corr_valid = 1'b0;
-        repeat (2) @(negedge clk);
+        repeat (9) @(negedge clk);
       end
     end
     in_valid = 1'b0;
     @(negedge clk);
-    corr_valid = 1'b0;
     $fclose(file);
     input_done = 1'b1;
   end

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Bursts for the bit-exact tracking testbench, with the reference model's corrected bins and loop outputs."""
 import argparse
+import inspect
 import os
 import sys
 
@@ -51,7 +52,14 @@ def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hy
     theta = rng.uniform(-3, 3)
     tau = rng.uniform(-0.3, 0.3)
     shift = args.shift
+    fine_from = D[f"MCH_FB_DELAY_{1 << nlog2}"] - 1
+    takes_sym = "sym" in inspect.signature(track.loop_update).parameters
+    if args.fine_shift is not None and not takes_sym:
+        sys.exit("the model's loop_update has no symbol index, so it cannot place the fine-timing shift")
     for j in range(args.nsym):
+        if args.fine_shift is not None:
+            # the burst buffer applies the fine-timing shift from data symbol D - 1 on
+            shift = args.shift + (args.fine_shift if j >= fine_from else 0)
         h_bins = cell_h[:, np.arange(n) // pspace] * np.exp(1j * args.channel_step * j)
         h_int = np.stack([np.round(h_bins.real), np.round(h_bins.imag)], -1).astype(np.int64)
         snaps.append([pack(h_int[:, m * pspace if m * pspace < n else n - 1]) for m in range(cell_h.shape[1])])
@@ -75,8 +83,9 @@ def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hy
         th, total, r_m = track.pilot_estimate(received, h_int, classes, pn_bits[:n], nlog2, used, mask, slope,
                                               pspace, offset)
         corrected = track.correct(received, th, total, nlog2)
+        extra = {"sym": j} if takes_sym else {}
         frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
-                                               loop_word, hyst_word)
+                                               loop_word, hyst_word, **extra)
         drift_history.append(state.drift)
         errors.append(state.drift - 256 * shift)
         if frequency is not None:
@@ -109,6 +118,8 @@ def main():
     parser.add_argument("--channel-step", type=float, default=0.0,
                         help="phase turn of the channel (radians) from one data symbol to the next, so that "
                              "every symbol has a snapshot of its own (snap<burst>_<symbol>.hex)")
+    parser.add_argument("--fine-shift", type=int, default=None,
+                        help="fine-timing shift added to the window shift from data symbol D - 1 on")
     parser.add_argument("--stuff-edge", action="store_true",
                         help="set each burst's hysteresis so that its lowest window error sits exactly at "
                              "the stuff threshold")

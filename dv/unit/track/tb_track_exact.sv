@@ -23,6 +23,7 @@ module tb_track_exact;
   int symbols_done;
   int freq_seen;
   int slip_seen;
+  int cor_seen;
   int res_seen;
   logic [31:0] tables[0:143];
   int in_file;
@@ -303,6 +304,13 @@ module tb_track_exact;
       end
       slip_seen++;
     end
+    if (rst_n && cor_valid) begin
+      if (cor_sym != cor_seen % nsym) begin
+        errors++;
+        $display("correction record for symbol %0d, expected %0d", cor_sym, cor_seen % nsym);
+      end
+      cor_seen++;
+    end
     if (rst_n && res_valid) begin
       int ctx, slips, stuffs;
       if ($fscanf(res_file, "%d %d %d", ctx, slips, stuffs) != 3 || ctx != res_ctx ||
@@ -323,6 +331,7 @@ module tb_track_exact;
     freq_seen = 0;
     slip_seen = 0;
     res_seen = 0;
+    cor_seen = 0;
     cycles = 0;
     forever begin
       @(posedge clk);
@@ -331,6 +340,11 @@ module tb_track_exact;
         repeat (100) @(posedge clk);
         $display("%0d bins, %0d frequency steps, %0d slips, %0d burst results checked", cy_seen,
                  freq_seen, slip_seen, res_seen);
+        if (cor_seen != bursts * nsym) begin
+          errors++;
+          $display("%0d correction records, expected one per symbol (%0d)", cor_seen,
+                   bursts * nsym);
+        end
         if (freq_seen != freq_count || slip_seen != slip_count || res_seen != bursts) begin
           errors++;
           $display("expected %0d frequency steps, %0d slips, %0d burst results", freq_count,

@@ -57,6 +57,19 @@
   logic [MCH_DELTA_W-1:0] slip_delta;
   logic [MCH_RPT_COUNT_W-1:0] res_slips;
   logic [MCH_RPT_COUNT_W-1:0] res_stuffs;
+  logic cor_valid;
+  logic [MCH_CTX_W-1:0] cor_ctx;
+  logic [MCH_SYM_W-1:0] cor_sym;
+  logic [MCH_PHASE_W-1:0] cor_freq;
+  logic [MCH_DELTA_W-1:0] cor_slip;
+
+  // one correction record per good symbol; the benches count the steps and slips in it
+  assign freq_valid = cor_valid && (cor_freq != '0);
+  assign freq_ctx = cor_ctx;
+  assign freq_delta = cor_freq;
+  assign slip_valid = cor_valid && (cor_slip != 2'b00);
+  assign slip_ctx = cor_ctx;
+  assign slip_delta = cor_slip;
 
   mch_track dut (
       .clk(clk),
@@ -101,12 +114,11 @@
       .track_cy_first(cy_first),
       .track_cy_last(cy_last),
       .track_cy_tag(cy_tag),
-      .track_freq_valid(freq_valid),
-      .track_freq_ctx(freq_ctx),
-      .track_freq_delta(freq_delta),
-      .track_slip_valid(slip_valid),
-      .track_slip_ctx(slip_ctx),
-      .track_slip_delta(slip_delta),
+      .track_cor_valid(cor_valid),
+      .track_cor_ctx(cor_ctx),
+      .track_cor_sym(cor_sym),
+      .track_cor_freq(cor_freq),
+      .track_cor_slip(cor_slip),
       .track_res_valid(res_valid),
       .track_res_ctx(res_ctx),
       .track_res_slips(res_slips),
