@@ -53,7 +53,7 @@ def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hy
     tau = rng.uniform(-0.3, 0.3)
     shift = args.shift
     fine_from = D[f"MCH_FB_DELAY_{1 << nlog2}"] - 1
-    takes_sym = "sym" in inspect.signature(track.loop_update).parameters
+    takes_sym = "symbol" in inspect.signature(track.loop_update).parameters
     if args.fine_shift is not None and not takes_sym:
         sys.exit("the model's loop_update has no symbol index, so it cannot place the fine-timing shift")
     for j in range(args.nsym):
@@ -83,7 +83,7 @@ def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hy
         th, total, r_m = track.pilot_estimate(received, h_int, classes, pn_bits[:n], nlog2, used, mask, slope,
                                               pspace, offset)
         corrected = track.correct(received, th, total, nlog2)
-        extra = {"sym": j} if takes_sym else {}
+        extra = {"symbol": j} if takes_sym else {}
         frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
                                                loop_word, hyst_word, **extra)
         drift_history.append(state.drift)
