@@ -30,6 +30,7 @@ bbuf_abort_*        in      pulse      Abort: ``ctx``
 bbuf_ctx_id/rec     out/in             Context read port (record one cycle after the id)
 bbuf_rd_*           out     valid/rdy  Samples, ``rel``, ``first``, ``last``, ``tag``, ``freq``
 bbuf_done_*         out     pulse      Burst end: ``ctx``, ``nsym``, ``status``, ``flags``
+bbuf_backlog        out     15         Samples between the writer and the reader (registered)
 ==================  ======  =========  =====================================================
 
 Memory and write side
@@ -231,6 +232,11 @@ its first beat, and read without waiting for samples. The burst ends with
 status OVERFLOW. Because r lies before the window's start, this can end a
 burst up to CP samples earlier than the check at the window's own first
 sample would.
+
+The backlog that the check uses, ``W - r``, leaves on ``bbuf_backlog`` two
+cycles after the positions it was formed from. It is zero while no burst is
+being read and saturates at 32,767. The controller keeps its peak for
+software.
 
 Abort
 -----

@@ -37,7 +37,8 @@ module mch_bbuf (
     bbuf_done_ctx,
     bbuf_done_nsym,
     bbuf_done_status,
-    bbuf_done_flags
+    bbuf_done_flags,
+    bbuf_backlog
 );
 
   `include "mch_all.vh"
@@ -81,6 +82,7 @@ module mch_bbuf (
   output wire [MCH_SYM_W-1:0] bbuf_done_nsym;
   output wire [MCH_STATUS_W-1:0] bbuf_done_status;
   output wire [MCH_FLAGS_W-1:0] bbuf_done_flags;
+  output wire [MCH_BUF_AW:0] bbuf_backlog;
 
   localparam integer DataW = MCH_CHAINS * MCH_SAMPLE_W;
   localparam integer EntryW = MCH_PHASE_W + MCH_TAG_W + 2 + MCH_REL_W + DataW;
@@ -207,7 +209,8 @@ module mch_bbuf (
       .seq_done_ctx(bbuf_done_ctx),
       .seq_done_nsym(bbuf_done_nsym),
       .seq_done_status(bbuf_done_status),
-      .seq_done_flags(bbuf_done_flags)
+      .seq_done_flags(bbuf_done_flags),
+      .seq_backlog(bbuf_backlog)
   );
 
   mch_bbuf_steps u_steps (

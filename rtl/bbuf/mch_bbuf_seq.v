@@ -45,7 +45,8 @@ module mch_bbuf_seq (
     seq_done_ctx,
     seq_done_nsym,
     seq_done_status,
-    seq_done_flags
+    seq_done_flags,
+    seq_backlog
 );
 
   `include "mch_all.vh"
@@ -100,6 +101,7 @@ module mch_bbuf_seq (
   output wire [MCH_SYM_W-1:0] seq_done_nsym;
   output wire [MCH_STATUS_W-1:0] seq_done_status;
   output wire [MCH_FLAGS_W-1:0] seq_done_flags;
+  output wire [MCH_BUF_AW:0] seq_backlog;
 
   localparam integer NW = MCH_NLOG2_MAX + 2;
   localparam integer RecW = MCH_PHASE_W + MCH_DELTA_W;
@@ -172,6 +174,7 @@ module mch_bbuf_seq (
 
   // position checks, one cycle behind the position
   reg [MCH_BBUF_IDX_W-1:0] lost_diff_q;
+  reg [MCH_BUF_AW:0] backlog_q;
   reg [MCH_BBUF_IDX_W-1:0] avail_diff_q;
 
   // context fields
@@ -497,13 +500,21 @@ module mch_bbuf_seq (
       next_nom_q   <= {MCH_BBUF_IDX_W{1'b0}};
       next_rel_q   <= {MCH_BBUF_IDX_W{1'b0}};
       lost_diff_q  <= {MCH_BBUF_IDX_W{1'b0}};
+      backlog_q    <= {(MCH_BUF_AW + 1) {1'b0}};
       avail_diff_q <= {MCH_BBUF_IDX_W{1'b0}};
       win_last_q   <= {MCH_BBUF_IDX_W{1'b0}};
       full_diff_q  <= {MCH_BBUF_IDX_W{1'b0}};
     end else begin
-      next_nom_q <= win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
-      next_rel_q <= win_rel_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
+      next_nom_q  <= win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
+      next_rel_q  <= win_rel_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
       lost_diff_q <= seq_wr_index - pos_q;
+      if (!active || lost_diff_q[MCH_BBUF_IDX_W-1]) begin
+        backlog_q <= {(MCH_BUF_AW + 1) {1'b0}};
+      end else if (|lost_diff_q[MCH_BBUF_IDX_W-2:MCH_BUF_AW+1]) begin
+        backlog_q <= {(MCH_BUF_AW + 1) {1'b1}};
+      end else begin
+        backlog_q <= lost_diff_q[MCH_BUF_AW:0];
+      end
       avail_diff_q <= seq_ram_index - {pos_q[MCH_BBUF_IDX_W-1:1], 1'b1};
       win_last_q   <= (win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, n_q} - 1'b1) | {{(MCH_BBUF_IDX_W - 1) {1'b0}}, 1'b1};
       full_diff_q <= seq_ram_index - win_last_q;
@@ -543,5 +554,6 @@ module mch_bbuf_seq (
   assign seq_done_nsym = nsym_q;
   assign seq_done_status = status_q;
   assign seq_done_flags = flags_q;
+  assign seq_backlog = backlog_q;
 
 endmodule

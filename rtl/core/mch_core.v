@@ -472,7 +472,11 @@ module mch_core (
       .bbuf_done_ctx(bbuf_done_ctx),
       .bbuf_done_nsym(bbuf_done_nsym),
       .bbuf_done_status(bbuf_done_status),
-      .bbuf_done_flags(bbuf_done_flags)
+      .bbuf_done_flags(bbuf_done_flags),
+      // The controller's peak-backlog register takes this once it has the port.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .bbuf_backlog()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   mch_derot u_derot (

@@ -50,6 +50,7 @@ module tb_bbuf;
   wire [MCH_SYM_W-1:0] done_nsym;
   wire [MCH_STATUS_W-1:0] done_status;
   wire [MCH_FLAGS_W-1:0] done_flags;
+  wire [MCH_BUF_AW:0] backlog;
 
   mch_bbuf dut (
       .clk(clk),
@@ -86,7 +87,8 @@ module tb_bbuf;
       .bbuf_done_ctx(done_ctx),
       .bbuf_done_nsym(done_nsym),
       .bbuf_done_status(done_status),
-      .bbuf_done_flags(done_flags)
+      .bbuf_done_flags(done_flags),
+      .bbuf_backlog(backlog)
   );
 
   // test configuration
@@ -405,6 +407,18 @@ module tb_bbuf;
       wait_run = wait_run + 1;
     end else begin
       wait_run = 0;
+    end
+  end
+
+  // the backlog: zero between bursts, past the overflow limit when a burst overflows
+  integer peak_backlog = 0;
+  reg [2:0] idle_run = 3'd0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      idle_run <= {idle_run[1:0], dut.u_seq.state_q == MCH_BBUF_ST_IDLE};
+      if (backlog > peak_backlog) peak_backlog = backlog;
+      if (idle_run == 3'b111 && backlog != 0) fail("backlog not zero between bursts");
     end
   end
 
@@ -832,7 +846,12 @@ module tb_bbuf;
     if (test_case == "record_wait" && waits == 0) fail("the sequencer never waited for a record");
     if (test_case == "overflow_wait" && bad_windows != 1) fail("overflow while waiting not seen");
     if (test_case == "abort_wait" && bad_windows != 1) fail("abort while waiting not seen");
-    $display("bbuf %s: %0d cycles waiting for records", test_case, waits);
+    $display("bbuf %s: %0d cycles waiting for records, peak backlog %0d", test_case, waits,
+             peak_backlog);
+    if ((test_case == "overflow" || test_case == "overflow_wait") &&
+        peak_backlog <= MCH_BBUF_LOST_LIMIT)
+      fail("peak backlog below the overflow limit");
+    if (test_case == "win256" && peak_backlog == 0) fail("no backlog seen");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
