@@ -121,7 +121,9 @@ The last pass (k = K-1) sees T(i) = T_(K-1)(i) as it is written. With
 ``thr_det = thr K CP/2``:
 
 * **Hold.** At the first i of the pass with T(i) >= thr_det the unit pulses
-  ``dcor_hold_valid`` once.
+  ``dcor_hold_valid`` once, exactly ``MCH_ACQ_HOLD_LATENCY`` = 38 cycles
+  after the cycle in which the sample at position B + (K-1)Δ + i was
+  presented at the coarse detector's input.
 * **Peak.** The peak is the first maximum of T over the positions of the
   window proper that the last pass delivers, at index ip.
 * **Right edge.** The right edge R is the first i in ip+1 .. ip + span with
@@ -175,7 +177,8 @@ span. The fractional estimate follows exactly 33 cycles later, at most
 max(span/2 + 93, 107) cycles after that sample, which is the figure the
 controller's backlog rule must use. The unit testbench checks both bounds
 on every decision of an input without gaps, and the full-length scan of
-``dcor_span_bound`` comes within two cycles of the first.
+``dcor_span_bound`` comes within one cycle of the first. It also holds every
+hold pulse to its 38 cycles.
 
 Back-off
 --------

@@ -46,6 +46,7 @@ localparam integer MCH_ACQ_THRESH_W = 18;
 localparam integer MCH_ACQ_KCP_W = 13;
 localparam integer MCH_ACQ_DIV_W = 16;
 localparam integer MCH_ACQ_SIZE_W = 13;
+localparam integer MCH_ACQ_HOLD_LATENCY = 38;
 
 // back-off: z = floor((cN 2^nlog2 + 4 cCP CP + 2^15) / 2^16), |z| < 2^13
 localparam integer MCH_ACQ_BO_COEF_W = 16;

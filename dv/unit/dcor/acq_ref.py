@@ -163,7 +163,8 @@ def dcor(first_time, metric, lags, cfg):
     delivered = [first_time <= last_base + i < stop for i in range(length)]
     window_delivered = any(delivered[span:span + win])
     result = dict(span=span, base=base, delta=delta, length=length, curve=curve)
-    hold = any(delivered[i] and curve[i] >= thr_det for i in range(length))
+    hold_index = next((i for i in range(length) if delivered[i] and curve[i] >= thr_det), None)
+    hold = hold_index is not None
     if window_delivered:
         peak_index = max((i for i in range(span, span + win) if delivered[i]),
                          key=lambda i: (curve[i], -i))
@@ -171,7 +172,8 @@ def dcor(first_time, metric, lags, cfg):
     else:
         peak_index, peak = None, 0
     found = window_delivered and peak >= thr_det
-    result.update(hold=hold, found=found, peak=peak, peak_index=peak_index,
+    result.update(hold=hold, hold_position=None if hold_index is None else last_base + hold_index,
+                  found=found, peak=peak, peak_index=peak_index,
                   peak_report=min(0xFFFF, peak // (8 * pairs * cp)))
     flags = 1 if cfg.get("late") else 0
     if not found:

@@ -465,7 +465,9 @@ def main():
         budget = max(decision["span"] // 2 + 60, 74)
         word |= (end & ((1 << 64) - 1)) << 456
         word |= budget << 520
-        win_lines.append(hexline(word, 552))
+        if decision["hold_position"] is not None:
+            word |= (decision["hold_position"] & ((1 << 64) - 1)) << 552
+        win_lines.append(hexline(word, 616))
         print(f"window {index}: found={decision['found']} peak={decision['peak']} "
               f"ip={decision['peak_index']} left={decision['left']} right={decision['right']} "
               f"timing={decision['timing'] - time0 if decision['found'] else None} "

@@ -12,7 +12,7 @@ module tb_dcor;
   localparam integer SAMPLE_W = 100;
   localparam integer EVENT_W = 104;
   localparam integer MET_W = 184;
-  localparam integer WIN_W = 552;
+  localparam integer WIN_W = 616;
   localparam integer WATCHDOG = 400000;
 
   logic clk = 1'b0;
@@ -214,6 +214,20 @@ module tb_dcor;
   always @(posedge clk) begin
     if (arm_valid) holds <= 0;
     else if (rst_n && hold_valid) holds <= holds + 1;
+    if (rst_n && hold_valid) begin
+      logic [WIN_W-1:0] line;
+      int index;
+      int hold_delay;
+      index = window_index;
+      line = win_mem[index];
+      // last_in_time is the sample presented two cycles before this edge, one cycle before the
+      // pulse, so the delay in cycles from the sample's own cycle is one more
+      hold_delay = int'(last_in_time - line[615:552]) + 1;
+      $display("hold %0d: %0d cycles after its sample", index, hold_delay);
+      if (!gaps && hold_delay != MCH_ACQ_HOLD_LATENCY)
+        fail($sformatf("hold %0d samples after its position, expected %0d", hold_delay,
+                       MCH_ACQ_HOLD_LATENCY));
+    end
     if (rst_n && dec_valid) begin
       logic [WIN_W-1:0] line;
       int budget_end;
@@ -240,8 +254,8 @@ module tb_dcor;
                "timing %0h outside the CP %0h .. %0h", dec_timing, line[327:264], line[391:328]));
         if ((holds + (hold_valid ? 1 : 0)) != (line[117] ? 1 : 0))
           fail($sformatf("%0d hold pulses, expected %0d", holds + (hold_valid ? 1 : 0), line[117]));
-        budget_end = int'(last_in_time - line[519:456]);
-        $display("decision %0d: %0d samples after the range end, budget %0d", index, budget_end,
+        budget_end = int'(last_in_time - line[519:456]) + 1;
+        $display("decision %0d: %0d cycles after the range end, budget %0d", index, budget_end,
                  line[551:520]);
         if (!gaps && budget_end > int'(line[551:520])) fail("decision later than the budget");
       end
@@ -261,8 +275,8 @@ module tb_dcor;
       if (fdec_frac !== line[111:96])
         fail($sformatf("frac %0h, expected %0h", fdec_frac, line[111:96]));
       if (line[116] && fdec_timing !== line[63:0]) fail("timing not passed through");
-      budget_end = int'(last_in_time - line[519:456]);
-      $display("fractional %0d: %0d samples after the range end, budget %0d", index, budget_end,
+      budget_end = int'(last_in_time - line[519:456]) + 1;
+      $display("fractional %0d: %0d cycles after the range end, budget %0d", index, budget_end,
                line[551:520] + MCH_ACQ_FRAC_LATENCY);
       if (!gaps && budget_end > int'(line[551:520]) + MCH_ACQ_FRAC_LATENCY)
         fail("fractional estimate later than the budget");
