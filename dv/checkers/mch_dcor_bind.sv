@@ -12,8 +12,8 @@ bind mch_dcor mch_dcor_chk u_dcor_chk (
     .dcor_dec_lags(dcor_dec_lags),
     .dcor_dec_flags(dcor_dec_flags),
     .state_q(state_q),
-    .beat_valid_a(beat_valid_a),
-    .beat_first_a(beat_first_a),
+    .beat_valid_s1(beat_valid_s1),
+    .beat_first_s1(beat_first_s1),
     .curve_scan_valid(curve_scan_valid),
-    .lag_scan_valid(lag_scan_valid)
+    .lag_scan_valid_q(lag_scan_valid_q)
 );

@@ -12,10 +12,10 @@ module mch_dcor_chk (
     dcor_dec_lags,
     dcor_dec_flags,
     state_q,
-    beat_valid_a,
-    beat_first_a,
+    beat_valid_s1,
+    beat_first_s1,
     curve_scan_valid,
-    lag_scan_valid
+    lag_scan_valid_q
 );
 
   `include "mch_all.vh"
@@ -32,10 +32,10 @@ module mch_dcor_chk (
   input wire [3*2*MCH_LAGACC_W-1:0] dcor_dec_lags;
   input wire [MCH_FLAGS_W-1:0] dcor_dec_flags;
   input wire [3:0] state_q;
-  input wire beat_valid_a;
-  input wire beat_first_a;
+  input wire beat_valid_s1;
+  input wire beat_first_s1;
   input wire curve_scan_valid;
-  input wire lag_scan_valid;
+  input wire lag_scan_valid_q;
 
   localparam [3:0] StIdle = 4'd0;
   localparam [3:0] StArm = 4'd1;
@@ -80,7 +80,7 @@ module mch_dcor_chk (
   // the detector's latency covers the setup, so a first beat never meets it
   a_setup_before_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (state_q == StArm || state_q == StSetup) |-> !(beat_valid_a && beat_first_a));
+    (state_q == StArm || state_q == StSetup) |-> !(beat_valid_s1 && beat_first_s1));
 
   a_scan_in_scan :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,7 +89,7 @@ module mch_dcor_chk (
   ) == StScan);
 
   a_lag_read_in_lag :
-  assert property (@(posedge clk) disable iff (!rst_n) lag_scan_valid |-> state_q == StLag);
+  assert property (@(posedge clk) disable iff (!rst_n) lag_scan_valid_q |-> state_q == StLag);
 
   a_timeout_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

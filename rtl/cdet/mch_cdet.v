@@ -50,17 +50,17 @@ module mch_cdet (
   reg [MCH_CHAINS-1:0] cfg_mask_q;
   reg first_pend_q;
 
-  reg valid_a;
-  reg first_a;
-  reg [MCH_TIME_W-1:0] time_a;
-  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_a;
+  reg valid_s1;
+  reg first_s1;
+  reg [MCH_TIME_W-1:0] time_s1;
+  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_s1;
   reg [MCH_ACQ_COUNT_W-1:0] count_q;
   reg [MCH_ACQ_COUNT_W-1:0] pos_q;
 
-  reg [AlignDepth-1:0] first_align;
-  reg [MCH_TIME_W-1:0] time_align[0:AlignDepth-1];
-  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_align[0:AlignDepth-1];
-  reg [MCH_ACQ_COUNT_W-1:0] count_align[0:AlignDepth-1];
+  reg [AlignDepth-1:0] first_align_q;
+  reg [MCH_TIME_W-1:0] time_align_q[0:AlignDepth-1];
+  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_align_q[0:AlignDepth-1];
+  reg [MCH_ACQ_COUNT_W-1:0] count_align_q[0:AlignDepth-1];
 
   wire [MCH_ACQ_COUNT_W-1:0] size_n;
   wire [MCH_ACQ_COUNT_W-1:0] size_quarter;
@@ -115,24 +115,24 @@ module mch_cdet (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_a <= 1'b0;
-      first_a <= 1'b0;
+      valid_s1 <= 1'b0;
+      first_s1 <= 1'b0;
       first_pend_q <= 1'b0;
       count_q <= {MCH_ACQ_COUNT_W{1'b0}};
       pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
     end else if (arm_s1) begin
-      valid_a <= 1'b0;
-      first_a <= 1'b0;
+      valid_s1 <= 1'b0;
+      first_s1 <= 1'b0;
       first_pend_q <= 1'b1;
       count_q <= {MCH_ACQ_COUNT_W{1'b0}};
       pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
     end else begin
-      valid_a <= cdet_in_valid;
-      first_a <= cdet_in_valid & first_pend_q;
+      valid_s1 <= cdet_in_valid;
+      first_s1 <= cdet_in_valid & first_pend_q;
       if (cdet_in_valid) begin
         first_pend_q <= 1'b0;
       end
-      if (valid_a) begin
+      if (valid_s1) begin
         pos_q <= pos_next;
         if (count_q < size_n) begin
           count_q <= count_q + 1'b1;
@@ -142,28 +142,28 @@ module mch_cdet (
   end
 
   always @(posedge clk) begin
-    time_a <= cdet_in_time;
-    data_a <= data_masked;
+    time_s1 <= cdet_in_time;
+    data_s1 <= data_masked;
   end
 
   // delay-line alignment
   integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_align <= {AlignDepth{1'b0}};
+      first_align_q <= {AlignDepth{1'b0}};
     end else begin
-      first_align <= {first_align[AlignDepth-2:0], first_a & valid_a};
+      first_align_q <= {first_align_q[AlignDepth-2:0], first_s1 & valid_s1};
     end
   end
 
   always @(posedge clk) begin
-    time_align[0]  <= time_a;
-    data_align[0]  <= data_a;
-    count_align[0] <= count_q;
+    time_align_q[0]  <= time_s1;
+    data_align_q[0]  <= data_s1;
+    count_align_q[0] <= count_q;
     for (stage = 1; stage < AlignDepth; stage = stage + 1) begin
-      time_align[stage]  <= time_align[stage-1];
-      data_align[stage]  <= data_align[stage-1];
-      count_align[stage] <= count_align[stage-1];
+      time_align_q[stage]  <= time_align_q[stage-1];
+      data_align_q[stage]  <= data_align_q[stage-1];
+      count_align_q[stage] <= count_align_q[stage-1];
     end
   end
 
@@ -176,7 +176,7 @@ module mch_cdet (
       .clk(clk),
       .rst_n(rst_n),
       .pr_restart(arm_s1),
-      .pr_req_valid(valid_a),
+      .pr_req_valid(valid_s1),
       .pr_req_addr(pos_q[MCH_ACQ_TAP_AW:1]),
       .pr_req_odd(pos_q[0]),
       .pr_req_start(1'b0),
@@ -192,8 +192,8 @@ module mch_cdet (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign count_b = count_align[AlignDepth-1];
-  assign data_b  = data_align[AlignDepth-1];
+  assign count_b = count_align_q[AlignDepth-1];
+  assign data_b  = data_align_q[AlignDepth-1];
 
   // tap gating
   genvar tap;
@@ -218,8 +218,8 @@ module mch_cdet (
       .clk(clk),
       .rst_n(rst_n),
       .corr_in_valid(tap_valid),
-      .corr_in_first(first_align[AlignDepth-1]),
-      .corr_in_time(time_align[AlignDepth-1]),
+      .corr_in_first(first_align_q[AlignDepth-1]),
+      .corr_in_time(time_align_q[AlignDepth-1]),
       .corr_in_data(data_b),
       .corr_in_taps(tap_gated),
       .corr_out_valid(sums_valid),

@@ -24,6 +24,27 @@ module mch_cdet_corr (
   localparam integer Lags = 3;
   localparam integer Depth = 7;
 
+  // taps of an entry, by lag
+  localparam integer TapQuarter = 0;
+  localparam integer TapHalf = 1;
+  localparam integer TapFull = 3;
+
+  // squares of one chain
+  localparam integer SqNewI = 0;
+  localparam integer SqNewQ = 1;
+  localparam integer SqHalfI = 2;
+  localparam integer SqHalfQ = 3;
+  localparam integer SqFullI = 4;
+  localparam integer SqFullQ = 5;
+  localparam integer Squares = 6;
+
+  // sums: real and imaginary part of each lag, then the two energies
+  localparam integer SumRe = 0;
+  localparam integer SumIm = 1;
+  localparam integer SumFull = 2 * Lags;
+  localparam integer SumHalf = 2 * Lags + 1;
+  localparam integer Sums = 2 * Lags + 2;
+
   input wire clk;
   input wire rst_n;
   input wire corr_in_valid;
@@ -38,46 +59,46 @@ module mch_cdet_corr (
   output wire [MCH_ACQ_ACC_W-1:0] corr_out_full;
   output wire [MCH_ACQ_ACC_W-1:0] corr_out_half;
 
-  // sideband, one bit per stage C .. I
-  reg [Depth-1:0] valid_pipe;
-  reg [Depth-1:0] first_pipe;
-  reg [MCH_TIME_W-1:0] time_pipe[0:Depth-1];
+  // sideband, one bit per stage
+  reg [Depth-1:0] valid_q;
+  reg [Depth-1:0] first_q;
+  reg [MCH_TIME_W-1:0] time_q[0:Depth-1];
 
-  // stage C: multiplier inputs
-  reg signed [MCH_ADC_W-1:0] x_i_c[0:MCH_CHAINS-1];
-  reg signed [MCH_ADC_W-1:0] x_q_c[0:MCH_CHAINS-1];
-  reg signed [MCH_ADC_W-1:0] t_i_c[0:MCH_CHAINS*MCH_ACQ_TAPS-1];
-  reg signed [MCH_ADC_W-1:0] t_q_c[0:MCH_CHAINS*MCH_ACQ_TAPS-1];
+  // stage 1: multiplier inputs
+  reg signed [MCH_ADC_W-1:0] x_i_s1[0:MCH_CHAINS-1];
+  reg signed [MCH_ADC_W-1:0] x_q_s1[0:MCH_CHAINS-1];
+  reg signed [MCH_ADC_W-1:0] tap_i_s1[0:MCH_CHAINS*MCH_ACQ_TAPS-1];
+  reg signed [MCH_ADC_W-1:0] tap_q_s1[0:MCH_CHAINS*MCH_ACQ_TAPS-1];
 
-  // stage D: products, new terms (lag 1..3), leaving terms (lag 1..3), energies
-  reg signed [MCH_ACQ_PROD_W-1:0] new_ii_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] new_qq_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] new_qi_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] new_iq_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] old_ii_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] old_qq_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] old_qi_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] old_iq_d[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_PROD_W-1:0] pow_d[0:MCH_CHAINS*6-1];
+  // stage 2: products of the new and the leaving terms, squares
+  reg signed [MCH_ACQ_PROD_W-1:0] new_ii_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] new_qq_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] new_qi_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] new_iq_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] old_ii_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] old_qq_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] old_qi_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] old_iq_s2[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_PROD_W-1:0] square_s2[0:MCH_CHAINS*Squares-1];
 
-  // stage E: complex terms
-  reg signed [MCH_ACQ_TERM_W-1:0] new_re_e[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_TERM_W-1:0] new_im_e[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_TERM_W-1:0] old_re_e[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_TERM_W-1:0] old_im_e[0:MCH_CHAINS*Lags-1];
-  reg signed [MCH_ACQ_TERM_W-1:0] pow_new_e[0:MCH_CHAINS-1];
-  reg signed [MCH_ACQ_TERM_W-1:0] pow_half_e[0:MCH_CHAINS-1];
-  reg signed [MCH_ACQ_TERM_W-1:0] pow_full_e[0:MCH_CHAINS-1];
+  // stage 3: complex terms and powers
+  reg signed [MCH_ACQ_TERM_W-1:0] new_re_s3[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_TERM_W-1:0] new_im_s3[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_TERM_W-1:0] old_re_s3[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_TERM_W-1:0] old_im_s3[0:MCH_CHAINS*Lags-1];
+  reg signed [MCH_ACQ_TERM_W-1:0] pow_new_s3[0:MCH_CHAINS-1];
+  reg signed [MCH_ACQ_TERM_W-1:0] pow_half_s3[0:MCH_CHAINS-1];
+  reg signed [MCH_ACQ_TERM_W-1:0] pow_full_s3[0:MCH_CHAINS-1];
 
-  // stage F: per-chain deltas, index lag*2 + part, then 6 = full, 7 = half
-  reg signed [MCH_ACQ_DELTA_W-1:0] delta_f[0:MCH_CHAINS*8-1];
+  // stage 4: per-chain deltas
+  reg signed [MCH_ACQ_DELTA_W-1:0] delta_s4[0:MCH_CHAINS*Sums-1];
 
-  // stage G and H: chain sums
-  reg signed [MCH_ACQ_CSUM_W-1:0] pair_g[0:2*8-1];
-  reg signed [MCH_ACQ_CSUM_W-1:0] total_h[0:7];
+  // stages 5 and 6: chain sums
+  reg signed [MCH_ACQ_CSUM_W-1:0] pair_s5[0:2*Sums-1];
+  reg signed [MCH_ACQ_CSUM_W-1:0] total_s6[0:Sums-1];
 
-  // stage I: accumulators
-  reg signed [MCH_ACQ_ACC_W-1:0] acc_i[0:7];
+  // stage 7: running sums
+  reg signed [MCH_ACQ_ACC_W-1:0] acc_s7[0:Sums-1];
 
   integer chain;
   integer lag;
@@ -88,107 +109,115 @@ module mch_cdet_corr (
   // sideband
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe <= {Depth{1'b0}};
-      first_pipe <= {Depth{1'b0}};
+      valid_q <= {Depth{1'b0}};
+      first_q <= {Depth{1'b0}};
     end else begin
-      valid_pipe <= {valid_pipe[Depth-2:0], corr_in_valid};
-      first_pipe <= {first_pipe[Depth-2:0], corr_in_valid & corr_in_first};
+      valid_q <= {valid_q[Depth-2:0], corr_in_valid};
+      first_q <= {first_q[Depth-2:0], corr_in_valid & corr_in_first};
     end
   end
 
   always @(posedge clk) begin
-    time_pipe[0] <= corr_in_time;
+    time_q[0] <= corr_in_time;
     for (stage = 1; stage < Depth; stage = stage + 1) begin
-      time_pipe[stage] <= time_pipe[stage-1];
+      time_q[stage] <= time_q[stage-1];
     end
   end
 
-  // stage C: register multiplier inputs
+  // stage 1: multiplier inputs
   always @(posedge clk) begin
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin
-      x_i_c[chain] <= corr_in_data[chain*MCH_SAMPLE_W+:MCH_ADC_W];
-      x_q_c[chain] <= corr_in_data[chain*MCH_SAMPLE_W+MCH_ADC_W+:MCH_ADC_W];
+      x_i_s1[chain] <= corr_in_data[chain*MCH_SAMPLE_W+:MCH_ADC_W];
+      x_q_s1[chain] <= corr_in_data[chain*MCH_SAMPLE_W+MCH_ADC_W+:MCH_ADC_W];
       for (tap = 0; tap < MCH_ACQ_TAPS; tap = tap + 1) begin
-        t_i_c[chain*MCH_ACQ_TAPS+tap] <=
+        tap_i_s1[chain*MCH_ACQ_TAPS+tap] <=
             corr_in_taps[chain*MCH_ACQ_TAP_ENTRY_W+tap*MCH_SAMPLE_W+:MCH_ADC_W];
-        t_q_c[chain*MCH_ACQ_TAPS+tap] <=
+        tap_q_s1[chain*MCH_ACQ_TAPS+tap] <=
             corr_in_taps[chain*MCH_ACQ_TAP_ENTRY_W+tap*MCH_SAMPLE_W+MCH_ADC_W+:MCH_ADC_W];
       end
     end
   end
 
-  // stage D: products
-  // new term of lag k is x * conj(tap k); the leaving term of lag k is
-  // tap (4-k) * conj(tap 4), with tap 1 at N/4 and tap 4 at N
+  // stage 2: products
+  // The new term of lag k is x conj(tap k). The leaving term of lag k is the product of the
+  // taps at lags N - k N/4 and N, which index TapFull - 1 - lag.
   always @(posedge clk) begin
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin
       for (lag = 0; lag < Lags; lag = lag + 1) begin
-        new_ii_d[chain*Lags+lag] <= x_i_c[chain] * t_i_c[chain*MCH_ACQ_TAPS+lag];
-        new_qq_d[chain*Lags+lag] <= x_q_c[chain] * t_q_c[chain*MCH_ACQ_TAPS+lag];
-        new_qi_d[chain*Lags+lag] <= x_q_c[chain] * t_i_c[chain*MCH_ACQ_TAPS+lag];
-        new_iq_d[chain*Lags+lag] <= x_i_c[chain] * t_q_c[chain*MCH_ACQ_TAPS+lag];
-        old_ii_d[chain*Lags+lag] <= t_i_c[chain*MCH_ACQ_TAPS+2-lag] * t_i_c[chain*MCH_ACQ_TAPS+3];
-        old_qq_d[chain*Lags+lag] <= t_q_c[chain*MCH_ACQ_TAPS+2-lag] * t_q_c[chain*MCH_ACQ_TAPS+3];
-        old_qi_d[chain*Lags+lag] <= t_q_c[chain*MCH_ACQ_TAPS+2-lag] * t_i_c[chain*MCH_ACQ_TAPS+3];
-        old_iq_d[chain*Lags+lag] <= t_i_c[chain*MCH_ACQ_TAPS+2-lag] * t_q_c[chain*MCH_ACQ_TAPS+3];
+        new_ii_s2[chain*Lags+lag] <= x_i_s1[chain] * tap_i_s1[chain*MCH_ACQ_TAPS+TapQuarter+lag];
+        new_qq_s2[chain*Lags+lag] <= x_q_s1[chain] * tap_q_s1[chain*MCH_ACQ_TAPS+TapQuarter+lag];
+        new_qi_s2[chain*Lags+lag] <= x_q_s1[chain] * tap_i_s1[chain*MCH_ACQ_TAPS+TapQuarter+lag];
+        new_iq_s2[chain*Lags+lag] <= x_i_s1[chain] * tap_q_s1[chain*MCH_ACQ_TAPS+TapQuarter+lag];
+        old_ii_s2[chain*Lags+lag] <= tap_i_s1[chain*MCH_ACQ_TAPS+TapFull-1-lag] *
+            tap_i_s1[chain*MCH_ACQ_TAPS+TapFull];
+        old_qq_s2[chain*Lags+lag] <= tap_q_s1[chain*MCH_ACQ_TAPS+TapFull-1-lag] *
+            tap_q_s1[chain*MCH_ACQ_TAPS+TapFull];
+        old_qi_s2[chain*Lags+lag] <= tap_q_s1[chain*MCH_ACQ_TAPS+TapFull-1-lag] *
+            tap_i_s1[chain*MCH_ACQ_TAPS+TapFull];
+        old_iq_s2[chain*Lags+lag] <= tap_i_s1[chain*MCH_ACQ_TAPS+TapFull-1-lag] *
+            tap_q_s1[chain*MCH_ACQ_TAPS+TapFull];
       end
-      pow_d[chain*6+0] <= x_i_c[chain] * x_i_c[chain];
-      pow_d[chain*6+1] <= x_q_c[chain] * x_q_c[chain];
-      pow_d[chain*6+2] <= t_i_c[chain*MCH_ACQ_TAPS+1] * t_i_c[chain*MCH_ACQ_TAPS+1];
-      pow_d[chain*6+3] <= t_q_c[chain*MCH_ACQ_TAPS+1] * t_q_c[chain*MCH_ACQ_TAPS+1];
-      pow_d[chain*6+4] <= t_i_c[chain*MCH_ACQ_TAPS+3] * t_i_c[chain*MCH_ACQ_TAPS+3];
-      pow_d[chain*6+5] <= t_q_c[chain*MCH_ACQ_TAPS+3] * t_q_c[chain*MCH_ACQ_TAPS+3];
+      square_s2[chain*Squares+SqNewI] <= x_i_s1[chain] * x_i_s1[chain];
+      square_s2[chain*Squares+SqNewQ] <= x_q_s1[chain] * x_q_s1[chain];
+      square_s2[chain*Squares+SqHalfI] <= tap_i_s1[chain*MCH_ACQ_TAPS+TapHalf] *
+          tap_i_s1[chain*MCH_ACQ_TAPS+TapHalf];
+      square_s2[chain*Squares+SqHalfQ] <= tap_q_s1[chain*MCH_ACQ_TAPS+TapHalf] *
+          tap_q_s1[chain*MCH_ACQ_TAPS+TapHalf];
+      square_s2[chain*Squares+SqFullI] <= tap_i_s1[chain*MCH_ACQ_TAPS+TapFull] *
+          tap_i_s1[chain*MCH_ACQ_TAPS+TapFull];
+      square_s2[chain*Squares+SqFullQ] <= tap_q_s1[chain*MCH_ACQ_TAPS+TapFull] *
+          tap_q_s1[chain*MCH_ACQ_TAPS+TapFull];
     end
   end
 
-  // stage E: complex products and powers
+  // stage 3: complex products and powers
   always @(posedge clk) begin
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin
       for (lag = 0; lag < Lags; lag = lag + 1) begin
-        new_re_e[chain*Lags+lag] <= new_ii_d[chain*Lags+lag] + new_qq_d[chain*Lags+lag];
-        new_im_e[chain*Lags+lag] <= new_qi_d[chain*Lags+lag] - new_iq_d[chain*Lags+lag];
-        old_re_e[chain*Lags+lag] <= old_ii_d[chain*Lags+lag] + old_qq_d[chain*Lags+lag];
-        old_im_e[chain*Lags+lag] <= old_qi_d[chain*Lags+lag] - old_iq_d[chain*Lags+lag];
+        new_re_s3[chain*Lags+lag] <= new_ii_s2[chain*Lags+lag] + new_qq_s2[chain*Lags+lag];
+        new_im_s3[chain*Lags+lag] <= new_qi_s2[chain*Lags+lag] - new_iq_s2[chain*Lags+lag];
+        old_re_s3[chain*Lags+lag] <= old_ii_s2[chain*Lags+lag] + old_qq_s2[chain*Lags+lag];
+        old_im_s3[chain*Lags+lag] <= old_qi_s2[chain*Lags+lag] - old_iq_s2[chain*Lags+lag];
       end
-      pow_new_e[chain]  <= pow_d[chain*6+0] + pow_d[chain*6+1];
-      pow_half_e[chain] <= pow_d[chain*6+2] + pow_d[chain*6+3];
-      pow_full_e[chain] <= pow_d[chain*6+4] + pow_d[chain*6+5];
+      pow_new_s3[chain]  <= square_s2[chain*Squares+SqNewI] + square_s2[chain*Squares+SqNewQ];
+      pow_half_s3[chain] <= square_s2[chain*Squares+SqHalfI] + square_s2[chain*Squares+SqHalfQ];
+      pow_full_s3[chain] <= square_s2[chain*Squares+SqFullI] + square_s2[chain*Squares+SqFullQ];
     end
   end
 
-  // stage F: deltas
+  // stage 4: deltas
   always @(posedge clk) begin
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin
       for (lag = 0; lag < Lags; lag = lag + 1) begin
-        delta_f[chain*8+lag*2]   <= new_re_e[chain*Lags+lag] - old_re_e[chain*Lags+lag];
-        delta_f[chain*8+lag*2+1] <= new_im_e[chain*Lags+lag] - old_im_e[chain*Lags+lag];
+        delta_s4[chain*Sums+2*lag+SumRe] <= new_re_s3[chain*Lags+lag] - old_re_s3[chain*Lags+lag];
+        delta_s4[chain*Sums+2*lag+SumIm] <= new_im_s3[chain*Lags+lag] - old_im_s3[chain*Lags+lag];
       end
-      delta_f[chain*8+6] <= pow_new_e[chain] - pow_full_e[chain];
-      delta_f[chain*8+7] <= pow_new_e[chain] - pow_half_e[chain];
+      delta_s4[chain*Sums+SumFull] <= pow_new_s3[chain] - pow_full_s3[chain];
+      delta_s4[chain*Sums+SumHalf] <= pow_new_s3[chain] - pow_half_s3[chain];
     end
   end
 
-  // stage G and H: sum over chains
+  // stages 5 and 6: sum over chains
   always @(posedge clk) begin
-    for (part = 0; part < 8; part = part + 1) begin
-      pair_g[part]   <= sext_delta(delta_f[0*8+part]) + sext_delta(delta_f[1*8+part]);
-      pair_g[8+part] <= sext_delta(delta_f[2*8+part]) + sext_delta(delta_f[3*8+part]);
-      total_h[part]  <= pair_g[part] + pair_g[8+part];
+    for (part = 0; part < Sums; part = part + 1) begin
+      pair_s5[part] <= sext_delta(delta_s4[0*Sums+part]) + sext_delta(delta_s4[1*Sums+part]);
+      pair_s5[Sums+part] <= sext_delta(delta_s4[2*Sums+part]) + sext_delta(delta_s4[3*Sums+part]);
+      total_s6[part] <= pair_s5[part] + pair_s5[Sums+part];
     end
   end
 
-  // stage I: running sums
+  // stage 7: running sums
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (part = 0; part < 8; part = part + 1) begin
-        acc_i[part] <= {MCH_ACQ_ACC_W{1'b0}};
+      for (part = 0; part < Sums; part = part + 1) begin
+        acc_s7[part] <= {MCH_ACQ_ACC_W{1'b0}};
       end
-    end else if (valid_pipe[5]) begin
-      for (part = 0; part < 8; part = part + 1) begin
-        if (first_pipe[5]) begin
-          acc_i[part] <= sext_sum(total_h[part]);
+    end else if (valid_q[Depth-2]) begin
+      for (part = 0; part < Sums; part = part + 1) begin
+        if (first_q[Depth-2]) begin
+          acc_s7[part] <= sext_sum(total_s6[part]);
         end else begin
-          acc_i[part] <= acc_i[part] + sext_sum(total_h[part]);
+          acc_s7[part] <= acc_s7[part] + sext_sum(total_s6[part]);
         end
       end
     end
@@ -208,18 +237,18 @@ module mch_cdet_corr (
     end
   endfunction
 
-  assign corr_out_valid = valid_pipe[6];
-  assign corr_out_first = first_pipe[6];
-  assign corr_out_time  = time_pipe[6];
+  assign corr_out_valid = valid_q[Depth-1];
+  assign corr_out_first = first_q[Depth-1];
+  assign corr_out_time  = time_q[Depth-1];
 
   genvar out;
   generate
     for (out = 0; out < 2 * Lags; out = out + 1) begin : g_out
-      assign corr_out_lags[out*MCH_ACQ_ACC_W+:MCH_ACQ_ACC_W] = acc_i[out];
+      assign corr_out_lags[out*MCH_ACQ_ACC_W+:MCH_ACQ_ACC_W] = acc_s7[out];
     end
   endgenerate
 
-  assign corr_out_full = acc_i[6];
-  assign corr_out_half = acc_i[7];
+  assign corr_out_full = acc_s7[SumFull];
+  assign corr_out_half = acc_s7[SumHalf];
 
 endmodule

@@ -126,12 +126,12 @@ module mch_dcor (
   reg signed [MCH_ACQ_BO_W-1:0] backoff_q;
 
   // input beat
-  reg beat_valid_a;
-  reg beat_first_a;
-  reg [MCH_TIME_W-1:0] beat_time_a;
-  reg [MCH_MET_W-1:0] beat_metric_a;
-  reg [3*MCH_CPLX_W-1:0] beat_lags_a;
-  reg [3*MCH_CPLX_W-1:0] lags_delay[0:6];
+  reg beat_valid_s1;
+  reg beat_first_s1;
+  reg [MCH_TIME_W-1:0] beat_time_s1;
+  reg [MCH_MET_W-1:0] beat_metric_s1;
+  reg [3*MCH_CPLX_W-1:0] beat_lags_s1;
+  reg [3*MCH_CPLX_W-1:0] lags_delay_q[0:6];
   wire beat_take;
 
   // beat positions, in step with S
@@ -164,24 +164,24 @@ module mch_dcor (
   wire curve_idle;
   wire curve_scan_valid;
   wire [MCH_ACQ_CURVE_AW-1:0] curve_scan_addr;
-  reg [2:0] cv_valid;
-  reg [2:0] cv_old_ok;
-  reg [2:0] cv_window;
-  reg [2:0] cv_last;
-  reg [2:0] cv_end;
-  reg [IdxW-1:0] cv_index[0:2];
-  reg [IdxW-1:0] cv_index_span[0:2];
-  reg [MCH_ACQ_S_W-1:0] cv_s[0:2];
-  reg [2:0] cv_past_only;
+  reg [2:0] cv_valid_q;
+  reg [2:0] cv_old_ok_q;
+  reg [2:0] cv_window_q;
+  reg [2:0] cv_last_q;
+  reg [2:0] cv_end_q;
+  reg [IdxW-1:0] cv_index_q[0:2];
+  reg [IdxW-1:0] cv_index_span_q[0:2];
+  reg [MCH_ACQ_S_W-1:0] cv_s_q[0:2];
+  reg [2:0] cv_past_only_q;
 
   wire lag_req;
   wire [MCH_ACQ_LAG_ENTRY_W-1:0] lag_old;
   wire [MCH_ACQ_LAG_ENTRY_W-1:0] lag_new;
   wire [2*MCH_ACQ_LAG_ENTRY_W-1:0] lag_scan_data;
-  reg lag_scan_valid;
-  reg [MCH_ACQ_LAG_AW-1:0] lag_scan_addr;
-  reg [2:0] lv_old_ok;
-  reg [3*MCH_CPLX_W-1:0] lv_lags[0:2];
+  reg lag_scan_valid_q;
+  reg [MCH_ACQ_LAG_AW-1:0] lag_scan_addr_q;
+  reg [2:0] lv_old_ok_q;
+  reg [3*MCH_CPLX_W-1:0] lv_lags_q[0:2];
 
   // edges
   wire prep_ready;
@@ -249,7 +249,7 @@ module mch_dcor (
           end
         end
         StWait: begin
-          if (beat_valid_a && beat_first_a) begin
+          if (beat_valid_s1 && beat_first_s1) begin
             state_q <= StStream;
           end
         end
@@ -412,23 +412,23 @@ module mch_dcor (
   end
 
   // input beats
-  assign beat_take = beat_valid_a && ((state_q == StStream) ||
-                                      ((state_q == StWait) && beat_first_a));
+  assign beat_take = beat_valid_s1 && ((state_q == StStream) ||
+                                      ((state_q == StWait) && beat_first_s1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_a <= 1'b0;
-      beat_first_a <= 1'b0;
+      beat_valid_s1 <= 1'b0;
+      beat_first_s1 <= 1'b0;
     end else begin
-      beat_valid_a <= dcor_met_valid;
-      beat_first_a <= dcor_met_first;
+      beat_valid_s1 <= dcor_met_valid;
+      beat_first_s1 <= dcor_met_first;
     end
   end
 
   always @(posedge clk) begin
-    beat_time_a   <= dcor_met_time;
-    beat_metric_a <= dcor_met_metric;
-    beat_lags_a   <= dcor_met_lags;
+    beat_time_s1   <= dcor_met_time;
+    beat_metric_s1 <= dcor_met_metric;
+    beat_lags_s1   <= dcor_met_lags;
   end
 
   mch_dcor_scorr u_scorr (
@@ -437,8 +437,8 @@ module mch_dcor (
       .sc_restart(state_q == StArm),
       .sc_cp_half(cp_half),
       .sc_in_valid(beat_take),
-      .sc_in_first(beat_first_a && (state_q == StWait)),
-      .sc_in_metric(beat_metric_a),
+      .sc_in_first(beat_first_s1 && (state_q == StWait)),
+      .sc_in_metric(beat_metric_s1),
       .sc_out_valid(sc_valid),
       .sc_out_value(sc_value)
   );
@@ -456,7 +456,7 @@ module mch_dcor (
       .rst_n(rst_n),
       .pos_flush(state_q == StArm),
       .pos_in_valid(beat_take),
-      .pos_in_time(beat_time_a),
+      .pos_in_time(beat_time_s1),
       .pos_base(base_q),
       .pos_end_rel(end_rel_q),
       .pos_pass_base(pass_base_flat),
@@ -481,9 +481,9 @@ module mch_dcor (
   );
 
   always @(posedge clk) begin
-    lags_delay[0] <= beat_lags_a;
+    lags_delay_q[0] <= beat_lags_s1;
     for (stage = 1; stage < 7; stage = stage + 1) begin
-      lags_delay[stage] <= lags_delay[stage-1];
+      lags_delay_q[stage] <= lags_delay_q[stage-1];
     end
   end
 
@@ -514,34 +514,34 @@ module mch_dcor (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cv_valid <= 3'b000;
-      cv_past_only <= 3'b000;
+      cv_valid_q <= 3'b000;
+      cv_past_only_q <= 3'b000;
     end else if (state_q == StArm) begin
-      cv_valid <= 3'b000;
-      cv_past_only <= 3'b000;
+      cv_valid_q <= 3'b000;
+      cv_past_only_q <= 3'b000;
     end else begin
-      cv_valid <= {cv_valid[1:0], curve_req};
-      cv_past_only <= {cv_past_only[1:0], pos_valid && pos_past && (state_q == StStream)};
+      cv_valid_q <= {cv_valid_q[1:0], curve_req};
+      cv_past_only_q <= {cv_past_only_q[1:0], pos_valid && pos_past && (state_q == StStream)};
     end
   end
 
   always @(posedge clk) begin
-    cv_old_ok <= {cv_old_ok[1:0], pos_old_ok};
-    cv_window <= {cv_window[1:0], pos_window};
-    cv_last <= {cv_last[1:0], pos_last};
-    cv_end <= {cv_end[1:0], pos_end};
-    cv_index[0] <= pos_index;
-    cv_index_span[0] <= pos_index_span;
-    cv_s[0] <= sc_value;
+    cv_old_ok_q <= {cv_old_ok_q[1:0], pos_old_ok};
+    cv_window_q <= {cv_window_q[1:0], pos_window};
+    cv_last_q <= {cv_last_q[1:0], pos_last};
+    cv_end_q <= {cv_end_q[1:0], pos_end};
+    cv_index_q[0] <= pos_index;
+    cv_index_span_q[0] <= pos_index_span;
+    cv_s_q[0] <= sc_value;
     for (stage = 1; stage < 3; stage = stage + 1) begin
-      cv_index[stage] <= cv_index[stage-1];
-      cv_index_span[stage] <= cv_index_span[stage-1];
-      cv_s[stage] <= cv_s[stage-1];
+      cv_index_q[stage] <= cv_index_q[stage-1];
+      cv_index_span_q[stage] <= cv_index_span_q[stage-1];
+      cv_s_q[stage] <= cv_s_q[stage-1];
     end
   end
 
-  assign curve_new = (cv_old_ok[2] ? curve_old : {MCH_ACQ_T_W{1'b0}}) +
-                     {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s[2]};
+  assign curve_new = (cv_old_ok_q[2] ? curve_old : {MCH_ACQ_T_W{1'b0}}) +
+                     {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s_q[2]};
 
   // lag accumulation over the window proper
   assign lag_req = curve_req && pos_window;
@@ -561,8 +561,8 @@ module mch_dcor (
       .pr_req_start(pos_lag_start),
       .pr_out_old(lag_old),
       .pr_new(lag_new),
-      .pr_scan_valid(lag_scan_valid),
-      .pr_scan_addr(lag_scan_addr),
+      .pr_scan_valid(lag_scan_valid_q),
+      .pr_scan_addr(lag_scan_addr_q),
       .pr_scan_data(lag_scan_data),
       // The lag RAM runs in step with the curve RAM, whose valid and idle flags serve both.
       /* verilator lint_off PINCONNECTEMPTY */
@@ -572,20 +572,20 @@ module mch_dcor (
   );
 
   always @(posedge clk) begin
-    lv_old_ok  <= {lv_old_ok[1:0], pos_old_ok};
-    lv_lags[0] <= lags_delay[6];
-    lv_lags[1] <= lv_lags[0];
-    lv_lags[2] <= lv_lags[1];
+    lv_old_ok_q  <= {lv_old_ok_q[1:0], pos_old_ok};
+    lv_lags_q[0] <= lags_delay_q[6];
+    lv_lags_q[1] <= lv_lags_q[0];
+    lv_lags_q[2] <= lv_lags_q[1];
   end
 
   genvar gp;
   generate
     for (gp = 0; gp < Parts; gp = gp + 1) begin : g_lag_new
       assign lag_new[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] =
-          (lv_old_ok[2] ? lag_old[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] :
+          (lv_old_ok_q[2] ? lag_old[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] :
            {MCH_ACQ_LAGSUM_W{1'b0}}) +
-          {{(MCH_ACQ_LAGSUM_W - MCH_ACQ_LAG_PART_W) {lv_lags[2][gp*MCH_ACQ_LAG_PART_W+MCH_ACQ_LAG_PART_W-1]}},
-           lv_lags[2][gp*MCH_ACQ_LAG_PART_W+:MCH_ACQ_LAG_PART_W]};
+          {{(MCH_ACQ_LAGSUM_W - MCH_ACQ_LAG_PART_W) {lv_lags_q[2][gp*MCH_ACQ_LAG_PART_W+MCH_ACQ_LAG_PART_W-1]}},
+           lv_lags_q[2][gp*MCH_ACQ_LAG_PART_W+:MCH_ACQ_LAG_PART_W]};
     end
   endgenerate
 
@@ -596,13 +596,13 @@ module mch_dcor (
       .edge_stream(state_q == StStream),
       .edge_prep(state_q == StPrep),
       .edge_scan(state_q == StScan),
-      .edge_in_curve(curve_out_valid && cv_valid[2]),
-      .edge_in_past(cv_past_only[2]),
-      .edge_in_window(cv_window[2]),
-      .edge_in_last(cv_last[2]),
-      .edge_in_end(cv_end[2]),
-      .edge_in_index(cv_index[2]),
-      .edge_in_index_span(cv_index_span[2]),
+      .edge_in_curve(curve_out_valid && cv_valid_q[2]),
+      .edge_in_past(cv_past_only_q[2]),
+      .edge_in_window(cv_window_q[2]),
+      .edge_in_last(cv_last_q[2]),
+      .edge_in_end(cv_end_q[2]),
+      .edge_in_index(cv_index_q[2]),
+      .edge_in_index_span(cv_index_span_q[2]),
       .edge_in_value(curve_new),
       .edge_x(edge_x_q),
       .edge_y(edge_y_q),
@@ -664,18 +664,18 @@ module mch_dcor (
   // lag read at the clamped position
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lag_scan_valid <= 1'b0;
-      lag_scan_addr <= {MCH_ACQ_LAG_AW{1'b0}};
+      lag_scan_valid_q <= 1'b0;
+      lag_scan_addr_q <= {MCH_ACQ_LAG_AW{1'b0}};
       lag_wait_q <= 3'd0;
       lag_ok_q <= 1'b0;
     end else begin
-      lag_scan_valid <= 1'b0;
+      lag_scan_valid_q <= 1'b0;
       lag_ok_q <= 1'b0;
       if (state_q == StLag) begin
         lag_wait_q <= lag_wait_q + 1'b1;
         if (lag_wait_q == 3'd0) begin
-          lag_scan_valid <= 1'b1;
-          lag_scan_addr  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
+          lag_scan_valid_q <= 1'b1;
+          lag_scan_addr_q  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
         end
         if (lag_wait_q == 3'd3) begin
           lag_ok_q <= 1'b1;

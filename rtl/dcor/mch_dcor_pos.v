@@ -67,42 +67,42 @@ module mch_dcor_pos (
   output wire [IdxW-1:0] pos_first_index;
 
   reg [6:0] valid_pipe;
-  reg [32:0] low_p1;
-  reg [MCH_TIME_W-33:0] time_high_p1;
-  reg neg_p2;
-  reg far_p2;
-  reg [RelW-1:0] rel_p2;
-  reg past_p3;
-  reg outside_p3;
-  reg [RelW:0] offset_p3[0:Passes-1];
-  reg past_p4;
-  reg inrange_p4;
-  reg [PassW-1:0] pass_p4;
-  reg [IdxW-1:0] index_p4;
-  reg past_p5;
-  reg inrange_p5;
-  reg window_p5;
-  reg last_p5;
-  reg end_p5;
-  reg old_ok_p5;
-  reg curve_start_p5;
-  reg lag_start_p5;
-  reg [IdxW-1:0] index_p5;
-  reg [IdxW-1:0] index_span_p5;
-  reg [IdxW-1:0] lag_index_p5;
-  reg [1:0] past_d;
-  reg [1:0] inrange_d;
-  reg [1:0] window_d;
-  reg [1:0] last_d;
-  reg [1:0] end_d;
-  reg [1:0] old_ok_d;
-  reg [1:0] curve_start_d;
-  reg [1:0] lag_start_d;
-  reg [IdxW-1:0] index_d[0:1];
-  reg [IdxW-1:0] index_span_d[0:1];
+  reg [32:0] low_s1;
+  reg [MCH_TIME_W-33:0] time_high_s1;
+  reg neg_s2;
+  reg far_s2;
+  reg [RelW-1:0] rel_s2;
+  reg past_s3;
+  reg outside_s3;
+  reg [RelW:0] offset_s3[0:Passes-1];
+  reg past_s4;
+  reg inrange_s4;
+  reg [PassW-1:0] pass_s4;
+  reg [IdxW-1:0] index_s4;
+  reg past_s5;
+  reg inrange_s5;
+  reg window_s5;
+  reg last_s5;
+  reg end_s5;
+  reg old_ok_s5;
+  reg curve_start_s5;
+  reg lag_start_s5;
+  reg [IdxW-1:0] index_s5;
+  reg [IdxW-1:0] index_span_s5;
+  reg [IdxW-1:0] lag_index_s5;
+  reg [1:0] past_delay_q;
+  reg [1:0] inrange_delay_q;
+  reg [1:0] window_delay_q;
+  reg [1:0] last_delay_q;
+  reg [1:0] end_delay_q;
+  reg [1:0] old_ok_delay_q;
+  reg [1:0] curve_start_delay_q;
+  reg [1:0] lag_start_delay_q;
+  reg [IdxW-1:0] index_delay_q[0:1];
+  reg [IdxW-1:0] index_span_delay_q[0:1];
   // A window index is below 2^11.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [IdxW-1:0] lag_index_d[0:1];
+  reg [IdxW-1:0] lag_index_delay_q[0:1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg have_first_q;
@@ -112,9 +112,9 @@ module mch_dcor_pos (
   reg have_window_q;
   reg [PassW-1:0] last_window_pass_q;
 
-  wire [Passes-1:0] hit_p3;
-  wire [PassW-1:0] first_hit_p3;
-  wire [31:0] rel_high_p1;
+  wire [Passes-1:0] hit_s3;
+  wire [PassW-1:0] first_hit_s3;
+  wire [31:0] rel_high_s1;
 
   integer pass;
 
@@ -129,22 +129,22 @@ module mch_dcor_pos (
   end
 
   // P1, P2: rel = time - B in two halves
-  assign rel_high_p1 = time_high_p1 - pos_base[MCH_TIME_W-1:32] - {31'd0, low_p1[32]};
+  assign rel_high_s1 = time_high_s1 - pos_base[MCH_TIME_W-1:32] - {31'd0, low_s1[32]};
 
   always @(posedge clk) begin
-    low_p1 <= {1'b0, pos_in_time[31:0]} - {1'b0, pos_base[31:0]};
-    time_high_p1 <= pos_in_time[MCH_TIME_W-1:32];
-    neg_p2 <= rel_high_p1[31];
-    far_p2 <= (|rel_high_p1) || (|low_p1[31:RelW]);
-    rel_p2 <= low_p1[RelW-1:0];
+    low_s1 <= {1'b0, pos_in_time[31:0]} - {1'b0, pos_base[31:0]};
+    time_high_s1 <= pos_in_time[MCH_TIME_W-1:32];
+    neg_s2 <= rel_high_s1[31];
+    far_s2 <= (|rel_high_s1) || (|low_s1[31:RelW]);
+    rel_s2 <= low_s1[RelW-1:0];
   end
 
   // P3: offset from every pass base
   always @(posedge clk) begin
-    past_p3 <= !neg_p2 && (far_p2 || (rel_p2 >= pos_end_rel));
-    outside_p3 <= neg_p2 || far_p2;
+    past_s3 <= !neg_s2 && (far_s2 || (rel_s2 >= pos_end_rel));
+    outside_s3 <= neg_s2 || far_s2;
     for (pass = 0; pass < Passes; pass = pass + 1) begin
-      offset_p3[pass] <= {1'b0, rel_p2} - {2'b00, pos_pass_base[pass*DposW+:DposW]};
+      offset_s3[pass] <= {1'b0, rel_s2} - {2'b00, pos_pass_base[pass*DposW+:DposW]};
     end
   end
 
@@ -152,29 +152,29 @@ module mch_dcor_pos (
   genvar gp;
   generate
     for (gp = 0; gp < Passes; gp = gp + 1) begin : g_hit
-      assign hit_p3[gp] = !outside_p3 && (gp < pos_pairs) && !offset_p3[gp][RelW] &&
-                          (offset_p3[gp][RelW-1:0] < {{(RelW - IdxW) {1'b0}}, pos_range});
+      assign hit_s3[gp] = !outside_s3 && (gp < pos_pairs) && !offset_s3[gp][RelW] &&
+                          (offset_s3[gp][RelW-1:0] < {{(RelW - IdxW) {1'b0}}, pos_range});
     end
   endgenerate
 
-  assign first_hit_p3 = first_hit(hit_p3);
+  assign first_hit_s3 = first_hit(hit_s3);
 
   reg [IdxW-1:0] hit_offset;
   always @(*) begin
-    case (first_hit_p3)
-      3'd1: hit_offset = offset_p3[1][IdxW-1:0];
-      3'd2: hit_offset = offset_p3[2][IdxW-1:0];
-      3'd3: hit_offset = offset_p3[3][IdxW-1:0];
-      3'd4: hit_offset = offset_p3[4][IdxW-1:0];
-      default: hit_offset = offset_p3[0][IdxW-1:0];
+    case (first_hit_s3)
+      3'd1: hit_offset = offset_s3[1][IdxW-1:0];
+      3'd2: hit_offset = offset_s3[2][IdxW-1:0];
+      3'd3: hit_offset = offset_s3[3][IdxW-1:0];
+      3'd4: hit_offset = offset_s3[4][IdxW-1:0];
+      default: hit_offset = offset_s3[0][IdxW-1:0];
     endcase
   end
 
   always @(posedge clk) begin
-    past_p4 <= past_p3;
-    inrange_p4 <= |hit_p3;
-    pass_p4 <= first_hit_p3;
-    index_p4 <= hit_offset;
+    past_s4 <= past_s3;
+    inrange_s4 <= |hit_s3;
+    pass_s4 <= first_hit_s3;
+    index_s4 <= hit_offset;
   end
 
   function [PassW-1:0] first_hit;
@@ -202,16 +202,16 @@ module mch_dcor_pos (
     end else if (pos_flush) begin
       have_first_q  <= 1'b0;
       have_window_q <= 1'b0;
-    end else if (valid_pipe[3] && inrange_p4) begin
+    end else if (valid_pipe[3] && inrange_s4) begin
       if (!have_first_q) begin
         have_first_q  <= 1'b1;
-        first_pass_q  <= pass_p4;
-        first_index_q <= index_p4;
+        first_pass_q  <= pass_s4;
+        first_index_q <= index_s4;
       end
-      last_pass_q <= pass_p4;
-      if (in_window(index_p4)) begin
+      last_pass_q <= pass_s4;
+      if (in_window(index_s4)) begin
         have_window_q <= 1'b1;
-        last_window_pass_q <= pass_p4;
+        last_window_pass_q <= pass_s4;
       end
     end
   end
@@ -225,50 +225,50 @@ module mch_dcor_pos (
 
   // P5: masks and run starts
   always @(posedge clk) begin
-    past_p5 <= past_p4;
-    inrange_p5 <= inrange_p4;
-    window_p5 <= inrange_p4 && in_window(index_p4);
-    last_p5 <= pass_p4 == pos_pairs - 1'b1;
-    end_p5 <= (pass_p4 == pos_pairs - 1'b1) && (index_p4 == pos_range - 1'b1);
-    old_ok_p5 <= have_first_q && (pass_p4 > first_pass_q) &&
-                 ((index_p4 >= first_index_q) || (pass_p4 >= first_pass_q + 3'd2));
-    curve_start_p5 <= !have_first_q || (pass_p4 != last_pass_q);
-    lag_start_p5 <= !have_window_q || (pass_p4 != last_window_pass_q);
-    index_p5 <= index_p4;
-    index_span_p5 <= index_p4 + {2'b00, pos_span};
-    lag_index_p5 <= index_p4 - {2'b00, pos_span};
+    past_s5 <= past_s4;
+    inrange_s5 <= inrange_s4;
+    window_s5 <= inrange_s4 && in_window(index_s4);
+    last_s5 <= pass_s4 == pos_pairs - 1'b1;
+    end_s5 <= (pass_s4 == pos_pairs - 1'b1) && (index_s4 == pos_range - 1'b1);
+    old_ok_s5 <= have_first_q && (pass_s4 > first_pass_q) &&
+                 ((index_s4 >= first_index_q) || (pass_s4 >= first_pass_q + 3'd2));
+    curve_start_s5 <= !have_first_q || (pass_s4 != last_pass_q);
+    lag_start_s5 <= !have_window_q || (pass_s4 != last_window_pass_q);
+    index_s5 <= index_s4;
+    index_span_s5 <= index_s4 + {2'b00, pos_span};
+    lag_index_s5 <= index_s4 - {2'b00, pos_span};
   end
 
   // P6, P7: in step with S
   always @(posedge clk) begin
-    past_d <= {past_d[0], past_p5};
-    inrange_d <= {inrange_d[0], inrange_p5};
-    window_d <= {window_d[0], window_p5};
-    last_d <= {last_d[0], last_p5};
-    end_d <= {end_d[0], end_p5};
-    old_ok_d <= {old_ok_d[0], old_ok_p5};
-    curve_start_d <= {curve_start_d[0], curve_start_p5};
-    lag_start_d <= {lag_start_d[0], lag_start_p5};
-    index_d[0] <= index_p5;
-    index_d[1] <= index_d[0];
-    index_span_d[0] <= index_span_p5;
-    index_span_d[1] <= index_span_d[0];
-    lag_index_d[0] <= lag_index_p5;
-    lag_index_d[1] <= lag_index_d[0];
+    past_delay_q <= {past_delay_q[0], past_s5};
+    inrange_delay_q <= {inrange_delay_q[0], inrange_s5};
+    window_delay_q <= {window_delay_q[0], window_s5};
+    last_delay_q <= {last_delay_q[0], last_s5};
+    end_delay_q <= {end_delay_q[0], end_s5};
+    old_ok_delay_q <= {old_ok_delay_q[0], old_ok_s5};
+    curve_start_delay_q <= {curve_start_delay_q[0], curve_start_s5};
+    lag_start_delay_q <= {lag_start_delay_q[0], lag_start_s5};
+    index_delay_q[0] <= index_s5;
+    index_delay_q[1] <= index_delay_q[0];
+    index_span_delay_q[0] <= index_span_s5;
+    index_span_delay_q[1] <= index_span_delay_q[0];
+    lag_index_delay_q[0] <= lag_index_s5;
+    lag_index_delay_q[1] <= lag_index_delay_q[0];
   end
 
   assign pos_out_valid = valid_pipe[6];
-  assign pos_out_past = past_d[1];
-  assign pos_out_inrange = inrange_d[1];
-  assign pos_out_window = window_d[1];
-  assign pos_out_last = last_d[1];
-  assign pos_out_end = end_d[1];
-  assign pos_out_old_ok = old_ok_d[1];
-  assign pos_out_curve_start = curve_start_d[1];
-  assign pos_out_lag_start = lag_start_d[1];
-  assign pos_out_index = index_d[1];
-  assign pos_out_index_span = index_span_d[1];
-  assign pos_out_lag_index = lag_index_d[1][MCH_ACQ_LAG_AW:0];
+  assign pos_out_past = past_delay_q[1];
+  assign pos_out_inrange = inrange_delay_q[1];
+  assign pos_out_window = window_delay_q[1];
+  assign pos_out_last = last_delay_q[1];
+  assign pos_out_end = end_delay_q[1];
+  assign pos_out_old_ok = old_ok_delay_q[1];
+  assign pos_out_curve_start = curve_start_delay_q[1];
+  assign pos_out_lag_start = lag_start_delay_q[1];
+  assign pos_out_index = index_delay_q[1];
+  assign pos_out_index_span = index_span_delay_q[1];
+  assign pos_out_lag_index = lag_index_delay_q[1][MCH_ACQ_LAG_AW:0];
   assign pos_first_pass = first_pass_q;
   assign pos_first_index = first_index_q;
 

@@ -39,21 +39,21 @@ module mch_dcor_scorr (
   wire tap_valid;
   wire [MCH_ACQ_SC_ENTRY_W-1:0] tap_old;
   wire [MCH_ACQ_SC_ENTRY_W-1:0] tap_new;
-  wire [MCH_MET_W-1:0] metric_b;
+  wire [MCH_MET_W-1:0] metric_s2;
   wire [MCH_CP_W:0] count_b;
 
   reg [3:0] valid_pipe;
   reg [2:0] first_pipe;
-  reg [MCH_MET_W-1:0] metric_c;
-  reg [MCH_MET_W-1:0] half_c;
-  reg [MCH_MET_W-1:0] full_c;
+  reg [MCH_MET_W-1:0] metric_s3;
+  reg [MCH_MET_W-1:0] half_s3;
+  reg [MCH_MET_W-1:0] full_s3;
   // Only bits [35:16] of each product enter the sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [ProdW-1:0] new_d;
-  reg [ProdW-1:0] old_d;
+  reg [ProdW-1:0] new_s4;
+  reg [ProdW-1:0] old_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [DiffW-1:0] diff_e;
-  reg signed [MCH_ACQ_S_W-1:0] sum_f;
+  reg signed [DiffW-1:0] diff_s5;
+  reg signed [MCH_ACQ_S_W-1:0] sum_s6;
 
   integer stage;
 
@@ -121,9 +121,9 @@ module mch_dcor_scorr (
     end
   end
 
-  assign metric_b = metric_align[AlignDepth-1];
-  assign count_b  = count_align[AlignDepth-1];
-  assign tap_new  = {tap_old[MCH_MET_W-1:0], metric_b};
+  assign metric_s2 = metric_align[AlignDepth-1];
+  assign count_b   = count_align[AlignDepth-1];
+  assign tap_new   = {tap_old[MCH_MET_W-1:0], metric_s2};
 
   // products with gated taps
   always @(posedge clk or negedge rst_n) begin
@@ -140,32 +140,32 @@ module mch_dcor_scorr (
   end
 
   always @(posedge clk) begin
-    metric_c <= metric_b;
-    half_c <= (count_b >= {1'b0, sc_cp_half}) ? tap_old[MCH_MET_W-1:0] : {MCH_MET_W{1'b0}};
-    full_c <= (count_b >= {sc_cp_half, 1'b0}) ? tap_old[MCH_ACQ_SC_ENTRY_W-1:MCH_MET_W] :
+    metric_s3 <= metric_s2;
+    half_s3 <= (count_b >= {1'b0, sc_cp_half}) ? tap_old[MCH_MET_W-1:0] : {MCH_MET_W{1'b0}};
+    full_s3 <= (count_b >= {sc_cp_half, 1'b0}) ? tap_old[MCH_ACQ_SC_ENTRY_W-1:MCH_MET_W] :
               {MCH_MET_W{1'b0}};
-    new_d <= metric_c * half_c;
-    old_d <= half_c * full_c;
-    diff_e <= $signed(
-        {1'b0, new_d[ProdW-1:MCH_ACQ_MET_FRAC]}
+    new_s4 <= metric_s3 * half_s3;
+    old_s4 <= half_s3 * full_s3;
+    diff_s5 <= $signed(
+        {1'b0, new_s4[ProdW-1:MCH_ACQ_MET_FRAC]}
     ) - $signed(
-        {1'b0, old_d[ProdW-1:MCH_ACQ_MET_FRAC]}
+        {1'b0, old_s4[ProdW-1:MCH_ACQ_MET_FRAC]}
     );
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_f <= {MCH_ACQ_S_W{1'b0}};
+      sum_s6 <= {MCH_ACQ_S_W{1'b0}};
     end else if (valid_pipe[2]) begin
       if (first_pipe[2]) begin
-        sum_f <= {{(MCH_ACQ_S_W - DiffW) {diff_e[DiffW-1]}}, diff_e};
+        sum_s6 <= {{(MCH_ACQ_S_W - DiffW) {diff_s5[DiffW-1]}}, diff_s5};
       end else begin
-        sum_f <= sum_f + {{(MCH_ACQ_S_W - DiffW) {diff_e[DiffW-1]}}, diff_e};
+        sum_s6 <= sum_s6 + {{(MCH_ACQ_S_W - DiffW) {diff_s5[DiffW-1]}}, diff_s5};
       end
     end
   end
 
   assign sc_out_valid = valid_pipe[3];
-  assign sc_out_value = sum_f;
+  assign sc_out_value = sum_s6;
 
 endmodule

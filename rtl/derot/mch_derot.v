@@ -65,35 +65,35 @@ module mch_derot (
   reg [S-1:0] last_q;
   reg [MCH_TAG_W-1:0] tag_q[0:S-1];
   reg [DataW-1:0] data_q[0:10];
-  reg [MCH_REL_W-1:0] rel0_q;
-  reg [MCH_REL_W-1:0] rel1_q;
+  reg [MCH_REL_W-1:0] rel_s1;
+  reg [MCH_REL_W-1:0] rel_s2;
   reg [OccW-1:0] occ_q;
 
   wire accept = derot_in_valid & derot_in_ready;
   wire pop = derot_out_valid & derot_out_ready;
 
   // burst state
-  reg [P-1:0] freq0_q;
-  reg [P-1:0] freq1_q;
+  reg [P-1:0] freq_s1;
+  reg [P-1:0] freq_s2;
   reg [P-1:0] fc_q;
   reg [MCH_EPOCH_W-1:0] epoch_q;
 
   wire [MCH_KIND_W-1:0] kind1 = tag_q[1][MCH_TAG_KIND_LSB+:MCH_KIND_W];
   wire new_burst = valid_q[1] & first_q[1] & (kind1 == MCH_KIND_SHORT);
-  wire apply = valid_q[1] & first_q[1] & ~new_burst & (freq1_q != {P{1'b0}});
-  wire [P-1:0] fc_beat = new_burst ? {P{1'b0}} : (apply ? fc_q + freq1_q : fc_q);
+  wire apply = valid_q[1] & first_q[1] & ~new_burst & (freq_s2 != {P{1'b0}});
+  wire [P-1:0] fc_beat = new_burst ? {P{1'b0}} : (apply ? fc_q + freq_s2 : fc_q);
   wire [MCH_EPOCH_W-1:0] epoch_beat = new_burst ? {MCH_EPOCH_W{1'b0}}
                                     : (apply ? epoch_q + 1'b1 : epoch_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq0_q <= {P{1'b0}};
-      freq1_q <= {P{1'b0}};
+      freq_s1 <= {P{1'b0}};
+      freq_s2 <= {P{1'b0}};
       fc_q <= {P{1'b0}};
       epoch_q <= {MCH_EPOCH_W{1'b0}};
     end else begin
-      freq0_q <= derot_in_freq;
-      freq1_q <= freq0_q;
+      freq_s1 <= derot_in_freq;
+      freq_s2 <= freq_s1;
       if (new_burst || apply) begin
         fc_q <= fc_beat;
         epoch_q <= epoch_beat;
@@ -101,7 +101,7 @@ module mch_derot (
     end
   end
 
-  // context fields of the beat in stage 1
+  // context fields of the beat in stage 2
   wire [P-1:0] rec_fd = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:P];
   wire [MCH_RAMP_W-1:0] rec_ramp = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:MCH_RAMP_W];
   wire [MCH_NLOG2_W-1:0] rec_nlog2 = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
@@ -111,44 +111,44 @@ module mch_derot (
   wire [P-1:0] frac_incr = frac_ext << frac_shift;
 
   // |rel| as a signed 26-bit number, saturated to 25 bits
-  wire [MCH_DEROT_REL_S_W-1:0] rel_s = rel1_q[MCH_DEROT_REL_S_W-1:0];
+  wire [MCH_DEROT_REL_S_W-1:0] rel_s = rel_s2[MCH_DEROT_REL_S_W-1:0];
   wire [MCH_DEROT_REL_S_W-1:0] rel_neg = {MCH_DEROT_REL_S_W{1'b0}} - rel_s;
   wire [MCH_DEROT_REL_S_W-1:0] rel_abs = rel_s[MCH_DEROT_REL_S_W-1] ? rel_neg : rel_s;
   wire [MCH_DEROT_MAG_W-1:0] mag = rel_abs[MCH_DEROT_REL_S_W-1] ? {MCH_DEROT_MAG_W{1'b1}}
                                  : rel_abs[MCH_DEROT_MAG_W-1:0];
 
-  // stage 2 registers, inputs of the NCO
-  reg [P-1:0] fd2_q;
-  reg [P-1:0] frac2_q;
-  reg [P-1:0] fc2_q;
-  reg [MCH_REL_W-1:0] rel2_q;
-  reg [MCH_DEROT_MAG_W-1:0] mag2_q;
-  reg [MCH_RAMP_W-1:0] ramp2_q;
-  reg clear2_q;
-  reg apply2_q;
-  reg [P-1:0] pend2_q;
+  // stage 3 registers, inputs of the NCO
+  reg [P-1:0] fd_s3;
+  reg [P-1:0] frac_s3;
+  reg [P-1:0] fc_s3;
+  reg [MCH_REL_W-1:0] rel_s3;
+  reg [MCH_DEROT_MAG_W-1:0] mag_s3;
+  reg [MCH_RAMP_W-1:0] ramp_s3;
+  reg clear_s3;
+  reg apply_s3;
+  reg [P-1:0] pend_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fd2_q <= {P{1'b0}};
-      frac2_q <= {P{1'b0}};
-      fc2_q <= {P{1'b0}};
-      rel2_q <= {MCH_REL_W{1'b0}};
-      mag2_q <= {MCH_DEROT_MAG_W{1'b0}};
-      ramp2_q <= {MCH_RAMP_W{1'b0}};
-      clear2_q <= 1'b0;
-      apply2_q <= 1'b0;
-      pend2_q <= {P{1'b0}};
+      fd_s3 <= {P{1'b0}};
+      frac_s3 <= {P{1'b0}};
+      fc_s3 <= {P{1'b0}};
+      rel_s3 <= {MCH_REL_W{1'b0}};
+      mag_s3 <= {MCH_DEROT_MAG_W{1'b0}};
+      ramp_s3 <= {MCH_RAMP_W{1'b0}};
+      clear_s3 <= 1'b0;
+      apply_s3 <= 1'b0;
+      pend_s3 <= {P{1'b0}};
     end else begin
-      fd2_q <= rec_fd;
-      frac2_q <= frac_incr;
-      fc2_q <= fc_beat;
-      rel2_q <= rel1_q;
-      mag2_q <= mag;
-      ramp2_q <= rec_ramp;
-      clear2_q <= new_burst;
-      apply2_q <= apply;
-      pend2_q <= freq1_q;
+      fd_s3 <= rec_fd;
+      frac_s3 <= frac_incr;
+      fc_s3 <= fc_beat;
+      rel_s3 <= rel_s2;
+      mag_s3 <= mag;
+      ramp_s3 <= rec_ramp;
+      clear_s3 <= new_burst;
+      apply_s3 <= apply;
+      pend_s3 <= freq_s2;
     end
   end
 
@@ -157,15 +157,15 @@ module mch_derot (
   mch_derot_nco u_nco (
       .clk(clk),
       .rst_n(rst_n),
-      .nco_fd(fd2_q),
-      .nco_frac(frac2_q),
-      .nco_fc(fc2_q),
-      .nco_rel(rel2_q),
-      .nco_mag(mag2_q),
-      .nco_ramp(ramp2_q),
-      .nco_clear(clear2_q),
-      .nco_apply(apply2_q),
-      .nco_pend(pend2_q),
+      .nco_fd(fd_s3),
+      .nco_frac(frac_s3),
+      .nco_fc(fc_s3),
+      .nco_rel(rel_s3),
+      .nco_mag(mag_s3),
+      .nco_ramp(ramp_s3),
+      .nco_clear(clear_s3),
+      .nco_apply(apply_s3),
+      .nco_pend(pend_s3),
       .nco_idx(nco_idx)
   );
 
@@ -183,8 +183,8 @@ module mch_derot (
       for (s = 0; s <= 10; s = s + 1) begin
         data_q[s] <= {DataW{1'b0}};
       end
-      rel0_q <= {MCH_REL_W{1'b0}};
-      rel1_q <= {MCH_REL_W{1'b0}};
+      rel_s1 <= {MCH_REL_W{1'b0}};
+      rel_s2 <= {MCH_REL_W{1'b0}};
     end else begin
       valid_q  <= {valid_q[S-2:0], accept};
       first_q  <= {first_q[S-2:0], derot_in_first};
@@ -198,15 +198,15 @@ module mch_derot (
       for (s = 1; s <= 10; s = s + 1) begin
         data_q[s] <= data_q[s-1];
       end
-      rel0_q <= derot_in_rel;
-      rel1_q <= rel0_q;
+      rel_s1 <= derot_in_rel;
+      rel_s2 <= rel_s1;
     end
   end
 
-  // stage 9: table reads
-  reg [1:0] quad9_q;
-  reg [TW-1:0] tk9_q;
-  reg [TW-1:0] tn9_q;
+  // stage 10: table reads
+  reg [1:0] quad_s10;
+  reg [TW-1:0] tk_s10;
+  reg [TW-1:0] tn_s10;
   wire [TW-1:0] sin_k;
   wire [TW-1:0] sin_n;
   wire [MCH_DEROT_TABLE_AW-1:0] addr_k = {1'b0, nco_idx[MCH_DEROT_QUARTER_W-1:0]};
@@ -222,48 +222,48 @@ module mch_derot (
       .sin_value(sin_n)
   );
 
-  // stage 10: cos and sin of the angle
-  reg [TW-1:0] cos10_q;
-  reg [TW-1:0] sin10_q;
+  // stage 11: cos and sin of the angle
+  reg [TW-1:0] cos_s11;
+  reg [TW-1:0] sin_s11;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quad9_q <= 2'd0;
-      tk9_q   <= {TW{1'b0}};
-      tn9_q   <= {TW{1'b0}};
-      cos10_q <= {TW{1'b0}};
-      sin10_q <= {TW{1'b0}};
+      quad_s10 <= 2'd0;
+      tk_s10   <= {TW{1'b0}};
+      tn_s10   <= {TW{1'b0}};
+      cos_s11  <= {TW{1'b0}};
+      sin_s11  <= {TW{1'b0}};
     end else begin
-      quad9_q <= nco_idx[MCH_DEROT_IDX_W-1:MCH_DEROT_IDX_W-2];
-      tk9_q   <= sin_k;
-      tn9_q   <= sin_n;
-      case (quad9_q)
+      quad_s10 <= nco_idx[MCH_DEROT_IDX_W-1:MCH_DEROT_IDX_W-2];
+      tk_s10   <= sin_k;
+      tn_s10   <= sin_n;
+      case (quad_s10)
         2'd0: begin
-          sin10_q <= tk9_q;
-          cos10_q <= tn9_q;
+          sin_s11 <= tk_s10;
+          cos_s11 <= tn_s10;
         end
         2'd1: begin
-          sin10_q <= tn9_q;
-          cos10_q <= {TW{1'b0}} - tk9_q;
+          sin_s11 <= tn_s10;
+          cos_s11 <= {TW{1'b0}} - tk_s10;
         end
         2'd2: begin
-          sin10_q <= {TW{1'b0}} - tk9_q;
-          cos10_q <= {TW{1'b0}} - tn9_q;
+          sin_s11 <= {TW{1'b0}} - tk_s10;
+          cos_s11 <= {TW{1'b0}} - tn_s10;
         end
         default: begin
-          sin10_q <= {TW{1'b0}} - tn9_q;
-          cos10_q <= tk9_q;
+          sin_s11 <= {TW{1'b0}} - tn_s10;
+          cos_s11 <= tk_s10;
         end
       endcase
     end
   end
 
-  // stage 11: products, stage 12: rounded sums
+  // stage 12: products, stage 13: rounded sums
   wire [DataW-1:0] data10 = data_q[10];
   wire [MW:0] round_half = {
     {(MW - MCH_DEROT_OUT_SHIFT + 1) {1'b0}}, 1'b1, {(MCH_DEROT_OUT_SHIFT - 1) {1'b0}}
   };
-  reg [OutW-1:0] out12_q;
+  reg [OutW-1:0] out_s13;
 
   genvar g;
   generate
@@ -288,13 +288,13 @@ module mch_derot (
           ys_q <= {MW{1'b0}};
           yc_q <= {MW{1'b0}};
           xs_q <= {MW{1'b0}};
-          out12_q[g*MCH_CPLX_W+:MCH_CPLX_W] <= {MCH_CPLX_W{1'b0}};
+          out_s13[g*MCH_CPLX_W+:MCH_CPLX_W] <= {MCH_CPLX_W{1'b0}};
         end else begin
-          xc_q <= $signed(x) * $signed(cos10_q);
-          ys_q <= $signed(y) * $signed(sin10_q);
-          yc_q <= $signed(y) * $signed(cos10_q);
-          xs_q <= $signed(x) * $signed(sin10_q);
-          out12_q[g*MCH_CPLX_W+:MCH_CPLX_W] <= {
+          xc_q <= $signed(x) * $signed(cos_s11);
+          ys_q <= $signed(y) * $signed(sin_s11);
+          yc_q <= $signed(y) * $signed(cos_s11);
+          xs_q <= $signed(x) * $signed(sin_s11);
+          out_s13[g*MCH_CPLX_W+:MCH_CPLX_W] <= {
             sum_q[MCH_DEROT_OUT_SHIFT+:MCH_FFT_W], sum_i[MCH_DEROT_OUT_SHIFT+:MCH_FFT_W]
           };
         end
@@ -322,7 +322,7 @@ module mch_derot (
       occ_q <= {OccW{1'b0}};
     end else begin
       if (push) begin
-        queue_q[wr_ptr_q] <= {tag_q[S-1], last_q[S-1], first_q[S-1], out12_q};
+        queue_q[wr_ptr_q] <= {tag_q[S-1], last_q[S-1], first_q[S-1], out_s13};
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (pop) begin

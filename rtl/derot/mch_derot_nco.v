@@ -39,18 +39,18 @@ module mch_derot_nco (
   localparam integer SQ_W = 40;
   localparam integer RS_W = 39;
 
-  // stage 3: frequency, rel^2 pieces, C-update pieces
-  reg [P-1:0] f3_q;
-  reg [P-1:0] rel3_q;
-  reg [P-1:0] ramp3_q;
-  reg [2*MLO-1:0] mlo2_q;
+  // stage 4: frequency, rel^2 pieces, C-update pieces
+  reg [P-1:0] f_s4;
+  reg [P-1:0] rel_s4;
+  reg [P-1:0] ramp_s4;
+  reg [2*MLO-1:0] mlo_s3;
   reg [MLO+MHI-1:0] mhilo_q;
-  reg [2*MHI-1:0] mhi2_q;
+  reg [2*MHI-1:0] mhi_s3;
   reg [P-1:0] c00_q;
   reg [H-1:0] c01_q;
   reg [H-1:0] c10_q;
-  reg clear3_q;
-  reg apply3_q;
+  reg clear_s4;
+  reg apply_s4;
 
   wire [MLO-1:0] mag_lo = nco_mag[MLO-1:0];
   wire [MHI-1:0] mag_hi = nco_mag[MCH_DEROT_MAG_W-1:MLO];
@@ -63,52 +63,52 @@ module mch_derot_nco (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f3_q <= {P{1'b0}};
-      rel3_q <= {P{1'b0}};
-      ramp3_q <= {P{1'b0}};
-      mlo2_q <= {(2 * MLO) {1'b0}};
+      f_s4 <= {P{1'b0}};
+      rel_s4 <= {P{1'b0}};
+      ramp_s4 <= {P{1'b0}};
+      mlo_s3 <= {(2 * MLO) {1'b0}};
       mhilo_q <= {(MLO + MHI) {1'b0}};
-      mhi2_q <= {(2 * MHI) {1'b0}};
+      mhi_s3 <= {(2 * MHI) {1'b0}};
       c00_q <= {P{1'b0}};
       c01_q <= {H{1'b0}};
       c10_q <= {H{1'b0}};
-      clear3_q <= 1'b0;
-      apply3_q <= 1'b0;
+      clear_s4 <= 1'b0;
+      apply_s4 <= 1'b0;
     end else begin
-      f3_q <= nco_fd + nco_frac + nco_fc;
-      rel3_q <= nco_rel;
-      ramp3_q <= nco_ramp;
-      mlo2_q <= mag_lo * mag_lo;
+      f_s4 <= nco_fd + nco_frac + nco_fc;
+      rel_s4 <= nco_rel;
+      ramp_s4 <= nco_ramp;
+      mlo_s3 <= mag_lo * mag_lo;
       mhilo_q <= mag_hi * mag_lo;
-      mhi2_q <= mag_hi * mag_hi;
+      mhi_s3 <= mag_hi * mag_hi;
       c00_q <= nco_pend[H-1:0] * nco_rel[H-1:0];
       c01_q <= c01_full[H-1:0];
       c10_q <= c10_full[H-1:0];
-      clear3_q <= nco_clear;
-      apply3_q <= nco_apply;
+      clear_s4 <= nco_clear;
+      apply_s4 <= nco_apply;
     end
   end
 
-  // stage 4: linear pieces, partial rel^2, C update
+  // stage 5: linear pieces, partial rel^2, C update
   reg [P-1:0] l00_q;
   reg [H-1:0] l01_q;
   reg [H-1:0] l10_q;
-  reg [SQ_W-MCH_DEROT_SQ_SHIFT-1:0] sq4_q;
+  reg [SQ_W-MCH_DEROT_SQ_SHIFT-1:0] sq_s5;
   reg [2*MHI-1:0] mhi2_4_q;
-  reg [P-1:0] ramp4_q;
+  reg [P-1:0] ramp_s5;
   reg [P-1:0] cprod_q;
-  reg clear4_q;
-  reg apply4_q;
+  reg clear_s5;
+  reg apply_s5;
 
   // As for C, only the low halves of the cross products matter modulo 2^32.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [P-1:0] l01_full = f3_q[H-1:0] * rel3_q[P-1:H];
-  wire [P-1:0] l10_full = f3_q[P-1:H] * rel3_q[H-1:0];
+  wire [P-1:0] l01_full = f_s4[H-1:0] * rel_s4[P-1:H];
+  wire [P-1:0] l10_full = f_s4[P-1:H] * rel_s4[H-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The low bits of m_lo^2 + 2*m_hi*m_lo*2^13 only feed the floor.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SQ_W-1:0] sq_sum = {{(SQ_W - 2 * MLO) {1'b0}}, mlo2_q}
+  wire [SQ_W-1:0] sq_sum = {{(SQ_W - 2 * MLO) {1'b0}}, mlo_s3}
                            + ({{(SQ_W - MLO - MHI) {1'b0}}, mhilo_q} << (MLO + 1));
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -117,54 +117,54 @@ module mch_derot_nco (
       l00_q <= {P{1'b0}};
       l01_q <= {H{1'b0}};
       l10_q <= {H{1'b0}};
-      sq4_q <= {(SQ_W - MCH_DEROT_SQ_SHIFT) {1'b0}};
+      sq_s5 <= {(SQ_W - MCH_DEROT_SQ_SHIFT) {1'b0}};
       mhi2_4_q <= {(2 * MHI) {1'b0}};
-      ramp4_q <= {P{1'b0}};
+      ramp_s5 <= {P{1'b0}};
       cprod_q <= {P{1'b0}};
-      clear4_q <= 1'b0;
-      apply4_q <= 1'b0;
+      clear_s5 <= 1'b0;
+      apply_s5 <= 1'b0;
     end else begin
-      l00_q <= f3_q[H-1:0] * rel3_q[H-1:0];
+      l00_q <= f_s4[H-1:0] * rel_s4[H-1:0];
       l01_q <= l01_full[H-1:0];
       l10_q <= l10_full[H-1:0];
-      sq4_q <= sq_sum[SQ_W-1:MCH_DEROT_SQ_SHIFT];
-      mhi2_4_q <= mhi2_q;
-      ramp4_q <= ramp3_q;
+      sq_s5 <= sq_sum[SQ_W-1:MCH_DEROT_SQ_SHIFT];
+      mhi2_4_q <= mhi_s3;
+      ramp_s5 <= ramp_s4;
       cprod_q <= c00_q + {c01_q + c10_q, {H{1'b0}}};
-      clear4_q <= clear3_q;
-      apply4_q <= apply3_q;
+      clear_s5 <= clear_s4;
+      apply_s5 <= apply_s4;
     end
   end
 
-  // stage 5: linear term, q = floor(m^2 / 2^18), phase offset of the window
-  reg  [P-1:0] lin5_q;
-  reg  [P-1:0] q5_q;
-  reg  [P-1:0] ramp5_q;
-  reg  [P-1:0] offset5_q;
+  // stage 6: linear term, q = floor(m^2 / 2^18), phase offset of the window
+  reg  [P-1:0] lin_s6;
+  reg  [P-1:0] q_s6;
+  reg  [P-1:0] ramp_s6;
+  reg  [P-1:0] offset_s6;
   reg  [P-1:0] offset_q;
 
-  wire [P-1:0] offset_next = clear4_q ? {P{1'b0}} : (apply4_q ? offset_q + cprod_q : offset_q);
+  wire [P-1:0] offset_next = clear_s5 ? {P{1'b0}} : (apply_s5 ? offset_q + cprod_q : offset_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lin5_q <= {P{1'b0}};
-      q5_q <= {P{1'b0}};
-      ramp5_q <= {P{1'b0}};
-      offset5_q <= {P{1'b0}};
+      lin_s6 <= {P{1'b0}};
+      q_s6 <= {P{1'b0}};
+      ramp_s6 <= {P{1'b0}};
+      offset_s6 <= {P{1'b0}};
       offset_q <= {P{1'b0}};
     end else begin
-      lin5_q <= l00_q + {l01_q + l10_q, {H{1'b0}}};
-      q5_q <= {{(P - SQ_W + MCH_DEROT_SQ_SHIFT) {1'b0}}, sq4_q}
+      lin_s6 <= l00_q + {l01_q + l10_q, {H{1'b0}}};
+      q_s6 <= {{(P - SQ_W + MCH_DEROT_SQ_SHIFT) {1'b0}}, sq_s5}
               + {mhi2_4_q, {(P - 2 * MHI) {1'b0}}};
-      ramp5_q <= ramp4_q;
-      offset5_q <= offset_next;
-      if (clear4_q || apply4_q) begin
+      ramp_s6 <= ramp_s5;
+      offset_s6 <= offset_next;
+      if (clear_s5 || apply_s5) begin
         offset_q <= offset_next;
       end
     end
   end
 
-  // stage 6: ramp pieces, a signed by q unsigned
+  // stage 7: ramp pieces, a signed by q unsigned
   reg  [P-1:0] r00_q;
   // Bits of the ramp pieces above 2^39 never reach the phase.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,13 +172,13 @@ module mch_derot_nco (
   reg  [  P:0] r10_q;
   reg  [  P:0] r11_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [P-1:0] lin6_q;
-  reg  [P-1:0] offset6_q;
+  reg  [P-1:0] lin_s7;
+  reg  [P-1:0] offset_s7;
 
-  wire [  H:0] a_lo = {1'b0, ramp5_q[H-1:0]};
-  wire [  H:0] a_hi = {ramp5_q[P-1], ramp5_q[P-1:H]};
-  wire [  H:0] q_lo = {1'b0, q5_q[H-1:0]};
-  wire [  H:0] q_hi = {1'b0, q5_q[P-1:H]};
+  wire [  H:0] a_lo = {1'b0, ramp_s6[H-1:0]};
+  wire [  H:0] a_hi = {ramp_s6[P-1], ramp_s6[P-1:H]};
+  wire [  H:0] q_lo = {1'b0, q_s6[H-1:0]};
+  wire [  H:0] q_hi = {1'b0, q_s6[P-1:H]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,22 +186,22 @@ module mch_derot_nco (
       r01_q <= {(P + 1) {1'b0}};
       r10_q <= {(P + 1) {1'b0}};
       r11_q <= {(P + 1) {1'b0}};
-      lin6_q <= {P{1'b0}};
-      offset6_q <= {P{1'b0}};
+      lin_s7 <= {P{1'b0}};
+      offset_s7 <= {P{1'b0}};
     end else begin
-      r00_q <= ramp5_q[H-1:0] * q5_q[H-1:0];
+      r00_q <= ramp_s6[H-1:0] * q_s6[H-1:0];
       r01_q <= $signed(a_lo) * $signed(q_hi);
       r10_q <= $signed(a_hi) * $signed(q_lo);
       r11_q <= $signed(a_hi) * $signed(q_hi);
-      lin6_q <= lin5_q;
-      offset6_q <= offset5_q;
+      lin_s7 <= lin_s6;
+      offset_s7 <= offset_s6;
     end
   end
 
-  // stage 7: ramp term modulo 2^39
-  reg [P-1:0] rs7_q;
-  reg [P-1:0] lin7_q;
-  reg [P-1:0] offset7_q;
+  // stage 8: ramp term modulo 2^39
+  reg [P-1:0] rs_s8;
+  reg [P-1:0] lin_s8;
+  reg [P-1:0] offset_s8;
 
   wire [RS_W-1:0] r00_ext = {{(RS_W - P) {1'b0}}, r00_q};
   wire [RS_W-1:0] r01_ext = {r01_q[RS_W-H-1:0], {H{1'b0}}};
@@ -215,32 +215,32 @@ module mch_derot_nco (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs7_q <= {P{1'b0}};
-      lin7_q <= {P{1'b0}};
-      offset7_q <= {P{1'b0}};
+      rs_s8 <= {P{1'b0}};
+      lin_s8 <= {P{1'b0}};
+      offset_s8 <= {P{1'b0}};
     end else begin
-      rs7_q <= ramp_sum[RS_W-1:RS_W-P];
-      lin7_q <= lin6_q;
-      offset7_q <= offset6_q;
+      rs_s8 <= ramp_sum[RS_W-1:RS_W-P];
+      lin_s8 <= lin_s7;
+      offset_s8 <= offset_s7;
     end
   end
 
-  // stage 8: rounded phase
-  reg [MCH_DEROT_IDX_W-1:0] idx8_q;
+  // stage 9: rounded phase
+  reg [MCH_DEROT_IDX_W-1:0] idx_s9;
 
   // Only the top bits of the rounded phase address the table.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [P-1:0] phase = lin7_q - offset7_q + rs7_q + MCH_DEROT_PHASE_HALF;
+  wire [P-1:0] phase = lin_s8 - offset_s8 + rs_s8 + MCH_DEROT_PHASE_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idx8_q <= {MCH_DEROT_IDX_W{1'b0}};
+      idx_s9 <= {MCH_DEROT_IDX_W{1'b0}};
     end else begin
-      idx8_q <= phase[P-1:P-MCH_DEROT_IDX_W];
+      idx_s9 <= phase[P-1:P-MCH_DEROT_IDX_W];
     end
   end
 
-  assign nco_idx = idx8_q;
+  assign nco_idx = idx_s9;
 
 endmodule
