@@ -19,22 +19,22 @@ and stale RAM contents or random initial state never reach the output.
 Ports
 -----
 
-==================  ====  ==========  ========================================================
-Port                Dir   Width       Description
-==================  ====  ==========  ========================================================
-cdet_in_valid       in    1           Conditioned sample of every chain (``cond_out_valid``)
-cdet_in_time        in    64          Its absolute sample time
-cdet_in_data        in    4 x 24      Samples {Q, I}, 12-bit signed parts
-cdet_in_blank       in    4           Blank flags, a blanked sample counts as zero
-cdet_arm_valid      in    1           Reconfigure for the window of ``cdet_arm_ctx``
-cdet_arm_ctx        in    4           Context of the armed window
-cdet_ctx_id/rec     out/in            Context read port (record one cycle after the id)
-cdet_met_valid      out   1           One beat per input sample
-cdet_met_time       out   64          Sample time d of the beat
-cdet_met_first      out   1           First beat of the armed configuration
-cdet_met_metric     out   18          M(d), unsigned, 16 fraction bits
-cdet_met_lags       out   3 x 32      Normalised lags, lag k at [32(k-1) +: 32] as {Q, I}
-==================  ====  ==========  ========================================================
+==================  ======  ==========  ========================================================
+Port                Dir     Width       Description
+==================  ======  ==========  ========================================================
+cdet_in_valid       in      1           Conditioned sample of every chain (``cond_out_valid``)
+cdet_in_time        in      64          Its absolute sample time
+cdet_in_data        in      4 x 24      Samples {Q, I}, 12-bit signed parts
+cdet_in_blank       in      4           Blank flags, a blanked sample counts as zero
+cdet_arm_valid      in      1           Reconfigure for the window of ``cdet_arm_ctx``
+cdet_arm_ctx        in      4           Context of the armed window
+cdet_ctx_id/rec     out/in              Context read port (record one cycle after the id)
+cdet_met_valid      out     1           One beat per input sample
+cdet_met_time       out     64          Sample time d of the beat
+cdet_met_first      out     1           First beat of the armed configuration
+cdet_met_metric     out     18          M(d), unsigned, 16 fraction bits
+cdet_met_lags       out     3 x 32      Normalised lags, lag k at [32(k-1) +: 32] as {Q, I}
+==================  ======  ==========  ========================================================
 
 Configuration
 -------------

@@ -15,19 +15,19 @@ across the wrap of the angle.
 Ports
 -----
 
-==================  ====  ==========  ========================================================
-Port                Dir   Width       Description
-==================  ====  ==========  ========================================================
-frac_in_*           in    pulse       Decision of the double correlator
-frac_ctx_id/rec     out/in            Context read port (record one cycle after the id)
-frac_dec_valid      out   1           Result pulse, one per decision
-frac_dec_ctx        out   4           Context
-frac_dec_status     out   4           OK when found, TIMEOUT otherwise
-frac_dec_timing     out   64          Timing, passed through
-frac_dec_peak       out   16          Peak, passed through
-frac_dec_frac       out   16          Fractional offset, signed, 13 fraction bits, [-2, 2)
-frac_dec_flags      out   16          Flags, passed through
-==================  ====  ==========  ========================================================
+==================  ======  ==========  ========================================================
+Port                Dir     Width       Description
+==================  ======  ==========  ========================================================
+frac_in_*           in      pulse       Decision of the double correlator
+frac_ctx_id/rec     out/in              Context read port (record one cycle after the id)
+frac_dec_valid      out     1           Result pulse, one per decision
+frac_dec_ctx        out     4           Context
+frac_dec_status     out     4           OK when found, TIMEOUT otherwise
+frac_dec_timing     out     64          Timing, passed through
+frac_dec_peak       out     16          Peak, passed through
+frac_dec_frac       out     16          Fractional offset, signed, 13 fraction bits, [-2, 2)
+frac_dec_flags      out     16          Flags, passed through
+==================  ======  ==========  ========================================================
 
 The result leaves exactly ``MCH_ACQ_FRAC_LATENCY`` = 33 cycles after
 ``frac_in_valid``. The unit works on one decision at a time, so decisions
