@@ -194,27 +194,20 @@ cN and cCP are the raw signed fields, so cN covers [-0.5, 0.5) and cCP
 [-2, 2). The size term is a shift by nlog2 and the CP term one 16 x 12
 product with registered operands, followed by one adder stage and the
 rounding, so nothing is divided. z lies within ±6,144 for every word and
-within ±4,096 for legal CP values. For example, the reset word 0x1F00_0B60
-(cN = 2,912 / 2^16, cCP = 7,936 / 2^14) gives z = 19 at N = 256, CP = 16,
-z = 27 at CP = 32, z = 61 at N = 1,024, CP = 32 and z = 108 at CP = 128.
+within ±4,096 for legal CP values. For example, the reset word 0x1900_E1C0
+(cN = -7,744 / 2^16, cCP = 6,400 / 2^14) gives z = -24 at N = 256, CP = 16,
+z = -18 at CP = 32, z = -108 at N = 1,024, CP = 32 and z = -71 at CP = 128.
+A negative z moves the decision later than the edge midpoint, and nothing in
+the unit assumes z >= 0: the lag read position is clamped into the window
+either way.
 
-The midpoint of the edges does not fall on the CP of the short preamble by
-itself. Because y < x, the right edge lies further from the peak than the
-left one, and the back-off moves the decision back. A noiseless burst after
-silence lands t samples after the start of its CP for z = 0, and it is
-inside the CP for z from t - CP to t. The offset t grows with N, because
-the flanks of M scale with N, and with CP. At the reset edges the bit-true
-model puts the middle of the CP at about z = 0.044 N + 0.48 CP, which is
-where the reset coefficients come from. One coefficient pair then serves
-every numerology, and back-to-back bursts of different sizes need no
-register write between them.
-
-The flanks of the curve also carry products of the short preamble with the
-full-band preamble that follows it, so t moves with the preamble tables as
-well. The reset coefficients put the reset edges (x = 0.25, y = 0.15) in
-the middle of the CP on average over table sets. The smallest CP for which
-every table set stays inside with margin is the lower bound of the legal
-CP in the controller's descriptor rules.
+A noiseless burst after silence lands t samples after the start of its CP
+for z = 0, and it is inside the CP for z from t - CP to t - 1. The offset t
+grows with N, because the flanks of M scale with N, and with CP, so z is a
+fraction of each. One coefficient pair then serves every numerology, and
+back-to-back bursts of different sizes need no register write between them.
+The reset edges and coefficients come from the sweep over table sets in the
+last section.
 
 Abort
 -----

@@ -103,7 +103,7 @@
 #define MCH_BACKOFF(size_q16, cp_q14) \
   ((((uint32_t)(cp_q14) << MCH_BACKOFF_CP_SHIFT) & MCH_BACKOFF_CP_MASK) | \
    ((uint32_t)(size_q16) & MCH_BACKOFF_SIZE_MASK))
-#define MCH_BACKOFF_RESET 0x1F000B60u
+#define MCH_BACKOFF_RESET 0x1900E1C0u
 
 /* table sets, write only */
 #define MCH_TSET_BASE(set) (0x4000u + 0x4000u * (set))

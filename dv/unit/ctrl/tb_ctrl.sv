@@ -773,8 +773,8 @@ module tb_ctrl;
   task automatic shd_model_reset();
     shd_model = '{
         32'h0000_4000,
-        32'h0000_2666,
-        32'h1F00_0B60,
+        32'h0000_F333,
+        32'h1900_E1C0,
         32'h0000_0000,
         32'h0000_2000,
         32'h0040_4080,

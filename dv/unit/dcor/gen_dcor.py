@@ -30,7 +30,9 @@ SHD_EDGE_X, SHD_EDGE_Y, SHD_BACKOFF, SHD_SPAN, SHD_THRESH, SHD_WEIGHTS = 0, 1, 2
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
 AMPLITUDE = 350.0
-RESET_BACKOFF = 0x1F000B60
+RESET_EDGE_X = 0x4000
+RESET_EDGE_Y = 0xF333
+RESET_BACKOFF = 0x1900E1C0
 WARMUP_EXTRA = 0
 
 
@@ -260,18 +262,24 @@ def build(case, seed):
                                   truth=(time0 + last, time0 + last + 128)))
         noise = AMPLITUDE / np.sqrt(10 ** (snr_db / 10))
     elif case == "backoff_words":
-        # the reset word at N = 1,024 and a word with a negative size coefficient at N = 256
-        length = 9000
+        # the reset edges and back-off at N = 1,024, CP = 128 and at N = 256, CP = 16, and a word
+        # with a negative size coefficient at N = 256, CP = 32
+        length = 12000
         signal = np.zeros((4, length), complex)
         s0 = 2000
         place_burst(signal, rng, table, 10, 128, s0, offset=0.6, chains=2, time0=time0)
         dp = time0 + s0 + 128 + 1023
-        windows.append(Window(2, 10, 128, 256, dp - 128, 10, mask=0x3,
-                              truth=(time0 + s0, time0 + s0 + 128)))
+        windows.append(Window(2, 10, 128, 256, dp - 128, 10, mask=0x3, edge_x=RESET_EDGE_X,
+                              edge_y=RESET_EDGE_Y, truth=(time0 + s0, time0 + s0 + 128)))
         s1 = 6500
-        place_burst(signal, rng, table, 8, 32, s1, offset=-1.4, chains=2, time0=time0)
-        dp = time0 + s1 + 32 + 255
-        windows.append(Window(3, 8, 32, 256, dp - 100, 5000, mask=0x3,
+        place_burst(signal, rng, table, 8, 16, s1, offset=-1.4, chains=2, time0=time0)
+        dp = time0 + s1 + 16 + 255
+        windows.append(Window(3, 8, 16, 256, dp - 100, 5000, mask=0x3, edge_x=RESET_EDGE_X,
+                              edge_y=RESET_EDGE_Y, truth=(time0 + s1, time0 + s1 + 16)))
+        s2 = 9000
+        place_burst(signal, rng, table, 8, 32, s2, offset=1.9, chains=2, time0=time0)
+        dp = time0 + s2 + 32 + 255
+        windows.append(Window(4, 8, 32, 256, dp - 100, 8000, mask=0x3,
                               backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
     elif case == "gaps_n512":
         length = 5000
