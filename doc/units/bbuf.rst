@@ -143,21 +143,21 @@ N        D
 256      20
 512      11
 1,024    7
-2,048    4
-4,096    3
+2,048    5
+4,096    4
 =======  ======
 
-that is ``D = 1 + ceil((4,736 + N/2) / N)``. The CP does not enter, because
+that is ``D = 2 + ceil(4,424 / N)``. The CP does not enter, because
 the reader skips it. The figure covers the reader's largest lead over the
 record of window k, counted in samples read after window k's last sample:
 at most 4,144 in the FFT, 16 in the derotator, 8 in the read queue, and
 what the reader can add while the record is formed. For a DATA window that
 is the 48 cycles of tracking's estimate, loop and record path. For the FULL
-window it is the integer offset search, the channel pass (at most
-N/2 + 256 cycles) and the fine-timing angle, which together take at most
-N/2 + 568 cycles. The reader issues (D - 1) N samples between window k and
-window k + D, and with these values that is at least 4,864, so with every
-sink ready the record is there before its window is due.
+window it is the integer offset search and the channel estimator's two
+sweeps with the fine-timing angle, which together take at most N + 256
+cycles. The reader issues (D - 1) N samples between window k and window
+k + D, and with these values that is at least 4,424 + N, so with every sink
+ready the record is there before its window is due.
 
 Every window k >= 1 of a burst that is not lost or terminating produces
 exactly one record:

@@ -67,8 +67,8 @@ localparam integer MCH_FB_DELAY_W = 5;
 localparam integer MCH_FB_DELAY_256 = 20;
 localparam integer MCH_FB_DELAY_512 = 11;
 localparam integer MCH_FB_DELAY_1024 = 7;
-localparam integer MCH_FB_DELAY_2048 = 4;
-localparam integer MCH_FB_DELAY_4096 = 3;
+localparam integer MCH_FB_DELAY_2048 = 5;
+localparam integer MCH_FB_DELAY_4096 = 4;
 
 // contexts
 localparam integer MCH_CTX_NUM = 16;

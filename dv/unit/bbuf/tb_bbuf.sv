@@ -325,8 +325,8 @@ module tb_bbuf;
       8: fb_delay = 20;
       9: fb_delay = 11;
       10: fb_delay = 7;
-      11: fb_delay = 4;
-      default: fb_delay = 3;
+      11: fb_delay = 5;
+      default: fb_delay = 4;
     endcase
   endfunction
 
