@@ -105,6 +105,7 @@ module mch_bbuf_seq (
 
   localparam integer NW = MCH_NLOG2_MAX + 2;
   localparam integer RecW = MCH_PHASE_W + MCH_DELTA_W;
+  localparam integer HalfW = MCH_BBUF_IDX_W / 2;
 
   // burst registers
   reg [MCH_BBUF_ST_W-1:0] state_q;
@@ -147,6 +148,10 @@ module mch_bbuf_seq (
   reg setup_lost_q;
   reg [MCH_BBUF_IDX_W-1:0] base_pos_q;
   reg [MCH_BBUF_IDX_W-1:0] base_rel_q;
+  reg [HalfW-1:0] base_pos_inc_q;
+  reg [HalfW-1:0] base_pos_dec_q;
+  reg [HalfW-1:0] base_rel_inc_q;
+  reg [HalfW-1:0] base_rel_dec_q;
 
   // correction records and aborts, registered on arrival
   reg fine_valid_q;
@@ -216,10 +221,9 @@ module mch_bbuf_seq (
   // shift clamp at -CP
   wire clamp_low = $signed(rec_shift) < $signed(neg_cp_q);
   wire [MCH_BBUF_PEND_W-1:0] shift_now = clamp_low ? neg_cp_q : rec_shift;
-  wire [MCH_BBUF_IDX_W-1:0] shift_ext = {
-    {(MCH_BBUF_IDX_W - MCH_BBUF_PEND_W) {shift_q[MCH_BBUF_PEND_W-1]}}, shift_q
-  };
   wire first_window = (k_q == {MCH_BBUF_DSYM_W{1'b0}});
+  wire [MCH_BBUF_IDX_W-1:0] base_pos_d = first_window ? start_q : next_nom_q;
+  wire [MCH_BBUF_IDX_W-1:0] base_rel_d = first_window ? rel0_q : next_rel_q;
 
   // position checks
   wire lost_now = ~lost_diff_q[MCH_BBUF_IDX_W-1] & (lost_diff_q > MCH_BBUF_LOST_LIMIT)
@@ -289,6 +293,10 @@ module mch_bbuf_seq (
       fine_k_q <= {MCH_BBUF_DSYM_W{1'b0}};
       base_pos_q <= {MCH_BBUF_IDX_W{1'b0}};
       base_rel_q <= {MCH_BBUF_IDX_W{1'b0}};
+      base_pos_inc_q <= {HalfW{1'b0}};
+      base_pos_dec_q <= {HalfW{1'b0}};
+      base_rel_inc_q <= {HalfW{1'b0}};
+      base_rel_dec_q <= {HalfW{1'b0}};
       nsym_q <= {MCH_SYM_W{1'b0}};
       status_q <= MCH_STATUS_OK;
       flags_q <= {MCH_FLAGS_W{1'b0}};
@@ -355,8 +363,12 @@ module mch_bbuf_seq (
             shift_q <= rec_ready ? shift_now : {MCH_BBUF_PEND_W{1'b0}};
             win_freq_q <= (rec_ready && need_cor) ? rec_freq : {MCH_PHASE_W{1'b0}};
             setup_lost_q <= ~rec_ready & ~abort_q;
-            base_pos_q <= first_window ? start_q : next_nom_q;
-            base_rel_q <= first_window ? rel0_q : next_rel_q;
+            base_pos_q <= base_pos_d;
+            base_rel_q <= base_rel_d;
+            base_pos_inc_q <= base_pos_d[MCH_BBUF_IDX_W-1:HalfW] + 1'b1;
+            base_pos_dec_q <= base_pos_d[MCH_BBUF_IDX_W-1:HalfW] - 1'b1;
+            base_rel_inc_q <= base_rel_d[MCH_BBUF_IDX_W-1:HalfW] + 1'b1;
+            base_rel_dec_q <= base_rel_d[MCH_BBUF_IDX_W-1:HalfW] - 1'b1;
             shift_sum_q <= shift_sum_q + (rec_ready ? shift_now[MCH_SHIFT_W-1:0] : {MCH_SHIFT_W{1'b0}});
             final_q <= (k_q == last_k_q);
             kind_q <= (k_q == 0) ? MCH_KIND_SHORT : ((k_q == 1) ? MCH_KIND_FULL : MCH_KIND_DATA);
@@ -367,10 +379,10 @@ module mch_bbuf_seq (
         end
 
         MCH_BBUF_ST_PLACE: begin
-          win_start_q <= base_pos_q + shift_ext;
-          pos_q <= base_pos_q + shift_ext;
-          win_rel_q <= base_rel_q + shift_ext;
-          rel_pos_q <= base_rel_q + shift_ext;
+          win_start_q <= place(base_pos_q, base_pos_inc_q, base_pos_dec_q, shift_q);
+          pos_q <= place(base_pos_q, base_pos_inc_q, base_pos_dec_q, shift_q);
+          win_rel_q <= place(base_rel_q, base_rel_inc_q, base_rel_dec_q, shift_q);
+          rel_pos_q <= place(base_rel_q, base_rel_inc_q, base_rel_dec_q, shift_q);
           remain_q <= n_q;
           win_id_q <= ~win_id_q;
           win_lost_q <= setup_lost_q;
@@ -479,6 +491,28 @@ module mch_bbuf_seq (
       rec_mem[rec_wr_q] <= cor_data_q;
     end
   end
+
+  // Window start: the base plus the sign-extended shift, added in the low half only. The high
+  // half takes the base, its increment or its decrement, all ready from the fixing slot.
+  function [MCH_BBUF_IDX_W-1:0] place;
+    input [MCH_BBUF_IDX_W-1:0] base;
+    input [HalfW-1:0] base_inc;
+    input [HalfW-1:0] base_dec;
+    input [MCH_BBUF_PEND_W-1:0] shift;
+    reg [HalfW:0] low;
+    reg negative;
+    begin
+      low = {1'b0, base[HalfW-1:0]} + {1'b0, shift};
+      negative = shift[MCH_BBUF_PEND_W-1];
+      case ({
+        negative, low[HalfW]
+      })
+        2'b01:   place = {base_inc, low[HalfW-1:0]};
+        2'b10:   place = {base_dec, low[HalfW-1:0]};
+        default: place = {base[MCH_BBUF_IDX_W-1:HalfW], low[HalfW-1:0]};
+      endcase
+    end
+  endfunction
 
   // correction delay D by FFT size
   function [MCH_FB_DELAY_W-1:0] fb_delay;

@@ -27,20 +27,25 @@ module mch_bbuf_steps (
   input wire [MCH_BBUF_IDX_W-1:0] steps_wr_index;
   input wire [MCH_BBUF_IDX_W-1:0] steps_win_start;
   input wire steps_win_id;
+  // The mask is all ones above the largest FFT size, so only its low half is compared.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_BBUF_IDX_W-1:0] steps_win_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MCH_CHAINS-1:0] steps_chain_mask;
   output wire steps_hit;
   output wire steps_hit_id;
 
   localparam integer Entries = MCH_CHAINS * MCH_BBUF_STEP_NUM;
   localparam integer EntryAw = MCH_BBUF_STEP_AW + 2;
+  localparam integer HalfW = MCH_BBUF_IDX_W / 2;
 
   reg [MCH_BBUF_IDX_W-1:0] time_q[0:Entries-1];
   reg [Entries-1:0] valid_q;
   reg [MCH_CHAINS*MCH_BBUF_STEP_AW-1:0] wptr_q;
   reg [MCH_CHAINS-1:0] prev_blank_q;
   reg [EntryAw-1:0] sweep_q;
-  reg [MCH_BBUF_IDX_W-1:0] diff_q[0:Entries-1];
+  reg [HalfW-1:0] diff_low_q[0:Entries-1];
+  reg [Entries-1:0] high_zero_q;
   reg [Entries-1:0] cand_q;
   reg id1_q;
   reg hit_q;
@@ -55,6 +60,20 @@ module mch_bbuf_steps (
 
   integer e;
   integer c;
+
+  // t - s split in halves: the high half of the difference is zero exactly when the high
+  // halves differ by the borrow of the low half, which keeps the carry chains at 16 bits
+  function [HalfW:0] split_diff;
+    input [MCH_BBUF_IDX_W-1:0] step_time;
+    input [MCH_BBUF_IDX_W-1:0] win_start;
+    reg [  HalfW:0] low;
+    reg [HalfW-1:0] high;
+    begin
+      low = {1'b0, step_time[HalfW-1:0]} - {1'b0, win_start[HalfW-1:0]};
+      high = step_time[MCH_BBUF_IDX_W-1:HalfW] - win_start[MCH_BBUF_IDX_W-1:HalfW];
+      split_diff = {(high == {{(HalfW - 1) {1'b0}}, low[HalfW]}), low[HalfW-1:0]};
+    end
+  endfunction
 
   // record
   always @(posedge clk or negedge rst_n) begin
@@ -88,21 +107,23 @@ module mch_bbuf_steps (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (e = 0; e < Entries; e = e + 1) begin
-        diff_q[e] <= {MCH_BBUF_IDX_W{1'b0}};
+        diff_low_q[e] <= {HalfW{1'b0}};
       end
+      high_zero_q <= {Entries{1'b0}};
       cand_q <= {Entries{1'b0}};
-      id1_q  <= 1'b0;
-      hit_q  <= 1'b0;
-      id2_q  <= 1'b0;
+      id1_q <= 1'b0;
+      hit_q <= 1'b0;
+      id2_q <= 1'b0;
     end else begin
       for (e = 0; e < Entries; e = e + 1) begin
-        diff_q[e] <= time_q[e] - steps_win_start;
+        {high_zero_q[e], diff_low_q[e]} <= split_diff(time_q[e], steps_win_start);
         cand_q[e] <= valid_q[e] & steps_chain_mask[e/MCH_BBUF_STEP_NUM];
       end
       id1_q <= steps_win_id;
       hit_q <= 1'b0;
       for (e = 0; e < Entries; e = e + 1) begin
-        if (cand_q[e] && ((diff_q[e] & steps_win_mask) == {MCH_BBUF_IDX_W{1'b0}})) begin
+        if (cand_q[e] && high_zero_q[e] &&
+            ((diff_low_q[e] & steps_win_mask[HalfW-1:0]) == {HalfW{1'b0}})) begin
           hit_q <= 1'b1;
         end
       end
