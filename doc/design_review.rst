@@ -203,43 +203,3 @@ Second review
        reference, against -35 and 29 with EF alone). The same curve serves
        the threshold.
      - ``dcor_s6_silence``, ``dcor_s6_preceded``
-
-Review of feedback at a fixed window
-------------------------------------
-
-The rule that a correction from window k acts on window k + D, with one
-record per window, was reviewed from the burst buffer, derotator and
-tracking documents alone before its RTL was written.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 40 8 30 16
-
-   * - Id
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - F1
-     - The channel estimator pulses its fine-timing output only when the
-       windows shift. A burst at N = 4,096, CP = 64 with eight data symbols
-       and fine timing within the threshold never sends the FULL record, so
-       the reader waits before window D + 1 until the overflow check ends
-       the burst, with every sink ready.
-     - high
-     - The FULL record is the channel estimator's result pulse, sent once
-       per channel pass, with the fine-timing shift as its delta when the
-       windows shift and zero otherwise. The core joins the two pulses.
-     - ``bbuf_shifts`` and every bbuf case (a FULL record for every burst,
-       mostly null), top-level tests of long bursts
-   * - F2
-     - Tracking's window error w = D - 256 s counts the fine-timing shift.
-       At N = 1,024 with a fine shift of -3 and no clock offset, symbol 6
-       reads w = 768 and three slips follow, one every D symbols, which
-       undo the shift for the rest of the burst.
-     - medium
-     - Tracking splits s into the fine shift f, taken at data symbol D - 1
-       where only the fine shift has acted, and u = s - f. The window error
-       and the slip hold use u, which also stops the fine shift from
-       releasing a slip in flight.
-     - ``track_exact_fine_shift``

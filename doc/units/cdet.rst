@@ -27,7 +27,7 @@ cdet_in_time        in      64          Its absolute sample time
 cdet_in_data        in      4 x 24      Samples {Q, I}, 12-bit signed parts
 cdet_in_blank       in      4           Blank flags, a blanked sample counts as zero
 cdet_arm_valid      in      1           Reconfigure for the window of ``cdet_arm_ctx``
-cdet_arm_ctx        in      4           Context of the armed window
+cdet_arm_ctx        in      MCH_CTX_W   Context of the armed window
 cdet_ctx_id/rec     out/in              Context read port (record one cycle after the id)
 cdet_met_valid      out     1           One beat per input sample
 cdet_met_time       out     64          Sample time d of the beat

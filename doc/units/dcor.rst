@@ -21,16 +21,16 @@ Port                Dir     Width       Description
 ==================  ======  ==========  ========================================================
 dcor_met_*          in      beat        Coarse detector output: valid, time, first, metric, lags
 dcor_arm_valid      in      1           Arm the window of ``dcor_arm_ctx``
-dcor_arm_ctx        in      4           Context of the window
+dcor_arm_ctx        in      MCH_CTX_W   Context of the window
 dcor_arm_open       in      64          O, first position of pass 0's window
 dcor_arm_late       in      1           The window opened after its start (copied to the flags)
 dcor_abort_valid    in      1           Abort ``dcor_abort_ctx``
-dcor_abort_ctx      in      4           Context to abort
+dcor_abort_ctx      in      MCH_CTX_W   Context to abort
 dcor_ctx_id/rec     out/in              Context read port (record one cycle after the id)
 dcor_hold_valid     out     1           Pulse at the first threshold crossing of the last pass
-dcor_hold_ctx       out     4           Its context
+dcor_hold_ctx       out     MCH_CTX_W   Its context
 dcor_dec_valid      out     1           Decision pulse, once per armed window
-dcor_dec_ctx        out     4           Context of the window
+dcor_dec_ctx        out     MCH_CTX_W   Context of the window
 dcor_dec_found      out     1           Peak at or above the threshold
 dcor_dec_timing     out     64          Timing (see Decision), zero when not found
 dcor_dec_peak       out     16          Mean product at the peak, 12 fraction bits

@@ -21,7 +21,7 @@ Port                Dir     Width       Description
 frac_in_*           in      pulse       Decision of the double correlator
 frac_ctx_id/rec     out/in              Context read port (record one cycle after the id)
 frac_dec_valid      out     1           Result pulse, one per decision
-frac_dec_ctx        out     4           Context
+frac_dec_ctx        out     MCH_CTX_W   Context
 frac_dec_status     out     4           OK when found, TIMEOUT otherwise
 frac_dec_timing     out     64          Timing, passed through
 frac_dec_peak       out     16          Peak, passed through
