@@ -44,6 +44,9 @@ module mch_bbuf_steps (
   reg [MCH_CHAINS*MCH_BBUF_STEP_AW-1:0] wptr_q;
   reg [MCH_CHAINS-1:0] prev_blank_q;
   reg [EntryAw-1:0] sweep_q;
+  reg [EntryAw-1:0] sweep_idx_q;
+  reg [MCH_BBUF_IDX_W-1:0] sweep_time_q;
+  reg [Entries-1:0] written_q;
   reg [HalfW-1:0] diff_low_q[0:Entries-1];
   reg [Entries-1:0] high_zero_q;
   reg [Entries-1:0] cand_q;
@@ -53,10 +56,13 @@ module mch_bbuf_steps (
 
   wire [MCH_CHAINS-1:0] step = {MCH_CHAINS{steps_wr_valid}} & steps_wr_blank & ~prev_blank_q;
 
-  // sweep of old entries
-  wire [MCH_BBUF_IDX_W-1:0] sweep_age = steps_wr_index - time_q[sweep_q];
+  // Sweep of old entries, one cycle behind the read of the entry's time. An entry rewritten in
+  // that cycle is skipped, because the time read was its old one.
+  wire [MCH_BBUF_IDX_W-1:0] sweep_age = steps_wr_index - sweep_time_q;
   wire sweep_old = ~sweep_age[MCH_BBUF_IDX_W-1]
-                   & (sweep_age[MCH_BBUF_IDX_W-2:MCH_BBUF_STEP_AGE_LOG2] != 0);
+                   & (sweep_age[MCH_BBUF_IDX_W-2:MCH_BBUF_STEP_AGE_LOG2] != 0)
+                   & ~written_q[sweep_idx_q];
+  reg [Entries-1:0] written_d;
 
   integer e;
   integer c;
@@ -85,10 +91,16 @@ module mch_bbuf_steps (
       wptr_q <= {(MCH_CHAINS * MCH_BBUF_STEP_AW) {1'b0}};
       prev_blank_q <= {MCH_CHAINS{1'b0}};
       sweep_q <= {EntryAw{1'b0}};
+      sweep_idx_q <= {EntryAw{1'b0}};
+      sweep_time_q <= {MCH_BBUF_IDX_W{1'b0}};
+      written_q <= {Entries{1'b0}};
     end else begin
       sweep_q <= sweep_q + 1'b1;
+      sweep_idx_q <= sweep_q;
+      sweep_time_q <= time_q[sweep_q];
+      written_q <= written_d;
       if (sweep_old) begin
-        valid_q[sweep_q] <= 1'b0;
+        valid_q[sweep_idx_q] <= 1'b0;
       end
       if (steps_wr_valid) begin
         prev_blank_q <= steps_wr_blank;
@@ -99,6 +111,17 @@ module mch_bbuf_steps (
           valid_q[{c[1:0], wptr_q[c*MCH_BBUF_STEP_AW+:MCH_BBUF_STEP_AW]}] <= 1'b1;
           wptr_q[c*MCH_BBUF_STEP_AW+:MCH_BBUF_STEP_AW] <= wptr_q[c*MCH_BBUF_STEP_AW+:MCH_BBUF_STEP_AW] + 1'b1;
         end
+      end
+    end
+  end
+
+  integer w;
+
+  always @(*) begin
+    written_d = {Entries{1'b0}};
+    for (w = 0; w < MCH_CHAINS; w = w + 1) begin
+      if (step[w]) begin
+        written_d[{w[1:0], wptr_q[w*MCH_BBUF_STEP_AW+:MCH_BBUF_STEP_AW]}] = 1'b1;
       end
     end
   end
