@@ -16,27 +16,27 @@ sections 2.2 and 2.3).
 Ports
 -----
 
-==================  ====  ==========  ========================================================
-Port                Dir   Width       Description
-==================  ====  ==========  ========================================================
-dcor_met_*          in    beat        Coarse detector output: valid, time, first, metric, lags
-dcor_arm_valid      in    1           Arm the window of ``dcor_arm_ctx``
-dcor_arm_ctx        in    3           Context of the window
-dcor_arm_open       in    64          O, first position of pass 0's window
-dcor_arm_late       in    1           The window opened after its start (copied to the flags)
-dcor_abort_valid    in    1           Abort ``dcor_abort_ctx``
-dcor_abort_ctx      in    3           Context to abort
-dcor_ctx_id/rec     out/in            Context read port (record one cycle after the id)
-dcor_hold_valid     out   1           Pulse at the first threshold crossing of the last pass
-dcor_hold_ctx       out   3           Its context
-dcor_dec_valid      out   1           Decision pulse, once per armed window
-dcor_dec_ctx        out   3           Context of the window
-dcor_dec_found      out   1           Peak at or above the threshold
-dcor_dec_timing     out   64          Timing (see Decision), zero when not found
-dcor_dec_peak       out   16          Mean product at the peak, 12 fraction bits
-dcor_dec_lags       out   3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
-dcor_dec_flags      out   16          ``late_open`` (bit 0) and ``window_clamp`` (bit 9)
-==================  ====  ==========  ========================================================
+==================  ======  ==========  ========================================================
+Port                Dir     Width       Description
+==================  ======  ==========  ========================================================
+dcor_met_*          in      beat        Coarse detector output: valid, time, first, metric, lags
+dcor_arm_valid      in      1           Arm the window of ``dcor_arm_ctx``
+dcor_arm_ctx        in      MCH_CTX_W   Context of the window
+dcor_arm_open       in      64          O, first position of pass 0's window
+dcor_arm_late       in      1           The window opened after its start (copied to the flags)
+dcor_abort_valid    in      1           Abort ``dcor_abort_ctx``
+dcor_abort_ctx      in      MCH_CTX_W   Context to abort
+dcor_ctx_id/rec     out/in              Context read port (record one cycle after the id)
+dcor_hold_valid     out     1           Pulse at the first threshold crossing of the last pass
+dcor_hold_ctx       out     MCH_CTX_W   Its context
+dcor_dec_valid      out     1           Decision pulse, once per armed window
+dcor_dec_ctx        out     MCH_CTX_W   Context of the window
+dcor_dec_found      out     1           Peak at or above the threshold
+dcor_dec_timing     out     64          Timing (see Decision), zero when not found
+dcor_dec_peak       out     16          Mean product at the peak, 12 fraction bits
+dcor_dec_lags       out     3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
+dcor_dec_flags      out     16          ``late_open`` (bit 0) and ``window_clamp`` (bit 9)
+==================  ======  ==========  ========================================================
 
 Configuration
 -------------
@@ -54,7 +54,8 @@ K          descriptor [30:28]     Preamble pairs, 1 to 5 (0 counts as 1, above 5
 S          descriptor [63:56]     Pair spacing in symbols
 x          EDGE_X [15:0]          Left-edge fraction, unsigned, 16 fraction bits
 y          EDGE_Y [15:0]          Right-edge fraction, unsigned, 16 fraction bits
-z          BACKOFF [15:0]         Back-off in samples, signed
+cN         BACKOFF [15:0]         Back-off per sample of N, signed, 16 fraction bits
+cCP        BACKOFF [31:16]        Back-off per sample of CP, signed, 14 fraction bits
 span       SPAN [11:0]            Edge-search span, 0 or above N/2 + CP selects N/2 + CP
 thr        THRESH [17:0]          Detection threshold on the mean product, 16 fraction bits
 =========  =====================  ================================================
@@ -120,7 +121,9 @@ The last pass (k = K-1) sees T(i) = T_(K-1)(i) as it is written. With
 ``thr_det = thr K CP/2``:
 
 * **Hold.** At the first i of the pass with T(i) >= thr_det the unit pulses
-  ``dcor_hold_valid`` once.
+  ``dcor_hold_valid`` once, exactly ``MCH_ACQ_HOLD_LATENCY`` = 38 cycles
+  after the cycle in which the sample at position B + (K-1)Δ + i was
+  presented at the coarse detector's input.
 * **Peak.** The peak is the first maximum of T over the positions of the
   window proper that the last pass delivers, at index ip.
 * **Right edge.** The right edge R is the first i in ip+1 .. ip + span with
@@ -170,37 +173,41 @@ divider, which starts with the scan, needs 34. The decision therefore leaves
 at most max(span/2 + 36, 50) cycles after the beat, and with the detector's
 23 cycles and one input register at most max(span/2 + 60, 74) cycles after
 the sample at the end of the range, that is the window end plus the right
-span. For every legal span (at least 28) this meets the budget of window end
-+ right span + span/2 + 64.
+span. The fractional estimate follows exactly 33 cycles later, at most
+max(span/2 + 93, 107) cycles after that sample, which is the figure the
+controller's backlog rule must use. The unit testbench checks both bounds
+on every decision of an input without gaps, and the full-length scan of
+``dcor_span_bound`` comes within one cycle of the first. It also holds every
+hold pulse to its 38 cycles.
 
-Choosing the back-off
----------------------
+Back-off
+--------
 
-The midpoint of the edges does not fall on the CP of the short preamble by
-itself. Because y < x, the right edge lies further from the peak than the
-left one, and the back-off z moves the decision back. A noiseless burst after
-silence, with x = 0.25 and y = 0.15 and the default span, puts the timing in
-the middle of its CP with about these values of z (bit-true reference, mean
-over six burst contents):
+The back-off z is computed once per window, in the setup cycles after the
+arming, from the burst's own N and CP and the two coefficients of BACKOFF::
 
-======  ======  ======
-N       CP      z
-======  ======  ======
-256     16      18
-256     32      23
-512     64      50
-1,024   32      64
-1,024   64      73
-1,024   128     99
-4,096   256     304
-4,096   1,024   675
-======  ======  ======
+    zN = cN 2^nlog2              (exact, 2^-16 samples)
+    zC = 4 cCP CP                (exact, 2^-16 samples)
+    z  = (zN + zC + 2^15) >> 16  (samples, signed, rounded half up)
 
-The flanks of the curve carry products of the preamble with whatever follows
-it, so the noiseless timing still moves with the content of the burst, by
-about 5 samples either way at N = 256, 10 at N = 1,024 and 30 at N = 4,096. With
-the smallest CP that is most of the margin. Equal fractions x = y = 0.7 halve
-the spread and suit CP = N/16 better (z = 7 at N = 256, CP = 16).
+cN and cCP are the raw signed fields, so cN covers [-0.5, 0.5) and cCP
+[-2, 2). The size term is a shift by nlog2 and the CP term one 16 x 12
+product with registered operands, followed by one adder stage and the
+rounding, so nothing is divided. z lies within ±6,144 for every word and
+within ±4,096 for legal CP values. For example, the reset word 0x1900_E1C0
+(cN = -7,744 / 2^16, cCP = 6,400 / 2^14) gives z = -24 at N = 256, CP = 16,
+z = -18 at CP = 32, z = -108 at N = 1,024, CP = 32 and z = -71 at CP = 128.
+A negative z moves the decision later than the edge midpoint, and nothing in
+the unit assumes z >= 0: the lag read position is clamped into the window
+either way.
+
+A noiseless burst after silence lands t samples after the start of its CP
+for z = 0, and it is inside the CP for z from t - CP to t - 1. The offset t
+grows with N, because the flanks of M scale with N, and with CP, so z is a
+fraction of each. One coefficient pair then serves every numerology, and
+back-to-back bursts of different sizes need no register write between them.
+The reset edges and coefficients come from the sweep over table sets in the
+last section.
 
 Abort
 -----

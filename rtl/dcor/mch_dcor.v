@@ -93,7 +93,9 @@ module mch_dcor (
   reg [MCH_SPACING_W-1:0] spacing_q;
   reg [MCH_ACQ_FRAC_REG_W-1:0] edge_x_q;
   reg [MCH_ACQ_FRAC_REG_W-1:0] edge_y_q;
-  reg signed [MCH_ACQ_FRAC_REG_W-1:0] backoff_q;
+  reg [MCH_NLOG2_W-1:0] nlog2_q;
+  reg signed [MCH_ACQ_BO_COEF_W-1:0] bo_size_q;
+  reg signed [MCH_ACQ_BO_COEF_W-1:0] bo_cp_q;
   reg [MCH_SPAN_W-1:0] span_reg_q;
   reg [MCH_ACQ_THRESH_W-1:0] thresh_q;
 
@@ -114,13 +116,22 @@ module mch_dcor (
   reg signed [DposW+1:0] setup_offset_q;
   reg [32:0] setup_low_q;
 
+  // back-off of the burst, z = cN N + cCP CP rounded to samples
+  reg signed [MCH_ACQ_BO_PROD_W-1:0] bo_size_s1;
+  reg signed [MCH_ACQ_BO_PROD_W-1:0] bo_cp_s1;
+  // Only the integer bits of the rounded sum are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [MCH_ACQ_BO_SUM_W-1:0] bo_sum_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [MCH_ACQ_BO_W-1:0] backoff_q;
+
   // input beat
-  reg beat_valid_a;
-  reg beat_first_a;
-  reg [MCH_TIME_W-1:0] beat_time_a;
-  reg [MCH_MET_W-1:0] beat_metric_a;
-  reg [3*MCH_CPLX_W-1:0] beat_lags_a;
-  reg [3*MCH_CPLX_W-1:0] lags_delay[0:6];
+  reg beat_valid_s1;
+  reg beat_first_s1;
+  reg [MCH_TIME_W-1:0] beat_time_s1;
+  reg [MCH_MET_W-1:0] beat_metric_s1;
+  reg [3*MCH_CPLX_W-1:0] beat_lags_s1;
+  reg [3*MCH_CPLX_W-1:0] lags_delay_q[0:6];
   wire beat_take;
 
   // beat positions, in step with S
@@ -153,24 +164,24 @@ module mch_dcor (
   wire curve_idle;
   wire curve_scan_valid;
   wire [MCH_ACQ_CURVE_AW-1:0] curve_scan_addr;
-  reg [2:0] cv_valid;
-  reg [2:0] cv_old_ok;
-  reg [2:0] cv_window;
-  reg [2:0] cv_last;
-  reg [2:0] cv_end;
-  reg [IdxW-1:0] cv_index[0:2];
-  reg [IdxW-1:0] cv_index_span[0:2];
-  reg [MCH_ACQ_S_W-1:0] cv_s[0:2];
-  reg [2:0] cv_past_only;
+  reg [2:0] cv_valid_q;
+  reg [2:0] cv_old_ok_q;
+  reg [2:0] cv_window_q;
+  reg [2:0] cv_last_q;
+  reg [2:0] cv_end_q;
+  reg [IdxW-1:0] cv_index_q[0:2];
+  reg [IdxW-1:0] cv_index_span_q[0:2];
+  reg [MCH_ACQ_S_W-1:0] cv_s_q[0:2];
+  reg [2:0] cv_past_only_q;
 
   wire lag_req;
   wire [MCH_ACQ_LAG_ENTRY_W-1:0] lag_old;
   wire [MCH_ACQ_LAG_ENTRY_W-1:0] lag_new;
   wire [2*MCH_ACQ_LAG_ENTRY_W-1:0] lag_scan_data;
-  reg lag_scan_valid;
-  reg [MCH_ACQ_LAG_AW-1:0] lag_scan_addr;
-  reg [2:0] lv_old_ok;
-  reg [3*MCH_CPLX_W-1:0] lv_lags[0:2];
+  reg lag_scan_valid_q;
+  reg [MCH_ACQ_LAG_AW-1:0] lag_scan_addr_q;
+  reg [2:0] lv_old_ok_q;
+  reg [3*MCH_CPLX_W-1:0] lv_lags_q[0:2];
 
   // edges
   wire prep_ready;
@@ -238,7 +249,7 @@ module mch_dcor (
           end
         end
         StWait: begin
-          if (beat_valid_a && beat_first_a) begin
+          if (beat_valid_s1 && beat_first_s1) begin
             state_q <= StStream;
           end
         end
@@ -289,7 +300,9 @@ module mch_dcor (
       spacing_q <= {MCH_SPACING_W{1'b0}};
       edge_x_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
       edge_y_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
-      backoff_q <= {MCH_ACQ_FRAC_REG_W{1'b0}};
+      nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
+      bo_size_q <= {MCH_ACQ_BO_COEF_W{1'b0}};
+      bo_cp_q <= {MCH_ACQ_BO_COEF_W{1'b0}};
       span_reg_q <= {MCH_SPAN_W{1'b0}};
       thresh_q <= {MCH_ACQ_THRESH_W{1'b0}};
     end else if (arm_hit) begin
@@ -306,12 +319,14 @@ module mch_dcor (
       end else begin
         pairs_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W];
       end
-      spacing_q  <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
-      edge_x_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W];
-      edge_y_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W];
-      backoff_q  <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+:MCH_ACQ_FRAC_REG_W];
+      spacing_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
+      edge_x_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W];
+      edge_y_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W];
+      nlog2_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+      bo_size_q  <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_SIZE_LSB+:MCH_ACQ_BO_COEF_W];
+      bo_cp_q    <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_CP_LSB+:MCH_ACQ_BO_COEF_W];
       span_reg_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_SPAN+:MCH_SPAN_W];
-      thresh_q   <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W];
+      thresh_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W];
     end
   end
 
@@ -343,12 +358,22 @@ module mch_dcor (
           end
           kcp_q <= pairs_q * cp_half;
           symbol_len_q <= size_q + {2'b00, cp_q};
+          bo_size_s1 <= {{(MCH_ACQ_BO_PROD_W - MCH_ACQ_BO_COEF_W) {bo_size_q[MCH_ACQ_BO_COEF_W-1]}}, bo_size_q}
+                        <<< nlog2_q;
+          bo_cp_s1 <= bo_cp_q * $signed({1'b0, cp_q});
         end
         3'd1: begin
           range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
           win_end_q <= {2'b00, win_q} + {2'b00, span_q};
           thr_det_q <= thresh_q * kcp_q;
           delta_q <= spacing_q * symbol_len_q;
+          bo_sum_s2 <= $signed(
+              {{(MCH_ACQ_BO_SUM_W - MCH_ACQ_BO_PROD_W) {bo_size_s1[MCH_ACQ_BO_PROD_W-1]}}, bo_size_s1}
+          ) + $signed(
+              {{(MCH_ACQ_BO_SUM_W - MCH_ACQ_BO_PROD_W - 2) {bo_cp_s1[MCH_ACQ_BO_PROD_W-1]}}, bo_cp_s1, 2'b00}
+          ) + $signed(
+              MCH_ACQ_BO_HALF
+          );
           {base_borrow_q, base_q[31:0]} <= {1'b0, open_q[31:0]} - {21'd0, span_q};
         end
         3'd2: begin
@@ -356,6 +381,7 @@ module mch_dcor (
           pass_base_q[1] <= delta_q;
           pass_base_q[2] <= {delta_q[DposW-2:0], 1'b0};
           pass_base_q[4] <= {delta_q[DposW-3:0], 2'b00};
+          backoff_q <= bo_sum_s2[MCH_ACQ_BO_SUM_W-1-:MCH_ACQ_BO_W];
           base_q[MCH_TIME_W-1:32] <= open_q[MCH_TIME_W-1:32] - {31'd0, base_borrow_q};
         end
         3'd3: begin
@@ -386,23 +412,23 @@ module mch_dcor (
   end
 
   // input beats
-  assign beat_take = beat_valid_a && ((state_q == StStream) ||
-                                      ((state_q == StWait) && beat_first_a));
+  assign beat_take = beat_valid_s1 && ((state_q == StStream) ||
+                                      ((state_q == StWait) && beat_first_s1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_a <= 1'b0;
-      beat_first_a <= 1'b0;
+      beat_valid_s1 <= 1'b0;
+      beat_first_s1 <= 1'b0;
     end else begin
-      beat_valid_a <= dcor_met_valid;
-      beat_first_a <= dcor_met_first;
+      beat_valid_s1 <= dcor_met_valid;
+      beat_first_s1 <= dcor_met_first;
     end
   end
 
   always @(posedge clk) begin
-    beat_time_a   <= dcor_met_time;
-    beat_metric_a <= dcor_met_metric;
-    beat_lags_a   <= dcor_met_lags;
+    beat_time_s1   <= dcor_met_time;
+    beat_metric_s1 <= dcor_met_metric;
+    beat_lags_s1   <= dcor_met_lags;
   end
 
   mch_dcor_scorr u_scorr (
@@ -411,8 +437,8 @@ module mch_dcor (
       .sc_restart(state_q == StArm),
       .sc_cp_half(cp_half),
       .sc_in_valid(beat_take),
-      .sc_in_first(beat_first_a && (state_q == StWait)),
-      .sc_in_metric(beat_metric_a),
+      .sc_in_first(beat_first_s1 && (state_q == StWait)),
+      .sc_in_metric(beat_metric_s1),
       .sc_out_valid(sc_valid),
       .sc_out_value(sc_value)
   );
@@ -430,7 +456,7 @@ module mch_dcor (
       .rst_n(rst_n),
       .pos_flush(state_q == StArm),
       .pos_in_valid(beat_take),
-      .pos_in_time(beat_time_a),
+      .pos_in_time(beat_time_s1),
       .pos_base(base_q),
       .pos_end_rel(end_rel_q),
       .pos_pass_base(pass_base_flat),
@@ -455,9 +481,9 @@ module mch_dcor (
   );
 
   always @(posedge clk) begin
-    lags_delay[0] <= beat_lags_a;
+    lags_delay_q[0] <= beat_lags_s1;
     for (stage = 1; stage < 7; stage = stage + 1) begin
-      lags_delay[stage] <= lags_delay[stage-1];
+      lags_delay_q[stage] <= lags_delay_q[stage-1];
     end
   end
 
@@ -488,34 +514,34 @@ module mch_dcor (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cv_valid <= 3'b000;
-      cv_past_only <= 3'b000;
+      cv_valid_q <= 3'b000;
+      cv_past_only_q <= 3'b000;
     end else if (state_q == StArm) begin
-      cv_valid <= 3'b000;
-      cv_past_only <= 3'b000;
+      cv_valid_q <= 3'b000;
+      cv_past_only_q <= 3'b000;
     end else begin
-      cv_valid <= {cv_valid[1:0], curve_req};
-      cv_past_only <= {cv_past_only[1:0], pos_valid && pos_past && (state_q == StStream)};
+      cv_valid_q <= {cv_valid_q[1:0], curve_req};
+      cv_past_only_q <= {cv_past_only_q[1:0], pos_valid && pos_past && (state_q == StStream)};
     end
   end
 
   always @(posedge clk) begin
-    cv_old_ok <= {cv_old_ok[1:0], pos_old_ok};
-    cv_window <= {cv_window[1:0], pos_window};
-    cv_last <= {cv_last[1:0], pos_last};
-    cv_end <= {cv_end[1:0], pos_end};
-    cv_index[0] <= pos_index;
-    cv_index_span[0] <= pos_index_span;
-    cv_s[0] <= sc_value;
+    cv_old_ok_q <= {cv_old_ok_q[1:0], pos_old_ok};
+    cv_window_q <= {cv_window_q[1:0], pos_window};
+    cv_last_q <= {cv_last_q[1:0], pos_last};
+    cv_end_q <= {cv_end_q[1:0], pos_end};
+    cv_index_q[0] <= pos_index;
+    cv_index_span_q[0] <= pos_index_span;
+    cv_s_q[0] <= sc_value;
     for (stage = 1; stage < 3; stage = stage + 1) begin
-      cv_index[stage] <= cv_index[stage-1];
-      cv_index_span[stage] <= cv_index_span[stage-1];
-      cv_s[stage] <= cv_s[stage-1];
+      cv_index_q[stage] <= cv_index_q[stage-1];
+      cv_index_span_q[stage] <= cv_index_span_q[stage-1];
+      cv_s_q[stage] <= cv_s_q[stage-1];
     end
   end
 
-  assign curve_new = (cv_old_ok[2] ? curve_old : {MCH_ACQ_T_W{1'b0}}) +
-                     {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s[2]};
+  assign curve_new = (cv_old_ok_q[2] ? curve_old : {MCH_ACQ_T_W{1'b0}}) +
+                     {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s_q[2]};
 
   // lag accumulation over the window proper
   assign lag_req = curve_req && pos_window;
@@ -535,8 +561,8 @@ module mch_dcor (
       .pr_req_start(pos_lag_start),
       .pr_out_old(lag_old),
       .pr_new(lag_new),
-      .pr_scan_valid(lag_scan_valid),
-      .pr_scan_addr(lag_scan_addr),
+      .pr_scan_valid(lag_scan_valid_q),
+      .pr_scan_addr(lag_scan_addr_q),
       .pr_scan_data(lag_scan_data),
       // The lag RAM runs in step with the curve RAM, whose valid and idle flags serve both.
       /* verilator lint_off PINCONNECTEMPTY */
@@ -546,20 +572,20 @@ module mch_dcor (
   );
 
   always @(posedge clk) begin
-    lv_old_ok  <= {lv_old_ok[1:0], pos_old_ok};
-    lv_lags[0] <= lags_delay[6];
-    lv_lags[1] <= lv_lags[0];
-    lv_lags[2] <= lv_lags[1];
+    lv_old_ok_q  <= {lv_old_ok_q[1:0], pos_old_ok};
+    lv_lags_q[0] <= lags_delay_q[6];
+    lv_lags_q[1] <= lv_lags_q[0];
+    lv_lags_q[2] <= lv_lags_q[1];
   end
 
   genvar gp;
   generate
     for (gp = 0; gp < Parts; gp = gp + 1) begin : g_lag_new
       assign lag_new[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] =
-          (lv_old_ok[2] ? lag_old[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] :
+          (lv_old_ok_q[2] ? lag_old[gp*MCH_ACQ_LAGSUM_W+:MCH_ACQ_LAGSUM_W] :
            {MCH_ACQ_LAGSUM_W{1'b0}}) +
-          {{(MCH_ACQ_LAGSUM_W - MCH_ACQ_LAG_PART_W) {lv_lags[2][gp*MCH_ACQ_LAG_PART_W+MCH_ACQ_LAG_PART_W-1]}},
-           lv_lags[2][gp*MCH_ACQ_LAG_PART_W+:MCH_ACQ_LAG_PART_W]};
+          {{(MCH_ACQ_LAGSUM_W - MCH_ACQ_LAG_PART_W) {lv_lags_q[2][gp*MCH_ACQ_LAG_PART_W+MCH_ACQ_LAG_PART_W-1]}},
+           lv_lags_q[2][gp*MCH_ACQ_LAG_PART_W+:MCH_ACQ_LAG_PART_W]};
     end
   endgenerate
 
@@ -570,13 +596,13 @@ module mch_dcor (
       .edge_stream(state_q == StStream),
       .edge_prep(state_q == StPrep),
       .edge_scan(state_q == StScan),
-      .edge_in_curve(curve_out_valid && cv_valid[2]),
-      .edge_in_past(cv_past_only[2]),
-      .edge_in_window(cv_window[2]),
-      .edge_in_last(cv_last[2]),
-      .edge_in_end(cv_end[2]),
-      .edge_in_index(cv_index[2]),
-      .edge_in_index_span(cv_index_span[2]),
+      .edge_in_curve(curve_out_valid && cv_valid_q[2]),
+      .edge_in_past(cv_past_only_q[2]),
+      .edge_in_window(cv_window_q[2]),
+      .edge_in_last(cv_last_q[2]),
+      .edge_in_end(cv_end_q[2]),
+      .edge_in_index(cv_index_q[2]),
+      .edge_in_index_span(cv_index_span_q[2]),
       .edge_in_value(curve_new),
       .edge_x(edge_x_q),
       .edge_y(edge_y_q),
@@ -614,7 +640,7 @@ module mch_dcor (
     decided_q <= $signed(
         {2'b00, edge_sum_q[IdxW:1]}
     ) - $signed(
-        {{(IdxW + 2 - MCH_ACQ_FRAC_REG_W) {backoff_q[MCH_ACQ_FRAC_REG_W-1]}}, backoff_q}
+        {{(IdxW + 2 - MCH_ACQ_BO_W) {backoff_q[MCH_ACQ_BO_W-1]}}, backoff_q}
     );
     lag_pos_q <= decided_q - $signed({4'b0000, span_q});
     if (lag_pos_q < 0) begin
@@ -638,18 +664,18 @@ module mch_dcor (
   // lag read at the clamped position
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lag_scan_valid <= 1'b0;
-      lag_scan_addr <= {MCH_ACQ_LAG_AW{1'b0}};
+      lag_scan_valid_q <= 1'b0;
+      lag_scan_addr_q <= {MCH_ACQ_LAG_AW{1'b0}};
       lag_wait_q <= 3'd0;
       lag_ok_q <= 1'b0;
     end else begin
-      lag_scan_valid <= 1'b0;
+      lag_scan_valid_q <= 1'b0;
       lag_ok_q <= 1'b0;
       if (state_q == StLag) begin
         lag_wait_q <= lag_wait_q + 1'b1;
         if (lag_wait_q == 3'd0) begin
-          lag_scan_valid <= 1'b1;
-          lag_scan_addr  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
+          lag_scan_valid_q <= 1'b1;
+          lag_scan_addr_q  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
         end
         if (lag_wait_q == 3'd3) begin
           lag_ok_q <= 1'b1;

@@ -107,6 +107,17 @@ def frac_of(fraction, value):
     return fraction * (value >> 16) + ((fraction * (value & 0xFFFF)) >> 16)
 
 
+def signed16(value):
+    value &= 0xFFFF
+    return value - ((value & 0x8000) << 1)
+
+
+def backoff_samples(word, n, cp):
+    """Back-off z of a BACKOFF word: cN in [15:0] (Q0.16), cCP in [31:16] (Q2.14)."""
+    size_coef, cp_coef = signed16(word), signed16(word >> 16)
+    return (size_coef * n + 4 * cp_coef * cp + (1 << 15)) >> 16
+
+
 def dcor(first_time, metric, lags, cfg):
     """Decision of one window.
 
@@ -152,7 +163,8 @@ def dcor(first_time, metric, lags, cfg):
     delivered = [first_time <= last_base + i < stop for i in range(length)]
     window_delivered = any(delivered[span:span + win])
     result = dict(span=span, base=base, delta=delta, length=length, curve=curve)
-    hold = any(delivered[i] and curve[i] >= thr_det for i in range(length))
+    hold_index = next((i for i in range(length) if delivered[i] and curve[i] >= thr_det), None)
+    hold = hold_index is not None
     if window_delivered:
         peak_index = max((i for i in range(span, span + win) if delivered[i]),
                          key=lambda i: (curve[i], -i))
@@ -160,7 +172,8 @@ def dcor(first_time, metric, lags, cfg):
     else:
         peak_index, peak = None, 0
     found = window_delivered and peak >= thr_det
-    result.update(hold=hold, found=found, peak=peak, peak_index=peak_index,
+    result.update(hold=hold, hold_position=None if hold_index is None else last_base + hold_index,
+                  found=found, peak=peak, peak_index=peak_index,
                   peak_report=min(0xFFFF, peak // (8 * pairs * cp)))
     flags = 1 if cfg.get("late") else 0
     if not found:
@@ -179,7 +192,8 @@ def dcor(first_time, metric, lags, cfg):
             left = i
             break
     mid = (left + right) >> 1
-    decided = mid - cfg["backoff"]
+    z = backoff_samples(cfg["backoff"], n, cp)
+    decided = mid - z
     timing = last_base + decided - (n - 1)
     lag_index = decided - span
     clamp = lag_index < 0 or lag_index >= win
@@ -187,7 +201,7 @@ def dcor(first_time, metric, lags, cfg):
     if clamp:
         flags |= 1 << 9
     result.update(timing=timing, lags=lag_acc[lag_index], flags=flags, left=left,
-                  right=right, decided=decided)
+                  right=right, decided=decided, backoff=z)
     return result
 
 
