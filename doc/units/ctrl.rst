@@ -375,44 +375,62 @@ high accepts an AXI4-Lite access and a descriptor.
 Number of contexts
 ------------------
 
-We worked the design review's short-burst case through the arming rules
-above. Burst A (N = 4,096, CP = 512, W = 1,024, K = 1, two data symbols) is
-armed near sample 0 and keeps its slot until its report at about 36,500.
-Short bursts (N = 256, CP = 32, K = 1, three data symbols, 1,440 samples
-long) start every 1,472 samples from about 18,464, just after A. With
-W = 288 and span = 160, a short window is decided about W + N + CP + span +
-span/2 + 64 + 50, roughly 940 samples, after its start, and the next window
-is armed at that decision. Window k (k = 0, 1, ...) is therefore armed by
-18,464 + 1,472 (k - 1) + 940, and by sample 36,500 windows 0 to 12 have
-been armed. Reports leave in order, so none of them can leave before A's.
-That is 14 slots in use at sample 36,500 (A and 13 short ones).
+A slot is held from its capture until its report is accepted, and a report
+leaves only after the burst's last output beat. During an output stall
+nothing leaves, so every burst detected during the stall keeps its slot. A
+burst whose samples are overwritten is lost anyway, so the slots only have to
+cover the bursts that the burst buffer and the pipeline behind its reader
+can hold at once. Then a burst is refused a slot only after the stall has
+outlasted the buffer.
 
-With eight slots the short window k = 7 finds no free slot at about 28,200
-and waits until A's report at 36,500. Windows 7 to 12 start between 28,768
-and 36,128, so they open late or are lost, although their samples are still
-in the 16,384-sample buffer. The review's finding holds.
+The shortest legal burst has N = 256, the smallest legal CP, one pair and
+one data symbol, that is three symbols of N + CP samples. With
+L(256) = 16 and bursts one CP apart, a burst starts every
+3 x 272 + 16 = 832 samples. While the reader is stopped, these bursts can
+hold a slot:
 
-After A's report the short bursts leave at the rate of the bin pipeline
-(5 x (256 + 8) + 384 = 1,704 cycles each, against 1,472 samples), so the
-number in flight still grows by about one per 6 bursts until the buffer's
-backlog limit is met. That limit bounds the need: the buffer holds about
-16,384 / 1,472 = 11 short bursts that are not yet read, the pipeline after
-the reader (constant FFT latency of about 4,096 cycles, one reorder bank and
-the output) holds about 3 more, and one window is searched ahead. We
-therefore need ``MCH_CTX_NUM`` = 16 and ``MCH_CTX_W`` = 4. The RTL works
-for any ``MCH_CTX_NUM`` from 2 to 64. Every per-slot structure is sized by
-``MCH_CTX_NUM`` and every slot index by ``MCH_CTX_W``.
+=====================  ======  ================================================
+Where                  Bursts  Bound
+=====================  ======  ================================================
+Burst buffer           21      16,384 samples ahead of the reader meet at most
+                               floor((16,383 + 815) / 832) + 1 bursts of 816
+                               samples
+FFT                    7       4,144 samples in flight, three windows (768
+                               samples) per burst, so floor((4,143 + 767) /
+                               768) + 1
+Reorder banks          3       one data symbol per bank
+Output queue           1       the equalizer's or symbol output's queue holds
+                               fewer than 32 beats
+Next window            1       armed at the previous decision, before its
+                               samples arrive
+Burst being read       -1      counted both in the buffer and in the FFT
+Total                  32
+=====================  ======  ================================================
 
-The flop record costs about 880 bits per slot, 14 kbit at 16 slots, and ten
-16-to-1 read multiplexers. A RAM behind the wrapper would have two cycles of
-latency and one port, so it cannot serve the ten one-cycle ports. Most
-consumers read only a few fields of the record, and synthesis removes the
-port registers and multiplexer bits whose outputs nothing reads, and the
-record bits that no port and no controller logic reads. Synthesized alone,
-with every port bit loaded, the record block is about 142,000 cells at 16
-slots and meets the 2.22 ns clock at the slow corner by synthesis's own
-estimate, so that figure is an
-upper bound.
+So ``MCH_CTX_NUM`` = 32 and ``MCH_CTX_W`` = 5. The slot-order queue has one
+entry per slot, so the report queue holds 32 reports as well. The bound is
+not tight: a burst with data in a reorder bank has no window left in the
+FFT, and the buffer figure assumes the smallest legal CP.
+
+For example, take the design review's case: N = 256, CP = 32, one pair and
+one data symbol, W = 64, a burst every 896 samples. About seven slots are in
+use with every sink ready. An output stall adds one slot per 896 samples,
+so the 32 slots are all taken after about 25 x 896 = 22,400 cycles of
+stall. By then the backlog in the buffer has passed 16,384 samples and the
+oldest buffered burst has already ended with an overflow report. With 16
+slots the same stall ran out of slots after about 8,000 cycles, with 7,500
+samples held, and the next burst was lost with a LATE report.
+
+The RTL works for any ``MCH_CTX_NUM`` from 2 to 64. Every per-slot structure
+is sized by ``MCH_CTX_NUM`` and every slot index by ``MCH_CTX_W``, which is
+also the width of the context field of the window tag.
+
+The flop record costs about 880 bits per slot, 28 kbit at 32 slots, and ten
+32-to-1 read multiplexers. A RAM behind the wrapper would have two cycles of
+latency and one port, so it cannot serve the ten one-cycle ports as they are
+today. Most consumers read only a few fields of the record, and synthesis
+removes the port registers and multiplexer bits whose outputs nothing reads,
+and the record bits that no port and no controller logic reads.
 
 Verification
 ------------
@@ -461,10 +479,11 @@ random          Random legal, illegal, late and timed-out descriptors with
                 time that is valid in about three cycles of four
 ==============  ===========================================================
 
-All tests pass with ``MCH_CTX_NUM`` = 16, the value in the shared
-definitions, and with local copies of the definitions at 8 slots. Basic,
-queue, random, abort, reset, errflags and errspan also passed at 64. The unit was
-linted and elaborated at 16 slots. In Verilator's coverage build the tests
+All tests pass with ``MCH_CTX_NUM`` = 32, the value in the shared
+definitions, and every simulation suite of the block passes at that value
+(``make test``). Earlier runs passed the unit tests with local copies of the
+definitions at 8 and 16 slots, and basic, queue, random, abort, reset,
+errflags and errspan also at 64. In Verilator's coverage build the tests
 reached all 301 line and branch points of the controller's RTL before
 errspan was added, and that run has not been repeated since. Toggle
 coverage has not been run. The queue, ordering and slot-ownership

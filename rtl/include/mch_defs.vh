@@ -60,8 +60,8 @@ localparam integer MCH_EPOCH_W = 4;
 localparam integer MCH_SHIFT_W = 12;
 
 // contexts
-localparam integer MCH_CTX_NUM = 16;
-localparam integer MCH_CTX_W = 4;
+localparam integer MCH_CTX_NUM = 32;
+localparam integer MCH_CTX_W = 5;
 
 // RAM wrapper read latency (macro plus output register)
 localparam integer MCH_RAM_LAT = 2;
