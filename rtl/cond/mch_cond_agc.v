@@ -104,7 +104,7 @@ module mch_cond_agc (
   wire [SW-1:0] since_this = step_now ? {SW{1'b0}} : since_inc;
   wire [SW-1:0] latency_ext = {{(SW - 16) {1'b0}}, agc_latency};
   wire in_settle = (since_this >= latency_ext) & (since_this < settle_end_q);
-  wire counted = ~pcount_q[15] & (pcount_q >= MCH_COND_UPDATE_SLOT[15:0]) & (since_this >= settle_end_q);
+  wire counted = (pcount_q >= MCH_COND_UPDATE_SLOT[15:0]) & (since_this >= settle_end_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

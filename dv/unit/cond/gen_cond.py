@@ -12,6 +12,9 @@ import sys
 from mchmodel.fixed import cond as reference
 
 CYCLES = 24000
+LONG_CYCLES = 100000
+LONG_PERIOD = 36000
+PRESET_IN_HOLD = (2700, 0b0011, 0x55)
 LATENCY = 5
 CHAIN_EN = 0b1011
 SINCE_MAX = (1 << 18) - 1
@@ -33,18 +36,24 @@ def config(case):
         ctrl = 0x4000 | 0x1 | (0x2 if chain in (1, 3) else 0) | (0x4 if chain in (0, 1) else 0) | 0x8
         iq_a = 0xFE20_3F00 if chain == 1 else (0x0110_4080 if chain == 3 else 0x0000_4000)
         iq_b = 0x4120_0150 if chain == 1 else (0x3F80_FF00 if chain == 3 else 0x4000_0000)
-        timing = ((5 + chain) << 16) | (64 + 16 * chain if case == "agc" else 1024)
-        words.append([ctrl, 4 + 2 * chain, iq_a, iq_b, 0x0304_1000, timing, 10 + chain, 8 + chain])
+        period = {"agc": 64 + 16 * chain, "long": 1024, "vlong": LONG_PERIOD + 16 * chain}[case]
+        timing = ((5 + chain) << 16) | period
+        target = 0x0304_0F00 if case == "vlong" else 0x0304_1000
+        words.append([ctrl, 4 + 2 * chain, iq_a, iq_b, target, timing, 10 + chain, 8 + chain])
     return words
 
 
-def stimulus(rng):
+def stimulus(rng, count, case):
     """Per input cycle: valid, data, time, hold, preset valid, preset gain, chain 3 manual gain."""
     cycles = []
     time = 0xFFFF_FF00
     amplitude = 300
-    for cycle in range(CYCLES):
-        if cycle % 3000 == 0:
+    for cycle in range(count):
+        if case == "vlong":
+            # quiet for most of the first period, loud in its last few thousand slots, so the
+            # decision depends on the slots counted beyond 32,768
+            amplitude = 200 if cycle < 38000 else 600
+        elif cycle % 3000 == 0:
             amplitude = rng.randint(20, 1500)
         if rng.random() < 0.85:
             valid = 0b1001 if rng.random() < 0.02 else 0b1111
@@ -62,7 +71,10 @@ def stimulus(rng):
         hold = 0b0001 if (cycle // 2500) % 3 == 1 else 0
         preset = 0b0011 if rng.random() < 0.0005 else 0
         preset_gain = rng.getrandbits(8) if preset else 0
-        manual = 0x40 if cycle < CYCLES // 2 else 0x33
+        # a preset while chain 0 is held must still be applied
+        if cycle == PRESET_IN_HOLD[0]:
+            preset, preset_gain = PRESET_IN_HOLD[1:]
+        manual = 0x40 if cycle < count // 2 else 0x33
         cycles.append((valid, data, sample_time, hold, preset, preset_gain, manual))
     return cycles
 
@@ -201,7 +213,7 @@ def main():
     rng = random.Random(seed)
     os.makedirs(out_dir, exist_ok=True)
     words = config(case)
-    cycles = stimulus(rng)
+    cycles = stimulus(rng, LONG_CYCLES if case == "vlong" else CYCLES, case)
     outputs, chains = expected(words, cycles)
     with open(os.path.join(out_dir, "cfg.txt"), "w") as cfg:
         for chain_words in words:

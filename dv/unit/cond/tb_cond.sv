@@ -203,7 +203,7 @@ module tb_cond;
   end
 
   initial begin : watchdog
-    #200000;
+    #1000000;
     $display("TEST FAILED: watchdog at cycle %0d", cycles);
     $finish;
   end
