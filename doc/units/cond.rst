@@ -64,7 +64,9 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
    but still subtracted). With DC_EN low, ``y = x`` and acc is cleared.
    The hold is sampled in the cycle after the sample's input cycle, when the
-   sample is in the DC stage. A disabled chain keeps acc cleared.
+   sample is in the DC stage, so a hold that rises in cycle h freezes the
+   estimate from the slot presented in cycle h - 1. A disabled chain keeps
+   acc cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -118,53 +120,106 @@ AGC loop
 --------
 
 The gain word is in steps of 0.5 dB, a higher word meaning more gain. After
-reset it is the ``CTRL.GAIN`` reset value (64). With ``CTRL.AGC_EN`` low the
-gain word takes ``CTRL.GAIN`` at every output slot, and any change of it is
-a step. Every event
-of the loop happens at an output slot, so the loop is exact in sample
-counts whatever the tvalid pattern.
+reset it is 64, the ``CTRL.GAIN`` reset value. Every event of the loop
+happens at an output slot, so the loop is exact in slot counts whatever the
+tvalid pattern. We call the cycle in which a slot is in the sums stage, four
+cycles after its input cycle and one cycle before its beat leaves on
+``cond_out_*``, the slot's event cycle. The loop of each chain works through
+these steps at every slot, in this order.
 
-Period. Output slots are counted modulo P = ``AGC_TIMING.PERIOD`` (values
-below 32 act as 32). We call the slot with count P-1 the period's last
-sample and the slot with count 16 the update slot. The counter is cleared
-while AGC_EN is low.
+**Period.** Slots are counted modulo P = ``AGC_TIMING.PERIOD`` (values below
+32 act as 32). The slot with count 16 is the update slot and the slot with
+count P-1 is the period's last slot. While ``AGC_EN`` is low the count is
+held at zero, so the first slot after ``AGC_EN`` is set has count 0.
 
-Measure. A slot adds ``i'^2 + q'^2`` (before blanking) to the period sum
-``S`` and one to the count ``C`` when its count is at least 16 and no step
-is in progress (see settle). At the period's last sample, S and C (that
-sample included) are taken for the decision and cleared.
+**Gain.** The slot's new gain word is the first that applies of:
 
-Decision. With ``log2a(0) = 0`` and, for x >= 1, ``log2a(x) = 256*p + f``
-where p = floor(log2 x) and f is the 8 bits below the leading one (x shifted
-so that its leading one lands at bit 8, bits [7:0]), the error is
+#. ``CTRL.GAIN`` while ``AGC_EN`` is low,
+#. the pending preset word (see below),
+#. ``clamp(gain + s, 0, 255)`` at the update slot, when a decision is
+   pending and the chain's ``cond_hold`` is low in the event cycle,
+#. the old word.
+
+A slot whose new word differs from the old one is a step, and it is called
+the step slot. The new word is on ``cond_agc_gain`` from the cycle after the
+event cycle, which is the cycle in which the step slot's beat leaves.
+
+**Settle.** Let n be the number of output slots since the last step slot,
+counting the step slot as 0. It saturates at 2^18 - 1, which is also its
+value after reset. The slot is blanked when L <= n < L + S, where L is
+``AGC_TIMING.LATENCY`` and S is ``AGC_SETTLE.SETTLE``. A blanked sample
+leaves as zero with its ``cond_out_blank`` bit set. A new step restarts n,
+so a step during the settle period extends it.
+
+**Measure.** The slot adds i^2 + q^2 of its output (step 3 of the datapath)
+to the period sum ``S`` and one to the count ``C`` when its count is at
+least 16 and n >= L + S. Such a slot is never blanked. At the period's last
+slot, S and C (that slot included) are passed to the decision and cleared.
+While ``AGC_EN`` is low S and C stay zero. S fits in 40 bits and C in 16
+bits for every period.
+
+**Decision.** With ``log2a(0) = 0`` and, for x >= 1, ``log2a(x) = 256*p +
+f`` where p = floor(log2 x) and f is the 8 bits below the leading one (x
+shifted so that its leading one lands at bit 8, bits [7:0]), the error is
 
 ``e = TARGET - (log2a(S) - log2a(C))``
 
 in Q8.8 log2 units of mean power. If C is zero or ``|e| <= 8 * DEADBAND``
 the step is zero. Otherwise the step in gain codes is
 ``s = (6*e + (e >>> 6) + 128) >>> 8`` (about 3.01 dB per log2 unit,
-0.5 dB per code), clamped to [-MAXSTEP, MAXSTEP].
+0.5 dB per code), clamped to [-MAXSTEP, MAXSTEP]. The decision is pending
+from the period's last slot to the next update slot, where it is used or,
+with the hold high, dropped. It is cleared while ``AGC_EN`` is low, so the
+first update slot after ``AGC_EN`` is set never steps. The decision takes
+nine cycles, which is always less than the 17 slots to the update slot.
 
-Update. At the update slot of the next period, if AGC_EN is set and the
-chain's ``cond_hold`` is low in the cycle before that slot's beat appears on
-``cond_out_*``, the gain word becomes
-``clamp(gain + s, 0, 255)``. When this differs from the old word it is a
-step, and the update slot is the step sample.
+**Preset.** A ``cond_preset_valid`` pulse in cycle p makes
+``cond_preset_gain`` the chain's pending preset. It is applied at the first
+slot whose event cycle is p + 1 or later, and wins over an update in that
+slot. The hold has no effect on a preset: the controller sends a window's
+preset while that window's own hold is already high, and the preset must
+still land. A pulse while ``AGC_EN`` is low is ignored, and a pending preset
+is dropped when ``AGC_EN`` goes low. A second pulse before the application
+replaces the word. A pulse in the event cycle of an application stays
+pending for the next slot.
 
-Preset. A ``cond_preset_valid`` pulse (AGC_EN set) loads the preset word at
-the first output slot whose beat appears two or more cycles after the pulse,
-and wins over an update in the same slot. When the word changes, that slot is
-the step sample. A second pulse before then replaces the word.
+The front end applies a word at least L input samples after it changes. The
+input samples run ahead of the output by the unit's latency, so the settle
+blanking starts no later than the new gain reaches the samples.
 
-Settle. The new word appears on ``cond_agc_gain`` in the cycle in which the
-step sample leaves on ``cond_out_*``. Counting the step sample as 0, the
-output slots numbered L to L+S-1 are blanked, where L is
-``AGC_TIMING.LATENCY`` and S is ``AGC_SETTLE.SETTLE``. A step is in progress
-from the step sample up to the slot numbered L+S-1. A new step restarts the
-count. The front end applies a word at least L input samples after it
-changes, and input samples run ahead of the output by the unit's latency,
-so the settle blanking starts no later than the new gain reaches the
-samples.
+For example, with P = 64, L = 5, S = 10 and a step at the update slot
+(count 16) of some period, slots 21 to 30 of that period are blanked, slots
+31 to 63 are measured (33 slots), and the next update slot, 17 slots later,
+uses the decision on those 33 slots.
+
+Hold and timing at the ports
+----------------------------
+
+The hold is set by the burst controller (see the AGC hold section of its
+document). While a chain's ``cond_hold`` is high its DC estimate is frozen
+and its loop makes no update. Presets and a manual gain change still apply.
+
+Inside the block the conditioner's inputs and its gain output are wired
+straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
+``agc_gain`` is ``cond_agc_gain`` and ``agc_hold`` is ``cond_hold``. For a
+slot presented on ``s_adc_*`` in cycle c, the events fall in these cycles:
+
+=====================================================  ==============
+Event                                                  Cycle
+=====================================================  ==============
+Bit of ``cond_tvalid_err`` (``CHAIN_ERR`` set)         c + 1
+``agc_hold`` sampled for the slot's DC stage           c + 1
+``cond_time_err``                                      c + 2
+``agc_hold`` sampled for an update (event cycle)       c + 4
+A step of the slot shows on ``agc_gain``               c + 5
+The slot's beat leaves on ``cond_out_*``               c + 5
+=====================================================  ==============
+
+So a model that watches the ports can place every step: a change of a
+chain's ``agc_gain`` word in cycle t is a step at the slot presented in
+cycle t - 5, and blanking and measurement follow from the step slots. A
+step that the model's own loop does not predict must be a preset, and the
+burst controller's document gives when a preset is sent.
 
 Registers
 ---------
@@ -210,6 +265,17 @@ itself comes from the reference model. The bound checker
 (``dv/checkers/mch_cond_chk.sv``) asserts the fixed latency, blanked and
 disabled samples being zero, the tvalid error pulses and gain changes only
 at output slots.
+
+==========================  ====================================================
+Test                        Contents
+==========================  ====================================================
+cond_agc                    Short AGC periods (64 to 112 slots), steps, settle
+                            blanking, a preset while the chain is held
+cond_long_period            Periods of 1,024 slots
+cond_very_long_period       Periods of 36,000 slots, with the loud part of the
+                            signal in slots beyond 32,768, which must be
+                            measured
+==========================  ====================================================
 
 Reset
 -----

@@ -314,10 +314,9 @@ Each slot has a hold bit. It is set:
 * in the commit cycle of an ARMED window whose descriptor sets ``preset``,
 * at ``ctrl_cross_valid`` when ``ctrl_cross_ctx`` is ARMED.
 
-The bit is set at the end of the cycle of the event, so ``ctrl_hold`` rises
-two cycles after ``ctrl_cross_valid``. A preset window is held from its
-arming, ahead of its opening, so the AGC loop cannot step away from the
-preset gain between the preset and the opening.
+The bit is set at the end of the cycle of the event. A preset window is held
+from its arming, ahead of its opening, so the AGC loop cannot step away from
+the preset gain between the preset and the opening.
 
 It is cleared:
 
@@ -333,14 +332,15 @@ It is cleared:
   multiply and two 32-bit additions, in 4 cycles. The time is compared with
   ``ctrl_now`` as two registered 32-bit halves. If cycle t is the first
   cycle with ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is
-  cleared at the end of cycle t + 2 and ``ctrl_hold`` falls in cycle t + 4.
+  cleared at the end of cycle t + 2.
   For example, timing 10,000 with N = 256, CP = 32 and ndata = 3 gives
   end = 10,000 + 256 + 4 * 288 = 11,408.
 
-``ctrl_hold[c]`` is the registered OR over slots of the hold bit ANDed with
-the descriptor's chain-mask bit c, so it follows a slot's hold bit by one
-cycle. A decision without a preceding crossing binds the burst but sets no
-hold.
+In every case the bit is cleared at the end of the cycle of the event, or of
+cycle t + 2 for the end time. ``ctrl_hold[c]`` is the registered OR over
+slots of the hold bit ANDed with the descriptor's chain-mask bit c, so it
+follows a slot's hold bit by one cycle. A decision without a preceding
+crossing binds the burst but sets no hold.
 
 A descriptor with ``preset`` set loads a pending preset in its commit cycle:
 gain = descriptor bits [183:176] and the chains of its mask. A later one
@@ -348,11 +348,49 @@ replaces a pending preset that was not applied. From the cycle after the
 commit cycle, a pending chain c is released in the first cycle in which no
 other slot's hold bit covers it, and ``ctrl_preset_valid[c]`` is high for one
 cycle in the next cycle, with ``ctrl_preset_gain``. With no other hold this
-is two cycles after the commit cycle. When another burst holds the chain
-until the end of its cycle t + 2 above, the preset goes out in cycle t + 4,
-together with the fall of that burst's contribution to the hold. A pending
-preset is dropped if its slot closes without a detection or is freed. The
-conditioner must take a preset while its chain is held.
+is two cycles after the commit cycle, the cycle in which the window's own
+hold rises on ``ctrl_hold``. When another burst holds the chain until the end
+of its cycle t + 2 above, the preset goes out in cycle t + 4, together with
+the fall of that burst's contribution to the hold. A pending preset is
+dropped if its slot closes without a detection or is freed.
+
+The window's own hold never delays its preset. The conditioner applies a
+preset whatever the hold, because the hold only stops its loop, and the
+window's own hold is already high when its preset arrives.
+
+At the ports
+~~~~~~~~~~~~
+
+``agc_hold`` is ``ctrl_hold`` and ``ctrl_now`` is the conditioner's output
+time, whose beat leaves five cycles after the sample was presented. With
+the conditioner document's timing, and with a sample on ``s_adc_*`` in every
+cycle, this gives:
+
+===========================================  ===================================
+Event                                        ``agc_hold`` (chains of the mask)
+===========================================  ===================================
+``ctrl_cross_valid`` in cycle x              rises in cycle x + 2
+Commit of a preset window in cycle m         rises in cycle m + 2
+Bound burst, sample ``end`` presented in     falls in cycle c + 9, unless another
+cycle c                                      slot holds the chain
+Decision other than OK in cycle d            falls in cycle d + 2
+Window abort acted on in cycle a             falls in cycle a + 2
+Report accepted in cycle r                   falls in cycle r + 2
+===========================================  ===================================
+
+With no other hold on the chain, a preset's word shows on ``agc_gain`` two
+cycles after ``agc_hold`` rises for the window (the conditioner applies it
+at the slot presented in cycle m + 3 - 4 = m - 1). For example, a preset
+window committed in cycle 1,000 raises ``agc_hold`` in cycle 1,002 and the
+preset word is on ``agc_gain`` from cycle 1,004, with the slot presented in
+cycle 999 as its step slot.
+
+The cycle of ``ctrl_cross_valid`` relative to the samples of the window is
+the double correlator's (``dcor_hold_valid``), and the commit cycle is
+``MCH_ARM_LAT`` cycles after the capture, which depends on when the previous
+window closed. A model that cannot follow those cycles can still check the
+rules above at the ports: every fall of a bound burst's hold is exact, and
+a preset window's rise and preset step come before its window opens.
 
 Interrupt and sticky status
 ---------------------------
