@@ -281,6 +281,7 @@ Reset
 -----
 
 Reset clears the pipeline, the DC accumulators, the meter and the AGC
-state, and sets every gain word to 64 (the ``CTRL.GAIN`` reset value), which
-``cond_agc_gain`` shows while reset is asserted. The first slot after reset
-never raises ``cond_time_err``.
+state, and sets every gain word to 64 (the ``CTRL.GAIN`` reset value). So
+``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in
+the first cycle after its release, and keeps that value until the first
+step. The first slot after reset never raises ``cond_time_err``.

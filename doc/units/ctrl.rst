@@ -385,12 +385,26 @@ window committed in cycle 1,000 raises ``agc_hold`` in cycle 1,002 and the
 preset word is on ``agc_gain`` from cycle 1,004, with the slot presented in
 cycle 999 as its step slot.
 
-The cycle of ``ctrl_cross_valid`` relative to the samples of the window is
-the double correlator's (``dcor_hold_valid``), and the commit cycle is
-``MCH_ARM_LAT`` cycles after the capture, which depends on when the previous
-window closed. A model that cannot follow those cycles can still check the
-rules above at the ports: every fall of a bound burst's hold is exact, and
-a preset window's rise and preset step come before its window opens.
+In samples, with one sample per cycle, the same rules read as follows. A
+slot's DC stage samples the hold one cycle after the slot is presented and
+its update four cycles after.
+
+* A bound burst's hold is seen low by the DC stage from sample end + 8 and
+  by the update from sample end + 5.
+* If ``ctrl_cross_valid`` comes X cycles after the conditioner's beat of
+  sample s leaves (the double correlator document gives X), the hold is seen
+  high by the DC stage from sample s + X + 6 and by the update from sample
+  s + X + 3.
+* A preset's step slot is sample T + 10, where T is the arm time of
+  `Opening time`_ (the conditioner's output time in the capture cycle). For
+  a window that opened late, T = open - N - CP - ``MCH_WARMUP_EXTRA``, so the
+  step slot is sample open - N - CP - 54.
+
+The commit cycle is ``MCH_ARM_LAT`` cycles after the capture, which depends
+on when the previous window closed. A model that cannot follow it can still
+check the rules above at the ports: every fall of a bound burst's hold is
+exact, and a preset window's rise and preset step come before its window
+opens.
 
 Interrupt and sticky status
 ---------------------------
