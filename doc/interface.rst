@@ -104,7 +104,7 @@ Bits       Name   Meaning
 [26]       tset   Table set
 [27]       preset AGC preset enable
 [30:28]    pairs  Number of preamble pairs K, legal 1 to 5
-[42:32]    cp     Cyclic prefix length, a multiple of 8 from 16 to N/4
+[42:32]    cp     Cyclic prefix length, a multiple of 8 from L(N) to N/4
 [55:44]    win    Arrival window W in sample positions, legal 1 to 2,048
 [63:56]    space  Pair spacing S in symbols, at least 2 when K > 1
 [127:64]   start  Absolute sample index of the first window position
@@ -133,19 +133,17 @@ pre-compensation is within ±34 subcarrier spacings.
 
 A descriptor is checked when it reaches the head of the queue. It is illegal,
 and gives an INVALID report in its turn and no window, when any field is out
-of its legal range, or when either of these budget rules fails:
+of its legal range, or when, with K > 1, the passes overlap:
+W + 2 * span > S * (N + CP), because the window RAM takes one update per
+clock. Here span is the edge-search span latched from the ``SPAN`` register,
+or N/2 + CP where that register is zero or larger.
 
-* Pass overlap (K > 1 only): W + 2 * span <= S * (N + CP), because the
-  window RAM takes one update per clock.
-* Buffer backlog: N + CP + W + span + span/2 + 192 + N/2 + 256 <= 14,336,
-  which leaves at least 2,048 samples of the 16,384-sample burst buffer for
-  output stalls.
-
-Here span is the edge-search span latched from the ``SPAN`` register, or
-N/2 + CP where that register is zero or larger. For example, N = 4,096,
-CP = 1,024, span = 3,072 and W = 2,048 give 14,272 and pass. Note that with
-the legal ranges and the clamped span the backlog rule cannot fail (14,272
-is its largest value), so it is kept as a check of the budget only.
+L(N), the smallest legal CP, is 16 for every N (the burst controller
+document gives the table). No legal descriptor can overrun the burst buffer
+on its own: the largest backlog of one burst is 14,175 samples of 16,384 (N
+= 4,096, CP = 1,024, W = 2,048), which leaves more than 2,048 samples for
+output stalls, so there is no backlog rule. The controller document works
+the figure.
 
 Reports
 -------

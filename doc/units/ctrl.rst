@@ -116,7 +116,7 @@ With N = 2^nlog2 and the fields of the descriptor, a descriptor is legal
 when all of these hold:
 
 #. 8 <= nlog2 <= 12.
-#. CP is a multiple of 8 and 16 <= CP <= N/4.
+#. CP is a multiple of 8 and L(N) <= CP <= N/4.
 #. 1 <= W <= 2,048.
 #. 1 <= K <= 5.
 #. S >= 2 when K > 1 (S is not checked when K = 1).
@@ -125,17 +125,46 @@ when all of these hold:
 #. U is even and 2 <= U <= N - 2.
 #. 8 <= Df <= 32 and 1 <= P <= 16.
 #. Pass overlap, for K > 1 only: W + 2 * span <= S * (N + CP).
-#. Buffer backlog: N + CP + W + span + floor(span/2) + 192 + N/2 + 256
-   <= 14,336.
 
 The modulation and the table set have no illegal value. Reserved
 descriptor bits are not checked, and they are stored in the record as
 received.
 
-Note that the backlog rule cannot fail on its own. With the span limited to
-N/2 + CP and the other fields in range, its largest value is 14,272 (N =
-4,096, CP = 1,024, W = 2,048), so it is kept as a guard for a later change
-of the ranges.
+L(N) is the smallest CP at which noiseless timing stays inside the CP for
+every table set, with margin. It is a property of the acquisition algorithm,
+so it is a constant of the design (``MCH_CP_LOW_*`` in ``mch_ctrl.vh``) and
+never above N/8:
+
+======  =====  =====  ======  ======  ======
+N       256    512    1,024   2,048   4,096
+L(N)    16     16     16      16      16
+======  =====  =====  ======  ======  ======
+
+These values are placeholders equal to the old fixed lower bound of 16,
+until the table-set sweep of the acquisition measures L(N).
+
+Buffer backlog
+~~~~~~~~~~~~~~
+
+No legal descriptor can overrun the burst buffer on its own, so there is no
+backlog rule. We work the largest backlog of one burst. Its first read
+sample, the start of the last pair's short-preamble FFT window, lies at most
+N + CP samples before its window position, and the position lies at most
+W - 1 samples after the window start. The decision comes at most
+max(span/2 + 93, 107) cycles after the sample at the window end plus the
+right span (double correlator and fractional estimator documents). The job
+reaches the burst buffer 2 cycles after the decision, and from then on the
+reader falls behind by at most the channel pass, N/2 + 256 cycles, before it
+catches up. The largest backlog is therefore
+
+B = (N + CP) + W + span + max(span/2 + 93, 107) + 2 + (N/2 + 256).
+
+Every term grows with its field. With N = 4,096, CP = 1,024, W = 2,048 and
+span = 3,072, B = 5,120 + 2,048 + 3,072 + 1,629 + 2 + 2,304 = 14,175
+samples, which leaves 2,209 samples of the 16,384-sample buffer for output
+stalls, more than the 2,048 that the architecture's stall margin asks for.
+Back-to-back bursts are covered by the throughput budget of the interface
+document, not by a descriptor rule.
 
 The span is taken from ``SPAN[11:0]`` as latched into the slot. When that
 value is zero, or larger than N/2 + CP, span = N/2 + CP. The double

@@ -1,6 +1,7 @@
 // Descriptor checks and window opening time, computed in a five-stage pipeline after capture.
 // Every 64-bit sum and compare is split into 32-bit halves over two stages, and the pass-overlap
 // product uses a registered 8 x 13 multiply. Only one descriptor is in the pipeline at a time.
+// No backlog check is made, because no legal descriptor can exceed the buffer's budget.
 module mch_ctrl_arm (
     clk,
     rst_n,
@@ -42,8 +43,6 @@ module mch_ctrl_arm (
   localparam integer LEN_W = MCH_BIN_W + 1;
   localparam integer SUM_W = 16;
   localparam integer PROD_W = MCH_SPACING_W + LEN_W;
-  localparam [SUM_W-1:0] BACKLOG_LIMIT = MCH_BACKLOG_LIMIT[SUM_W-1:0];
-  localparam [SUM_W-1:0] BACKLOG_FIXED = MCH_BACKLOG_FIXED[SUM_W-1:0];
   localparam [31:0] WARMUP_EXTRA = MCH_WARMUP_EXTRA[31:0];
 
   // stage valids
@@ -94,7 +93,19 @@ module mch_ctrl_arm (
   wire nlog2_ok = (s0_nlog2 >= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0]) & (s0_nlog2 <= MCH_NLOG2_MAX[MCH_NLOG2_W-1:0]);
   wire [LEN_W-1:0] s0_n = nlog2_ok ? ({{(LEN_W - 1) {1'b0}}, 1'b1} << s0_nlog2) : {LEN_W{1'b0}};
   wire [LEN_W-1:0] s0_quarter = {2'b00, s0_n[LEN_W-1:2]};
-  wire cp_ok = (s0_cp[2:0] == 3'd0) & (s0_cp >= MCH_CP_MIN[MCH_CP_W-1:0]) & ({2'b00, s0_cp} <= s0_quarter);
+  reg [MCH_CP_W-1:0] s0_cp_low;
+
+  always @(*) begin
+    case (s0_nlog2)
+      4'd8: s0_cp_low = MCH_CP_LOW_256[MCH_CP_W-1:0];
+      4'd9: s0_cp_low = MCH_CP_LOW_512[MCH_CP_W-1:0];
+      4'd10: s0_cp_low = MCH_CP_LOW_1024[MCH_CP_W-1:0];
+      4'd11: s0_cp_low = MCH_CP_LOW_2048[MCH_CP_W-1:0];
+      default: s0_cp_low = MCH_CP_LOW_4096[MCH_CP_W-1:0];
+    endcase
+  end
+
+  wire cp_ok = (s0_cp[2:0] == 3'd0) & (s0_cp >= s0_cp_low) & ({2'b00, s0_cp} <= s0_quarter);
   wire win_ok = (s0_win != {MCH_WIN_W{1'b0}}) & (s0_win <= MCH_WIN_MAX[MCH_WIN_W-1:0]);
   wire pairs_ok = (s0_pairs != {MCH_PAIRS_W{1'b0}}) & (s0_pairs <= MCH_PAIRS_MAX[MCH_PAIRS_W-1:0]);
   wire spacing_ok = (s0_pairs <= 3'd1) | (s0_spacing >= 8'd2);
@@ -143,15 +154,12 @@ module mch_ctrl_arm (
   reg [PROD_W-1:0] s3_prod;
   reg [31:0] s3_warm_hi;
   reg [31:0] s3_end_hi;
-  reg [SUM_W-1:0] s3_backlog;
   reg [SUM_W-1:0] s3_pass_need;
 
   always @(posedge clk) begin
     s3_prod <= s2_mul_a * s2_mul_b;
     s3_warm_hi <= s0_now[63:32] + {31'd0, s2_warm_lo[32]};
     s3_end_hi <= s0_start[63:32] + {31'd0, s2_end_lo[32]};
-    s3_backlog <= {3'd0, s1_sym} + {4'd0, s0_win} + {3'd0, s2_span} + {4'd0, s2_span[LEN_W-1:1]}
-        + {4'd0, s1_n[LEN_W-1:1]} + BACKLOG_FIXED;
     s3_pass_need <= {4'd0, s0_win} + {2'd0, s2_span, 1'b0};
   end
 
@@ -165,8 +173,7 @@ module mch_ctrl_arm (
   reg s4_gone_hi_eq;
 
   always @(posedge clk) begin
-    s4_rules_ok <= s1_range_ok & ((s0_pairs <= 3'd1) | ({{(PROD_W - SUM_W) {1'b0}}, s3_pass_need} <= s3_prod))
-        & (s3_backlog <= BACKLOG_LIMIT);
+    s4_rules_ok <= s1_range_ok & ((s0_pairs <= 3'd1) | ({{(PROD_W - SUM_W) {1'b0}}, s3_pass_need} <= s3_prod));
     s4_late_lo <= s2_warm_lo[31:0] > s0_start[31:0];
     s4_late_hi_gt <= s3_warm_hi > s0_start[63:32];
     s4_late_hi_eq <= s3_warm_hi == s0_start[63:32];

@@ -7,7 +7,8 @@ module tb_ctrl;
   localparam int WarmupExtra = 64;
   localparam int ArmLat = 6;
   localparam int AbortGuard = 128;
-  localparam int BacklogLimit = 14336;
+  // smallest legal CP for N = 256 to 4,096, from the controller document
+  localparam int CpLow[5] = '{16, 16, 16, 16, 16};
   localparam longint unsigned NowBase = 64'h0000_0000_FFFF_F000;
 
   localparam logic [15:0] RegId = 16'h0000;
@@ -359,7 +360,7 @@ module tb_ctrl;
     pper = d[172:168];
     if (nlog2 < 8 || nlog2 > 12) return 0;
     n = 1 << nlog2;
-    if (cp % 8 != 0 || cp < 16 || cp > n / 4) return 0;
+    if (cp % 8 != 0 || cp < CpLow[nlog2-8] || cp > n / 4) return 0;
     if (win < 1 || win > 2048) return 0;
     if (pairs < 1 || pairs > 5) return 0;
     if (pairs > 1 && space < 2) return 0;
@@ -371,7 +372,6 @@ module tb_ctrl;
     span = span_word[11:0];
     if (span == 0 || span > span_default) span = span_default;
     if (pairs > 1 && win + 2 * span > space * (n + cp)) return 0;
-    if (n + cp + win + span + span / 2 + 192 + n / 2 + 256 > BacklogLimit) return 0;
     return 1;
   endfunction
 

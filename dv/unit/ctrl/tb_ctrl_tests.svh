@@ -62,6 +62,11 @@ task automatic test_invalid();
   // pass overlap just over the limit (257 + 320 > 576), and on it (256 + 320 = 576)
   cases.push_back(make_desc(0, 8, 1, 0, 0, 2, 32, 257, 2, 0, 3, 200, 8, 4, 0));
   cases.push_back(make_desc(0, 8, 1, 0, 0, 2, 32, 256, 2, 0, 3, 200, 8, 4, 0));
+  // CP on and just below the lower bound L(N) of every size
+  for (int nlog2 = 8; nlog2 <= 12; nlog2++) begin
+    cases.push_back(make_desc(0, nlog2, 1, 0, 0, 1, CpLow[nlog2-8], 288, 0, 0, 3, 200, 8, 4, 0));
+    cases.push_back(make_desc(0, nlog2, 1, 0, 0, 1, CpLow[nlog2-8] - 8, 288, 0, 0, 3, 200, 8, 4, 0));
+  end
   // legal corners: CP = N/4, W = 2,048, K = 5, U = N - 2, Df = 32, P = 16, largest backlog
   cases.push_back(make_desc(0, 8, 15, 1, 0, 1, 64, 2048, 0, 0, 4095, 254, 32, 16, 0));
   cases.push_back(make_desc(0, 12, 1, 0, 0, 5, 1024, 2048, 4, 0, 1, 4094, 8, 1, 0));
@@ -96,8 +101,8 @@ task automatic test_invalid();
     wait_reports(cases.size() + i + 1);
     tag++;
   end
-  if (legal_count != 6)
-    fail($sformatf("testbench rule count %0d, expected 6 legal cases", legal_count));
+  if (legal_count != 11)
+    fail($sformatf("testbench rule count %0d, expected 11 legal cases", legal_count));
   if (arms_seen != legal_count)
     fail($sformatf("%0d windows armed, %0d legal descriptors", arms_seen, legal_count));
 endtask
