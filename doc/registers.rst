@@ -23,8 +23,8 @@ Offset            Block            Access
 0x0000 - 0x0023   Global           Immediate, see below
 0x0100 - 0x01FF   Conditioner      Immediate, 0x40 per chain
 0x0200 - 0x023F   Shadow block     Shadowed, 16 words
-0x4000 - 0x7FFF   Table set 0      Write only
-0x8000 - 0xBFFF   Table set 1      Write only
+0x4000 - 0x7FFF   Table set 0      Read-write while the set is free
+0x8000 - 0xBFFF   Table set 1      Read-write while the set is free
 ================  ===============  =========================================
 
 Every other address is unmapped.
@@ -142,10 +142,11 @@ In the context record, shadow word w sits at record bits
 Table sets
 ----------
 
-Set s occupies 0x4000 + 0x4000 s to 0x7FFF + 0x4000 s. The tables of a set
-are write only and read as zero. A write to a set in use is refused with
-SLVERR and writes nothing. Each table of each set is its own array, so a
-write to a free set never disturbs a read of the set in use.
+Set s occupies 0x4000 + 0x4000 s to 0x7FFF + 0x4000 s. Software loads a set
+while it is free and can read every word back. An access to a set in use is
+refused with SLVERR: a write writes nothing and a read returns zero. Each
+table of each set is its own array, so an access to a free set never
+disturbs a read of the set in use.
 
 =======  ============  =====  ===============================================
 Table    Offset        Words  Word layout
@@ -162,6 +163,16 @@ V        0x2000        2,048  v word of grid index e (38 bits) in two words:
                               word 2e holds v[31:0], word 2e + 1 holds
                               v[37:32] in bits [5:0]
 =======  ============  =====  ===============================================
+
+The addresses between the tables of a set (0x0100 to 0x03FF and 0x0A40 to
+0x1FFF of the set) are gaps. An access to a gap returns SLVERR whether the
+set is in use or not, a write writes nothing and a read returns zero.
+
+A read of a table word returns the word as the array holds it. Bits that the
+array does not hold read as zero: bits [31:5] of a PATTERN word and bits
+[31:6] of an odd V word. The even V word of an entry returns bits [31:0] of
+the stored entry, not the staging register, so a low half written without
+its high half does not show until the pair is complete.
 
 Within the v word of a grid index, the 2-bit product for step g
 (g = -9 to 9) sits at bits [2(g+9)+1 : 2(g+9)], so g = -9 is at [1:0] and
@@ -204,8 +215,12 @@ Meeting requests
 Requests in one cycle                             Outcome
 ================================================  =================================================
 AXI4-Lite write and read of one register          The read returns the value before the write
+AXI4-Lite write, and read of a table-set address  The write is accepted, the read waits, and it
+                                                  returns the word after the write
 Shadow write and capture of a descriptor          The new slot gets the old value
 Table write and capture of a descriptor naming    SLVERR, nothing written
+the set
+Table read and capture of a descriptor naming     SLVERR, zero returned
 the set
 Hardware sets and software clears a W1C bit       The bit stays set
 ================================================  =================================================
@@ -213,4 +228,14 @@ Hardware sets and software clears a W1C bit       The bit stays set
 The controller accepts one write and one read at a time. A write is accepted
 when ``awvalid`` and ``wvalid`` are both high and no write response is
 waiting, and its response appears in the next cycle. A read is accepted when
-no read response is waiting, and its data appears in the next cycle.
+no read response is waiting and no table read is under way. A read of an
+address inside either table set's range (0x4000 to 0xBFFF) is also not
+accepted in a cycle in which a write is accepted. The response to a
+register read, and to a refused table read, appears in the next cycle. The
+response to a table read of a free set appears ``MCH_RAM_LAT`` + 2 = 4
+cycles after its acceptance, because the word is read from the table's RAM
+in the cycle after the acceptance.
+
+A table read therefore sees every write accepted before it, and none
+accepted after it. Whether a set is in use is decided in the cycle of the
+acceptance, as for a write.

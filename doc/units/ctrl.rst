@@ -24,7 +24,8 @@ Module                      Contents
                             jobs and aborts
 ``mch_ctrl_regs``           AXI4-Lite slave, immediate and shadow registers,
                             sticky status, interrupt, table-write decode
-``mch_ctrl_tables``         Both table sets and their read ports
+``mch_ctrl_tables``         Both table sets, their read ports and the register
+                            read-back
 ``mch_ctrl_ctx``            Context records and the registered read ports
 ``mch_ctrl_arm``            Descriptor checks, window opening time
 ``mch_ctrl_hold``           Per-slot AGC hold and gain preset
@@ -531,8 +532,9 @@ TIMEOUT, INVALID and LATE reports, and
 Test            Contents
 ==============  ===========================================================
 basic           Descriptors to reports, record contents, BUILD, interrupt
-invalid         Every descriptor rule broken once, legal corners, span
-                register values 0, 16 and above N/2 + CP
+invalid         Every descriptor rule broken once, legal corners, CP on
+                and below L(N) for every size, span register values 0,
+                16 and above N/2 + CP
 timeout         TIMEOUT report, hold from a crossing to the timeout
 hold            Hold until the burst's end time, preset held back by
                 another burst's hold
@@ -548,6 +550,10 @@ reset           Reset in mid-traffic, outputs in reset, a write and a
                 descriptor in the first cycle after release
 regs            Reset values, unmapped addresses, read-only words, W1C
                 and interrupt, conditioner words
+readback        First and last word of every table of both sets read
+                back, bits not held, the v staging word, gaps, a set in
+                use, a table read beside a write of the same word, a
+                register read beside a write of the same register
 queue           Full descriptor queue, push against capture, every slot in
                 use
 errflags        Conditioner error flags in live slots only

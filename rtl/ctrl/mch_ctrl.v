@@ -229,6 +229,11 @@ module mch_ctrl (
   wire [MCH_TBL_SEL_W-1:0] tw_sel;
   wire [MCH_TBL_IDX_W-1:0] tw_index;
   wire [31:0] tw_data;
+  wire tr_valid;
+  wire tr_set;
+  wire [MCH_TBL_SEL_W-1:0] tr_sel;
+  wire [MCH_TBL_IDX_W-1:0] tr_index;
+  wire [31:0] tr_data;
   wire rpt_accept;
 
   mch_ctrl_regs #(
@@ -270,7 +275,12 @@ module mch_ctrl (
       .regs_tw_set(tw_set),
       .regs_tw_sel(tw_sel),
       .regs_tw_index(tw_index),
-      .regs_tw_data(tw_data)
+      .regs_tw_data(tw_data),
+      .regs_tr_valid(tr_valid),
+      .regs_tr_set(tr_set),
+      .regs_tr_sel(tr_sel),
+      .regs_tr_index(tr_index),
+      .regs_tr_data(tr_data)
   );
 
   assign ctrl_chain_en = regs_ctrl[MCH_CTRL_CHAIN_EN_LSB+:MCH_CHAINS];
@@ -284,6 +294,11 @@ module mch_ctrl (
       .tbl_wr_sel(tw_sel),
       .tbl_wr_index(tw_index),
       .tbl_wr_data(tw_data),
+      .tbl_rd_valid(tr_valid),
+      .tbl_rd_set(tr_set),
+      .tbl_rd_sel(tr_sel),
+      .tbl_rd_index(tr_index),
+      .tbl_rd_data(tr_data),
       .tbl_v_set(ctrl_v_set),
       .tbl_v_addr(ctrl_v_addr),
       .tbl_v_data(ctrl_v_data),

@@ -95,8 +95,9 @@
 #define MCH_SHD_SPARE 15
 #define MCH_SHD_SPAN_MASK 0x00000FFFu
 
-/* table sets, write only */
+/* table sets, read-write while free (TABLE_BUSY clear), SLVERR while in use and in the gaps */
 #define MCH_TSET_BASE(set) (0x4000u + 0x4000u * (set))
+#define MCH_TSET_SIZE 0x4000u
 #define MCH_TBL_X1(set, word) (MCH_TSET_BASE(set) + 0x0000u + 4u * (word))
 #define MCH_TBL_X2(set, word) (MCH_TSET_BASE(set) + 0x0400u + 4u * (word))
 #define MCH_TBL_PN(set, word) (MCH_TSET_BASE(set) + 0x0800u + 4u * (word))
@@ -108,6 +109,10 @@
 #define MCH_TBL_PN_WORDS 128
 #define MCH_TBL_PATTERN_WORDS 16
 #define MCH_TBL_V_ENTRIES 1024
+
+/* bits held by a table word, the rest read as zero */
+#define MCH_TBL_PATTERN_MASK 0x0000001Fu
+#define MCH_TBL_V_HIGH_MASK 0x0000003Fu
 
 /* bit position of the 2-bit product for step g (-9 to 9) in a 38-bit v word */
 #define MCH_V_SHIFT(g) (2 * ((g) + 9))

@@ -9,6 +9,8 @@ module tb_ctrl;
   localparam int AbortGuard = 128;
   // smallest legal CP for N = 256 to 4,096, from the controller document
   localparam int CpLow[5] = '{16, 16, 16, 16, 16};
+  // cycles from a table read's acceptance to its response
+  localparam int TableReadLat = 4;
   localparam longint unsigned NowBase = 64'h0000_0000_FFFF_F000;
 
   localparam logic [15:0] RegId = 16'h0000;

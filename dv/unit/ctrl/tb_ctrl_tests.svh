@@ -322,7 +322,7 @@ task automatic test_tables();
   load_tables(1, 32'h0F0F_F0F0, 32'hCAFE_F00D, 32'h0000_FFFF, 5'd7, 38'h15_0123_4567, Okay);
   check_tables(0, 32'hE4E4_1B1B, 32'h1234_5678, 32'h8000_0001, 5'd19, 38'h2A_DEAD_BEEF);
   check_tables(1, 32'h0F0F_F0F0, 32'hCAFE_F00D, 32'h0000_FFFF, 5'd7, 38'h15_0123_4567);
-  expect_read(16'h4000 + TblX2 + 4 * 3, 32'h0, Okay);
+  expect_read(16'h4000 + TblX2 + 4 * 3, 32'h1234_5678, Okay);
   expect_read(16'h4100, 32'h0, SlvErr);
   // A uses set 0 for a long time, B uses set 1 and is captured right after A's decision
   a = quick_plan(600, 2000);
@@ -364,6 +364,158 @@ task automatic test_tables();
   expect_read(RegTableBusy, 32'h0, Okay);
   load_tables(0, 32'h1111_1111, 32'h2222_2222, 32'h3333_3333, 5'd1, 38'h0, Okay);
   check_tables(0, 32'h1111_1111, 32'h2222_2222, 32'h3333_3333, 5'd1, 38'h0);
+endtask
+
+// one read on the register port, with the cycles from acceptance to rvalid
+task automatic timed_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                          output int latency);
+  longint unsigned accepted;
+  @(negedge clk);
+  araddr  = addr;
+  arvalid = 1'b1;
+  rready  = 1'b1;
+  while (!arready) @(negedge clk);
+  accepted = cyc;
+  @(negedge clk);
+  arvalid = 1'b0;
+  while (!rvalid) @(negedge clk);
+  latency = int'(cyc - accepted);
+  data = rdata;
+  resp = rresp;
+  @(negedge clk);
+  rready = 1'b0;
+endtask
+
+task automatic expect_table(input logic [15:0] addr, input logic [31:0] value,
+                            input logic [1:0] want);
+  logic [31:0] data;
+  logic [1:0] resp;
+  int latency;
+  timed_read(addr, data, resp, latency);
+  if (resp !== want) fail($sformatf("table read 0x%04h resp %0d, expected %0d", addr, resp, want));
+  if (data !== value)
+    fail($sformatf("table read 0x%04h = 0x%08h, expected 0x%08h", addr, data, value));
+  if (want == Okay && latency != TableReadLat)
+    fail($sformatf("table read 0x%04h answered after %0d cycles, expected %0d", addr, latency,
+                   TableReadLat));
+  if (want != Okay && latency != 1)
+    fail($sformatf("refused table read 0x%04h answered after %0d cycles", addr, latency));
+endtask
+
+// Table words read back over the register port: every table's first and last word of both
+// sets, bits that the arrays do not hold, gaps, a set in use, and a read meeting a write.
+task automatic test_readback();
+  logic [15:0] base;
+  logic [31:0] word;
+  logic [31:0] data;
+  logic [1:0] resp;
+  int latency;
+  logic [15:0] gaps[6] = '{16'h4100, 16'h43FC, 16'h4A40, 16'h5FFC, 16'h8100, 16'h9FFC};
+  bit read_taken;
+  plan_t a;
+  for (int set = 0; set < 2; set++) begin
+    base = 16'h4000 * (set + 1);
+    for (int last = 0; last < 2; last++) begin
+      word = 32'h0101_0101 * (4 * set + 2 * last + 1);
+      write_ok(base + TblX1 + (last ? 4 * 63 : 0), word ^ 32'h1000_0000);
+      write_ok(base + TblX2 + (last ? 4 * 255 : 0), word ^ 32'h2000_0000);
+      write_ok(base + TblPn + (last ? 4 * 127 : 0), word ^ 32'h3000_0000);
+      write_ok(base + TblPat + (last ? 4 * 15 : 0), word | 32'hFFFF_FFE0);
+      write_ok(base + TblV + (last ? 8 * 1023 : 0), word ^ 32'h5000_0000);
+      write_ok(base + TblV + (last ? 8 * 1023 : 0) + 4, word | 32'hFFFF_FFC0);
+    end
+  end
+  for (int set = 0; set < 2; set++) begin
+    base = 16'h4000 * (set + 1);
+    for (int last = 0; last < 2; last++) begin
+      word = 32'h0101_0101 * (4 * set + 2 * last + 1);
+      expect_table(base + TblX1 + (last ? 4 * 63 : 0), word ^ 32'h1000_0000, Okay);
+      expect_table(base + TblX2 + (last ? 4 * 255 : 0), word ^ 32'h2000_0000, Okay);
+      expect_table(base + TblPn + (last ? 4 * 127 : 0), word ^ 32'h3000_0000, Okay);
+      expect_table(base + TblPat + (last ? 4 * 15 : 0), {27'd0, word[4:0]}, Okay);
+      expect_table(base + TblV + (last ? 8 * 1023 : 0), word ^ 32'h5000_0000, Okay);
+      expect_table(base + TblV + (last ? 8 * 1023 : 0) + 4, {26'd0, word[5:0]}, Okay);
+    end
+  end
+
+  // A low v word waits in the staging register, so the entry reads back unchanged.
+  write_ok(16'h4000 + TblV, 32'h0BAD_CAFE);
+  expect_table(16'h4000 + TblV, 32'h0101_0101 ^ 32'h5000_0000, Okay);
+  write_ok(16'h4000 + TblV + 4, 32'h0000_0011);
+  expect_table(16'h4000 + TblV, 32'h0BAD_CAFE, Okay);
+  expect_table(16'h4000 + TblV + 4, 32'h0000_0011, Okay);
+
+  // gaps inside a set's range, and beyond the last table word below V
+  foreach (gaps[i]) begin
+    expect_table(gaps[i], 32'h0, SlvErr);
+    axi_write(gaps[i], 32'hFFFF_FFFF, resp);
+    if (resp !== SlvErr) fail($sformatf("write to the gap 0x%04h accepted", gaps[i]));
+  end
+
+  // a read and a write of one table word presented together: the write goes first
+  @(negedge clk);
+  awaddr = 16'h8000 + TblX2 + 4 * 9;
+  wdata = 32'h600D_F00D;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  araddr = 16'h8000 + TblX2 + 4 * 9;
+  arvalid = 1'b1;
+  rready = 1'b1;
+  bready = 1'b1;
+  #1;
+  if (!(awready && wready)) fail("write not accepted beside a table read");
+  if (arready) fail("table read accepted in the cycle of a write");
+  read_taken = arready;
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  while (!read_taken) begin
+    #1;
+    read_taken = arready;
+    @(negedge clk);
+  end
+  arvalid = 1'b0;
+  while (!rvalid) @(negedge clk);
+  if (rdata !== 32'h600D_F00D || rresp !== Okay)
+    fail($sformatf("read beside a write returned 0x%08h resp %0d", rdata, rresp));
+  @(negedge clk);
+  rready = 1'b0;
+  bready = 1'b0;
+
+  // a register read beside a write of the same register still returns the old value
+  write_ok(RegShd + 4 * 15, 32'h1111_2222);
+  @(negedge clk);
+  awaddr = RegShd + 4 * 15;
+  wdata = 32'h3333_4444;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  araddr = RegShd + 4 * 15;
+  arvalid = 1'b1;
+  rready = 1'b1;
+  bready = 1'b1;
+  #1;
+  if (!(awready && wready && arready)) fail("register read and write not accepted together");
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  arvalid = 1'b0;
+  if (!rvalid || rdata !== 32'h1111_2222) fail("register read beside its write saw the new value");
+  @(negedge clk);
+  rready = 1'b0;
+  bready = 1'b0;
+  shd_model[15] = 32'h3333_4444;
+  expect_read(RegShd + 4 * 15, 32'h3333_4444, Okay);
+
+  // a set in use reads as SLVERR and zero, the free set still reads back
+  a = quick_plan(650, 3000);
+  a.dec_delay = 300;
+  push_desc(a);
+  wait_armed(650);
+  expect_read(RegTableBusy, 32'h1, Okay);
+  expect_table(16'h4000 + TblX2, 32'h0, SlvErr);
+  expect_table(16'h8000 + TblX2 + 4 * 9, 32'h600D_F00D, Okay);
+  wait_reports(1);
+  expect_table(16'h4000 + TblX2, 32'h0101_0101 ^ 32'h2000_0000, Okay);
 endtask
 
 task automatic test_abort();
@@ -852,6 +1004,7 @@ task automatic run_test(input string name);
     "hold": test_hold();
     "shadow": test_shadow();
     "tables": test_tables();
+    "readback": test_readback();
     "abort": test_abort();
     "order": test_order();
     "reset": test_reset();
