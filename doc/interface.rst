@@ -174,6 +174,19 @@ Fields that a status leaves without meaning are zero: an INVALID or LATE
 report, and an ABORT report of a window that was still open, carry the tag
 and status only, and a TIMEOUT report adds the peak.
 
+The ``ctx`` field of a detected burst names the context slot that held its
+descriptor from the capture (when it left the queue) to the acceptance of
+its report. A descriptor takes the lowest-numbered slot that was free in the
+cycle before its capture, and a slot is free again from the second cycle
+after its report is accepted. The capture cycle depends on when the previous
+window closed, which is not seen at the ports, so the field is checked by
+this rule: if any output beat of a burst came before the acceptance of the
+report of an earlier burst, the two reports carry different ``ctx`` values.
+For example, with bursts A and B in that order, B's first output beat in
+cycle 9,000 and A's report accepted in cycle 9,400, A and B were in flight at
+once and their slots differ. Every value is below ``MCH_CTX_NUM`` (32, also
+in ``BUILD``).
+
 ===  ==================  ====================================================
 Bit  Flag                Meaning
 ===  ==================  ====================================================

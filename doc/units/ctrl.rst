@@ -280,7 +280,9 @@ INVALID    tag, status
 LATE       tag, status
 =========  ==============================================================
 
-Fields not listed are zero. The flags of a report are the OR of the arm
+Fields not listed are zero. The ``ctx`` field is the slot, and it is set in
+every report whose burst was bound. The interface document gives the rule
+that checks it at the ports. The flags of a report are the OR of the arm
 flag ``late_open``, the decision flags, ``ctrl_g_flags``,
 ``ctrl_chres_flags``, ``ctrl_rdone_flags`` and the conditioner error flags.
 

@@ -305,6 +305,9 @@ module tb_ctrl;
   int reports_seen = 0;
   int arms_seen = 0;
   int arm_ctx_of[int];
+  int pushed_tags[$];
+  longint unsigned report_cycle_of[int];
+  int slot_checks = 0;
   bit arm_late_of[int];
   longint unsigned arm_cycle_of[int];
   longint unsigned dec_cycle_of[int];
@@ -472,6 +475,7 @@ module tb_ctrl;
     tag = p.desc[15:0];
     plans[tag] = p;
     expect_tags.push_back(tag);
+    pushed_tags.push_back(tag);
     @(negedge clk);
     desc_tdata  = p.desc;
     desc_tvalid = 1'b1;
@@ -482,6 +486,33 @@ module tb_ctrl;
 
   task automatic wait_cycles(input int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // The slot taken at a capture is the lowest one free in the cycle before it, and a slot is
+  // free from the second cycle after its report's acceptance. A descriptor ahead of this one
+  // that took a slot without arming hides which slot it holds, so only uniqueness is checked then.
+  task automatic check_slot_choice(input int tag, input int ctx, input longint unsigned capture);
+    bit [63:0] held;
+    bit exact;
+    int lowest;
+    held  = '0;
+    exact = 1;
+    foreach (pushed_tags[i]) begin
+      int other;
+      other = pushed_tags[i];
+      if (other == tag) break;
+      if (report_cycle_of.exists(other) && report_cycle_of[other] + 2 <= capture) continue;
+      if (arm_ctx_of.exists(other)) held[arm_ctx_of[other]] = 1'b1;
+      else exact = 0;
+    end
+    if (held[ctx]) fail($sformatf("tag %0d armed in slot %0d, which a live descriptor holds", tag, ctx));
+    if (exact) begin
+      lowest = 0;
+      while (lowest < MCH_CTX_NUM && held[lowest]) lowest++;
+      slot_checks++;
+      if (ctx != lowest)
+        fail($sformatf("tag %0d took slot %0d, the lowest free slot was %0d", tag, ctx, lowest));
+    end
   endtask
 
   task automatic wait_armed(input int tag);
@@ -507,13 +538,16 @@ module tb_ctrl;
         bit late_expected;
         plan_t p;
         logic [MCH_CTX_REC_W-1:0] rec;
+        longint unsigned capture_cycle;
         ctx = arm_ctx;
         arms_seen++;
         t_arm = last_valid_now[(cyc-ArmLat)%16];
+        capture_cycle = cyc - ArmLat;
         ctx_id[0+:MCH_CTX_W] = ctx[MCH_CTX_W-1:0];
         @(negedge clk);
         rec = rec_port0;
         tag = rec[15:0];
+        check_slot_choice(tag, ctx, capture_cycle);
         if (!plans.exists(tag)) begin
           fail($sformatf("armed context %0d holds unknown tag %0d", ctx, tag));
         end else begin
@@ -750,6 +784,7 @@ module tb_ctrl;
         logic [255:0] want;
         tag = rpt_tdata[15:0];
         report_order.push_back(tag);
+        report_cycle_of[tag] = cyc;
         reports_seen++;
         if (expect_tags.size() == 0) begin
           fail($sformatf("unexpected report for tag %0d", tag));
@@ -797,6 +832,8 @@ module tb_ctrl;
     plans.delete();
     expect_tags.delete();
     arm_ctx_of.delete();
+    pushed_tags.delete();
+    report_cycle_of.delete();
     arm_late_of.delete();
     arm_cycle_of.delete();
     dec_cycle_of.delete();
@@ -857,6 +894,7 @@ module tb_ctrl;
     run_test(test_name);
     wait_cycles(20);
     if (expect_tags.size() != 0) fail($sformatf("%0d reports missing", expect_tags.size()));
+    $display("%0d slot choices checked exactly", slot_checks);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;
