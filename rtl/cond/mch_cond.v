@@ -52,46 +52,46 @@ module mch_cond (
   wire [MCH_CHAINS-1:0] present = cond_adc_valid & cond_chain_en;
   wire slot = (present != {MCH_CHAINS{1'b0}});
 
-  reg s1_valid_q;
-  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] s1_data_q;
-  reg [MCH_TIME_W-1:0] s1_time_q;
+  reg valid_s1;
+  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_s1;
+  reg [MCH_TIME_W-1:0] time_s1;
   reg [MCH_CHAINS-1:0] tvalid_err_q;
   reg time_err_q;
   reg seen_q;
   reg [HalfW-1:0] expect_lo_q;
   reg [HalfW-1:0] expect_hi_q;
 
-  wire time_match = (s1_time_q[HalfW-1:0] == expect_lo_q)
-                    & (s1_time_q[MCH_TIME_W-1:HalfW] == expect_hi_q);
-  wire lo_wrap = (s1_time_q[HalfW-1:0] == {HalfW{1'b1}});
+  wire time_match = (time_s1[HalfW-1:0] == expect_lo_q)
+                    & (time_s1[MCH_TIME_W-1:HalfW] == expect_hi_q);
+  wire lo_wrap = (time_s1[HalfW-1:0] == {HalfW{1'b1}});
 
   integer c;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_data_q <= {(MCH_CHAINS * MCH_SAMPLE_W) {1'b0}};
-      s1_time_q <= {MCH_TIME_W{1'b0}};
+      valid_s1 <= 1'b0;
+      data_s1 <= {(MCH_CHAINS * MCH_SAMPLE_W) {1'b0}};
+      time_s1 <= {MCH_TIME_W{1'b0}};
       tvalid_err_q <= {MCH_CHAINS{1'b0}};
       time_err_q <= 1'b0;
       seen_q <= 1'b0;
       expect_lo_q <= {HalfW{1'b0}};
       expect_hi_q <= {HalfW{1'b0}};
     end else begin
-      s1_valid_q   <= slot;
+      valid_s1 <= slot;
       tvalid_err_q <= {MCH_CHAINS{slot}} & cond_chain_en & ~cond_adc_valid;
-      time_err_q   <= s1_valid_q & seen_q & ~time_match;
-      if (s1_valid_q) begin
+      time_err_q <= valid_s1 & seen_q & ~time_match;
+      if (valid_s1) begin
         seen_q <= 1'b1;
-        expect_lo_q <= s1_time_q[HalfW-1:0] + 1'b1;
-        expect_hi_q <= s1_time_q[MCH_TIME_W-1:HalfW] + {{(HalfW - 1) {1'b0}}, lo_wrap};
+        expect_lo_q <= time_s1[HalfW-1:0] + 1'b1;
+        expect_hi_q <= time_s1[MCH_TIME_W-1:HalfW] + {{(HalfW - 1) {1'b0}}, lo_wrap};
       end
       if (slot) begin
         for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-          s1_data_q[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] <= present[c]
+          data_s1[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] <= present[c]
               ? cond_adc_data[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] : {MCH_SAMPLE_W{1'b0}};
         end
-        s1_time_q <= cond_adc_time;
+        time_s1 <= cond_adc_time;
       end
     end
   end
@@ -109,8 +109,8 @@ module mch_cond (
         time_pipe_q[s] <= {MCH_TIME_W{1'b0}};
       end
     end else begin
-      valid_pipe_q   <= {valid_pipe_q[Stages-2:0], s1_valid_q};
-      time_pipe_q[0] <= s1_time_q;
+      valid_pipe_q   <= {valid_pipe_q[Stages-2:0], valid_s1};
+      time_pipe_q[0] <= time_s1;
       for (s = 1; s < Stages; s = s + 1) begin
         time_pipe_q[s] <= time_pipe_q[s-1];
       end
@@ -129,8 +129,8 @@ module mch_cond (
           .chain_hold(cond_hold[g]),
           .chain_preset_valid(cond_preset_valid[g]),
           .chain_preset_gain(cond_preset_gain),
-          .chain_in_valid(s1_valid_q),
-          .chain_in_data(s1_data_q[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
+          .chain_in_valid(valid_s1),
+          .chain_in_data(data_s1[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
           .chain_out_data(cond_out_data[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
           .chain_out_blank(cond_out_blank[g]),
           .chain_gain(cond_agc_gain[g*MCH_GAIN_W+:MCH_GAIN_W]),

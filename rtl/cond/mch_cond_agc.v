@@ -32,12 +32,12 @@ module mch_cond_agc (
   input wire agc_event;
   input wire agc_en;
   input wire [MCH_GAIN_W-1:0] agc_manual;
-  input wire [15:0] agc_period;
-  input wire [15:0] agc_latency;
-  input wire [15:0] agc_settle;
-  input wire [15:0] agc_target;
-  input wire [7:0] agc_deadband;
-  input wire [7:0] agc_maxstep;
+  input wire [MCH_COND_PERIOD_W-1:0] agc_period;
+  input wire [MCH_COND_LATENCY_W-1:0] agc_latency;
+  input wire [MCH_COND_SETTLE_W-1:0] agc_settle;
+  input wire [MCH_COND_TARGET_W-1:0] agc_target;
+  input wire [MCH_COND_DEADBAND_W-1:0] agc_deadband;
+  input wire [MCH_COND_MAXSTEP_W-1:0] agc_maxstep;
   input wire agc_hold;
   input wire agc_preset_valid;
   input wire [MCH_GAIN_W-1:0] agc_preset_gain;
@@ -46,55 +46,68 @@ module mch_cond_agc (
   output wire [MCH_GAIN_W-1:0] agc_gain;
   output wire agc_blank;
   output wire agc_blanking;
-  output wire [15:0] agc_steps;
+  output wire [MCH_COND_GAIN_STEPS_W-1:0] agc_steps;
 
   localparam integer SW = MCH_COND_SINCE_W;
   localparam integer AW = MCH_COND_ACC_W;
   localparam integer LW = MCH_COND_LOG_W;
   localparam integer EW = MCH_COND_ERR_W;
   localparam integer RW = EW + 3;
+  localparam integer CW = MCH_COND_PERIOD_W;
+  localparam integer STW = MCH_GAIN_W + 2;
+  localparam integer MW = MCH_COND_LOG_FRAC;
+  localparam integer LSW = 6;
+  localparam integer LCW = 4;
+  localparam integer DEAD_SHIFT = 3;
+  localparam [CW-1:0] PERIOD_MIN = MCH_COND_PERIOD_MIN[CW-1:0];
+  localparam [CW-1:0] UPDATE_SLOT = MCH_COND_UPDATE_SLOT[CW-1:0];
+  localparam [RW-1:0] ROUND_HALF = {{(RW - MW) {1'b0}}, 1'b1, {(MW - 1) {1'b0}}};
+  localparam integer SUM_TOP_I = AW - 1;
+  localparam integer CNT_TOP_I = CW - 1;
+  localparam [LSW-1:0] SUM_TOP = SUM_TOP_I[LSW-1:0];
+  localparam [LCW-1:0] CNT_TOP = CNT_TOP_I[LCW-1:0];
 
-  // leading one of a 40-bit word
-  function automatic [5:0] lead40(input [AW-1:0] x);
+  // leading ones of the period sum and count
+  function automatic [LSW-1:0] lead_sum(input [AW-1:0] x);
     integer i;
     begin
-      lead40 = 6'd0;
+      lead_sum = {LSW{1'b0}};
       for (i = 0; i < AW; i = i + 1) begin
-        if (x[i]) lead40 = i[5:0];
+        if (x[i]) lead_sum = i[LSW-1:0];
       end
     end
   endfunction
 
-  function automatic [3:0] lead16(input [15:0] x);
+  function automatic [LCW-1:0] lead_cnt(input [CW-1:0] x);
     integer i;
     begin
-      lead16 = 4'd0;
-      for (i = 0; i < 16; i = i + 1) begin
-        if (x[i]) lead16 = i[3:0];
+      lead_cnt = {LCW{1'b0}};
+      for (i = 0; i < CW; i = i + 1) begin
+        if (x[i]) lead_cnt = i[LCW-1:0];
       end
     end
   endfunction
 
   // slot state
-  reg [15:0] pcount_q;
+  reg [CW-1:0] pcount_q;
   reg [SW-1:0] since_q;
   reg [MCH_GAIN_W-1:0] gain_q;
   reg preset_pend_q;
   reg [MCH_GAIN_W-1:0] preset_val_q;
   reg dec_valid_q;
-  reg [9:0] dec_step_q;
-  reg [15:0] steps_q;
+  reg [STW-1:0] dec_step_q;
+  reg [MCH_COND_GAIN_STEPS_W-1:0] steps_q;
   reg blanking_q;
   reg [SW-1:0] settle_end_q;
 
-  wire [15:0] period = (agc_period < MCH_COND_PERIOD_MIN[15:0]) ? MCH_COND_PERIOD_MIN[15:0] : agc_period;
-  wire period_end = (pcount_q == period - 16'd1);
-  wire update_slot = (pcount_q == MCH_COND_UPDATE_SLOT[15:0]);
+  wire [CW-1:0] period = (agc_period < PERIOD_MIN) ? PERIOD_MIN : agc_period;
+  wire period_end = (pcount_q == period - 1'b1);
+  wire update_slot = (pcount_q == UPDATE_SLOT);
 
   // gain decision for this slot
-  wire [9:0] gain_sum = {2'b00, gain_q} + dec_step_q;
-  wire [MCH_GAIN_W-1:0] upd_gain = gain_sum[9] ? {MCH_GAIN_W{1'b0}}
-                                 : (gain_sum[8] ? {MCH_GAIN_W{1'b1}} : gain_sum[7:0]);
+  wire [STW-1:0] gain_sum = {2'b00, gain_q} + dec_step_q;
+  wire [MCH_GAIN_W-1:0] upd_gain = gain_sum[STW-1] ? {MCH_GAIN_W{1'b0}}
+      : (gain_sum[MCH_GAIN_W] ? {MCH_GAIN_W{1'b1}} : gain_sum[MCH_GAIN_W-1:0]);
   wire preset_go = preset_pend_q & agc_en;
   wire manual_go = ~agc_en & (agc_manual != gain_q);
   wire update_go = agc_en & update_slot & dec_valid_q & ~agc_hold & (upd_gain != gain_q);
@@ -102,23 +115,23 @@ module mch_cond_agc (
   wire step_now = (preset_go & (preset_val_q != gain_q)) | manual_go | (~preset_go & update_go);
   wire [SW-1:0] since_inc = (since_q == {SW{1'b1}}) ? since_q : since_q + 1'b1;
   wire [SW-1:0] since_this = step_now ? {SW{1'b0}} : since_inc;
-  wire [SW-1:0] latency_ext = {{(SW - 16) {1'b0}}, agc_latency};
+  wire [SW-1:0] latency_ext = {{(SW - MCH_COND_LATENCY_W) {1'b0}}, agc_latency};
   wire in_settle = (since_this >= latency_ext) & (since_this < settle_end_q);
-  wire counted = (pcount_q >= MCH_COND_UPDATE_SLOT[15:0]) & (since_this >= settle_end_q);
+  wire counted = (pcount_q >= UPDATE_SLOT) & (since_this >= settle_end_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pcount_q <= 16'd0;
+      pcount_q <= {CW{1'b0}};
       since_q <= {SW{1'b1}};
       gain_q <= MCH_COND_RESET_CTRL[MCH_COND_CTRL_GAIN_LSB+:MCH_GAIN_W];
       preset_pend_q <= 1'b0;
       preset_val_q <= {MCH_GAIN_W{1'b0}};
-      steps_q <= 16'd0;
+      steps_q <= {MCH_COND_GAIN_STEPS_W{1'b0}};
       blanking_q <= 1'b0;
       settle_end_q <= {SW{1'b0}};
     end else begin
-      settle_end_q <= latency_ext + {{(SW - 16) {1'b0}}, agc_settle};
-      if (agc_preset_valid) begin
+      settle_end_q <= latency_ext + {{(SW - MCH_COND_SETTLE_W) {1'b0}}, agc_settle};
+      if (agc_preset_valid && agc_en) begin
         preset_pend_q <= 1'b1;
         preset_val_q  <= agc_preset_gain;
       end else if (agc_event && preset_go) begin
@@ -127,9 +140,9 @@ module mch_cond_agc (
         preset_pend_q <= 1'b0;
       end
       if (!agc_en) begin
-        pcount_q <= 16'd0;
+        pcount_q <= {CW{1'b0}};
       end else if (agc_event) begin
-        pcount_q <= period_end ? 16'd0 : pcount_q + 16'd1;
+        pcount_q <= period_end ? {CW{1'b0}} : pcount_q + 1'b1;
       end
       if (agc_event) begin
         since_q <= since_this;
@@ -138,7 +151,7 @@ module mch_cond_agc (
           gain_q <= new_gain;
         end
         if (step_now) begin
-          steps_q <= steps_q + 16'd1;
+          steps_q <= steps_q + 1'b1;
         end
       end
     end
@@ -148,35 +161,35 @@ module mch_cond_agc (
   reg [1:0] counted_q;
   reg [1:0] end_q;
   reg [AW-1:0] sum_q;
-  reg [15:0] cnt_q;
-  reg go1_q;
-  reg [AW-1:0] sum1_q;
-  reg [15:0] cnt1_q;
+  reg [CW-1:0] cnt_q;
+  reg go_s1;
+  reg [AW-1:0] sum_s1;
+  reg [CW-1:0] cnt_s1;
 
   wire [AW-1:0] pow_ext = {{(AW - MCH_COND_SQ_W - 1) {1'b0}}, agc_pow};
   wire [AW-1:0] sum_next = sum_q + (counted_q[1] ? pow_ext : {AW{1'b0}});
-  wire [15:0] cnt_next = cnt_q + {15'd0, counted_q[1]};
+  wire [CW-1:0] cnt_next = cnt_q + {{(CW - 1) {1'b0}}, counted_q[1]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counted_q <= 2'b00;
       end_q <= 2'b00;
       sum_q <= {AW{1'b0}};
-      cnt_q <= 16'd0;
-      go1_q <= 1'b0;
-      sum1_q <= {AW{1'b0}};
-      cnt1_q <= 16'd0;
+      cnt_q <= {CW{1'b0}};
+      go_s1 <= 1'b0;
+      sum_s1 <= {AW{1'b0}};
+      cnt_s1 <= {CW{1'b0}};
     end else begin
       counted_q <= {counted_q[0], agc_event & counted};
       end_q <= {end_q[0], agc_event & period_end & agc_en};
-      go1_q <= 1'b0;
+      go_s1 <= 1'b0;
       if (agc_pow_valid) begin
         if (end_q[1]) begin
-          go1_q  <= 1'b1;
-          sum1_q <= sum_next;
-          cnt1_q <= cnt_next;
+          go_s1  <= 1'b1;
+          sum_s1 <= sum_next;
+          cnt_s1 <= cnt_next;
           sum_q  <= {AW{1'b0}};
-          cnt_q  <= 16'd0;
+          cnt_q  <= {CW{1'b0}};
         end else begin
           sum_q <= sum_next;
           cnt_q <= cnt_next;
@@ -184,49 +197,51 @@ module mch_cond_agc (
       end
       if (!agc_en) begin
         sum_q <= {AW{1'b0}};
-        cnt_q <= 16'd0;
+        cnt_q <= {CW{1'b0}};
       end
     end
   end
 
   // log-domain error and step
-  reg go2_q;
-  reg go3_q;
-  reg go4_q;
-  reg go5_q;
-  reg go6_q;
-  reg [AW-1:0] sum2_q;
-  reg [15:0] cnt2_q;
-  reg [5:0] lead_sum_q;
-  reg [3:0] lead_cnt_q;
-  reg [LW-1:0] log_sum_q;
-  reg [LW-1:0] log_cnt_q;
-  reg [LW:0] level_q;
-  reg [EW-1:0] err_q;
-  reg [RW-9:0] raw_q;
-  reg dead_q;
+  reg go_s2;
+  reg go_s3;
+  reg go_s4;
+  reg go_s5;
+  reg go_s6;
+  reg [AW-1:0] sum_s2;
+  reg [CW-1:0] cnt_s2;
+  reg [LSW-1:0] lead_sum_s2;
+  reg [LCW-1:0] lead_cnt_s2;
+  reg [LW-1:0] log_sum_s3;
+  reg [LW-1:0] log_cnt_s3;
+  reg [LW:0] level_s4;
+  reg [EW-1:0] err_s5;
+  reg [RW-MW-1:0] raw_s6;
+  reg dead_s6;
   reg [4:0] zero_q;
 
   // Only the eight bits below the leading one are kept as the mantissa.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [AW-1:0] sum_norm = sum2_q << (6'd39 - lead_sum_q);
-  wire [15:0] cnt_norm = cnt2_q << (4'd15 - lead_cnt_q);
+  wire [AW-1:0] sum_norm = sum_s2 << (SUM_TOP - lead_sum_s2);
+  wire [CW-1:0] cnt_norm = cnt_s2 << (CNT_TOP - lead_cnt_s2);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [EW-1:0] err_abs = err_q[EW-1] ? ({EW{1'b0}} - err_q) : err_q;
-  wire [EW-1:0] dead_ext = {{(EW - 11) {1'b0}}, agc_deadband, 3'b000};
-  wire [RW-1:0] err_ext = {{(RW - EW) {err_q[EW-1]}}, err_q};
+  wire [EW-1:0] err_abs = err_s5[EW-1] ? ({EW{1'b0}} - err_s5) : err_s5;
+  wire [EW-1:0] dead_ext = {
+    {(EW - MCH_COND_DEADBAND_W - DEAD_SHIFT) {1'b0}}, agc_deadband, {DEAD_SHIFT{1'b0}}
+  };
+  wire [RW-1:0] err_ext = {{(RW - EW) {err_s5[EW-1]}}, err_s5};
   wire [RW-1:0] err_div = $signed(err_ext) >>> 6;
 
   // The low eight bits of the scaled error are the rounding fraction.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RW-1:0] raw_sum = (err_ext << 2) + (err_ext << 1) + err_div + 21'd128;
+  wire [RW-1:0] raw_sum = (err_ext << 2) + (err_ext << 1) + err_div + ROUND_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [RW-9:0] step_full = raw_q;
-  wire [RW-9:0] max_pos = {{(RW - 16) {1'b0}}, agc_maxstep};
-  wire [RW-9:0] max_neg = {(RW - 8) {1'b0}} - max_pos;
-  // A clamped step always fits in ten bits.
+  wire [RW-MW-1:0] step_full = raw_s6;
+  wire [RW-MW-1:0] max_pos = {{(RW - MW - MCH_COND_MAXSTEP_W) {1'b0}}, agc_maxstep};
+  wire [RW-MW-1:0] max_neg = {(RW - MW) {1'b0}} - max_pos;
+  // A clamped step always fits in STW bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RW-9:0] step_clamped = ($signed(
+  wire [RW-MW-1:0] step_clamped = ($signed(
       step_full
   ) > $signed(
       max_pos
@@ -239,49 +254,49 @@ module mch_cond_agc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      go2_q <= 1'b0;
-      go3_q <= 1'b0;
-      go4_q <= 1'b0;
-      go5_q <= 1'b0;
-      go6_q <= 1'b0;
-      sum2_q <= {AW{1'b0}};
-      cnt2_q <= 16'd0;
-      lead_sum_q <= 6'd0;
-      lead_cnt_q <= 4'd0;
-      log_sum_q <= {LW{1'b0}};
-      log_cnt_q <= {LW{1'b0}};
-      level_q <= {(LW + 1) {1'b0}};
-      err_q <= {EW{1'b0}};
-      raw_q <= {(RW - 8) {1'b0}};
-      dead_q <= 1'b0;
-      zero_q <= 5'd0;
+      go_s2 <= 1'b0;
+      go_s3 <= 1'b0;
+      go_s4 <= 1'b0;
+      go_s5 <= 1'b0;
+      go_s6 <= 1'b0;
+      sum_s2 <= {AW{1'b0}};
+      cnt_s2 <= {CW{1'b0}};
+      lead_sum_s2 <= {LSW{1'b0}};
+      lead_cnt_s2 <= {LCW{1'b0}};
+      log_sum_s3 <= {LW{1'b0}};
+      log_cnt_s3 <= {LW{1'b0}};
+      level_s4 <= {(LW + 1) {1'b0}};
+      err_s5 <= {EW{1'b0}};
+      raw_s6 <= {(RW - MW) {1'b0}};
+      dead_s6 <= 1'b0;
+      zero_q <= {5{1'b0}};
       dec_valid_q <= 1'b0;
-      dec_step_q <= 10'd0;
+      dec_step_q <= {STW{1'b0}};
     end else begin
       // leading ones
-      go2_q <= go1_q;
-      sum2_q <= sum1_q;
-      cnt2_q <= cnt1_q;
-      lead_sum_q <= lead40(sum1_q);
-      lead_cnt_q <= lead16(cnt1_q);
-      zero_q <= {zero_q[3:0], go1_q & (cnt1_q == 16'd0)};
+      go_s2 <= go_s1;
+      sum_s2 <= sum_s1;
+      cnt_s2 <= cnt_s1;
+      lead_sum_s2 <= lead_sum(sum_s1);
+      lead_cnt_s2 <= lead_cnt(cnt_s1);
+      zero_q <= {zero_q[3:0], go_s1 & (cnt_s1 == {CW{1'b0}})};
 
       // logarithms, level, error
-      go3_q <= go2_q;
-      log_sum_q <= {lead_sum_q, sum_norm[AW-2-:8]};
-      log_cnt_q <= {2'b00, lead_cnt_q, cnt_norm[14-:8]};
-      go4_q <= go3_q;
-      level_q <= {1'b0, log_sum_q} - {1'b0, log_cnt_q};
-      go5_q <= go4_q;
-      err_q <= {2'b00, agc_target} - {{(EW - LW - 1) {level_q[LW]}}, level_q};
+      go_s3 <= go_s2;
+      log_sum_s3 <= {lead_sum_s2, sum_norm[AW-2-:MW]};
+      log_cnt_s3 <= {{(LSW - LCW) {1'b0}}, lead_cnt_s2, cnt_norm[CW-2-:MW]};
+      go_s4 <= go_s3;
+      level_s4 <= {1'b0, log_sum_s3} - {1'b0, log_cnt_s3};
+      go_s5 <= go_s4;
+      err_s5 <= {2'b00, agc_target} - {{(EW - LW - 1) {level_s4[LW]}}, level_s4};
 
       // step in gain codes
-      go6_q <= go5_q;
-      raw_q <= raw_sum[RW-1:8];
-      dead_q <= (err_abs <= dead_ext);
-      if (go6_q) begin
+      go_s6 <= go_s5;
+      raw_s6 <= raw_sum[RW-1:MW];
+      dead_s6 <= (err_abs <= dead_ext);
+      if (go_s6) begin
         dec_valid_q <= 1'b1;
-        dec_step_q  <= (dead_q || zero_q[4]) ? 10'd0 : step_clamped[9:0];
+        dec_step_q  <= (dead_s6 || zero_q[4]) ? {STW{1'b0}} : step_clamped[STW-1:0];
       end else if ((agc_event && update_slot) || !agc_en) begin
         dec_valid_q <= 1'b0;
       end

@@ -51,43 +51,54 @@ module mch_cond_chain (
   wire [31:0] cfg_iq_b = chain_cfg[MCH_COND_IQ_B*32+:32];
   wire iq_en = cfg_ctrl[MCH_COND_CTRL_IQ_EN];
 
+  wire [31:0] cfg_target = chain_cfg[MCH_COND_AGC_TARGET*32+:32];
+  wire [31:0] cfg_timing = chain_cfg[MCH_COND_AGC_TIMING*32+:32];
+
   reg dc_en_q;
-  reg [3:0] dc_shift_q;
+  reg [MCH_COND_DC_SHIFT_W-1:0] dc_shift_q;
   reg agc_en_q;
   reg meter_en_q;
   reg [MCH_GAIN_W-1:0] manual_q;
-  reg [31:0] target_q;
-  reg [31:0] timing_q;
-  reg [15:0] settle_q;
-  reg [4:0] meter_q;
+  reg [MCH_COND_TARGET_W-1:0] target_q;
+  reg [MCH_COND_DEADBAND_W-1:0] deadband_q;
+  reg [MCH_COND_MAXSTEP_W-1:0] maxstep_q;
+  reg [MCH_COND_PERIOD_W-1:0] period_q;
+  reg [MCH_COND_LATENCY_W-1:0] latency_q;
+  reg [MCH_COND_SETTLE_W-1:0] settle_q;
+  reg [MCH_COND_METER_LOG2_W-1:0] meter_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agc_en_q <= MCH_COND_RESET_CTRL[MCH_COND_CTRL_AGC_EN];
       meter_en_q <= MCH_COND_RESET_CTRL[MCH_COND_CTRL_METER_EN];
       manual_q <= MCH_COND_RESET_CTRL[MCH_COND_CTRL_GAIN_LSB+:MCH_GAIN_W];
-      target_q <= MCH_COND_RESET_AGC_TARGET;
-      timing_q <= MCH_COND_RESET_AGC_TIMING;
-      settle_q <= MCH_COND_RESET_AGC_SETTLE[15:0];
-      meter_q <= MCH_COND_RESET_METER[4:0];
+      target_q <= MCH_COND_RESET_AGC_TARGET[MCH_COND_TARGET_LSB+:MCH_COND_TARGET_W];
+      deadband_q <= MCH_COND_RESET_AGC_TARGET[MCH_COND_DEADBAND_LSB+:MCH_COND_DEADBAND_W];
+      maxstep_q <= MCH_COND_RESET_AGC_TARGET[MCH_COND_MAXSTEP_LSB+:MCH_COND_MAXSTEP_W];
+      period_q <= MCH_COND_RESET_AGC_TIMING[MCH_COND_PERIOD_LSB+:MCH_COND_PERIOD_W];
+      latency_q <= MCH_COND_RESET_AGC_TIMING[MCH_COND_LATENCY_LSB+:MCH_COND_LATENCY_W];
+      settle_q <= MCH_COND_RESET_AGC_SETTLE[MCH_COND_SETTLE_LSB+:MCH_COND_SETTLE_W];
+      meter_q <= MCH_COND_RESET_METER[MCH_COND_METER_LOG2_LSB+:MCH_COND_METER_LOG2_W];
     end else begin
       agc_en_q <= cfg_ctrl[MCH_COND_CTRL_AGC_EN];
       meter_en_q <= cfg_ctrl[MCH_COND_CTRL_METER_EN];
       manual_q <= cfg_ctrl[MCH_COND_CTRL_GAIN_LSB+:MCH_GAIN_W];
-      target_q <= chain_cfg[MCH_COND_AGC_TARGET*32+:32];
-      timing_q <= chain_cfg[MCH_COND_AGC_TIMING*32+:32];
-      settle_q <= chain_cfg[MCH_COND_AGC_SETTLE*32+:16];
-      meter_q <= chain_cfg[MCH_COND_METER*32+:5];
+      target_q <= cfg_target[MCH_COND_TARGET_LSB+:MCH_COND_TARGET_W];
+      deadband_q <= cfg_target[MCH_COND_DEADBAND_LSB+:MCH_COND_DEADBAND_W];
+      maxstep_q <= cfg_target[MCH_COND_MAXSTEP_LSB+:MCH_COND_MAXSTEP_W];
+      period_q <= cfg_timing[MCH_COND_PERIOD_LSB+:MCH_COND_PERIOD_W];
+      latency_q <= cfg_timing[MCH_COND_LATENCY_LSB+:MCH_COND_LATENCY_W];
+      settle_q <= chain_cfg[MCH_COND_AGC_SETTLE*32+MCH_COND_SETTLE_LSB+:MCH_COND_SETTLE_W];
+      meter_q <= chain_cfg[MCH_COND_METER*32+MCH_COND_METER_LOG2_LSB+:MCH_COND_METER_LOG2_W];
     end
   end
 
-
   // DC removal
-  reg s2_valid_q;
+  reg valid_s2;
   reg [DW-1:0] acc_i_q;
   reg [DW-1:0] acc_q_q;
-  reg [YW-1:0] y_i_q;
-  reg [YW-1:0] y_q_q;
+  reg [YW-1:0] y_i_s2;
+  reg [YW-1:0] y_q_s2;
 
   wire [XW-1:0] x_i = chain_in_data[0+:XW];
   wire [XW-1:0] x_q = chain_in_data[XW+:XW];
@@ -107,13 +118,13 @@ module mch_cond_chain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      acc_i_q <= {DW{1'b0}};
-      acc_q_q <= {DW{1'b0}};
-      y_i_q <= {YW{1'b0}};
-      y_q_q <= {YW{1'b0}};
+      valid_s2 <= 1'b0;
+      acc_i_q  <= {DW{1'b0}};
+      acc_q_q  <= {DW{1'b0}};
+      y_i_s2   <= {YW{1'b0}};
+      y_q_s2   <= {YW{1'b0}};
     end else begin
-      s2_valid_q <= chain_in_valid;
+      valid_s2 <= chain_in_valid;
       if (!dc_en_q || !chain_en) begin
         acc_i_q <= {DW{1'b0}};
         acc_q_q <= {DW{1'b0}};
@@ -122,8 +133,8 @@ module mch_cond_chain (
         acc_q_q <= acc_q_q + xa_q - da_q;
       end
       if (chain_in_valid) begin
-        y_i_q <= xe_i - dc_i;
-        y_q_q <= xe_q - dc_q;
+        y_i_s2 <= xe_i - dc_i;
+        y_q_s2 <= xe_q - dc_q;
       end
     end
   end
@@ -138,41 +149,41 @@ module mch_cond_chain (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dc_en_q <= MCH_COND_RESET_CTRL[MCH_COND_CTRL_DC_EN];
-      dc_shift_q <= MCH_COND_RESET_DC[3:0];
+      dc_shift_q <= MCH_COND_RESET_DC[MCH_COND_DC_SHIFT_LSB+:MCH_COND_DC_SHIFT_W];
       a11_q <= MCH_COND_COEF_ONE;
       a12_q <= {CW{1'b0}};
       a21_q <= {CW{1'b0}};
       a22_q <= MCH_COND_COEF_ONE;
     end else begin
       dc_en_q <= cfg_ctrl[MCH_COND_CTRL_DC_EN];
-      dc_shift_q <= chain_cfg[MCH_COND_DC*32+:4];
-      a11_q <= iq_en ? cfg_iq_a[15:0] : MCH_COND_COEF_ONE;
-      a12_q <= iq_en ? cfg_iq_a[31:16] : {CW{1'b0}};
-      a21_q <= iq_en ? cfg_iq_b[15:0] : {CW{1'b0}};
-      a22_q <= iq_en ? cfg_iq_b[31:16] : MCH_COND_COEF_ONE;
+      dc_shift_q <= chain_cfg[MCH_COND_DC*32+MCH_COND_DC_SHIFT_LSB+:MCH_COND_DC_SHIFT_W];
+      a11_q <= iq_en ? cfg_iq_a[MCH_COND_IQ_LO_LSB+:CW] : MCH_COND_COEF_ONE;
+      a12_q <= iq_en ? cfg_iq_a[MCH_COND_IQ_HI_LSB+:CW] : {CW{1'b0}};
+      a21_q <= iq_en ? cfg_iq_b[MCH_COND_IQ_LO_LSB+:CW] : {CW{1'b0}};
+      a22_q <= iq_en ? cfg_iq_b[MCH_COND_IQ_HI_LSB+:CW] : MCH_COND_COEF_ONE;
     end
   end
 
-  reg s3_valid_q;
-  reg [PW-1:0] p11_q;
-  reg [PW-1:0] p12_q;
-  reg [PW-1:0] p21_q;
-  reg [PW-1:0] p22_q;
+  reg valid_s3;
+  reg [PW-1:0] p11_s3;
+  reg [PW-1:0] p12_s3;
+  reg [PW-1:0] p21_s3;
+  reg [PW-1:0] p22_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-      p11_q <= {PW{1'b0}};
-      p12_q <= {PW{1'b0}};
-      p21_q <= {PW{1'b0}};
-      p22_q <= {PW{1'b0}};
+      valid_s3 <= 1'b0;
+      p11_s3   <= {PW{1'b0}};
+      p12_s3   <= {PW{1'b0}};
+      p21_s3   <= {PW{1'b0}};
+      p22_s3   <= {PW{1'b0}};
     end else begin
-      s3_valid_q <= s2_valid_q;
-      if (s2_valid_q) begin
-        p11_q <= $signed(y_i_q) * $signed(a11_q);
-        p12_q <= $signed(y_q_q) * $signed(a12_q);
-        p21_q <= $signed(y_i_q) * $signed(a21_q);
-        p22_q <= $signed(y_q_q) * $signed(a22_q);
+      valid_s3 <= valid_s2;
+      if (valid_s2) begin
+        p11_s3 <= $signed(y_i_s2) * $signed(a11_q);
+        p12_s3 <= $signed(y_q_s2) * $signed(a12_q);
+        p21_s3 <= $signed(y_i_s2) * $signed(a21_q);
+        p22_s3 <= $signed(y_q_s2) * $signed(a22_q);
       end
     end
   end
@@ -181,29 +192,29 @@ module mch_cond_chain (
   localparam integer SumW = PW + 1;
   localparam integer RoundW = SumW - MCH_COND_COEF_FRAC;
 
-  reg s4_valid_q;
-  reg [RoundW-1:0] r_i_q;
-  reg [RoundW-1:0] r_q_q;
+  reg valid_s4;
+  reg [RoundW-1:0] r_i_s4;
+  reg [RoundW-1:0] r_q_s4;
 
   wire [SumW-1:0] half = {
     {(SumW - MCH_COND_COEF_FRAC) {1'b0}}, 1'b1, {(MCH_COND_COEF_FRAC - 1) {1'b0}}
   };
   // The fraction bits of the rounded sums are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SumW-1:0] sum_i = {p11_q[PW-1], p11_q} + {p12_q[PW-1], p12_q} + half;
-  wire [SumW-1:0] sum_q = {p21_q[PW-1], p21_q} + {p22_q[PW-1], p22_q} + half;
+  wire [SumW-1:0] sum_i = {p11_s3[PW-1], p11_s3} + {p12_s3[PW-1], p12_s3} + half;
+  wire [SumW-1:0] sum_q = {p21_s3[PW-1], p21_s3} + {p22_s3[PW-1], p22_s3} + half;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_valid_q <= 1'b0;
-      r_i_q <= {RoundW{1'b0}};
-      r_q_q <= {RoundW{1'b0}};
+      valid_s4 <= 1'b0;
+      r_i_s4   <= {RoundW{1'b0}};
+      r_q_s4   <= {RoundW{1'b0}};
     end else begin
-      s4_valid_q <= s3_valid_q;
-      if (s3_valid_q) begin
-        r_i_q <= sum_i[SumW-1:MCH_COND_COEF_FRAC];
-        r_q_q <= sum_q[SumW-1:MCH_COND_COEF_FRAC];
+      valid_s4 <= valid_s3;
+      if (valid_s3) begin
+        r_i_s4 <= sum_i[SumW-1:MCH_COND_COEF_FRAC];
+        r_q_s4 <= sum_q[SumW-1:MCH_COND_COEF_FRAC];
       end
     end
   end
@@ -223,57 +234,57 @@ module mch_cond_chain (
 
   wire agc_blank;
   wire agc_blanking;
-  wire [15:0] agc_steps;
+  wire [MCH_COND_GAIN_STEPS_W-1:0] agc_steps;
 
-  reg s5_valid_q;
-  reg [XW-1:0] o_i_q;
-  reg [XW-1:0] o_q_q;
-  reg o_blank_q;
+  reg valid_s5;
+  reg [XW-1:0] out_i_s5;
+  reg [XW-1:0] out_q_s5;
+  reg out_blank_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s5_valid_q <= 1'b0;
-      o_i_q <= {XW{1'b0}};
-      o_q_q <= {XW{1'b0}};
-      o_blank_q <= 1'b0;
+      valid_s5 <= 1'b0;
+      out_i_s5 <= {XW{1'b0}};
+      out_q_s5 <= {XW{1'b0}};
+      out_blank_s5 <= 1'b0;
     end else begin
-      s5_valid_q <= s4_valid_q;
-      if (s4_valid_q) begin
+      valid_s5 <= valid_s4;
+      if (valid_s4) begin
         if (!chain_en || agc_blank) begin
-          o_i_q <= {XW{1'b0}};
-          o_q_q <= {XW{1'b0}};
+          out_i_s5 <= {XW{1'b0}};
+          out_q_s5 <= {XW{1'b0}};
         end else begin
-          o_i_q <= sat12(r_i_q);
-          o_q_q <= sat12(r_q_q);
+          out_i_s5 <= sat12(r_i_s4);
+          out_q_s5 <= sat12(r_q_s4);
         end
-        o_blank_q <= chain_en & agc_blank;
+        out_blank_s5 <= chain_en & agc_blank;
       end
     end
   end
 
   // output power products
-  reg s6_valid_q;
-  reg [QW-1:0] sq_i_q;
-  reg [QW-1:0] sq_q_q;
-  reg [QW-1:0] sq_iq_q;
+  reg valid_s6;
+  reg [QW-1:0] sq_i_s6;
+  reg [QW-1:0] sq_q_s6;
+  reg [QW-1:0] sq_iq_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s6_valid_q <= 1'b0;
-      sq_i_q <= {QW{1'b0}};
-      sq_q_q <= {QW{1'b0}};
-      sq_iq_q <= {QW{1'b0}};
+      valid_s6 <= 1'b0;
+      sq_i_s6  <= {QW{1'b0}};
+      sq_q_s6  <= {QW{1'b0}};
+      sq_iq_s6 <= {QW{1'b0}};
     end else begin
-      s6_valid_q <= s5_valid_q;
-      if (s5_valid_q) begin
-        sq_i_q  <= $signed(o_i_q) * $signed(o_i_q);
-        sq_q_q  <= $signed(o_q_q) * $signed(o_q_q);
-        sq_iq_q <= $signed(o_i_q) * $signed(o_q_q);
+      valid_s6 <= valid_s5;
+      if (valid_s5) begin
+        sq_i_s6  <= $signed(out_i_s5) * $signed(out_i_s5);
+        sq_q_s6  <= $signed(out_q_s5) * $signed(out_q_s5);
+        sq_iq_s6 <= $signed(out_i_s5) * $signed(out_q_s5);
       end
     end
   end
 
-  wire [QW:0] pow = {1'b0, sq_i_q} + {1'b0, sq_q_q};
+  wire [QW:0] pow = {1'b0, sq_i_s6} + {1'b0, sq_q_s6};
 
   // power meter
   wire [4:0] meter_log = (meter_q < MCH_COND_METER_MIN[4:0]) ? MCH_COND_METER_MIN[4:0]
@@ -297,9 +308,9 @@ module mch_cond_chain (
 
   wire [MCH_COND_WIN_W-1:0] win_last = ({{(MCH_COND_WIN_W - 1) {1'b0}}, 1'b1} << meter_log) - 1'b1;
   wire [AW-1:0] pwr_next = m_pwr_q + {{(AW - QW - 1) {1'b0}}, pow};
-  wire [AW-1:0] i2_next = m_i2_q + {{(AW - QW) {1'b0}}, sq_i_q};
-  wire [AW-1:0] q2_next = m_q2_q + {{(AW - QW) {1'b0}}, sq_q_q};
-  wire [AW-1:0] iq_next = m_iq_q + {{(AW - QW) {sq_iq_q[QW-1]}}, sq_iq_q};
+  wire [AW-1:0] i2_next = m_i2_q + {{(AW - QW) {1'b0}}, sq_i_s6};
+  wire [AW-1:0] q2_next = m_q2_q + {{(AW - QW) {1'b0}}, sq_q_s6};
+  wire [AW-1:0] iq_next = m_iq_q + {{(AW - QW) {sq_iq_s6[QW-1]}}, sq_iq_s6};
   wire [4:0] meter_shift = meter_log - MCH_COND_METER_MIN[4:0];
   // The means fit in 32 bits, so the top bits of the shifted sums are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -336,11 +347,11 @@ module mch_cond_chain (
         m_q2_q <= {AW{1'b0}};
         m_iq_q <= {AW{1'b0}};
       end else begin
-        if (s5_valid_q) begin
+        if (valid_s5) begin
           win_end_q   <= (win_count_q >= win_last);
           win_count_q <= (win_count_q >= win_last) ? {MCH_COND_WIN_W{1'b0}} : win_count_q + 1'b1;
         end
-        if (s6_valid_q) begin
+        if (valid_s6) begin
           if (win_end_q) begin
             snap_q <= 1'b1;
             snap_pwr_q <= pwr_next;
@@ -372,19 +383,19 @@ module mch_cond_chain (
   mch_cond_agc u_agc (
       .clk(clk),
       .rst_n(rst_n),
-      .agc_event(s4_valid_q),
+      .agc_event(valid_s4),
       .agc_en(agc_en_q),
       .agc_manual(manual_q),
-      .agc_period(timing_q[15:0]),
-      .agc_latency(timing_q[31:16]),
+      .agc_period(period_q),
+      .agc_latency(latency_q),
       .agc_settle(settle_q),
-      .agc_target(target_q[15:0]),
-      .agc_deadband(target_q[23:16]),
-      .agc_maxstep(target_q[31:24]),
+      .agc_target(target_q),
+      .agc_deadband(deadband_q),
+      .agc_maxstep(maxstep_q),
       .agc_hold(chain_hold),
       .agc_preset_valid(chain_preset_valid),
       .agc_preset_gain(chain_preset_gain),
-      .agc_pow_valid(s6_valid_q),
+      .agc_pow_valid(valid_s6),
       .agc_pow(pow),
       .agc_gain(chain_gain),
       .agc_blank(agc_blank),
@@ -392,18 +403,19 @@ module mch_cond_chain (
       .agc_steps(agc_steps)
   );
 
-  assign chain_out_data = {o_q_q, o_i_q};
-  assign chain_out_blank = o_blank_q;
-  assign chain_stat = {
-    stat_iq_q,
-    stat_q2_q,
-    stat_i2_q,
-    stat_pwr_q,
-    agc_steps,
-    6'd0,
-    agc_blanking,
-    chain_hold,
-    chain_gain
-  };
+  assign chain_out_data  = {out_q_s5, out_i_s5};
+  assign chain_out_blank = out_blank_s5;
+  // read-only words GAIN, PWR, I2, Q2, IQ
+  reg [31:0] gain_word;
+
+  always @(*) begin
+    gain_word = 32'd0;
+    gain_word[0+:MCH_GAIN_W] = chain_gain;
+    gain_word[MCH_COND_GAIN_HOLD_BIT] = chain_hold;
+    gain_word[MCH_COND_GAIN_BLANK_BIT] = agc_blanking;
+    gain_word[MCH_COND_GAIN_STEPS_LSB+:MCH_COND_GAIN_STEPS_W] = agc_steps;
+  end
+
+  assign chain_stat = {stat_iq_q, stat_q2_q, stat_i2_q, stat_pwr_q, gain_word};
 
 endmodule

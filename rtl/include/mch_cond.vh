@@ -8,6 +8,7 @@ localparam integer MCH_COND_PROD_W = MCH_COND_Y_W + MCH_COND_COEF_W;
 localparam integer MCH_COND_SQ_W = 2 * MCH_ADC_W;
 localparam integer MCH_COND_ACC_W = 40;
 localparam integer MCH_COND_LOG_W = 14;
+localparam integer MCH_COND_LOG_FRAC = 8;
 localparam integer MCH_COND_ERR_W = 18;
 localparam integer MCH_COND_SINCE_W = 18;
 localparam integer MCH_COND_PERIOD_MIN = 32;

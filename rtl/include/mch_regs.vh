@@ -85,6 +85,29 @@ localparam integer MCH_COND_CTRL_IQ_EN = 1;
 localparam integer MCH_COND_CTRL_AGC_EN = 2;
 localparam integer MCH_COND_CTRL_METER_EN = 3;
 localparam integer MCH_COND_CTRL_GAIN_LSB = 8;
+localparam integer MCH_COND_DC_SHIFT_LSB = 0;
+localparam integer MCH_COND_DC_SHIFT_W = 4;
+localparam integer MCH_COND_IQ_LO_LSB = 0;
+localparam integer MCH_COND_IQ_HI_LSB = 16;
+localparam integer MCH_COND_TARGET_LSB = 0;
+localparam integer MCH_COND_TARGET_W = 16;
+localparam integer MCH_COND_DEADBAND_LSB = 16;
+localparam integer MCH_COND_DEADBAND_W = 8;
+localparam integer MCH_COND_MAXSTEP_LSB = 24;
+localparam integer MCH_COND_MAXSTEP_W = 8;
+localparam integer MCH_COND_PERIOD_LSB = 0;
+localparam integer MCH_COND_PERIOD_W = 16;
+localparam integer MCH_COND_LATENCY_LSB = 16;
+localparam integer MCH_COND_LATENCY_W = 16;
+localparam integer MCH_COND_SETTLE_LSB = 0;
+localparam integer MCH_COND_SETTLE_W = 16;
+localparam integer MCH_COND_METER_LOG2_LSB = 0;
+localparam integer MCH_COND_METER_LOG2_W = 5;
+// read-only GAIN word of a chain
+localparam integer MCH_COND_GAIN_HOLD_BIT = 8;
+localparam integer MCH_COND_GAIN_BLANK_BIT = 9;
+localparam integer MCH_COND_GAIN_STEPS_LSB = 16;
+localparam integer MCH_COND_GAIN_STEPS_W = 16;
 
 // reset values: conditioner words
 localparam [31:0] MCH_COND_RESET_CTRL = 32'h0000_4009;

@@ -198,7 +198,7 @@ def expected(words, cycles):
         out[cycle + 1]["gain"] = sum(s.gain << (8 * c) for c, s in enumerate(chains))
         for c, s in enumerate(chains):
             agc_en = (s.ctrl >> 2) & 1
-            if cycle < len(cycles) and (cycles[cycle][4] >> c) & 1:
+            if cycle < len(cycles) and (cycles[cycle][4] >> c) & 1 and agc_en:
                 pending[c] = True
                 pending_gain[c] = cycles[cycle][5]
             elif applied[c] or not agc_en:
