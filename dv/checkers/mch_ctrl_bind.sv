@@ -31,7 +31,7 @@ bind mch_ctrl mch_ctrl_chk u_ctrl_chk (
     .ctrl_arm_valid(ctrl_arm_valid),
     .ctrl_arm_ctx(8'(ctrl_arm_ctx)),
     .capture(capture),
-    .free_idx(8'(free_idx)),
+    .free_idx(8'(free_idx_q)),
     .descq_head(descq_head),
     .slot_used(64'(slot_used)),
     .slot_armed(64'(slot_armed)),

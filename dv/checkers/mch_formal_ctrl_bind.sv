@@ -29,7 +29,7 @@ bind mch_ctrl mch_formal_ctrl_chk #(
     .ctrl_odone_valid(ctrl_odone_valid),
     .ctrl_odone_ctx(ctrl_odone_ctx),
     .capture(capture),
-    .free_idx(free_idx),
+    .free_idx(free_idx_q),
     .enable(regs_ctrl[MCH_CTRL_ENABLE_BIT]),
     .descq_empty(descq_empty),
     .descq_level(descq_level),

@@ -18,7 +18,7 @@ read_slang -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_c
 prep -top mch_ctrl
 flatten
 delete -port o:*
-cutpoint w:u_arm.s4_*
+cutpoint w:u_arm.*_s5
 wreduce
 peepopt
 opt -full

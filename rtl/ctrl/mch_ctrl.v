@@ -349,7 +349,7 @@ module mch_ctrl (
 
   // context records
   wire [MCH_CTX_NUM*REC_W-1:0] ctx_all;
-  reg [MCH_CTX_W-1:0] free_idx;
+  reg [MCH_CTX_W-1:0] free_idx_q;
   wire dec_hit;
   wire dec_ok = (ctrl_dec_status == MCH_STATUS_OK);
 
@@ -357,7 +357,7 @@ module mch_ctrl (
       .clk(clk),
       .rst_n(rst_n),
       .ctx_cap_valid(capture),
-      .ctx_cap_slot(free_idx),
+      .ctx_cap_slot(free_idx_q),
       .ctx_cap_desc(descq_head),
       .ctx_cap_shd(regs_shd),
       .ctx_bind_valid(dec_hit),
@@ -423,10 +423,10 @@ module mch_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_any_q <= 1'b0;
-      free_idx   <= {MCH_CTX_W{1'b0}};
+      free_idx_q <= {MCH_CTX_W{1'b0}};
     end else begin
       free_any_q <= free_any;
-      free_idx   <= free_first;
+      free_idx_q <= free_first;
     end
   end
 
@@ -500,7 +500,7 @@ module mch_ctrl (
     end else begin
       if (capture) begin
         win_active_q <= 1'b1;
-        win_slot_q   <= free_idx;
+        win_slot_q   <= free_idx_q;
         win_preset_q <= descq_head[MCH_DESC_PRESET_EN_BIT];
         win_chains_q <= descq_head[MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
         win_gain_q   <= descq_head[MCH_DESC_PRESET_LSB+:MCH_GAIN_W];
@@ -648,7 +648,7 @@ module mch_ctrl (
       odone_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
-        if (capture & (free_idx == k[MCH_CTX_W-1:0])) begin
+        if (capture & (free_idx_q == k[MCH_CTX_W-1:0])) begin
           state_q[k]  <= MCH_SLOT_CHECK;
           status_q[k] <= MCH_STATUS_OK;
           flags_q[k]  <= {MCH_FLAGS_W{1'b0}};
@@ -724,7 +724,7 @@ module mch_ctrl (
       .clk(clk),
       .rst_n(rst_n),
       .rpt_capture(capture),
-      .rpt_capture_slot(free_idx),
+      .rpt_capture_slot(free_idx_q),
       .rpt_g_hit(g_hit),
       .rpt_g_ctx(ctrl_g_ctx),
       .rpt_g(ctrl_g),
@@ -759,7 +759,7 @@ module mch_ctrl (
     for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
       hold_set[k] = (preset_load & (win_slot_q == k[MCH_CTX_W-1:0]))
           | (ctrl_cross_valid & slot_armed[k] & (ctrl_cross_ctx == k[MCH_CTX_W-1:0]));
-      hold_clear[k] = (capture & (free_idx == k[MCH_CTX_W-1:0]))
+      hold_clear[k] = (capture & (free_idx_q == k[MCH_CTX_W-1:0]))
           | (dec_hit & ~dec_ok & (ctrl_dec_ctx == k[MCH_CTX_W-1:0]))
           | (abort_win_fire & (win_slot_q == k[MCH_CTX_W-1:0]))
           | (rpt_accept & (rpt_slot_q == k[MCH_CTX_W-1:0]));
@@ -808,8 +808,16 @@ module mch_ctrl (
   end
 
   assign tset_busy = tset_use;
-  assign regs_status = {
-    9'd0, slots_count, 6'd0, ~readq_empty, win_active_q | ~guard_idle, 4'd0, descq_level
-  };
+  reg [31:0] status_word;
+
+  always @(*) begin
+    status_word = 32'd0;
+    status_word[MCH_STATUS_LEVEL_LSB+:MCH_DESCQ_AW+1] = descq_level;
+    status_word[MCH_STATUS_WINDOW_BIT] = win_active_q | ~guard_idle;
+    status_word[MCH_STATUS_READING_BIT] = ~readq_empty;
+    status_word[MCH_STATUS_SLOTS_LSB+:MCH_STATUS_SLOTS_W] = slots_count;
+  end
+
+  assign regs_status = status_word;
 
 endmodule

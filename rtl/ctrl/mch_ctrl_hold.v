@@ -54,7 +54,7 @@ module mch_ctrl_hold (
   integer ch;
 
   // end time pipeline
-  reg [2:0] bind_pipe;
+  reg [2:0] bind_pipe_q;
   reg [MCH_CTX_W-1:0] bind_slot_q[0:2];
   reg [MCH_TIME_W-1:0] bind_timing_q[0:2];
   reg [LEN_W-1:0] bind_n_q[0:1];
@@ -70,9 +70,9 @@ module mch_ctrl_hold (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bind_pipe <= 3'b000;
+      bind_pipe_q <= 3'b000;
     end else begin
-      bind_pipe <= {bind_pipe[1:0] & ~bind_cancel[1:0], hold_bind_valid};
+      bind_pipe_q <= {bind_pipe_q[1:0] & ~bind_cancel[1:0], hold_bind_valid};
     end
   end
 
@@ -93,7 +93,7 @@ module mch_ctrl_hold (
     end_lo_q <= {1'b0, bind_timing_q[1][31:0]} + {{(33 - PROD_W) {1'b0}}, prod_q} + {20'd0, bind_n_q[1]};
   end
 
-  wire end_write = bind_pipe[2] & ~bind_cancel[2];
+  wire end_write = bind_pipe_q[2] & ~bind_cancel[2];
   wire [31:0] end_hi = bind_timing_q[2][63:32] + {31'd0, end_lo_q[32]};
 
   // per-slot end times
