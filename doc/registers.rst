@@ -20,7 +20,7 @@ Address map
 ================  ===============  =========================================
 Offset            Block            Access
 ================  ===============  =========================================
-0x0000 - 0x0023   Global           Immediate, see below
+0x0000 - 0x0027   Global           Immediate, see below
 0x0100 - 0x01FF   Conditioner      Immediate, 0x40 per chain
 0x0200 - 0x023F   Shadow block     Shadowed, 16 words
 0x4000 - 0x7FFF   Table set 0      Read-write while the set is free
@@ -52,12 +52,26 @@ Offset   Name          Access  Reset         Fields
 0x01C    TABLE_BUSY    RO      0             [0] set 0 in use, [1] set 1 in use
 0x020    ABORT         WO      0             [0] WINDOW: close the open window.
                                              [1] BURST: end the burst being read
+0x024    BUF_PEAK      RO/WC   0             [14:0] largest burst-buffer backlog in
+                                             samples, [21:16] most context slots in
+                                             use, both since reset or the last clear
 =======  ============  ======  ============  ==========================================
 
 Bits not listed read as zero and ignore writes. A write to a read-only
 register is ignored and returns OKAY. ``ABORT`` reads as zero. A W1C register
 clears each bit written with one, and a bit set by hardware in the same cycle
 stays set.
+
+``BUF_PEAK`` keeps two high-water marks for tests and for software that
+sizes its stalls. The backlog is the burst buffer's own figure (the write
+index minus the reader's next position, as its overflow check computes it,
+and zero while no burst is being read), and the slot count is the one in
+``STATUS``. A write of any value clears both marks and is answered OKAY.
+A read accepted in cycle t returns the largest backlog of cycles up to t - 1
+and the largest slot count of cycles up to t - 2, because the slot count is
+registered once more on its way. A clear accepted in cycle t drops the
+backlog of cycle t and keeps the slot count of cycle t, so for example a
+backlog of 800 in the clear's own cycle reads back as zero afterwards.
 
 ``IRQ_STATUS`` bits:
 

@@ -446,6 +446,15 @@ A report's acceptance sets ``IRQ_STATUS.REPORT`` and the bit of its status
 ``TVALID_ERR`` and ``TIME_ERR`` and the bits of ``CHAIN_ERR``. ``irq`` is
 registered: it is high in the cycle after any enabled bit is set.
 
+High-water marks
+----------------
+
+``BUF_PEAK`` (registers document) is kept in the register file. The burst
+buffer's backlog arrives registered on ``ctrl_buf_backlog`` and is compared
+with its mark every cycle. The number of slots in use, the count also shown
+in ``STATUS``, is registered once before its compare to keep the 32-slot
+count off the compare's path.
+
 Reset
 -----
 
@@ -552,6 +561,8 @@ reset           Reset in mid-traffic, outputs in reset, a write and a
                 descriptor in the first cycle after release
 regs            Reset values, unmapped addresses, read-only words, W1C
                 and interrupt, conditioner words
+bufpeak         BUF_PEAK backlog and slot marks, a clear beside a new
+                value, the cycle a read observes
 readback        First and last word of every table of both sets read
                 back, bits not held, the v staging word, gaps, a set in
                 use, a table read beside a write of the same word, a

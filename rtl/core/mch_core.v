@@ -302,6 +302,12 @@ module mch_core (
   wire [MCH_PAT_W-1:0] ctrl_chest_pat_data;
 
   // BEGIN ctrl
+  // The burst buffer's backlog output feeds BUF_PEAK. Until the burst buffer drives it, the
+  // backlog half of that register reads zero.
+  wire [MCH_BUF_AW:0] bbuf_backlog;
+
+  assign bbuf_backlog = {(MCH_BUF_AW + 1) {1'b0}};
+
   mch_ctrl #(
       .SYNC_ONLY(SYNC_ONLY)
   ) u_ctrl (
@@ -333,6 +339,7 @@ module mch_core (
       .irq(irq),
       .ctrl_now_valid(cond_out_valid),
       .ctrl_now(cond_out_time),
+      .ctrl_buf_backlog(bbuf_backlog),
       .ctrl_chain_en(ctrl_chain_en),
       .ctrl_cond_cfg(ctrl_cond_cfg),
       .ctrl_cond_stat(cond_stat),

@@ -31,6 +31,7 @@ module mch_ctrl (
     irq,
     ctrl_now_valid,
     ctrl_now,
+    ctrl_buf_backlog,
     ctrl_chain_en,
     ctrl_cond_cfg,
     ctrl_cond_stat,
@@ -137,6 +138,7 @@ module mch_ctrl (
   output wire irq;
   input wire ctrl_now_valid;
   input wire [MCH_TIME_W-1:0] ctrl_now;
+  input wire [MCH_BUF_AW:0] ctrl_buf_backlog;
   output wire [MCH_CHAINS-1:0] ctrl_chain_en;
   output wire [MCH_CHAINS*MCH_COND_CFG_W-1:0] ctrl_cond_cfg;
   input wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] ctrl_cond_stat;
@@ -218,6 +220,7 @@ module mch_ctrl (
   integer k;
 
   // register file
+  reg [MCH_BUF_PEAK_SLOTS_W-1:0] slots_used_q;
   wire [31:0] regs_ctrl;
   wire [MCH_SHD_W-1:0] regs_shd;
   wire [31:0] regs_status;
@@ -264,6 +267,8 @@ module mch_ctrl (
       .regs_shd(regs_shd),
       .regs_status(regs_status),
       .regs_tset_busy(tset_busy),
+      .regs_buf_backlog(ctrl_buf_backlog),
+      .regs_slots_used(slots_used_q),
       .regs_rpt_event(rpt_accept),
       .regs_rpt_status(m_rpt_tdata[MCH_RPT_STATUS_LSB+:MCH_STATUS_W]),
       .regs_tvalid_err(ctrl_tvalid_err),
@@ -808,6 +813,15 @@ module mch_ctrl (
   end
 
   assign tset_busy = tset_use;
+  // slots in use, registered for the high-water mark
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used_q <= {MCH_BUF_PEAK_SLOTS_W{1'b0}};
+    end else begin
+      slots_used_q <= slots_count[MCH_BUF_PEAK_SLOTS_W-1:0];
+    end
+  end
+
   reg [31:0] status_word;
 
   always @(*) begin

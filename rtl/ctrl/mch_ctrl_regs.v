@@ -29,6 +29,8 @@ module mch_ctrl_regs (
     regs_shd,
     regs_status,
     regs_tset_busy,
+    regs_buf_backlog,
+    regs_slots_used,
     regs_rpt_event,
     regs_rpt_status,
     regs_tvalid_err,
@@ -81,6 +83,8 @@ module mch_ctrl_regs (
   output wire [MCH_SHD_W-1:0] regs_shd;
   input wire [31:0] regs_status;
   input wire [MCH_TSET_NUM-1:0] regs_tset_busy;
+  input wire [MCH_BUF_PEAK_BACKLOG_W-1:0] regs_buf_backlog;
+  input wire [MCH_BUF_PEAK_SLOTS_W-1:0] regs_slots_used;
   input wire regs_rpt_event;
   input wire [MCH_STATUS_W-1:0] regs_rpt_status;
   input wire [MCH_CHAINS-1:0] regs_tvalid_err;
@@ -106,7 +110,7 @@ module mch_ctrl_regs (
   localparam [3:0] COND_RW_WORDS = MCH_COND_WORDS[3:0];
   localparam [3:0] COND_RO_FIRST = MCH_COND_GAIN_RO[3:0];
   localparam [3:0] COND_RO_LAST = MCH_COND_IQ_RO[3:0];
-  localparam [WORD_W-1:0] GLOBAL_LAST = MCH_REG_ABORT[MCH_AXI_AW-1:2];
+  localparam [WORD_W-1:0] GLOBAL_LAST = MCH_REG_BUF_PEAK[MCH_AXI_AW-1:2];
 
   // address fields: 256-byte blocks below the table sets, 64 bytes per conditioner chain, and
   // one 16 kB window per table set
@@ -231,6 +235,7 @@ module mch_ctrl_regs (
   wire wr_hit_irq_enable = wr_hit_global & (wr_word == MCH_REG_IRQ_ENABLE[MCH_AXI_AW-1:2]);
   wire wr_hit_chain_err = wr_hit_global & (wr_word == MCH_REG_CHAIN_ERR[MCH_AXI_AW-1:2]);
   wire wr_hit_abort = wr_hit_global & (wr_word == MCH_REG_ABORT[MCH_AXI_AW-1:2]);
+  wire wr_hit_buf_peak = wr_hit_global & (wr_word == MCH_REG_BUF_PEAK[MCH_AXI_AW-1:2]);
 
   // read decode
   wire [WORD_W-1:0] rd_word = s_axil_araddr[MCH_AXI_AW-1:2];
@@ -304,6 +309,35 @@ module mch_ctrl_regs (
       abort_window_q <= wr_hit_abort & s_axil_wdata[MCH_ABORT_WINDOW_BIT];
       abort_burst_q <= wr_hit_abort & s_axil_wdata[MCH_ABORT_BURST_BIT];
     end
+  end
+
+  // high-water marks, cleared by any write to BUF_PEAK
+  reg [MCH_BUF_PEAK_BACKLOG_W-1:0] peak_backlog_q;
+  reg [  MCH_BUF_PEAK_SLOTS_W-1:0] peak_slots_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_backlog_q <= {MCH_BUF_PEAK_BACKLOG_W{1'b0}};
+      peak_slots_q   <= {MCH_BUF_PEAK_SLOTS_W{1'b0}};
+    end else if (wr_hit_buf_peak) begin
+      peak_backlog_q <= {MCH_BUF_PEAK_BACKLOG_W{1'b0}};
+      peak_slots_q   <= {MCH_BUF_PEAK_SLOTS_W{1'b0}};
+    end else begin
+      if (regs_buf_backlog > peak_backlog_q) begin
+        peak_backlog_q <= regs_buf_backlog;
+      end
+      if (regs_slots_used > peak_slots_q) begin
+        peak_slots_q <= regs_slots_used;
+      end
+    end
+  end
+
+  reg [31:0] buf_peak_word;
+
+  always @(*) begin
+    buf_peak_word = 32'd0;
+    buf_peak_word[MCH_BUF_PEAK_BACKLOG_LSB+:MCH_BUF_PEAK_BACKLOG_W] = peak_backlog_q;
+    buf_peak_word[MCH_BUF_PEAK_SLOTS_LSB+:MCH_BUF_PEAK_SLOTS_W] = peak_slots_q;
   end
 
   // conditioner and shadow words
@@ -390,6 +424,7 @@ module mch_ctrl_regs (
         MCH_REG_IRQ_STATUS[MCH_AXI_AW-1:2]: rd_value = {{(32 - MCH_IRQ_W) {1'b0}}, irq_status_q};
         MCH_REG_IRQ_ENABLE[MCH_AXI_AW-1:2]: rd_value = {{(32 - MCH_IRQ_W) {1'b0}}, irq_enable_q};
         MCH_REG_CHAIN_ERR[MCH_AXI_AW-1:2]: rd_value = chain_err_q;
+        MCH_REG_BUF_PEAK[MCH_AXI_AW-1:2]: rd_value = buf_peak_word;
         MCH_REG_TABLE_BUSY[MCH_AXI_AW-1:2]:
         rd_value = {{(32 - MCH_TSET_NUM) {1'b0}}, regs_tset_busy};
         default: rd_value = 32'd0;

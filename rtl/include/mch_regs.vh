@@ -13,6 +13,7 @@ localparam [15:0] MCH_REG_IRQ_ENABLE = 16'h0014;
 localparam [15:0] MCH_REG_CHAIN_ERR = 16'h0018;
 localparam [15:0] MCH_REG_TABLE_BUSY = 16'h001C;
 localparam [15:0] MCH_REG_ABORT = 16'h0020;
+localparam [15:0] MCH_REG_BUF_PEAK = 16'h0024;
 
 localparam [31:0] MCH_ID_VALUE = 32'h4D43_4801;
 
@@ -136,6 +137,12 @@ localparam [31:0] MCH_SHD_RESET_TRK_HYST = 32'h0000_0020;
 localparam [31:0] MCH_SHD_RESET_LLR_SCALE = 32'h0000_0100;
 localparam [31:0] MCH_SHD_RESET_DET_SCALE = 32'h0000_0000;
 localparam [31:0] MCH_SHD_RESET_SPARE = 32'h0000_0000;
+
+// BUF_PEAK fields: high-water marks of the burst-buffer backlog and of the slots in use
+localparam integer MCH_BUF_PEAK_BACKLOG_LSB = 0;
+localparam integer MCH_BUF_PEAK_BACKLOG_W = MCH_BUF_AW + 1;
+localparam integer MCH_BUF_PEAK_SLOTS_LSB = 16;
+localparam integer MCH_BUF_PEAK_SLOTS_W = 6;
 
 // global control fields
 localparam integer MCH_CTRL_ENABLE_BIT = 0;

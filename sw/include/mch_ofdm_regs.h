@@ -14,6 +14,7 @@
 #define MCH_REG_CHAIN_ERR 0x0018u
 #define MCH_REG_TABLE_BUSY 0x001Cu
 #define MCH_REG_ABORT 0x0020u
+#define MCH_REG_BUF_PEAK 0x0024u
 
 #define MCH_ID_VALUE 0x4D434801u
 
@@ -51,6 +52,10 @@
 
 /* TABLE_BUSY bits */
 #define MCH_TABLE_BUSY_SET(s) (1u << (s))
+
+/* BUF_PEAK fields, cleared by a write of any value */
+#define MCH_BUF_PEAK_BACKLOG(v) ((v) & 0x7FFFu)
+#define MCH_BUF_PEAK_SLOTS(v) (((v) >> 16) & 0x3Fu)
 
 /* ABORT bits */
 #define MCH_ABORT_WINDOW (1u << 0)

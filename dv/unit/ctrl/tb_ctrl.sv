@@ -22,6 +22,7 @@ module tb_ctrl;
   localparam logic [15:0] RegChainErr = 16'h0018;
   localparam logic [15:0] RegTableBusy = 16'h001C;
   localparam logic [15:0] RegAbort = 16'h0020;
+  localparam logic [15:0] RegBufPeak = 16'h0024;
   localparam logic [15:0] RegCond = 16'h0100;
   localparam logic [15:0] RegShd = 16'h0200;
   localparam logic [15:0] TblX1 = 16'h0000;
@@ -84,6 +85,7 @@ module tb_ctrl;
   wire irq;
   logic now_valid = 1'b1;
   logic [63:0] now = NowBase;
+  logic [MCH_BUF_AW:0] buf_backlog = '0;
   wire [MCH_CHAINS-1:0] chain_en;
   wire [MCH_CHAINS*MCH_COND_CFG_W-1:0] cond_cfg;
   logic [MCH_CHAINS*MCH_COND_STAT_W-1:0] cond_stat = '0;
@@ -185,6 +187,7 @@ module tb_ctrl;
       .irq(irq),
       .ctrl_now_valid(now_valid),
       .ctrl_now(now),
+      .ctrl_buf_backlog(buf_backlog),
       .ctrl_chain_en(chain_en),
       .ctrl_cond_cfg(cond_cfg),
       .ctrl_cond_stat(cond_stat),

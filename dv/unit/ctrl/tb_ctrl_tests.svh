@@ -519,6 +519,95 @@ task automatic test_readback();
   expect_table(16'h4000 + TblX2, 32'h0101_0101 ^ 32'h2000_0000, Okay);
 endtask
 
+// BUF_PEAK: high-water marks of the burst buffer's backlog and of the slots in use, cleared
+// by a write
+task automatic read_at_once(input logic [15:0] addr, output logic [31:0] data);
+  // Called at a negedge: the read is accepted at the next edge, so in the current cycle.
+  araddr  = addr;
+  arvalid = 1'b1;
+  rready  = 1'b1;
+  #1;
+  if (!arready) fail("register read not accepted at once");
+  @(negedge clk);
+  arvalid = 1'b0;
+  if (!rvalid) fail("register read not answered in the next cycle");
+  data = rdata;
+  @(negedge clk);
+  rready = 1'b0;
+endtask
+
+task automatic test_bufpeak();
+  logic [31:0] data;
+  int peak;
+  int values[6] = '{120, 7000, 300, 16376, 16383, 5};
+  plan_t p;
+  peak = 0;
+  expect_read(RegBufPeak, 32'h0, Okay);
+  foreach (values[i]) begin
+    @(negedge clk);
+    buf_backlog = values[i][MCH_BUF_AW:0];
+    @(negedge clk);
+    buf_backlog = '0;
+    if (values[i] > peak) peak = values[i];
+    expect_read(RegBufPeak, peak, Okay);
+  end
+
+  // a write clears, and a value in the write's own cycle is dropped
+  @(negedge clk);
+  awaddr = RegBufPeak;
+  wdata = 32'h0;
+  awvalid = 1'b1;
+  wvalid = 1'b1;
+  bready = 1'b1;
+  buf_backlog = 15'd800;
+  #1;
+  if (!(awready && wready)) fail("BUF_PEAK write not accepted at once");
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid = 1'b0;
+  buf_backlog = '0;
+  if (!bvalid || bresp !== Okay) fail("BUF_PEAK write not answered OKAY");
+  @(negedge clk);
+  bready = 1'b0;
+  expect_read(RegBufPeak, 32'h0, Okay);
+
+  // a read sees the backlog of the cycle before its acceptance, not of its own cycle
+  @(negedge clk);
+  buf_backlog = 15'd900;
+  read_at_once(RegBufPeak, data);
+  if (data !== 32'h0) fail($sformatf("BUF_PEAK saw the backlog of its own cycle: 0x%08h", data));
+  buf_backlog = '0;
+  expect_read(RegBufPeak, 32'd900, Okay);
+  @(negedge clk);
+  buf_backlog = 15'd1100;
+  @(negedge clk);
+  buf_backlog = '0;
+  read_at_once(RegBufPeak, data);
+  if (data !== 32'd1100) fail($sformatf("BUF_PEAK 0x%08h, expected the backlog of the cycle before", data));
+
+  // slots: four bursts held until their output is done
+  write_ok(RegBufPeak, 32'h0);
+  for (int i = 0; i < 4; i++) begin
+    p = quick_plan(1300 + i, 3000 + 1500 * i);
+    p.odone_delay = 3000;
+    push_desc(p);
+  end
+  while (arms_seen < 4) @(negedge clk);
+  wait_cycles(60);
+  begin
+    logic [1:0] resp;
+    axi_read(RegStatus, data, resp);
+    if (data[22:16] != 4) fail($sformatf("STATUS 0x%08h, expected four slots in use", data));
+  end
+  expect_read(RegBufPeak, 32'h0004_0000, Okay);
+  wait_reports(4);
+  wait_cycles(4);
+  expect_read(RegStatus, 32'h0, Okay);
+  expect_read(RegBufPeak, 32'h0004_0000, Okay);
+  write_ok(RegBufPeak, 32'hFFFF_FFFF);
+  expect_read(RegBufPeak, 32'h0, Okay);
+endtask
+
 task automatic test_abort();
   plan_t a;
   plan_t b;
@@ -734,7 +823,7 @@ task automatic test_regs();
   begin
     logic [15:0] holes[$];
     holes = '{
-        16'h0024,
+        16'h0028,
         16'h00FC,
         16'h0134,
         16'h01F8,
@@ -1008,6 +1097,7 @@ task automatic run_test(input string name);
     "shadow": test_shadow();
     "tables": test_tables();
     "readback": test_readback();
+    "bufpeak": test_bufpeak();
     "abort": test_abort();
     "order": test_order();
     "reset": test_reset();
