@@ -140,10 +140,10 @@ or N/2 + CP where that register is zero or larger.
 
 L(N), the smallest legal CP, is 16 for every N (the burst controller
 document gives the table). No legal descriptor can overrun the burst buffer
-on its own: the largest backlog of one burst is 14,175 samples of 16,384 (N
-= 4,096, CP = 1,024, W = 2,048), which leaves more than 2,048 samples for
-output stalls, so there is no backlog rule. The controller document works
-the figure.
+on its own: the largest backlog of one burst in the budget below is 11,968
+samples of 16,384 (N = 4,096, CP = 1,024, W = 2,048), which leaves more
+than 2,048 samples for output stalls, so there is no backlog rule. The
+controller document works the figure.
 
 Reports
 -------

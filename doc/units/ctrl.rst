@@ -148,32 +148,22 @@ Buffer backlog
 ~~~~~~~~~~~~~~
 
 No legal descriptor can overrun the burst buffer on its own, so there is no
-backlog rule. We work the largest backlog of one burst. Its first read
-sample, the start of the last pair's short-preamble FFT window, lies at most
-N + CP samples before its window position, and the position lies at most
-W - 1 samples after the window start. The decision comes at most
-max(span/2 + 93, 107) cycles after the sample at the window end plus the
-right span (double correlator and fractional estimator documents). The job
-reaches the burst buffer 2 cycles after the decision, and from then on the
-reader falls behind by at most the channel pass, N/2 + 256 cycles, before it
-catches up. The largest backlog is therefore
+backlog rule. The throughput budget of the interface document (Throughput
+and latency) gives the largest backlog of one burst as
 
-B = (N + CP) + W + span + max(span/2 + 93, 107) + 2 + (N/2 + 256).
+B = N + CP + W + span + span/2 + 192.
 
-Every term grows with its field. With N = 4,096, CP = 1,024, W = 2,048 and
-span = 3,072, B = 5,120 + 2,048 + 3,072 + 1,629 + 2 + 2,304 = 14,175
-samples, which leaves 2,209 samples of the 16,384-sample buffer for output
-stalls, more than the 2,048 that the architecture's stall margin asks for.
-Back-to-back bursts are covered by the throughput budget of the interface
-document, not by a descriptor rule.
-
-The span is taken from ``SPAN[11:0]`` as latched into the slot. When that
-value is zero, or larger than N/2 + CP, span = N/2 + CP. The double
-correlator uses the same effective span.
-
-Example: N = 256, CP = 32, W = 288, K = 2, S = 2 and ``SPAN`` = 0 give
-span = 160. The pass rule needs 288 + 320 = 608 <= 2 * 288 = 576, which
-fails, so the report is INVALID. With S = 3 it needs 608 <= 864 and passes.
+Its first read sample lies at most N + CP samples before its window
+position, the position lies at most W - 1 samples after the window start,
+and the decision and fractional estimate come at most max(span/2 + 93, 107)
+cycles after the sample at the window end plus the right span (double
+correlator and fractional estimator documents). The job reaches the burst
+buffer 2 cycles after the decision, inside the 192. Every term grows with
+its field. With N = 4,096, CP = 1,024, W = 2,048 and span = 3,072,
+B = 5,120 + 2,048 + 3,072 + 1,536 + 192 = 11,968 samples, which leaves 4,416
+samples of the 16,384-sample buffer for output stalls, more than the 2,048
+that the architecture's stall margin asks for. Back-to-back bursts are
+covered by the same budget, not by a descriptor rule.
 
 Opening time
 ~~~~~~~~~~~~
