@@ -141,11 +141,12 @@
       expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'hA5A5_5A5A, "write with no strobe");
     end
 
-    // tables are write only and read as zero
-    read_reg(MCH_REG_TSET_BASE + MCH_TBL_X2_OFS, data);
-    check(data === 32'h0, "table set 0 read not zero");
-    read_reg(MCH_REG_TSET_BASE + MCH_REG_TSET_STRIDE + MCH_TBL_V_OFS + 4, data);
-    check(data === 32'h0, "table set 1 read not zero");
+    // table words of a free set read back as written; an odd V word holds six bits
+    write_reg(MCH_REG_TSET_BASE + MCH_TBL_X2_OFS, 32'h5A5A_C3C3);
+    expect_reg(MCH_REG_TSET_BASE + MCH_TBL_X2_OFS, 32'h5A5A_C3C3, "table set 0 X2 word 0");
+    write_reg(MCH_REG_TSET_BASE + MCH_REG_TSET_STRIDE + MCH_TBL_V_OFS + 4, 32'hFFFF_FFEA);
+    expect_reg(MCH_REG_TSET_BASE + MCH_REG_TSET_STRIDE + MCH_TBL_V_OFS + 4, 32'h0000_002A,
+               "table set 1 V word 1");
 
     // abort reads as zero
     expect_reg(MCH_REG_ABORT, 32'h0, "abort");
@@ -162,7 +163,7 @@
   task automatic test_unmapped();
     logic [15:0] unmapped[$];
     logic [31:0] data;
-    unmapped = '{16'h0024, 16'h0028, 16'h0080, 16'h00FC, 16'h0134, 16'h0138, 16'h013C, 16'h0174, 16'h01FC,
+    unmapped = '{16'h0028, 16'h0080, 16'h00FC, 16'h0134, 16'h0138, 16'h013C, 16'h0174, 16'h01FC,
                  16'h0240, 16'h0300, 16'h1008, 16'h1208, 16'h2208, 16'h3FFC, 16'hC000, 16'hC208, 16'hFFFC};
     foreach (unmapped[i]) begin
       write_reg(unmapped[i], $urandom(), SLVERR);
@@ -331,15 +332,19 @@
     logic [15:0] address[$];
     logic [1:0] resp;
     logic [31:0] data;
+    logic [31:0] x2_word;
     base = MCH_REG_TSET_BASE + (set ? MCH_REG_TSET_STRIDE : 16'h0);
     address = '{base + MCH_TBL_X1_OFS, base + MCH_TBL_X2_OFS + 4 * 255, base + MCH_TBL_PN_OFS + 4 * 7,
                 base + MCH_TBL_PAT_OFS + 4 * 15, base + MCH_TBL_V_OFS + 8 * 3, base + MCH_TBL_V_OFS + 8 * 3 + 4};
+    x2_word = $urandom();
     foreach (address[i]) begin
-      axil.write(address[i], $urandom(), resp);
+      axil.write(address[i], (i == 1) ? x2_word : $urandom(), resp);
       check(resp === want, $sformatf("%s: table write 0x%04h response %0d, expected %0d", what, address[i], resp, want));
     end
-    read_reg(base + MCH_TBL_X2_OFS, data);
-    check(data === 32'h0, $sformatf("%s: table read 0x%04h not zero", what, base));
+    // a free set reads back what was written, a set in use answers SLVERR and zero
+    read_reg(address[1], data, want);
+    if (want === OKAY) check(data === x2_word, $sformatf("%s: table read 0x%04h 0x%08h, written 0x%08h", what, address[1], data, x2_word));
+    else check(data === 32'h0, $sformatf("%s: refused table read 0x%04h not zero", what, address[1]));
   endtask
 
   task automatic test_tables();
