@@ -138,8 +138,8 @@ W + 2 * span > S * (N + CP), because the window RAM takes one update per
 clock. Here span is the edge-search span latched from the ``SPAN`` register,
 or N/2 + CP where that register is zero or larger.
 
-L(N), the smallest legal CP, is 16 for every N (the burst controller
-document gives the table). No legal descriptor can overrun the burst buffer
+L(N), the smallest legal CP, is 16 for N = 256 and 512, 24 for 1,024, 32
+for 2,048 and 56 for 4,096. No legal descriptor can overrun the burst buffer
 on its own: the largest backlog of one burst in the budget below is 11,968
 samples of 16,384 (N = 4,096, CP = 1,024, W = 2,048), which leaves more
 than 2,048 samples for output stalls, so there is no backlog rule. The

@@ -132,17 +132,19 @@ descriptor bits are not checked, and they are stored in the record as
 received.
 
 L(N) is the smallest CP at which noiseless timing stays inside the CP for
-every table set, with margin. It is a property of the acquisition algorithm,
-so it is a constant of the design (``MCH_CP_LOW_*`` in ``mch_ctrl.vh``) and
+every table set, with a margin of max(4, N/256) samples, measured over 300
+random table sets per size at the reset edge fractions and back-off (double
+correlator document). It is a property of the acquisition algorithm, so it
+is a constant of the design (``MCH_DESC_CP_LOW_*`` in ``mch_desc.vh``) and
 never above N/8:
 
 ======  =====  =====  ======  ======  ======
 N       256    512    1,024   2,048   4,096
-L(N)    16     16     16      16      16
+L(N)    16     16     24      32      56
 ======  =====  =====  ======  ======  ======
 
-These values are placeholders equal to the old fixed lower bound of 16,
-until the table-set sweep of the acquisition measures L(N).
+For example, CP = 16 is legal at N = 256 and 512 only, and N = 4,096 with
+CP = 48 gives an INVALID report.
 
 Buffer backlog
 ~~~~~~~~~~~~~~

@@ -7,12 +7,6 @@ localparam integer MCH_ABORT_GUARD = 128;
 localparam integer MCH_ABORT_GUARD_W = 8;
 localparam integer MCH_USED_MIN = 2;
 
-// smallest legal CP per FFT size, L(N), never above N/8
-localparam integer MCH_CP_LOW_256 = 16;
-localparam integer MCH_CP_LOW_512 = 16;
-localparam integer MCH_CP_LOW_1024 = 16;
-localparam integer MCH_CP_LOW_2048 = 16;
-localparam integer MCH_CP_LOW_4096 = 16;
 
 // descriptor queue
 localparam integer MCH_DESCQ_DEPTH = 8;

@@ -8,7 +8,7 @@ module tb_ctrl;
   localparam int ArmLat = 6;
   localparam int AbortGuard = 128;
   // smallest legal CP for N = 256 to 4,096, from the controller document
-  localparam int CpLow[5] = '{16, 16, 16, 16, 16};
+  localparam int CpLow[5] = '{16, 16, 24, 32, 56};
   // cycles from a table read's acceptance to its response
   localparam int TableReadLat = 4;
   localparam longint unsigned NowBase = 64'h0000_0000_FFFF_F000;
