@@ -415,10 +415,10 @@ its update four cycles after.
 
 * A bound burst's hold is seen low by the DC stage from sample end + 8 and
   by the update from sample end + 5.
-* If ``ctrl_cross_valid`` comes X cycles after the conditioner's beat of
-  sample s leaves (the double correlator document gives X), the hold is seen
-  high by the DC stage from sample s + X + 6 and by the update from sample
-  s + X + 3.
+* ``ctrl_cross_valid`` comes X = 38 cycles after the conditioner's beat of
+  the crossing's sample s leaves (double correlator document, Last pass), so
+  the hold is seen high by the DC stage from sample s + 44 and by the update
+  from sample s + 41.
 * A preset's step slot is sample T + 10, where T is the arm time of
   `Opening time`_ (the conditioner's output time in the capture cycle). For
   a window that opened late, T = open - N - CP - ``MCH_WARMUP_EXTRA``, so the
