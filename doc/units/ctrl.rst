@@ -497,6 +497,15 @@ entry per slot, so the report queue holds 32 reports as well. The bound is
 not tight: a burst with data in a reorder bank has no window left in the
 FFT, and the buffer figure assumes the smallest legal CP.
 
+The table counts three reorder banks. A reorder store that holds more short
+symbols adds one burst per symbol. With a store of 48 blocks of 256 bins,
+which holds 48 data symbols of N = 256, the total is 77, and the 32 slots
+then run out during a long stall before the buffer overflows. The next
+window waits for a slot, so it opens late or, with nothing left, gets a
+LATE report, as for any window that cannot be armed in time. Covering that
+store needs 80 slots, a 7-bit context field in the report and the records
+in a RAM (see below).
+
 For example, take the design review's case: N = 256, CP = 32, one pair and
 one data symbol, W = 64, a burst every 896 samples. About seven slots are in
 use with every sink ready. An output stall adds one slot per 896 samples,
@@ -516,6 +525,17 @@ latency and one port, so it cannot serve the ten one-cycle ports as they are
 today. Most consumers read only a few fields of the record, and synthesis
 removes the port registers and multiplexer bits whose outputs nothing reads,
 and the record bits that no port and no controller logic reads.
+
+Synthesized alone at the slow corner (``make synth UNIT=mch_ctrl``), the
+controller grew from 223,004 cells (39,892 um^2) at 16 slots to 340,582
+cells (58,193 um^2) at 32 slots with the table read-back, and synthesis's
+estimate meets the 2,222 ps clock by 13 ps (25 ps at 16 slots). The longest
+path runs from ``ctrl_dec_ctx`` through the slot decode into the write
+enables of the hold end times. Most of the growth is the record store and
+its ports, so the next step is one record store in a RAM behind the wrapper
+with a registered read port and a short arbiter, each unit keeping its own
+copy of the fields it uses. That change touches every unit that reads a
+record and has not been made.
 
 Verification
 ------------
