@@ -38,7 +38,10 @@ bind mch_ctrl mch_ctrl_chk u_ctrl_chk (
     .slot_bound(64'(slot_bound)),
     .slot_done(64'(slot_done)),
     .slot_live(64'(slot_used & ~slot_done)),
-    .win_active_q(win_active_q)
+    .win_active_q(win_active_q),
+    .hold_bind_valid(dec_hit & dec_ok),
+    .hold_bind_slot(8'(ctrl_dec_ctx)),
+    .hold_clear(64'(hold_clear))
 );
 
 bind mch_ctrl_fifo mch_ctrl_fifo_chk u_fifo_chk (

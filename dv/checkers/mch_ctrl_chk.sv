@@ -38,10 +38,22 @@ module mch_ctrl_chk (
     input logic [63:0] slot_bound,
     input logic [63:0] slot_done,
     input logic [63:0] slot_live,
-    input logic win_active_q
+    input logic win_active_q,
+    input logic hold_bind_valid,
+    input logic [7:0] hold_bind_slot,
+    input logic [63:0] hold_clear
 );
 
   `include "mch_all.vh"
+
+  // The hold's end time is written three cycles after the binding without a cancel, because
+  // nothing can clear a slot in the cycles after it was bound.
+  property bound_slot_not_cleared;
+    logic [7:0] slot;
+    @(posedge clk) disable iff (!rst_n)
+    (hold_bind_valid, slot = hold_bind_slot) |=> !hold_clear[slot] [* 3];
+  endproperty
+  assert property (bound_slot_not_cleared);
 
   // AXI4-Lite responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -63,16 +63,14 @@ module mch_ctrl_hold (
   reg [PROD_W-1:0] prod_q;
   reg [32:0] end_lo_q;
 
-  wire [2:0] bind_cancel;
-  assign bind_cancel[0] = hold_clear[bind_slot_q[0]];
-  assign bind_cancel[1] = hold_clear[bind_slot_q[1]];
-  assign bind_cancel[2] = hold_clear[bind_slot_q[2]];
+  // A bound slot cannot be cleared before its end time is written: it is not ARMED any more
+  // and cannot be DONE for four cycles, so the pipeline needs no cancel.
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bind_pipe_q <= 3'b000;
     end else begin
-      bind_pipe_q <= {bind_pipe_q[1:0] & ~bind_cancel[1:0], hold_bind_valid};
+      bind_pipe_q <= {bind_pipe_q[1:0], hold_bind_valid};
     end
   end
 
@@ -93,7 +91,7 @@ module mch_ctrl_hold (
     end_lo_q <= {1'b0, bind_timing_q[1][31:0]} + {{(33 - PROD_W) {1'b0}}, prod_q} + {20'd0, bind_n_q[1]};
   end
 
-  wire end_write = bind_pipe_q[2] & ~bind_cancel[2];
+  wire end_write = bind_pipe_q[2];
   wire [31:0] end_hi = bind_timing_q[2][63:32] + {31'd0, end_lo_q[32]};
 
   // per-slot end times
