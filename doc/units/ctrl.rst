@@ -527,11 +527,11 @@ removes the port registers and multiplexer bits whose outputs nothing reads,
 and the record bits that no port and no controller logic reads.
 
 Synthesized alone at the slow corner (``make synth UNIT=mch_ctrl``), the
-controller grew from 223,004 cells (39,892 um^2) at 16 slots to 340,582
-cells (58,193 um^2) at 32 slots with the table read-back, and synthesis's
-estimate meets the 2,222 ps clock by 13 ps (25 ps at 16 slots). The longest
-path runs from ``ctrl_dec_ctx`` through the slot decode into the write
-enables of the hold end times. Most of the growth is the record store and
+controller grew from 223,004 cells (39,892 um^2) at 16 slots to 339,554
+cells (58,241 um^2) at 32 slots with the table read-back, and synthesis's
+estimate meets the 2,222 ps clock by 26 ps (25 ps at 16 slots). The longest
+path is the registered 13 x 13 multiply of the hold's end time. Most of the
+growth is the record store and
 its ports, so the next step is one record store in a RAM behind the wrapper
 with a registered read port and a short arbiter, each unit keeping its own
 copy of the fields it uses. That change touches every unit that reads a
