@@ -161,6 +161,8 @@ task automatic test_hold();
   while (cyc < arm_cycle_of[401] + 2) @(negedge clk);
   if (preset_valid !== 4'b0010 || preset_gain !== 8'h5C)
     fail($sformatf("preset 0x%h gain 0x%h two cycles after arming", preset_valid, preset_gain));
+  // the window's own hold rises with its preset and does not hold it back
+  if (hold[1] !== 1'b1) fail("B's own hold not high with its preset");
   @(negedge clk);
   if (preset_valid !== 4'b0000) fail("preset longer than one cycle");
   n = 256;
