@@ -47,13 +47,28 @@ module mch_ctrl_chk (
   `include "mch_all.vh"
 
   // The hold's end time is written three cycles after the binding without a cancel, because
-  // nothing can clear a slot in the cycles after it was bound.
-  property bound_slot_not_cleared;
-    logic [7:0] slot;
-    @(posedge clk) disable iff (!rst_n)
-    (hold_bind_valid, slot = hold_bind_slot) |=> !hold_clear[slot] [* 3];
-  endproperty
-  assert property (bound_slot_not_cleared);
+  // nothing can clear a slot in the cycles after it was bound. The bound slots are tracked here
+  // rather than in a property local variable, which not every simulator takes across a repeat.
+  logic [2:0] bind_age;
+  logic [7:0] bind_slot[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_age <= '0;
+    end else begin
+      bind_age <= {bind_age[1:0], hold_bind_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bind_slot[0] <= hold_bind_slot;
+    bind_slot[1] <= bind_slot[0];
+    bind_slot[2] <= bind_slot[1];
+  end
+
+  for (genvar i = 0; i < 3; i++) begin : g_bound_slot
+    assert property (@(posedge clk) disable iff (!rst_n) bind_age[i] |-> !hold_clear[bind_slot[i]]);
+  end
 
   // AXI4-Lite responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
