@@ -275,7 +275,14 @@ cond_long_period            Periods of 1,024 slots
 cond_very_long_period       Periods of 36,000 slots, with the loud part of the
                             signal in slots beyond 32,768, which must be
                             measured
+cond_edges                  Gain words driven into both clamps, IQ outputs into
+                            both saturations, meter lengths below 8 and above
+                            16, and a chain with its meter off
 ==========================  ====================================================
+
+The four tests reach all 150 line and branch points of the conditioner's
+RTL in Verilator's coverage build (run by hand on the unit's file list, not
+part of CI).
 
 Reset
 -----

@@ -596,8 +596,9 @@ definitions, and every simulation suite of the block passes at that value
 (``make test``). Earlier runs passed the unit tests with local copies of the
 definitions at 8 and 16 slots, and basic, queue, random, abort, reset,
 errflags and errspan also at 64. In Verilator's coverage build the tests
-reached all 301 line and branch points of the controller's RTL before
-errspan was added, and that run has not been repeated since. Toggle
-coverage has not been run. The queue, ordering and slot-ownership
-properties are proved to a bounded depth at 2 and 4 slots, as listed in
+reached all 340 line and branch points of the controller's RTL with the
+18 tests above at 32 slots (run by hand with Verilator's line coverage on
+the unit's file list, not part of CI). Toggle coverage has not been run.
+The queue, ordering and slot-ownership properties are proved to a bounded
+depth at 2 and 4 slots, as listed in
 ``dv/formal/README.rst``.

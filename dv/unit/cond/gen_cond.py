@@ -36,10 +36,19 @@ def config(case):
         ctrl = 0x4000 | 0x1 | (0x2 if chain in (1, 3) else 0) | (0x4 if chain in (0, 1) else 0) | 0x8
         iq_a = 0xFE20_3F00 if chain == 1 else (0x0110_4080 if chain == 3 else 0x0000_4000)
         iq_b = 0x4120_0150 if chain == 1 else (0x3F80_FF00 if chain == 3 else 0x4000_0000)
-        period = {"agc": 64 + 16 * chain, "long": 1024, "vlong": LONG_PERIOD + 16 * chain}[case]
+        period = {"agc": 64 + 16 * chain, "edges": 64, "long": 1024, "vlong": LONG_PERIOD + 16 * chain}[case]
         timing = ((5 + chain) << 16) | period
         target = 0x0304_0F00 if case == "vlong" else 0x0304_1000
-        words.append([ctrl, 4 + 2 * chain, iq_a, iq_b, target, timing, 10 + chain, 8 + chain])
+        meter = 8 + chain
+        if case == "edges":
+            # gain driven into both clamps, IQ gain of two into both saturations, meter
+            # lengths below and above their range and one meter off
+            target = {0: 0x1004_FFFF, 1: 0x1004_0000}.get(chain, target)
+            meter = {0: 3, 1: 20}.get(chain, meter)
+            if chain == 3:
+                ctrl &= ~0x8
+                iq_a, iq_b = 0x0000_7FFF, 0x7FFF_0000
+        words.append([ctrl, 4 + 2 * chain, iq_a, iq_b, target, timing, 10 + chain, meter])
     return words
 
 
