@@ -135,7 +135,7 @@ L(N) is the smallest CP at which noiseless timing stays inside the CP for
 every table set, with a margin of max(4, N/256) samples, measured over 300
 random table sets per size at the reset edge fractions and back-off (double
 correlator document). It is a property of the acquisition algorithm, so it
-is a constant of the design (``MCH_DESC_CP_LOW_*`` in ``mch_desc.vh``) and
+is a constant of the design (``MCH_CP_LOW_*`` in ``mch_desc.vh``) and
 never above N/8:
 
 ======  =====  =====  ======  ======  ======

@@ -97,11 +97,11 @@ module mch_ctrl_arm (
 
   always @(*) begin
     case (nlog2_s1)
-      4'd8: cp_low = MCH_DESC_CP_LOW_256[MCH_CP_W-1:0];
-      4'd9: cp_low = MCH_DESC_CP_LOW_512[MCH_CP_W-1:0];
-      4'd10: cp_low = MCH_DESC_CP_LOW_1024[MCH_CP_W-1:0];
-      4'd11: cp_low = MCH_DESC_CP_LOW_2048[MCH_CP_W-1:0];
-      default: cp_low = MCH_DESC_CP_LOW_4096[MCH_CP_W-1:0];
+      4'd8: cp_low = MCH_CP_LOW_256[MCH_CP_W-1:0];
+      4'd9: cp_low = MCH_CP_LOW_512[MCH_CP_W-1:0];
+      4'd10: cp_low = MCH_CP_LOW_1024[MCH_CP_W-1:0];
+      4'd11: cp_low = MCH_CP_LOW_2048[MCH_CP_W-1:0];
+      default: cp_low = MCH_CP_LOW_4096[MCH_CP_W-1:0];
     endcase
   end
 
