@@ -60,7 +60,7 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
 
 1. DC removal (``CTRL.DC_EN``). The accumulator ``acc`` (28 bits, reset to
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
-   ``y = x - dc`` (13 bits). Then ``acc = acc + y``, except while the chain's
+   ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except while the chain's
    ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
    but still subtracted). With DC_EN low, ``y = x`` and acc is cleared.
    The hold is sampled in the cycle after the sample's input cycle, when the
