@@ -53,7 +53,7 @@ Offset   Name          Access  Reset         Fields
 0x020    ABORT         WO      0             [0] WINDOW: close the open window.
                                              [1] BURST: end the burst being read
 0x024    BUF_PEAK      RO/WC   0             [14:0] largest burst-buffer backlog in
-                                             samples, [21:16] most context slots in
+                                             samples, [22:16] most context slots in
                                              use, both since reset or the last clear
 =======  ============  ======  ============  ==========================================
 

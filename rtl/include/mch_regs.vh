@@ -142,7 +142,7 @@ localparam [31:0] MCH_SHD_RESET_SPARE = 32'h0000_0000;
 localparam integer MCH_BUF_PEAK_BACKLOG_LSB = 0;
 localparam integer MCH_BUF_PEAK_BACKLOG_W = MCH_BUF_AW + 1;
 localparam integer MCH_BUF_PEAK_SLOTS_LSB = 16;
-localparam integer MCH_BUF_PEAK_SLOTS_W = 6;
+localparam integer MCH_BUF_PEAK_SLOTS_W = 7;
 
 // global control fields
 localparam integer MCH_CTRL_ENABLE_BIT = 0;

@@ -55,7 +55,7 @@
 
 /* BUF_PEAK fields, cleared by a write of any value */
 #define MCH_BUF_PEAK_BACKLOG(v) ((v) & 0x7FFFu)
-#define MCH_BUF_PEAK_SLOTS(v) (((v) >> 16) & 0x3Fu)
+#define MCH_BUF_PEAK_SLOTS(v) (((v) >> 16) & 0x7Fu)
 
 /* ABORT bits */
 #define MCH_ABORT_WINDOW (1u << 0)
