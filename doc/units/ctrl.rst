@@ -593,9 +593,9 @@ random          Random legal, illegal, late and timed-out descriptors with
 
 All tests pass with ``MCH_CTX_NUM`` = 32, the value in the shared
 definitions, and every simulation suite of the block passes at that value
-(``make test``). Earlier runs passed the unit tests with local copies of the
-definitions at 8 and 16 slots, and basic, queue, random, abort, reset,
-errflags and errspan also at 64. In Verilator's coverage build the tests
+(``make test``). With local copies of the definitions at 8 and at 64 slots,
+basic, invalid, hold, tables, abort, reset, queue, errflags, errspan,
+random, readback and bufpeak also pass (run by hand, not part of CI). In Verilator's coverage build the tests
 reached all 340 line and branch points of the controller's RTL with the
 18 tests above at 32 slots (run by hand with Verilator's line coverage on
 the unit's file list, not part of CI). Toggle coverage has not been run.
