@@ -104,7 +104,7 @@ Bits       Name   Meaning
 [26]       tset   Table set
 [27]       preset AGC preset enable
 [30:28]    pairs  Number of preamble pairs K, legal 1 to 5
-[42:32]    cp     Cyclic prefix length, a multiple of 8 from 16 to N/4
+[42:32]    cp     Cyclic prefix length, a multiple of 8 from L(N) to N/4
 [55:44]    win    Arrival window W in sample positions, legal 1 to 2,048
 [63:56]    space  Pair spacing S in symbols, at least 2 when K > 1
 [127:64]   start  Absolute sample index of the first window position
@@ -133,19 +133,17 @@ pre-compensation is within ±34 subcarrier spacings.
 
 A descriptor is checked when it reaches the head of the queue. It is illegal,
 and gives an INVALID report in its turn and no window, when any field is out
-of its legal range, or when either of these budget rules fails:
+of its legal range, or when, with K > 1, the passes overlap:
+W + 2 * span > S * (N + CP), because the window RAM takes one update per
+clock. Here span is the edge-search span latched from the ``SPAN`` register,
+or N/2 + CP where that register is zero or larger.
 
-* Pass overlap (K > 1 only): W + 2 * span <= S * (N + CP), because the
-  window RAM takes one update per clock.
-* Buffer backlog: N + CP + W + span + span/2 + 192 <= 14,336, which
-  leaves at least 2,048 samples of the 16,384-sample burst buffer for
-  output stalls. The left side is the worst backlog of the budget below.
-
-Here span is the edge-search span latched from the ``SPAN`` register, or
-N/2 + CP where that register is zero or larger. For example, N = 4,096,
-CP = 1,024, span = 3,072 and W = 2,048 give 11,968 and pass. Note that with
-the legal ranges and the clamped span the backlog rule cannot fail (11,968
-is its largest value), so it is kept as a check of the budget only.
+L(N), the smallest legal CP, is 16 for N = 256 and 512, 24 for 1,024, 32
+for 2,048 and 56 for 4,096. No legal descriptor can overrun the burst buffer
+on its own: the largest backlog of one burst in the budget below is 11,968
+samples of 16,384 (N = 4,096, CP = 1,024, W = 2,048), which leaves more
+than 2,048 samples for output stalls, so there is no backlog rule. The
+controller document works the figure.
 
 Reports
 -------
@@ -175,6 +173,19 @@ Bits       Name     Meaning
 Fields that a status leaves without meaning are zero: an INVALID or LATE
 report, and an ABORT report of a window that was still open, carry the tag
 and status only, and a TIMEOUT report adds the peak.
+
+The ``ctx`` field of a detected burst names the context slot that held its
+descriptor from the capture (when it left the queue) to the acceptance of
+its report. A descriptor takes the lowest-numbered slot that was free in the
+cycle before its capture, and a slot is free again from the second cycle
+after its report is accepted. The capture cycle depends on when the previous
+window closed, which is not seen at the ports, so the field is checked by
+this rule: if any output beat of a burst came before the acceptance of the
+report of an earlier burst, the two reports carry different ``ctx`` values.
+For example, with bursts A and B in that order, B's first output beat in
+cycle 9,000 and A's report accepted in cycle 9,400, A and B were in flight at
+once and their slots differ. Every value is below ``MCH_CTX_NUM`` (32, also
+in ``BUILD``).
 
 ===  ==================  ====================================================
 Bit  Flag                Meaning

@@ -24,7 +24,8 @@ Module                      Contents
                             jobs and aborts
 ``mch_ctrl_regs``           AXI4-Lite slave, immediate and shadow registers,
                             sticky status, interrupt, table-write decode
-``mch_ctrl_tables``         Both table sets and their read ports
+``mch_ctrl_tables``         Both table sets, their read ports and the register
+                            read-back
 ``mch_ctrl_ctx``            Context records and the registered read ports
 ``mch_ctrl_arm``            Descriptor checks, window opening time
 ``mch_ctrl_hold``           Per-slot AGC hold and gain preset
@@ -116,7 +117,7 @@ With N = 2^nlog2 and the fields of the descriptor, a descriptor is legal
 when all of these hold:
 
 #. 8 <= nlog2 <= 12.
-#. CP is a multiple of 8 and 16 <= CP <= N/4.
+#. CP is a multiple of 8 and L(N) <= CP <= N/4.
 #. 1 <= W <= 2,048.
 #. 1 <= K <= 5.
 #. S >= 2 when K > 1 (S is not checked when K = 1).
@@ -125,25 +126,46 @@ when all of these hold:
 #. U is even and 2 <= U <= N - 2.
 #. 8 <= Df <= 32 and 1 <= P <= 16.
 #. Pass overlap, for K > 1 only: W + 2 * span <= S * (N + CP).
-#. Buffer backlog: N + CP + W + span + floor(span/2) + 192 + N/2 + 256
-   <= 14,336.
 
 The modulation and the table set have no illegal value. Reserved
 descriptor bits are not checked, and they are stored in the record as
 received.
 
-Note that the backlog rule cannot fail on its own. With the span limited to
-N/2 + CP and the other fields in range, its largest value is 14,272 (N =
-4,096, CP = 1,024, W = 2,048), so it is kept as a guard for a later change
-of the ranges.
+L(N) is the smallest CP at which noiseless timing stays inside the CP for
+every table set, with a margin of max(4, N/256) samples, measured over 300
+random table sets per size at the reset edge fractions and back-off (double
+correlator document). It is a property of the acquisition algorithm, so it
+is a constant of the design (``MCH_CP_LOW_*`` in ``mch_desc.vh``) and
+never above N/8:
 
-The span is taken from ``SPAN[11:0]`` as latched into the slot. When that
-value is zero, or larger than N/2 + CP, span = N/2 + CP. The double
-correlator uses the same effective span.
+======  =====  =====  ======  ======  ======
+N       256    512    1,024   2,048   4,096
+L(N)    16     16     24      32      56
+======  =====  =====  ======  ======  ======
 
-Example: N = 256, CP = 32, W = 288, K = 2, S = 2 and ``SPAN`` = 0 give
-span = 160. The pass rule needs 288 + 320 = 608 <= 2 * 288 = 576, which
-fails, so the report is INVALID. With S = 3 it needs 608 <= 864 and passes.
+For example, CP = 16 is legal at N = 256 and 512 only, and N = 4,096 with
+CP = 48 gives an INVALID report.
+
+Buffer backlog
+~~~~~~~~~~~~~~
+
+No legal descriptor can overrun the burst buffer on its own, so there is no
+backlog rule. The throughput budget of the interface document (Throughput
+and latency) gives the largest backlog of one burst as
+
+B = N + CP + W + span + span/2 + 192.
+
+Its first read sample lies at most N + CP samples before its window
+position, the position lies at most W - 1 samples after the window start,
+and the decision and fractional estimate come at most max(span/2 + 93, 107)
+cycles after the sample at the window end plus the right span (double
+correlator and fractional estimator documents). The job reaches the burst
+buffer 2 cycles after the decision, inside the 192. Every term grows with
+its field. With N = 4,096, CP = 1,024, W = 2,048 and span = 3,072,
+B = 5,120 + 2,048 + 3,072 + 1,536 + 192 = 11,968 samples, which leaves 4,416
+samples of the 16,384-sample buffer for output stalls, more than the 2,048
+that the architecture's stall margin asks for. Back-to-back bursts are
+covered by the same budget, not by a descriptor rule.
 
 Opening time
 ~~~~~~~~~~~~
@@ -250,7 +272,9 @@ INVALID    tag, status
 LATE       tag, status
 =========  ==============================================================
 
-Fields not listed are zero. The flags of a report are the OR of the arm
+Fields not listed are zero. The ``ctx`` field is the slot, and it is set in
+every report whose burst was bound. The interface document gives the rule
+that checks it at the ports. The flags of a report are the OR of the arm
 flag ``late_open``, the decision flags, ``ctrl_g_flags``,
 ``ctrl_chres_flags``, ``ctrl_rdone_flags`` and the conditioner error flags.
 
@@ -314,10 +338,9 @@ Each slot has a hold bit. It is set:
 * in the commit cycle of an ARMED window whose descriptor sets ``preset``,
 * at ``ctrl_cross_valid`` when ``ctrl_cross_ctx`` is ARMED.
 
-The bit is set at the end of the cycle of the event, so ``ctrl_hold`` rises
-two cycles after ``ctrl_cross_valid``. A preset window is held from its
-arming, ahead of its opening, so the AGC loop cannot step away from the
-preset gain between the preset and the opening.
+The bit is set at the end of the cycle of the event. A preset window is held
+from its arming, ahead of its opening, so the AGC loop cannot step away from
+the preset gain between the preset and the opening.
 
 It is cleared:
 
@@ -333,14 +356,15 @@ It is cleared:
   multiply and two 32-bit additions, in 4 cycles. The time is compared with
   ``ctrl_now`` as two registered 32-bit halves. If cycle t is the first
   cycle with ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is
-  cleared at the end of cycle t + 2 and ``ctrl_hold`` falls in cycle t + 4.
+  cleared at the end of cycle t + 2.
   For example, timing 10,000 with N = 256, CP = 32 and ndata = 3 gives
   end = 10,000 + 256 + 4 * 288 = 11,408.
 
-``ctrl_hold[c]`` is the registered OR over slots of the hold bit ANDed with
-the descriptor's chain-mask bit c, so it follows a slot's hold bit by one
-cycle. A decision without a preceding crossing binds the burst but sets no
-hold.
+In every case the bit is cleared at the end of the cycle of the event, or of
+cycle t + 2 for the end time. ``ctrl_hold[c]`` is the registered OR over
+slots of the hold bit ANDed with the descriptor's chain-mask bit c, so it
+follows a slot's hold bit by one cycle. A decision without a preceding
+crossing binds the burst but sets no hold.
 
 A descriptor with ``preset`` set loads a pending preset in its commit cycle:
 gain = descriptor bits [183:176] and the chains of its mask. A later one
@@ -348,11 +372,63 @@ replaces a pending preset that was not applied. From the cycle after the
 commit cycle, a pending chain c is released in the first cycle in which no
 other slot's hold bit covers it, and ``ctrl_preset_valid[c]`` is high for one
 cycle in the next cycle, with ``ctrl_preset_gain``. With no other hold this
-is two cycles after the commit cycle. When another burst holds the chain
-until the end of its cycle t + 2 above, the preset goes out in cycle t + 4,
-together with the fall of that burst's contribution to the hold. A pending
-preset is dropped if its slot closes without a detection or is freed. The
-conditioner must take a preset while its chain is held.
+is two cycles after the commit cycle, the cycle in which the window's own
+hold rises on ``ctrl_hold``. When another burst holds the chain until the end
+of its cycle t + 2 above, the preset goes out in cycle t + 4, together with
+the fall of that burst's contribution to the hold. A pending preset is
+dropped if its slot closes without a detection or is freed.
+
+The window's own hold never delays its preset. The conditioner applies a
+preset whatever the hold, because the hold only stops its loop, and the
+window's own hold is already high when its preset arrives.
+
+At the ports
+~~~~~~~~~~~~
+
+``agc_hold`` is ``ctrl_hold`` and ``ctrl_now`` is the conditioner's output
+time, whose beat leaves five cycles after the sample was presented. With
+the conditioner document's timing, and with a sample on ``s_adc_*`` in every
+cycle, this gives:
+
+===========================================  ===================================
+Event                                        ``agc_hold`` (chains of the mask)
+===========================================  ===================================
+``ctrl_cross_valid`` in cycle x              rises in cycle x + 2
+Commit of a preset window in cycle m         rises in cycle m + 2
+Bound burst, sample ``end`` presented in     falls in cycle c + 9, unless another
+cycle c                                      slot holds the chain
+Decision other than OK in cycle d            falls in cycle d + 2
+Window abort acted on in cycle a             falls in cycle a + 2
+Report accepted in cycle r                   falls in cycle r + 2
+===========================================  ===================================
+
+With no other hold on the chain, a preset's word shows on ``agc_gain`` two
+cycles after ``agc_hold`` rises for the window (the conditioner applies it
+at the slot presented in cycle m + 3 - 4 = m - 1). For example, a preset
+window committed in cycle 1,000 raises ``agc_hold`` in cycle 1,002 and the
+preset word is on ``agc_gain`` from cycle 1,004, with the slot presented in
+cycle 999 as its step slot.
+
+In samples, with one sample per cycle, the same rules read as follows. A
+slot's DC stage samples the hold one cycle after the slot is presented and
+its update four cycles after.
+
+* A bound burst's hold is seen low by the DC stage from sample end + 8 and
+  by the update from sample end + 5.
+* ``ctrl_cross_valid`` comes X = 38 cycles after the conditioner's beat of
+  the crossing's sample s leaves (double correlator document, Last pass), so
+  the hold is seen high by the DC stage from sample s + 44 and by the update
+  from sample s + 41.
+* A preset's step slot is sample T + 10, where T is the arm time of
+  `Opening time`_ (the conditioner's output time in the capture cycle). For
+  a window that opened late, T = open - N - CP - ``MCH_WARMUP_EXTRA``, so the
+  step slot is sample open - N - CP - 54.
+
+The commit cycle is ``MCH_ARM_LAT`` cycles after the capture, which depends
+on when the previous window closed. A model that cannot follow it can still
+check the rules above at the ports: every fall of a bound burst's hold is
+exact, and a preset window's rise and preset step come before its window
+opens.
 
 Interrupt and sticky status
 ---------------------------
@@ -361,6 +437,15 @@ A report's acceptance sets ``IRQ_STATUS.REPORT`` and the bit of its status
 (TIMEOUT, INVALID, LATE, ABORT, OVERFLOW). The conditioner's pulses set
 ``TVALID_ERR`` and ``TIME_ERR`` and the bits of ``CHAIN_ERR``. ``irq`` is
 registered: it is high in the cycle after any enabled bit is set.
+
+High-water marks
+----------------
+
+``BUF_PEAK`` (registers document) is kept in the register file. The burst
+buffer's backlog arrives registered on ``ctrl_buf_backlog`` and is compared
+with its mark every cycle. The number of slots in use, the count also shown
+in ``STATUS``, is registered once before its compare to keep the 32-slot
+count off the compare's path.
 
 Reset
 -----
@@ -375,44 +460,82 @@ high accepts an AXI4-Lite access and a descriptor.
 Number of contexts
 ------------------
 
-We worked the design review's short-burst case through the arming rules
-above. Burst A (N = 4,096, CP = 512, W = 1,024, K = 1, two data symbols) is
-armed near sample 0 and keeps its slot until its report at about 36,500.
-Short bursts (N = 256, CP = 32, K = 1, three data symbols, 1,440 samples
-long) start every 1,472 samples from about 18,464, just after A. With
-W = 288 and span = 160, a short window is decided about W + N + CP + span +
-span/2 + 64 + 50, roughly 940 samples, after its start, and the next window
-is armed at that decision. Window k (k = 0, 1, ...) is therefore armed by
-18,464 + 1,472 (k - 1) + 940, and by sample 36,500 windows 0 to 12 have
-been armed. Reports leave in order, so none of them can leave before A's.
-That is 14 slots in use at sample 36,500 (A and 13 short ones).
+A slot is held from its capture until its report is accepted, and a report
+leaves only after the burst's last output beat. During an output stall
+nothing leaves, so every burst detected during the stall keeps its slot. A
+burst whose samples are overwritten is lost anyway, so the slots only have to
+cover the bursts that the burst buffer and the pipeline behind its reader
+can hold at once. Then a burst is refused a slot only after the stall has
+outlasted the buffer.
 
-With eight slots the short window k = 7 finds no free slot at about 28,200
-and waits until A's report at 36,500. Windows 7 to 12 start between 28,768
-and 36,128, so they open late or are lost, although their samples are still
-in the 16,384-sample buffer. The review's finding holds.
+The shortest legal burst has N = 256, the smallest legal CP, one pair and
+one data symbol, that is three symbols of N + CP samples. With
+L(256) = 16 and bursts one CP apart, a burst starts every
+3 x 272 + 16 = 832 samples. While the reader is stopped, these bursts can
+hold a slot:
 
-After A's report the short bursts leave at the rate of the bin pipeline
-(5 x (256 + 8) + 384 = 1,704 cycles each, against 1,472 samples), so the
-number in flight still grows by about one per 6 bursts until the buffer's
-backlog limit is met. That limit bounds the need: the buffer holds about
-16,384 / 1,472 = 11 short bursts that are not yet read, the pipeline after
-the reader (constant FFT latency of about 4,096 cycles, one reorder bank and
-the output) holds about 3 more, and one window is searched ahead. We
-therefore need ``MCH_CTX_NUM`` = 16 and ``MCH_CTX_W`` = 4. The RTL works
-for any ``MCH_CTX_NUM`` from 2 to 64. Every per-slot structure is sized by
-``MCH_CTX_NUM`` and every slot index by ``MCH_CTX_W``.
+=====================  ======  ================================================
+Where                  Bursts  Bound
+=====================  ======  ================================================
+Burst buffer           21      16,384 samples ahead of the reader meet at most
+                               floor((16,383 + 815) / 832) + 1 bursts of 816
+                               samples
+FFT                    7       4,144 samples in flight, three windows (768
+                               samples) per burst, so floor((4,143 + 767) /
+                               768) + 1
+Reorder banks          3       one data symbol per bank
+Output queue           1       the equalizer's or symbol output's queue holds
+                               fewer than 32 beats
+Next window            1       armed at the previous decision, before its
+                               samples arrive
+Burst being read       -1      counted both in the buffer and in the FFT
+Total                  32
+=====================  ======  ================================================
 
-The flop record costs about 880 bits per slot, 14 kbit at 16 slots, and ten
-16-to-1 read multiplexers. A RAM behind the wrapper would have two cycles of
-latency and one port, so it cannot serve the ten one-cycle ports. Most
-consumers read only a few fields of the record, and synthesis removes the
-port registers and multiplexer bits whose outputs nothing reads, and the
-record bits that no port and no controller logic reads. Synthesized alone,
-with every port bit loaded, the record block is about 142,000 cells at 16
-slots and meets the 2.22 ns clock at the slow corner by synthesis's own
-estimate, so that figure is an
-upper bound.
+So ``MCH_CTX_NUM`` = 32 and ``MCH_CTX_W`` = 5. The slot-order queue has one
+entry per slot, so the report queue holds 32 reports as well. The bound is
+not tight: a burst with data in a reorder bank has no window left in the
+FFT, and the buffer figure assumes the smallest legal CP.
+
+The table counts three reorder banks. A reorder store that holds more short
+symbols adds one burst per symbol. With a store of 48 blocks of 256 bins,
+which holds 48 data symbols of N = 256, the total is 77, and the 32 slots
+then run out during a long stall before the buffer overflows. The next
+window waits for a slot, so it opens late or, with nothing left, gets a
+LATE report, as for any window that cannot be armed in time. Covering that
+store needs 80 slots, a 7-bit context field in the report and the records
+in a RAM (see below).
+
+For example, take the design review's case: N = 256, CP = 32, one pair and
+one data symbol, W = 64, a burst every 896 samples. About seven slots are in
+use with every sink ready. An output stall adds one slot per 896 samples,
+so the 32 slots are all taken after about 25 x 896 = 22,400 cycles of
+stall. By then the backlog in the buffer has passed 16,384 samples and the
+oldest buffered burst has already ended with an overflow report. With 16
+slots the same stall ran out of slots after about 8,000 cycles, with 7,500
+samples held, and the next burst was lost with a LATE report.
+
+The RTL works for any ``MCH_CTX_NUM`` from 2 to 64. Every per-slot structure
+is sized by ``MCH_CTX_NUM`` and every slot index by ``MCH_CTX_W``, which is
+also the width of the context field of the window tag.
+
+The flop record costs about 880 bits per slot, 28 kbit at 32 slots, and ten
+32-to-1 read multiplexers. A RAM behind the wrapper would have two cycles of
+latency and one port, so it cannot serve the ten one-cycle ports as they are
+today. Most consumers read only a few fields of the record, and synthesis
+removes the port registers and multiplexer bits whose outputs nothing reads,
+and the record bits that no port and no controller logic reads.
+
+Synthesized alone at the slow corner (``make synth UNIT=mch_ctrl``), the
+controller grew from 223,004 cells (39,892 um^2) at 16 slots to 339,554
+cells (58,241 um^2) at 32 slots with the table read-back, and synthesis's
+estimate meets the 2,222 ps clock by 26 ps (25 ps at 16 slots). The longest
+path is the registered 13 x 13 multiply of the hold's end time. Most of the
+growth is the record store and
+its ports, so the next step is one record store in a RAM behind the wrapper
+with a registered read port and a short arbiter, each unit keeping its own
+copy of the fields it uses. That change touches every unit that reads a
+record and has not been made.
 
 Verification
 ------------
@@ -432,8 +555,9 @@ TIMEOUT, INVALID and LATE reports, and
 Test            Contents
 ==============  ===========================================================
 basic           Descriptors to reports, record contents, BUILD, interrupt
-invalid         Every descriptor rule broken once, legal corners, span
-                register values 0, 16 and above N/2 + CP
+invalid         Every descriptor rule broken once, legal corners, CP on
+                and below L(N) for every size, span register values 0,
+                16 and above N/2 + CP
 timeout         TIMEOUT report, hold from a crossing to the timeout
 hold            Hold until the burst's end time, preset held back by
                 another burst's hold
@@ -449,6 +573,12 @@ reset           Reset in mid-traffic, outputs in reset, a write and a
                 descriptor in the first cycle after release
 regs            Reset values, unmapped addresses, read-only words, W1C
                 and interrupt, conditioner words
+bufpeak         BUF_PEAK backlog and slot marks, a clear beside a new
+                value, the cycle a read observes
+readback        First and last word of every table of both sets read
+                back, bits not held, the v staging word, gaps, a set in
+                use, a table read beside a write of the same word, a
+                register read beside a write of the same register
 queue           Full descriptor queue, push against capture, every slot in
                 use
 errflags        Conditioner error flags in live slots only
@@ -461,12 +591,14 @@ random          Random legal, illegal, late and timed-out descriptors with
                 time that is valid in about three cycles of four
 ==============  ===========================================================
 
-All tests pass with ``MCH_CTX_NUM`` = 16, the value in the shared
-definitions, and with local copies of the definitions at 8 slots. Basic,
-queue, random, abort, reset, errflags and errspan also passed at 64. The unit was
-linted and elaborated at 16 slots. In Verilator's coverage build the tests
-reached all 301 line and branch points of the controller's RTL before
-errspan was added, and that run has not been repeated since. Toggle
-coverage has not been run. The queue, ordering and slot-ownership
-properties are proved to a bounded depth at 2 and 4 slots, as listed in
+All tests pass with ``MCH_CTX_NUM`` = 32, the value in the shared
+definitions, and every simulation suite of the block passes at that value
+(``make test``). With local copies of the definitions at 8 and at 64 slots,
+basic, invalid, hold, tables, abort, reset, queue, errflags, errspan,
+random, readback and bufpeak also pass (run by hand, not part of CI). In Verilator's coverage build the tests
+reached all 340 line and branch points of the controller's RTL with the
+18 tests above at 32 slots (run by hand with Verilator's line coverage on
+the unit's file list, not part of CI). Toggle coverage has not been run.
+The queue, ordering and slot-ownership properties are proved to a bounded
+depth at 2 and 4 slots, as listed in
 ``dv/formal/README.rst``.

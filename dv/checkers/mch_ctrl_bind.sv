@@ -31,14 +31,17 @@ bind mch_ctrl mch_ctrl_chk u_ctrl_chk (
     .ctrl_arm_valid(ctrl_arm_valid),
     .ctrl_arm_ctx(8'(ctrl_arm_ctx)),
     .capture(capture),
-    .free_idx(8'(free_idx)),
+    .free_idx(8'(free_idx_q)),
     .descq_head(descq_head),
     .slot_used(64'(slot_used)),
     .slot_armed(64'(slot_armed)),
     .slot_bound(64'(slot_bound)),
     .slot_done(64'(slot_done)),
     .slot_live(64'(slot_used & ~slot_done)),
-    .win_active_q(win_active_q)
+    .win_active_q(win_active_q),
+    .hold_bind_valid(dec_hit & dec_ok),
+    .hold_bind_slot(8'(ctrl_dec_ctx)),
+    .hold_clear(64'(hold_clear))
 );
 
 bind mch_ctrl_fifo mch_ctrl_fifo_chk u_fifo_chk (

@@ -38,10 +38,37 @@ module mch_ctrl_chk (
     input logic [63:0] slot_bound,
     input logic [63:0] slot_done,
     input logic [63:0] slot_live,
-    input logic win_active_q
+    input logic win_active_q,
+    input logic hold_bind_valid,
+    input logic [7:0] hold_bind_slot,
+    input logic [63:0] hold_clear
 );
 
   `include "mch_all.vh"
+
+  // The hold's end time is written three cycles after the binding without a cancel, because
+  // nothing can clear a slot in the cycles after it was bound. The bound slots are tracked here
+  // rather than in a property local variable, which not every simulator takes across a repeat.
+  logic [2:0] bind_age;
+  logic [7:0] bind_slot[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_age <= '0;
+    end else begin
+      bind_age <= {bind_age[1:0], hold_bind_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bind_slot[0] <= hold_bind_slot;
+    bind_slot[1] <= bind_slot[0];
+    bind_slot[2] <= bind_slot[1];
+  end
+
+  for (genvar i = 0; i < 3; i++) begin : g_bound_slot
+    assert property (@(posedge clk) disable iff (!rst_n) bind_age[i] |-> !hold_clear[bind_slot[i]]);
+  end
 
   // AXI4-Lite responses hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -370,6 +370,9 @@ module mch_core (
   wire [MCH_PAT_W-1:0] ctrl_chest_pat_data;
 
   // BEGIN ctrl
+  // the burst buffer's backlog feeds BUF_PEAK
+  wire [MCH_BUF_AW:0] bbuf_backlog;
+
   mch_ctrl #(
       .SYNC_ONLY(SYNC_ONLY)
   ) u_ctrl (
@@ -401,6 +404,7 @@ module mch_core (
       .irq(irq),
       .ctrl_now_valid(cond_out_valid),
       .ctrl_now(cond_out_time),
+      .ctrl_buf_backlog(bbuf_backlog),
       .ctrl_chain_en(ctrl_chain_en),
       .ctrl_cond_cfg(ctrl_cond_cfg),
       .ctrl_cond_stat(cond_stat),
@@ -538,10 +542,7 @@ module mch_core (
       .bbuf_done_nsym(bbuf_done_nsym),
       .bbuf_done_status(bbuf_done_status),
       .bbuf_done_flags(bbuf_done_flags),
-      // The controller's peak-backlog register takes this once it has the port.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .bbuf_backlog()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .bbuf_backlog(bbuf_backlog)
   );
 
   mch_skid #(
@@ -551,10 +552,14 @@ module mch_core (
       .rst_n(rst_n),
       .skid_in_valid(bbuf_rd_valid),
       .skid_in_ready(bbuf_rd_ready),
-      .skid_in_data({bbuf_rd_freq, bbuf_rd_tag, bbuf_rd_first, bbuf_rd_last, bbuf_rd_rel, bbuf_rd_data}),
+      .skid_in_data({
+        bbuf_rd_freq, bbuf_rd_tag, bbuf_rd_first, bbuf_rd_last, bbuf_rd_rel, bbuf_rd_data
+      }),
       .skid_out_valid(derot_in_valid),
       .skid_out_ready(derot_in_ready),
-      .skid_out_data({derot_in_freq, derot_in_tag, derot_in_first, derot_in_last, derot_in_rel, derot_in_data})
+      .skid_out_data({
+        derot_in_freq, derot_in_tag, derot_in_first, derot_in_last, derot_in_rel, derot_in_data
+      })
   );
 
   mch_derot u_derot (

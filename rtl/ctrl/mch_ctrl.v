@@ -31,6 +31,7 @@ module mch_ctrl (
     irq,
     ctrl_now_valid,
     ctrl_now,
+    ctrl_buf_backlog,
     ctrl_chain_en,
     ctrl_cond_cfg,
     ctrl_cond_stat,
@@ -137,6 +138,7 @@ module mch_ctrl (
   output wire irq;
   input wire ctrl_now_valid;
   input wire [MCH_TIME_W-1:0] ctrl_now;
+  input wire [MCH_BUF_AW:0] ctrl_buf_backlog;
   output wire [MCH_CHAINS-1:0] ctrl_chain_en;
   output wire [MCH_CHAINS*MCH_COND_CFG_W-1:0] ctrl_cond_cfg;
   input wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] ctrl_cond_stat;
@@ -218,6 +220,7 @@ module mch_ctrl (
   integer k;
 
   // register file
+  reg [MCH_BUF_PEAK_SLOTS_W-1:0] slots_used_q;
   wire [31:0] regs_ctrl;
   wire [MCH_SHD_W-1:0] regs_shd;
   wire [31:0] regs_status;
@@ -229,6 +232,11 @@ module mch_ctrl (
   wire [MCH_TBL_SEL_W-1:0] tw_sel;
   wire [MCH_TBL_IDX_W-1:0] tw_index;
   wire [31:0] tw_data;
+  wire tr_valid;
+  wire tr_set;
+  wire [MCH_TBL_SEL_W-1:0] tr_sel;
+  wire [MCH_TBL_IDX_W-1:0] tr_index;
+  wire [31:0] tr_data;
   wire rpt_accept;
 
   mch_ctrl_regs #(
@@ -259,6 +267,8 @@ module mch_ctrl (
       .regs_shd(regs_shd),
       .regs_status(regs_status),
       .regs_tset_busy(tset_busy),
+      .regs_buf_backlog(ctrl_buf_backlog),
+      .regs_slots_used(slots_used_q),
       .regs_rpt_event(rpt_accept),
       .regs_rpt_status(m_rpt_tdata[MCH_RPT_STATUS_LSB+:MCH_STATUS_W]),
       .regs_tvalid_err(ctrl_tvalid_err),
@@ -270,7 +280,12 @@ module mch_ctrl (
       .regs_tw_set(tw_set),
       .regs_tw_sel(tw_sel),
       .regs_tw_index(tw_index),
-      .regs_tw_data(tw_data)
+      .regs_tw_data(tw_data),
+      .regs_tr_valid(tr_valid),
+      .regs_tr_set(tr_set),
+      .regs_tr_sel(tr_sel),
+      .regs_tr_index(tr_index),
+      .regs_tr_data(tr_data)
   );
 
   assign ctrl_chain_en = regs_ctrl[MCH_CTRL_CHAIN_EN_LSB+:MCH_CHAINS];
@@ -284,6 +299,11 @@ module mch_ctrl (
       .tbl_wr_sel(tw_sel),
       .tbl_wr_index(tw_index),
       .tbl_wr_data(tw_data),
+      .tbl_rd_valid(tr_valid),
+      .tbl_rd_set(tr_set),
+      .tbl_rd_sel(tr_sel),
+      .tbl_rd_index(tr_index),
+      .tbl_rd_data(tr_data),
       .tbl_v_set(ctrl_v_set),
       .tbl_v_addr(ctrl_v_addr),
       .tbl_v_data(ctrl_v_data),
@@ -334,7 +354,7 @@ module mch_ctrl (
 
   // context records
   wire [MCH_CTX_NUM*REC_W-1:0] ctx_all;
-  reg [MCH_CTX_W-1:0] free_idx;
+  reg [MCH_CTX_W-1:0] free_idx_q;
   wire dec_hit;
   wire dec_ok = (ctrl_dec_status == MCH_STATUS_OK);
 
@@ -342,7 +362,7 @@ module mch_ctrl (
       .clk(clk),
       .rst_n(rst_n),
       .ctx_cap_valid(capture),
-      .ctx_cap_slot(free_idx),
+      .ctx_cap_slot(free_idx_q),
       .ctx_cap_desc(descq_head),
       .ctx_cap_shd(regs_shd),
       .ctx_bind_valid(dec_hit),
@@ -408,10 +428,10 @@ module mch_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_any_q <= 1'b0;
-      free_idx   <= {MCH_CTX_W{1'b0}};
+      free_idx_q <= {MCH_CTX_W{1'b0}};
     end else begin
       free_any_q <= free_any;
-      free_idx   <= free_first;
+      free_idx_q <= free_first;
     end
   end
 
@@ -485,7 +505,7 @@ module mch_ctrl (
     end else begin
       if (capture) begin
         win_active_q <= 1'b1;
-        win_slot_q   <= free_idx;
+        win_slot_q   <= free_idx_q;
         win_preset_q <= descq_head[MCH_DESC_PRESET_EN_BIT];
         win_chains_q <= descq_head[MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
         win_gain_q   <= descq_head[MCH_DESC_PRESET_LSB+:MCH_GAIN_W];
@@ -633,7 +653,7 @@ module mch_ctrl (
       odone_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
-        if (capture & (free_idx == k[MCH_CTX_W-1:0])) begin
+        if (capture & (free_idx_q == k[MCH_CTX_W-1:0])) begin
           state_q[k]  <= MCH_SLOT_CHECK;
           status_q[k] <= MCH_STATUS_OK;
           flags_q[k]  <= {MCH_FLAGS_W{1'b0}};
@@ -709,7 +729,7 @@ module mch_ctrl (
       .clk(clk),
       .rst_n(rst_n),
       .rpt_capture(capture),
-      .rpt_capture_slot(free_idx),
+      .rpt_capture_slot(free_idx_q),
       .rpt_g_hit(g_hit),
       .rpt_g_ctx(ctrl_g_ctx),
       .rpt_g(ctrl_g),
@@ -744,7 +764,7 @@ module mch_ctrl (
     for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
       hold_set[k] = (preset_load & (win_slot_q == k[MCH_CTX_W-1:0]))
           | (ctrl_cross_valid & slot_armed[k] & (ctrl_cross_ctx == k[MCH_CTX_W-1:0]));
-      hold_clear[k] = (capture & (free_idx == k[MCH_CTX_W-1:0]))
+      hold_clear[k] = (capture & (free_idx_q == k[MCH_CTX_W-1:0]))
           | (dec_hit & ~dec_ok & (ctrl_dec_ctx == k[MCH_CTX_W-1:0]))
           | (abort_win_fire & (win_slot_q == k[MCH_CTX_W-1:0]))
           | (rpt_accept & (rpt_slot_q == k[MCH_CTX_W-1:0]));
@@ -793,8 +813,25 @@ module mch_ctrl (
   end
 
   assign tset_busy = tset_use;
-  assign regs_status = {
-    9'd0, slots_count, 6'd0, ~readq_empty, win_active_q | ~guard_idle, 4'd0, descq_level
-  };
+  // slots in use, registered for the high-water mark
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used_q <= {MCH_BUF_PEAK_SLOTS_W{1'b0}};
+    end else begin
+      slots_used_q <= slots_count[MCH_BUF_PEAK_SLOTS_W-1:0];
+    end
+  end
+
+  reg [31:0] status_word;
+
+  always @(*) begin
+    status_word = 32'd0;
+    status_word[MCH_STATUS_LEVEL_LSB+:MCH_DESCQ_AW+1] = descq_level;
+    status_word[MCH_STATUS_WINDOW_BIT] = win_active_q | ~guard_idle;
+    status_word[MCH_STATUS_READING_BIT] = ~readq_empty;
+    status_word[MCH_STATUS_SLOTS_LSB+:MCH_STATUS_SLOTS_W] = slots_count;
+  end
+
+  assign regs_status = status_word;
 
 endmodule

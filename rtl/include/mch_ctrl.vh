@@ -5,8 +5,8 @@ localparam integer MCH_WARMUP_EXTRA = 64;
 localparam integer MCH_ARM_LAT = 6;
 localparam integer MCH_ABORT_GUARD = 128;
 localparam integer MCH_ABORT_GUARD_W = 8;
-localparam integer MCH_BACKLOG_FIXED = 192 + 256;
 localparam integer MCH_USED_MIN = 2;
+
 
 // descriptor queue
 localparam integer MCH_DESCQ_DEPTH = 8;

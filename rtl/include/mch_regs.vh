@@ -13,6 +13,7 @@ localparam [15:0] MCH_REG_IRQ_ENABLE = 16'h0014;
 localparam [15:0] MCH_REG_CHAIN_ERR = 16'h0018;
 localparam [15:0] MCH_REG_TABLE_BUSY = 16'h001C;
 localparam [15:0] MCH_REG_ABORT = 16'h0020;
+localparam [15:0] MCH_REG_BUF_PEAK = 16'h0024;
 
 localparam [31:0] MCH_ID_VALUE = 32'h4D43_4801;
 
@@ -85,6 +86,29 @@ localparam integer MCH_COND_CTRL_IQ_EN = 1;
 localparam integer MCH_COND_CTRL_AGC_EN = 2;
 localparam integer MCH_COND_CTRL_METER_EN = 3;
 localparam integer MCH_COND_CTRL_GAIN_LSB = 8;
+localparam integer MCH_COND_DC_SHIFT_LSB = 0;
+localparam integer MCH_COND_DC_SHIFT_W = 4;
+localparam integer MCH_COND_IQ_LO_LSB = 0;
+localparam integer MCH_COND_IQ_HI_LSB = 16;
+localparam integer MCH_COND_TARGET_LSB = 0;
+localparam integer MCH_COND_TARGET_W = 16;
+localparam integer MCH_COND_DEADBAND_LSB = 16;
+localparam integer MCH_COND_DEADBAND_W = 8;
+localparam integer MCH_COND_MAXSTEP_LSB = 24;
+localparam integer MCH_COND_MAXSTEP_W = 8;
+localparam integer MCH_COND_PERIOD_LSB = 0;
+localparam integer MCH_COND_PERIOD_W = 16;
+localparam integer MCH_COND_LATENCY_LSB = 16;
+localparam integer MCH_COND_LATENCY_W = 16;
+localparam integer MCH_COND_SETTLE_LSB = 0;
+localparam integer MCH_COND_SETTLE_W = 16;
+localparam integer MCH_COND_METER_LOG2_LSB = 0;
+localparam integer MCH_COND_METER_LOG2_W = 5;
+// read-only GAIN word of a chain
+localparam integer MCH_COND_GAIN_HOLD_BIT = 8;
+localparam integer MCH_COND_GAIN_BLANK_BIT = 9;
+localparam integer MCH_COND_GAIN_STEPS_LSB = 16;
+localparam integer MCH_COND_GAIN_STEPS_W = 16;
 
 // back-off word fields: size coefficient (16 fraction bits), CP coefficient (14 fraction bits)
 localparam integer MCH_BACKOFF_SIZE_LSB = 0;
@@ -117,6 +141,12 @@ localparam [31:0] MCH_SHD_RESET_TRK_HYST = 32'h0000_0020;
 localparam [31:0] MCH_SHD_RESET_LLR_SCALE = 32'h0000_0100;
 localparam [31:0] MCH_SHD_RESET_DET_SCALE = 32'h0000_0000;
 localparam [31:0] MCH_SHD_RESET_SPARE = 32'h0000_0000;
+
+// BUF_PEAK fields: high-water marks of the burst-buffer backlog and of the slots in use
+localparam integer MCH_BUF_PEAK_BACKLOG_LSB = 0;
+localparam integer MCH_BUF_PEAK_BACKLOG_W = MCH_BUF_AW + 1;
+localparam integer MCH_BUF_PEAK_SLOTS_LSB = 16;
+localparam integer MCH_BUF_PEAK_SLOTS_W = 7;
 
 // global control fields
 localparam integer MCH_CTRL_ENABLE_BIT = 0;

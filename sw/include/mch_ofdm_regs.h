@@ -14,6 +14,7 @@
 #define MCH_REG_CHAIN_ERR 0x0018u
 #define MCH_REG_TABLE_BUSY 0x001Cu
 #define MCH_REG_ABORT 0x0020u
+#define MCH_REG_BUF_PEAK 0x0024u
 
 #define MCH_ID_VALUE 0x4D434801u
 
@@ -51,6 +52,10 @@
 
 /* TABLE_BUSY bits */
 #define MCH_TABLE_BUSY_SET(s) (1u << (s))
+
+/* BUF_PEAK fields, cleared by a write of any value */
+#define MCH_BUF_PEAK_BACKLOG(v) ((v) & 0x7FFFu)
+#define MCH_BUF_PEAK_SLOTS(v) (((v) >> 16) & 0x7Fu)
 
 /* ABORT bits */
 #define MCH_ABORT_WINDOW (1u << 0)
@@ -105,8 +110,9 @@
    ((uint32_t)(size_q16) & MCH_BACKOFF_SIZE_MASK))
 #define MCH_BACKOFF_RESET 0x1900E1C0u
 
-/* table sets, write only */
+/* table sets, read-write while free (TABLE_BUSY clear), SLVERR while in use and in the gaps */
 #define MCH_TSET_BASE(set) (0x4000u + 0x4000u * (set))
+#define MCH_TSET_SIZE 0x4000u
 #define MCH_TBL_X1(set, word) (MCH_TSET_BASE(set) + 0x0000u + 4u * (word))
 #define MCH_TBL_X2(set, word) (MCH_TSET_BASE(set) + 0x0400u + 4u * (word))
 #define MCH_TBL_PN(set, word) (MCH_TSET_BASE(set) + 0x0800u + 4u * (word))
@@ -118,6 +124,10 @@
 #define MCH_TBL_PN_WORDS 128
 #define MCH_TBL_PATTERN_WORDS 16
 #define MCH_TBL_V_ENTRIES 1024
+
+/* bits held by a table word, the rest read as zero */
+#define MCH_TBL_PATTERN_MASK 0x0000001Fu
+#define MCH_TBL_V_HIGH_MASK 0x0000003Fu
 
 /* bit position of the 2-bit product for step g (-9 to 9) in a 38-bit v word */
 #define MCH_V_SHIFT(g) (2 * ((g) + 9))

@@ -7,7 +7,10 @@ module tb_ctrl;
   localparam int WarmupExtra = 64;
   localparam int ArmLat = 6;
   localparam int AbortGuard = 128;
-  localparam int BacklogLimit = 14336;
+  // smallest legal CP for N = 256 to 4,096, from the controller document
+  localparam int CpLow[5] = '{16, 16, 24, 32, 56};
+  // cycles from a table read's acceptance to its response
+  localparam int TableReadLat = 4;
   localparam longint unsigned NowBase = 64'h0000_0000_FFFF_F000;
 
   localparam logic [15:0] RegId = 16'h0000;
@@ -19,6 +22,7 @@ module tb_ctrl;
   localparam logic [15:0] RegChainErr = 16'h0018;
   localparam logic [15:0] RegTableBusy = 16'h001C;
   localparam logic [15:0] RegAbort = 16'h0020;
+  localparam logic [15:0] RegBufPeak = 16'h0024;
   localparam logic [15:0] RegCond = 16'h0100;
   localparam logic [15:0] RegShd = 16'h0200;
   localparam logic [15:0] TblX1 = 16'h0000;
@@ -81,6 +85,7 @@ module tb_ctrl;
   wire irq;
   logic now_valid = 1'b1;
   logic [63:0] now = NowBase;
+  logic [MCH_BUF_AW:0] buf_backlog = '0;
   wire [MCH_CHAINS-1:0] chain_en;
   wire [MCH_CHAINS*MCH_COND_CFG_W-1:0] cond_cfg;
   logic [MCH_CHAINS*MCH_COND_STAT_W-1:0] cond_stat = '0;
@@ -182,6 +187,7 @@ module tb_ctrl;
       .irq(irq),
       .ctrl_now_valid(now_valid),
       .ctrl_now(now),
+      .ctrl_buf_backlog(buf_backlog),
       .ctrl_chain_en(chain_en),
       .ctrl_cond_cfg(cond_cfg),
       .ctrl_cond_stat(cond_stat),
@@ -302,6 +308,9 @@ module tb_ctrl;
   int reports_seen = 0;
   int arms_seen = 0;
   int arm_ctx_of[int];
+  int pushed_tags[$];
+  longint unsigned report_cycle_of[int];
+  int slot_checks = 0;
   bit arm_late_of[int];
   longint unsigned arm_cycle_of[int];
   longint unsigned dec_cycle_of[int];
@@ -359,7 +368,7 @@ module tb_ctrl;
     pper = d[172:168];
     if (nlog2 < 8 || nlog2 > 12) return 0;
     n = 1 << nlog2;
-    if (cp % 8 != 0 || cp < 16 || cp > n / 4) return 0;
+    if (cp % 8 != 0 || cp < CpLow[nlog2-8] || cp > n / 4) return 0;
     if (win < 1 || win > 2048) return 0;
     if (pairs < 1 || pairs > 5) return 0;
     if (pairs > 1 && space < 2) return 0;
@@ -371,7 +380,6 @@ module tb_ctrl;
     span = span_word[11:0];
     if (span == 0 || span > span_default) span = span_default;
     if (pairs > 1 && win + 2 * span > space * (n + cp)) return 0;
-    if (n + cp + win + span + span / 2 + 192 + n / 2 + 256 > BacklogLimit) return 0;
     return 1;
   endfunction
 
@@ -470,6 +478,7 @@ module tb_ctrl;
     tag = p.desc[15:0];
     plans[tag] = p;
     expect_tags.push_back(tag);
+    pushed_tags.push_back(tag);
     @(negedge clk);
     desc_tdata  = p.desc;
     desc_tvalid = 1'b1;
@@ -480,6 +489,33 @@ module tb_ctrl;
 
   task automatic wait_cycles(input int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // The slot taken at a capture is the lowest one free in the cycle before it, and a slot is
+  // free from the second cycle after its report's acceptance. A descriptor ahead of this one
+  // that took a slot without arming hides which slot it holds, so only uniqueness is checked then.
+  task automatic check_slot_choice(input int tag, input int ctx, input longint unsigned capture);
+    bit [63:0] held;
+    bit exact;
+    int lowest;
+    held  = '0;
+    exact = 1;
+    foreach (pushed_tags[i]) begin
+      int other;
+      other = pushed_tags[i];
+      if (other == tag) break;
+      if (report_cycle_of.exists(other) && report_cycle_of[other] + 2 <= capture) continue;
+      if (arm_ctx_of.exists(other)) held[arm_ctx_of[other]] = 1'b1;
+      else exact = 0;
+    end
+    if (held[ctx]) fail($sformatf("tag %0d armed in slot %0d, which a live descriptor holds", tag, ctx));
+    if (exact) begin
+      lowest = 0;
+      while (lowest < MCH_CTX_NUM && held[lowest]) lowest++;
+      slot_checks++;
+      if (ctx != lowest)
+        fail($sformatf("tag %0d took slot %0d, the lowest free slot was %0d", tag, ctx, lowest));
+    end
   endtask
 
   task automatic wait_armed(input int tag);
@@ -505,13 +541,16 @@ module tb_ctrl;
         bit late_expected;
         plan_t p;
         logic [MCH_CTX_REC_W-1:0] rec;
+        longint unsigned capture_cycle;
         ctx = arm_ctx;
         arms_seen++;
         t_arm = last_valid_now[(cyc-ArmLat)%16];
+        capture_cycle = cyc - ArmLat;
         ctx_id[0+:MCH_CTX_W] = ctx[MCH_CTX_W-1:0];
         @(negedge clk);
         rec = rec_port0;
         tag = rec[15:0];
+        check_slot_choice(tag, ctx, capture_cycle);
         if (!plans.exists(tag)) begin
           fail($sformatf("armed context %0d holds unknown tag %0d", ctx, tag));
         end else begin
@@ -748,6 +787,7 @@ module tb_ctrl;
         logic [255:0] want;
         tag = rpt_tdata[15:0];
         report_order.push_back(tag);
+        report_cycle_of[tag] = cyc;
         reports_seen++;
         if (expect_tags.size() == 0) begin
           fail($sformatf("unexpected report for tag %0d", tag));
@@ -795,6 +835,8 @@ module tb_ctrl;
     plans.delete();
     expect_tags.delete();
     arm_ctx_of.delete();
+    pushed_tags.delete();
+    report_cycle_of.delete();
     arm_late_of.delete();
     arm_cycle_of.delete();
     dec_cycle_of.delete();
@@ -855,6 +897,7 @@ module tb_ctrl;
     run_test(test_name);
     wait_cycles(20);
     if (expect_tags.size() != 0) fail($sformatf("%0d reports missing", expect_tags.size()));
+    $display("%0d slot choices checked exactly", slot_checks);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $display("TEST FAILED %s with %0d errors", test_name, errors);
     $finish;
