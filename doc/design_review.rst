@@ -255,11 +255,13 @@ Review of the amendments
        bank by burst number alone moves the fault to groups of one long
        and three short bursts.
      - high
-     - The channel store becomes a ring of 48 blocks of 256 bins per
-       chain (three banks' worth), and a burst takes N/256 consecutive
-       blocks at its full-band preamble. The snapshot store is allocated
-       with it. The budget bounds the blocks in use at 9,299 bins.
-     - ``top_b2b_long_short`` (twelve groups or more), ``chest_blocks_*``
+     - The channel store becomes 24 blocks of 512 bins per chain (three
+       banks' worth), and a burst takes max(1, N/512) consecutive blocks
+       at its full-band preamble. Tracking's snapshot store is keyed by
+       the burst's first block. The budget bounds the blocks in use at 21
+       of 24.
+     - ``top_b2b_long_short`` (twelve groups or more), ``chest_bank_long_short``,
+       ``chest_bank_long_three_short``
    * - A4
      - N = 256, CP = 32, one pair, one data symbol, W = 64, a burst every
        896 samples: during an output stall all sixteen context slots
@@ -267,7 +269,11 @@ Review of the amendments
        16,384, and the next burst got a late report.
      - medium
      - 32 context slots and a report queue to match. Every unit sizes its
-       per-context state from the context count parameter.
+       per-context state from the context count parameter. Open: with the
+       48-symbol reorder store a long stall of short bursts needs about 77
+       slots, so the slots run out before the buffer and the next windows
+       open late or get LATE reports (controller document, "Number of
+       contexts").
      - ``ctrl_queue``, ``top_b2b_slots``
    * - A5
      - Tracking counted its 32-cycle snapshot lag from its own output

@@ -355,17 +355,17 @@ L(j) + e <= N, where L(j) is the time from symbol j's last beat at the FFT
 output to its first output read. With CP = 16 the largest backlog at this
 size is 9,448 samples, so L <= 1,760 + 2 x 591 = 2,942.
 
-**Channel store.** A burst holds N/256 of the 48 channel-store blocks from
-its FULL window's first beat until its last output pass ends, at most
-Q + 64 <= 7,416 cycles after its last data symbol left the FFT. Every later
-burst that leaves the FFT in that time brings at least three windows of
-its own size, so when a FULL window of size Ni arrives the blocks in use,
-its own included, hold at most
-
-    4,096 + Ni + (7,416 - Ni)/3 <= 9,299 bins
-
-of the 12,288. A FULL window therefore never waits for blocks. The snapshot
-store is allocated with the blocks and follows the same bound.
+**Channel store.** The channel store is 24 blocks of 512 bins per chain,
+and a burst holds max(1, N/512) consecutive blocks from its FULL window's
+first beat until its last output pass ends, at most Q + 64 <= 7,416 cycles
+after its last data symbol left the FFT. Every later burst that leaves the
+FFT in that time brings at least three windows of its own size, at least
+768 cycles. So when a FULL window of size Ni arrives, the blocks in use,
+its own included, are at most the oldest holder's 8, one for each of at
+most (7,416 - Ni)/768 later bursts, and its own: 8 + 5 + 8 = 21 at
+Ni = 4,096 and 8 + 10 + 1 = 19 at Ni = 256, of 24. A FULL window therefore
+never waits for blocks. Tracking's snapshot store gives every 256 bins of
+channel store 64 entries, so it follows the same bound.
 
 **Other waits.** The integer offset search lends its grid store to the
 channel pass, which returns it within N/2 + 16 cycles of the FULL window's
