@@ -1,7 +1,7 @@
 // One chain of one channel-pass stream: full-band and short-preamble LS, their
 // combination, the seven-tap smoother with ramp-rotated taps, the residual power
-// and the adjacent-bin slope term. It runs every cycle and a flush input
-// (used low) enters as zero, so the control only has to delay its own flags.
+// of interior bins and the adjacent-bin slope term. It runs every cycle and a
+// flush input (used low) enters as zero, so the control only delays its own flags.
 module mch_chest_lane (
     clk,
     lane_y2,
@@ -24,6 +24,7 @@ module mch_chest_lane (
     lane_ki,
     lane_hs,
     lane_pow,
+    lane_inner,
     lane_slope_re,
     lane_slope_im
 );
@@ -52,6 +53,7 @@ module mch_chest_lane (
   input signed [MCH_CHEST_K_W-1:0] lane_ki;
   output wire [MCH_CPLX_W-1:0] lane_hs;
   output wire [MCH_CHEST_POW_W-1:0] lane_pow;
+  output wire lane_inner;
   output signed [MCH_CHEST_SLOPE_W-1:0] lane_slope_re;
   output signed [MCH_CHEST_SLOPE_W-1:0] lane_slope_im;
 
@@ -133,29 +135,29 @@ module mch_chest_lane (
   end
 
   // stage 3: products
-  reg signed [FP_W-1:0] fre_p3;
-  reg signed [FP_W-1:0] fim_p3;
-  reg signed [FP_W-1:0] vrkr_p3;
-  reg signed [FP_W-1:0] viki_p3;
-  reg signed [FP_W-1:0] vrki_p3;
-  reg signed [FP_W-1:0] vikr_p3;
+  reg signed [FP_W-1:0] fre_s3;
+  reg signed [FP_W-1:0] fim_s3;
+  reg signed [FP_W-1:0] vrkr_s3;
+  reg signed [FP_W-1:0] viki_s3;
+  reg signed [FP_W-1:0] vrki_s3;
+  reg signed [FP_W-1:0] vikr_s3;
 
   always @(posedge clk) begin
-    fre_p3  <= ure_s2 * MCH_CHEST_INV_SQRT2;
-    fim_p3  <= uim_s2 * MCH_CHEST_INV_SQRT2;
-    vrkr_p3 <= vre_s2 * lane_kr;
-    viki_p3 <= vim_s2 * lane_ki;
-    vrki_p3 <= vre_s2 * lane_ki;
-    vikr_p3 <= vim_s2 * lane_kr;
+    fre_s3  <= ure_s2 * MCH_CHEST_INV_SQRT2;
+    fim_s3  <= uim_s2 * MCH_CHEST_INV_SQRT2;
+    vrkr_s3 <= vre_s2 * lane_kr;
+    viki_s3 <= vim_s2 * lane_ki;
+    vrki_s3 <= vre_s2 * lane_ki;
+    vikr_s3 <= vim_s2 * lane_kr;
   end
 
   // stage 4: round the full-band and short estimates
   // Only the rounded middle bits are kept; the range analysis bounds the top.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [FP_W-1:0] fre_rnd = fre_p3 + RND_F;
-  wire signed [FP_W-1:0] fim_rnd = fim_p3 + RND_F;
-  wire signed [SH_W-1:0] shre_sum = {vrkr_p3[FP_W-1], vrkr_p3} - {viki_p3[FP_W-1], viki_p3} + RND_SH;
-  wire signed [SH_W-1:0] shim_sum = {vrki_p3[FP_W-1], vrki_p3} + {vikr_p3[FP_W-1], vikr_p3} + RND_SH;
+  wire signed [FP_W-1:0] fre_rnd = fre_s3 + RND_F;
+  wire signed [FP_W-1:0] fim_rnd = fim_s3 + RND_F;
+  wire signed [SH_W-1:0] shre_sum = {vrkr_s3[FP_W-1], vrkr_s3} - {viki_s3[FP_W-1], viki_s3} + RND_SH;
+  wire signed [SH_W-1:0] shim_sum = {vrki_s3[FP_W-1], vrki_s3} + {vikr_s3[FP_W-1], vikr_s3} + RND_SH;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [MCH_CHEST_LS_W-1:0] fre_s4;
@@ -219,6 +221,7 @@ module mch_chest_lane (
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s6;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s6;
   reg cnt_s6;
+  reg inner_s6;
 
   wire signed [MCH_CHEST_W0_W-1:0] tap_x[1:3];
   wire signed [MCH_CHEST_SUM_W-1:0] hp_re[1:3];
@@ -256,34 +259,35 @@ module mch_chest_lane (
     hc_re_s6 <= win_re[CTR];
     hc_im_s6 <= win_im[CTR];
     cnt_s6 <= win_cnt[CTR];
+    inner_s6 <= &win_cnt;
   end
 
   // stage 7: smoother products
-  reg signed [CP_W-1:0] cen_re_p7;
-  reg signed [CP_W-1:0] cen_im_p7;
-  reg signed [TP_W-1:0] asum_re_p7[1:3];
-  reg signed [TP_W-1:0] asum_im_p7[1:3];
-  reg signed [TP_W-1:0] bdif_im_p7[1:3];
-  reg signed [TP_W-1:0] bdif_re_p7[1:3];
+  reg signed [CP_W-1:0] cen_re_s7;
+  reg signed [CP_W-1:0] cen_im_s7;
+  reg signed [TP_W-1:0] asum_re_s7[1:3];
+  reg signed [TP_W-1:0] asum_im_s7[1:3];
+  reg signed [TP_W-1:0] bdif_im_s7[1:3];
+  reg signed [TP_W-1:0] bdif_re_s7[1:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s7;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s7;
   reg cnt_s7;
 
   always @(posedge clk) begin
-    cen_re_p7 <= w0_s6 * hc_re_s6;
-    cen_im_p7 <= w0_s6 * hc_im_s6;
-    asum_re_p7[1] <= lane_a1 * sum_re_s6[1];
-    asum_im_p7[1] <= lane_a1 * sum_im_s6[1];
-    bdif_im_p7[1] <= lane_b1 * dif_im_s6[1];
-    bdif_re_p7[1] <= lane_b1 * dif_re_s6[1];
-    asum_re_p7[2] <= lane_a2 * sum_re_s6[2];
-    asum_im_p7[2] <= lane_a2 * sum_im_s6[2];
-    bdif_im_p7[2] <= lane_b2 * dif_im_s6[2];
-    bdif_re_p7[2] <= lane_b2 * dif_re_s6[2];
-    asum_re_p7[3] <= lane_a3 * sum_re_s6[3];
-    asum_im_p7[3] <= lane_a3 * sum_im_s6[3];
-    bdif_im_p7[3] <= lane_b3 * dif_im_s6[3];
-    bdif_re_p7[3] <= lane_b3 * dif_re_s6[3];
+    cen_re_s7 <= w0_s6 * hc_re_s6;
+    cen_im_s7 <= w0_s6 * hc_im_s6;
+    asum_re_s7[1] <= lane_a1 * sum_re_s6[1];
+    asum_im_s7[1] <= lane_a1 * sum_im_s6[1];
+    bdif_im_s7[1] <= lane_b1 * dif_im_s6[1];
+    bdif_re_s7[1] <= lane_b1 * dif_re_s6[1];
+    asum_re_s7[2] <= lane_a2 * sum_re_s6[2];
+    asum_im_s7[2] <= lane_a2 * sum_im_s6[2];
+    bdif_im_s7[2] <= lane_b2 * dif_im_s6[2];
+    bdif_re_s7[2] <= lane_b2 * dif_re_s6[2];
+    asum_re_s7[3] <= lane_a3 * sum_re_s6[3];
+    asum_im_s7[3] <= lane_a3 * sum_im_s6[3];
+    bdif_im_s7[3] <= lane_b3 * dif_im_s6[3];
+    bdif_re_s7[3] <= lane_b3 * dif_re_s6[3];
     hc_re_s7 <= hc_re_s6;
     hc_im_s7 <= hc_im_s6;
     cnt_s7 <= cnt_s6;
@@ -297,14 +301,14 @@ module mch_chest_lane (
   reg cnt_s8;
 
   always @(posedge clk) begin
-    part_re_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_re_p7[CP_W-1]}}, cen_re_p7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_p7[1][TP_W-1]}}, asum_re_p7[1]};
-    part_re_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_p7[1][TP_W-1]}}, bdif_im_p7[1]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_p7[2][TP_W-1]}}, asum_re_p7[2]};
-    part_re_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_p7[2][TP_W-1]}}, bdif_im_p7[2]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_p7[3][TP_W-1]}}, asum_re_p7[3]};
-    part_re_s8[3] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_p7[3][TP_W-1]}}, bdif_im_p7[3]};
-    part_im_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_im_p7[CP_W-1]}}, cen_im_p7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_im_p7[1][TP_W-1]}}, asum_im_p7[1]};
-    part_im_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_p7[2][TP_W-1]}}, asum_im_p7[2]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_p7[1][TP_W-1]}}, bdif_re_p7[1]};
-    part_im_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_p7[3][TP_W-1]}}, asum_im_p7[3]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_p7[2][TP_W-1]}}, bdif_re_p7[2]};
-    part_im_s8[3] <= -{{(MCH_CHEST_ACC_W - TP_W) {bdif_re_p7[3][TP_W-1]}}, bdif_re_p7[3]};
+    part_re_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_re_s7[CP_W-1]}}, cen_re_s7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s7[1][TP_W-1]}}, asum_re_s7[1]};
+    part_re_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s7[1][TP_W-1]}}, bdif_im_s7[1]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s7[2][TP_W-1]}}, asum_re_s7[2]};
+    part_re_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s7[2][TP_W-1]}}, bdif_im_s7[2]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s7[3][TP_W-1]}}, asum_re_s7[3]};
+    part_re_s8[3] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s7[3][TP_W-1]}}, bdif_im_s7[3]};
+    part_im_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_im_s7[CP_W-1]}}, cen_im_s7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s7[1][TP_W-1]}}, asum_im_s7[1]};
+    part_im_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s7[2][TP_W-1]}}, asum_im_s7[2]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s7[1][TP_W-1]}}, bdif_re_s7[1]};
+    part_im_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s7[3][TP_W-1]}}, asum_im_s7[3]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s7[2][TP_W-1]}}, bdif_re_s7[2]};
+    part_im_s8[3] <= -{{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s7[3][TP_W-1]}}, bdif_re_s7[3]};
     hc_re_s8 <= hc_re_s7;
     hc_im_s8 <= hc_im_s7;
     cnt_s8 <= cnt_s7;
@@ -362,41 +366,104 @@ module mch_chest_lane (
     e_im_s11 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_im[MCH_CHEST_LS_W]}}, res_im});
   end
 
-  // stages 12 and 13: residual power
-  reg [2*MCH_FFT_W-1:0] e_re2_p12;
-  reg [2*MCH_FFT_W-1:0] e_im2_p12;
+  // stages 12 and 13: residual power, rounded to 2^8
+  localparam [2*MCH_FFT_W:0] RND_POW = {{(2 * MCH_FFT_W - 7) {1'b0}}, 1'b1, 7'd0};
+  reg [2*MCH_FFT_W-1:0] e_re2_s12;
+  reg [2*MCH_FFT_W-1:0] e_im2_s12;
   reg [MCH_CHEST_POW_W-1:0] pow_s13;
   // The sum of two squares of saturated 16-bit values stays below 2^31.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*MCH_FFT_W:0] pow_sum = {1'b0, e_re2_p12} + {1'b0, e_im2_p12};
+  wire [2*MCH_FFT_W:0] pow_sum = {1'b0, e_re2_s12} + {1'b0, e_im2_s12} + RND_POW;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    e_re2_p12 <= e_re_s11 * e_re_s11;
-    e_im2_p12 <= e_im_s11 * e_im_s11;
+    e_re2_s12 <= e_re_s11 * e_re_s11;
+    e_im2_s12 <= e_im_s11 * e_im_s11;
     pow_s13   <= pow_sum[8+:MCH_CHEST_POW_W];
   end
 
-  assign lane_hs  = hs_s11;
-  assign lane_pow = pow_s13;
-
-  // slope term F[k] * conj(F[k-1])
-  reg signed [SL_W-1:0] sl_rr_p6;
-  reg signed [SL_W-1:0] sl_ii_p6;
-  reg signed [SL_W-1:0] sl_ir_p6;
-  reg signed [SL_W-1:0] sl_ri_p6;
-  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_re_s7;
-  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_im_s7;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SL_W:0] sl_re_sum = {sl_rr_p6[SL_W-1], sl_rr_p6} + {sl_ii_p6[SL_W-1], sl_ii_p6};
-  wire signed [SL_W:0] sl_im_sum = {sl_ir_p6[SL_W-1], sl_ir_p6} - {sl_ri_p6[SL_W-1], sl_ri_p6};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // interior flag, aligned with the power
+  reg [13:7] inner_pipe;
 
   always @(posedge clk) begin
-    sl_rr_p6 <= f_re_s5 * fprev_re_s5;
-    sl_ii_p6 <= f_im_s5 * fprev_im_s5;
-    sl_ir_p6 <= f_im_s5 * fprev_re_s5;
-    sl_ri_p6 <= f_re_s5 * fprev_im_s5;
+    inner_pipe <= {inner_pipe[12:7], inner_s6};
+  end
+
+  assign lane_hs = hs_s11;
+  assign lane_pow = pow_s13;
+  assign lane_inner = inner_pipe[13];
+
+  // Slope term F[k] * conj(F[k-1]). Each 17 x 17 product is split at bit 9 of
+  // F[k-1] into two registered partial products, so no stage holds a full
+  // multiplier and its final adder.
+  localparam integer LO_W = 9;
+  localparam integer HI_W = MCH_CHEST_LS_W - LO_W;
+  localparam integer PH_W = MCH_CHEST_LS_W + HI_W;
+  localparam integer PL_W = MCH_CHEST_LS_W + LO_W + 1;
+  wire signed [HI_W-1:0] prev_re_hi = fprev_re_s5[MCH_CHEST_LS_W-1:LO_W];
+  wire signed [HI_W-1:0] prev_im_hi = fprev_im_s5[MCH_CHEST_LS_W-1:LO_W];
+  wire signed [  LO_W:0] prev_re_lo = {1'b0, fprev_re_s5[LO_W-1:0]};
+  wire signed [  LO_W:0] prev_im_lo = {1'b0, fprev_im_s5[LO_W-1:0]};
+
+  reg signed  [PH_W-1:0] rr_hi_s6;
+  reg signed  [PH_W-1:0] ii_hi_s6;
+  reg signed  [PH_W-1:0] ir_hi_s6;
+  reg signed  [PH_W-1:0] ri_hi_s6;
+  reg signed  [PL_W-1:0] rr_lo_s6;
+  reg signed  [PL_W-1:0] ii_lo_s6;
+  reg signed  [PL_W-1:0] ir_lo_s6;
+  reg signed  [PL_W-1:0] ri_lo_s6;
+
+  always @(posedge clk) begin
+    rr_hi_s6 <= f_re_s5 * prev_re_hi;
+    ii_hi_s6 <= f_im_s5 * prev_im_hi;
+    ir_hi_s6 <= f_im_s5 * prev_re_hi;
+    ri_hi_s6 <= f_re_s5 * prev_im_hi;
+    rr_lo_s6 <= f_re_s5 * prev_re_lo;
+    ii_lo_s6 <= f_im_s5 * prev_im_lo;
+    ir_lo_s6 <= f_im_s5 * prev_re_lo;
+    ri_lo_s6 <= f_re_s5 * prev_im_lo;
+  end
+
+  // stage 7: whole products, their sum and the 2^-12 scale
+  function signed [SL_W:0] hi_ext;
+    input signed [PH_W-1:0] value;
+    begin
+      hi_ext = {{(SL_W + 1 - PH_W - LO_W) {value[PH_W-1]}}, value, {LO_W{1'b0}}};
+    end
+  endfunction
+
+  function signed [SL_W:0] lo_ext;
+    input signed [PL_W-1:0] value;
+    begin
+      lo_ext = {{(SL_W + 1 - PL_W) {value[PL_W-1]}}, value};
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SL_W:0] sl_re_sum = hi_ext(
+      rr_hi_s6
+  ) + lo_ext(
+      rr_lo_s6
+  ) + hi_ext(
+      ii_hi_s6
+  ) + lo_ext(
+      ii_lo_s6
+  );
+  wire signed [SL_W:0] sl_im_sum = hi_ext(
+      ir_hi_s6
+  ) + lo_ext(
+      ir_lo_s6
+  ) - hi_ext(
+      ri_hi_s6
+  ) - lo_ext(
+      ri_lo_s6
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_re_s7;
+  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_im_s7;
+
+  always @(posedge clk) begin
     sl_re_s7 <= sl_re_sum[12+:MCH_CHEST_SLOPE_W];
     sl_im_s7 <= sl_im_sum[12+:MCH_CHEST_SLOPE_W];
   end

@@ -25,6 +25,17 @@ localparam integer MCH_CHEST_Z_W = 16;
 localparam integer MCH_CHEST_IDX_W = 10;
 localparam integer MCH_CHEST_ANGLE_W = 16;
 localparam integer MCH_CHEST_CORDIC_STEPS = 14;
+localparam integer MCH_CHEST_COUNT_W = 13;
+localparam integer MCH_CHEST_TSUM_W = 14;
+localparam integer MCH_CHEST_Q_W = 29;
+localparam integer MCH_CHEST_QS_W = 21;
+localparam integer MCH_CHEST_VQ_W = 27;
+localparam integer MCH_CHEST_DEN_W = 40;
+
+// noise scale: mean residual share of the LS noise, in 64ths
+localparam [6:0] MCH_CHEST_V_COMBINED = 7'd53;
+localparam [6:0] MCH_CHEST_V_DROPPED = 7'd64;
+localparam integer MCH_CHEST_NV_FRAC = 22;
 
 // fixed-point constants
 localparam signed [15:0] MCH_CHEST_INV_SQRT2 = 16'sd23170;
