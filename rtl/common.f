@@ -45,6 +45,7 @@ rtl/chest/mch_chest_setup.v
 rtl/chest/mch_chest_lane.v
 rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
+rtl/chest/mch_chest_noise.v
 rtl/chest/mch_chest_outp.v
 rtl/chest/mch_chest.v
 rtl/track/mch_track_sine.v

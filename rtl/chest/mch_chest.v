@@ -1,7 +1,8 @@
-// Channel estimator: stores the full-band preamble, runs the channel pass once g
-// is known, reports fine timing and noise, and then serves the data symbols'
-// output passes. Channel store and per-burst state have two banks by burst
-// parity; a full-band preamble waits until its bank is free again.
+// Channel estimator: stores the full-band preamble and, once g is known, runs the
+// channel pass as two sweeps, the first measuring the timing slope and the second
+// smoothing with that ramp removed, then reports fine timing and noise and serves
+// the data symbols' output passes. Channel store and per-burst state have two
+// banks by burst parity; a full-band preamble waits until its bank is free again.
 module mch_chest (
     clk,
     rst_n,
@@ -137,10 +138,13 @@ module mch_chest (
 
   localparam integer DESC = MCH_CTX_DESC_LSB;
   localparam integer SHD = MCH_CTX_SHD_LSB;
-  localparam [1:0] BS_IDLE = 2'd0;
-  localparam [1:0] BS_KICK = 2'd1;
-  localparam [1:0] BS_PASS = 2'd2;
-  localparam [1:0] BS_FINE = 2'd3;
+  localparam [2:0] BS_IDLE = 3'd0;
+  localparam [2:0] BS_KICK = 3'd1;
+  localparam [2:0] BS_SLOPE = 3'd2;
+  localparam [2:0] BS_ANGLE = 3'd3;
+  localparam [2:0] BS_TAPS = 3'd4;
+  localparam [2:0] BS_SMOOTH = 3'd5;
+  localparam [2:0] BS_NOISE = 3'd6;
 
   integer c;
 
@@ -193,14 +197,13 @@ module mch_chest (
   reg act_tset_q;
   reg [MCH_CHEST_DF_W-1:0] act_df_q;
   reg [MCH_DESC_PPERIOD_W-1:0] act_period_q;
-  reg [MCH_CHEST_Z_W-1:0] act_z_q;
   reg [MCH_BIN_W-1:0] act_thresh_q;
   reg [MCH_CHEST_TAP_W-1:0] act_c1_q;
   reg [MCH_CHEST_TAP_W-1:0] act_c2_q;
   reg [MCH_CHEST_TAP_W-1:0] act_c3_q;
   reg [MCH_CHEST_SHIFT_W-1:0] act_shift_q;
   reg [MCH_CHEST_RHO_W-1:0] act_boost_q;
-  reg [1:0] bstate_q;
+  reg [2:0] bstate_q;
 
   wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
 
@@ -233,6 +236,16 @@ module mch_chest (
   reg setup_start_q;
   reg g_start_q;
   reg pass_start_q;
+  reg pass_smooth_q;
+  reg cordic_start_q;
+  reg taps_start_q;
+  reg noise_start_q;
+  wire setup_t_done;
+  wire [MCH_CHEST_VQ_W-1:0] setup_vq;
+  wire [MCH_CHEST_COUNT_W-1:0] inner_count;
+  wire [MCH_CHEST_ANGLE_W-1:0] cordic_angle;
+  wire noise_done;
+  wire [MCH_CHAINS*MCH_NV_W-1:0] noise_nv;
   wire pass_busy;
   wire pass_done;
   wire [MCH_CHAINS*MCH_CHEST_NVACC_W-1:0] nv_acc;
@@ -242,7 +255,7 @@ module mch_chest (
   wire [MCH_FINE_W-1:0] cordic_fine;
   wire cordic_shift;
   wire [MCH_SHIFT_W-1:0] cordic_delta;
-  reg [MCH_CHAINS*MCH_NV_W-1:0] nv_q;
+  wire result_now = (bstate_q == BS_NOISE) & noise_done;
 
   // output pass
   wire outp_term_ack;
@@ -306,13 +319,13 @@ module mch_chest (
         bank_busy_q[outp_end_bank] <= 1'b0;
       end
 
-      if (cordic_done & ~outp_end_valid) begin
+      if (result_now & ~outp_end_valid) begin
         out_count_q <= out_count_q + 2'd1;
-      end else if (outp_end_valid & ~cordic_done) begin
+      end else if (outp_end_valid & ~result_now) begin
         out_count_q <= out_count_q - 2'd1;
       end
 
-      if (cordic_done) begin
+      if (result_now) begin
         y_busy_q <= 1'b0;
       end
     end
@@ -335,7 +348,6 @@ module mch_chest (
       act_tset_q <= 1'b0;
       act_df_q <= {MCH_CHEST_DF_W{1'b0}};
       act_period_q <= {MCH_DESC_PPERIOD_W{1'b0}};
-      act_z_q <= {MCH_CHEST_Z_W{1'b0}};
       act_thresh_q <= {MCH_BIN_W{1'b0}};
       act_c1_q <= {MCH_CHEST_TAP_W{1'b0}};
       act_c2_q <= {MCH_CHEST_TAP_W{1'b0}};
@@ -359,7 +371,6 @@ module mch_chest (
         act_tset_q <= nrec[DESC+MCH_DESC_TSET_BIT];
         act_df_q <= nrec[DESC+MCH_DESC_PSPACE_LSB+:MCH_CHEST_DF_W];
         act_period_q <= nrec[DESC+MCH_DESC_PPERIOD_LSB+:MCH_DESC_PPERIOD_W];
-        act_z_q <= nrec[SHD+32*MCH_SHD_BACKOFF+:MCH_CHEST_Z_W];
         act_thresh_q <= nrec[SHD+32*MCH_SHD_FINE_THRESH+:MCH_BIN_W];
         act_c1_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+:MCH_CHEST_TAP_W];
         act_c2_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+16+:MCH_CHEST_TAP_W];
@@ -443,7 +454,7 @@ module mch_chest (
       .rst_n(rst_n),
       .setup_start(setup_start_q),
       .setup_nlog2(act_nlog2_q),
-      .setup_z(act_z_q[MCH_BIN_W-1:0]),
+      .setup_short_ok(act_short_ok_q),
       .setup_cp(act_cp_q),
       .setup_df(act_df_q),
       .setup_boost(act_boost_q),
@@ -456,8 +467,12 @@ module mch_chest (
       .setup_pat_data(chest_pat_data),
       .setup_g_start(g_start_q),
       .setup_g(act_g_q),
+      .setup_t_start(taps_start_q),
+      .setup_angle(cordic_angle),
       .setup_done(setup_done),
       .setup_k_done(setup_k_done),
+      .setup_t_done(setup_t_done),
+      .setup_vq(setup_vq),
       .setup_c0(tap_c0),
       .setup_a1(tap_a1),
       .setup_a2(tap_a2),
@@ -476,31 +491,15 @@ module mch_chest (
   // burst sequencing: rotation, pass, fine timing
   wire [MCH_PAT_W-1:0] off0 = pattern[0+:MCH_PAT_W];
   wire [MCH_PAT_W-1:0] off1 = (act_period_q == 5'd1) ? pattern[0+:MCH_PAT_W] : pattern[MCH_PAT_W+:MCH_PAT_W];
-  wire [3:0] nv_shift = act_nlog2_q - 4'd4;
-
-  genvar nc;
-  generate
-    for (nc = 0; nc < MCH_CHAINS; nc = nc + 1) begin : g_nv
-      wire [MCH_CHEST_NVACC_W-1:0] nv_scaled = nv_acc[nc*MCH_CHEST_NVACC_W+:MCH_CHEST_NVACC_W] >> nv_shift;
-      always @(*) begin
-        if (!act_mask_q[nc]) begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {MCH_NV_W{1'b0}};
-        end else if (nv_scaled[MCH_CHEST_NVACC_W-1:MCH_NV_W] != {(MCH_CHEST_NVACC_W - MCH_NV_W) {1'b0}}) begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {MCH_NV_W{1'b1}};
-        end else if (nv_scaled[MCH_NV_W-1:0] == {MCH_NV_W{1'b0}}) begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {{(MCH_NV_W - 1) {1'b0}}, 1'b1};
-        end else begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = nv_scaled[MCH_NV_W-1:0];
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bstate_q <= BS_IDLE;
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
+      pass_smooth_q <= 1'b0;
+      cordic_start_q <= 1'b0;
+      taps_start_q <= 1'b0;
+      noise_start_q <= 1'b0;
       outp_init_q <= 1'b0;
       chest_grid_release <= 1'b0;
       chest_go_valid <= 1'b0;
@@ -524,6 +523,9 @@ module mch_chest (
     end else begin
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
+      cordic_start_q <= 1'b0;
+      taps_start_q <= 1'b0;
+      noise_start_q <= 1'b0;
       outp_init_q <= 1'b0;
       chest_grid_release <= 1'b0;
       chest_go_valid <= 1'b0;
@@ -539,7 +541,8 @@ module mch_chest (
         BS_KICK: begin
           if (setup_k_done & ~g_start_q) begin
             pass_start_q <= 1'b1;
-            bstate_q <= BS_PASS;
+            pass_smooth_q <= 1'b0;
+            bstate_q <= BS_SLOPE;
             bank_nlog2_q[act_bank_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
             bank_df_q[act_bank_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
             bank_period_q[act_bank_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
@@ -549,30 +552,51 @@ module mch_chest (
             bank_tset_q[act_bank_q] <= act_tset_q;
           end
         end
-        BS_PASS: begin
+        BS_SLOPE: begin
           if (pass_done) begin
-            bstate_q <= BS_FINE;
+            cordic_start_q <= 1'b1;
+            bstate_q <= BS_ANGLE;
+          end
+        end
+        BS_ANGLE: begin
+          if (cordic_done) begin
+            taps_start_q <= 1'b1;
+            bstate_q <= BS_TAPS;
+          end
+        end
+        BS_TAPS: begin
+          if (setup_t_done) begin
+            pass_start_q <= 1'b1;
+            pass_smooth_q <= 1'b1;
+            bstate_q <= BS_SMOOTH;
+          end
+        end
+        BS_SMOOTH: begin
+          if (pass_done) begin
+            noise_start_q <= 1'b1;
             chest_grid_release <= 1'b1;
-            bank_nv_q[act_bank_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= nv_q;
-            chest_res_nv <= nv_q;
+            bstate_q <= BS_NOISE;
           end
         end
         default: begin
-          if (cordic_done) begin
+          if (noise_done) begin
             bstate_q <= BS_IDLE;
             outp_init_q <= 1'b1;
+            bank_nv_q[act_bank_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= noise_nv;
             chest_go_valid <= 1'b1;
             chest_go_ctx <= act_ctx_q;
             chest_res_valid <= 1'b1;
             chest_res_ctx <= act_ctx_q;
             chest_res_fine <= cordic_fine;
+            chest_res_nv <= noise_nv;
             chest_res_flags <= {MCH_FLAGS_W{1'b0}};
             chest_res_flags[MCH_FLAG_AGC_SHORT_DROP] <= ~act_short_ok_q;
             chest_res_flags[MCH_FLAG_AGC_FULL_INVALID] <= act_full_agc_q;
             chest_res_flags[MCH_FLAG_FINE_SHIFT] <= cordic_shift;
-            chest_fine_valid <= cordic_shift;
+            // The window sequencer takes one fine record per pass, a null one when nothing shifts.
+            chest_fine_valid <= 1'b1;
             chest_fine_ctx <= act_ctx_q;
-            chest_fine_delta <= cordic_delta;
+            chest_fine_delta <= cordic_shift ? cordic_delta : {MCH_SHIFT_W{1'b0}};
           end
         end
       endcase
@@ -593,6 +617,7 @@ module mch_chest (
       .clk(clk),
       .rst_n(rst_n),
       .pass_start(pass_start_q),
+      .pass_smooth(pass_smooth_q),
       .pass_nlog2(act_nlog2_q),
       .pass_used(act_used_q),
       .pass_mask(act_mask_q),
@@ -637,7 +662,8 @@ module mch_chest (
       .pass_done(pass_done),
       .pass_nv_acc(nv_acc),
       .pass_slope_re(slope_re),
-      .pass_slope_im(slope_im)
+      .pass_slope_im(slope_im),
+      .pass_inner_count(inner_count)
   );
 
   assign chest_x1_set = act_tset_q;
@@ -646,16 +672,29 @@ module mch_chest (
   mch_chest_cordic u_cordic (
       .clk(clk),
       .rst_n(rst_n),
-      .cordic_start(pass_done),
+      .cordic_start(cordic_start_q),
       .cordic_re(slope_re),
       .cordic_im(slope_im),
       .cordic_nlog2(act_nlog2_q),
-      .cordic_z(act_z_q),
+      .cordic_cp(act_cp_q),
       .cordic_thresh(act_thresh_q),
       .cordic_done(cordic_done),
+      .cordic_angle(cordic_angle),
       .cordic_fine(cordic_fine),
       .cordic_shift(cordic_shift),
       .cordic_delta(cordic_delta)
+  );
+
+  mch_chest_noise u_noise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .noise_start(noise_start_q),
+      .noise_vq(setup_vq),
+      .noise_count(inner_count),
+      .noise_mask(act_mask_q),
+      .noise_acc(nv_acc),
+      .noise_done(noise_done),
+      .noise_nv(noise_nv)
   );
 
   // channel store banks

@@ -1,6 +1,7 @@
 // Fine timing from the summed adjacent-bin product: normalise, take its angle by a
-// vectoring CORDIC (one iteration a cycle), scale to samples and compare the
-// rounded correction with the threshold.
+// vectoring CORDIC (one iteration a cycle), scale to samples, refer it to the
+// middle of the CP and compare the rounded correction with the threshold. The
+// angle itself goes to the smoother's tap rotation.
 module mch_chest_cordic (
     clk,
     rst_n,
@@ -8,9 +9,10 @@ module mch_chest_cordic (
     cordic_re,
     cordic_im,
     cordic_nlog2,
-    cordic_z,
+    cordic_cp,
     cordic_thresh,
     cordic_done,
+    cordic_angle,
     cordic_fine,
     cordic_shift,
     cordic_delta
@@ -25,9 +27,10 @@ module mch_chest_cordic (
   input signed [MCH_CHEST_T_W-1:0] cordic_re;
   input signed [MCH_CHEST_T_W-1:0] cordic_im;
   input wire [MCH_NLOG2_W-1:0] cordic_nlog2;
-  input wire [MCH_CHEST_Z_W-1:0] cordic_z;
+  input wire [MCH_CP_W-1:0] cordic_cp;
   input wire [MCH_BIN_W-1:0] cordic_thresh;
   output reg cordic_done;
+  output reg [MCH_CHEST_ANGLE_W-1:0] cordic_angle;
   output reg [MCH_FINE_W-1:0] cordic_fine;
   output reg cordic_shift;
   output reg [MCH_SHIFT_W-1:0] cordic_delta;
@@ -120,9 +123,8 @@ module mch_chest_cordic (
   wire signed [ANG_W-1:0] lead = -{{(ANG_W - 16) {ang_q[15]}}, ang_q[15:0]};
   wire [3:0] tau_shift = cordic_nlog2 - 4'd8;
   wire signed [TAU_W-1:0] tau = {{(TAU_W - ANG_W) {ang_q[ANG_W-1]}}, ang_q} <<< tau_shift;
-  wire signed [TAU_W-1:0] back = {
-    {(TAU_W - MCH_CHEST_Z_W - 8) {cordic_z[MCH_CHEST_Z_W-1]}}, cordic_z, 8'd0
-  };
+  // the middle of the CP, 128 CP in samples with 8 fraction bits
+  wire signed [TAU_W-1:0] back = {{(TAU_W - MCH_CP_W - 7) {1'b0}}, cordic_cp, 7'd0};
   wire signed [TAU_W-1:0] fine_full = tau - back;
   wire signed [MCH_FINE_W-1:0] fine_sat = (fine_full > FINE_MAX) ? 16'sh7FFF :
       (fine_full < FINE_MIN) ? 16'sh8000 : fine_full[MCH_FINE_W-1:0];
@@ -148,6 +150,7 @@ module mch_chest_cordic (
       y0_q <= {XY_W{1'b0}};
       fine_q <= {TAU_W{1'b0}};
       cordic_done <= 1'b0;
+      cordic_angle <= {MCH_CHEST_ANGLE_W{1'b0}};
       cordic_fine <= {MCH_FINE_W{1'b0}};
       cordic_shift <= 1'b0;
       cordic_delta <= {MCH_SHIFT_W{1'b0}};
@@ -206,7 +209,8 @@ module mch_chest_cordic (
         ST_SCALE: begin
           // The phase falls across the band for an early window, so the lead is minus the
           // wrapped angle. It takes the 17th bit when the angle is a half turn.
-          ang_q   <= zero_q ? {ANG_W{1'b0}} : lead;
+          ang_q <= zero_q ? {ANG_W{1'b0}} : lead;
+          cordic_angle <= zero_q ? {MCH_CHEST_ANGLE_W{1'b0}} : ang_q[MCH_CHEST_ANGLE_W-1:0];
           state_q <= ST_OUT;
         end
         ST_OUT: begin

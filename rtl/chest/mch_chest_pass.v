@@ -1,13 +1,15 @@
-// Channel pass: two streams walk two quarters of the band at a time, one bin each
-// per cycle, reading the stored full-band preamble with the 4g offset. Table and
-// grid reads for a group of four steps are fetched one group ahead, so every
-// read port sees at most one access a cycle. Each stream feeds one lane per
-// chain, collects four smoothed bins into a channel-store word, and raises the
-// first two symbols' pilot snapshots; the residual power and the slope are summed.
+// Channel pass sweep: two streams walk two quarters of the band at a time, one
+// bin each per cycle, reading the stored full-band preamble with the 4g offset.
+// Table and grid reads for a group of four steps are fetched one group ahead, so
+// every read port sees at most one access a cycle. A slope sweep only sums the
+// adjacent-bin slope. A smoothing sweep collects four smoothed bins into a
+// channel-store word per stream, raises the first two symbols' pilot snapshots
+// and sums the residual power of the interior bins.
 module mch_chest_pass (
     clk,
     rst_n,
     pass_start,
+    pass_smooth,
     pass_nlog2,
     pass_used,
     pass_mask,
@@ -52,7 +54,8 @@ module mch_chest_pass (
     pass_done,
     pass_nv_acc,
     pass_slope_re,
-    pass_slope_im
+    pass_slope_im,
+    pass_inner_count
 );
 
   `include "mch_all.vh"
@@ -61,6 +64,7 @@ module mch_chest_pass (
   input wire clk;
   input wire rst_n;
   input wire pass_start;
+  input wire pass_smooth;
   input wire [MCH_NLOG2_W-1:0] pass_nlog2;
   input wire [MCH_USED_W-1:0] pass_used;
   input wire [MCH_CHAINS-1:0] pass_mask;
@@ -106,6 +110,7 @@ module mch_chest_pass (
   output wire [MCH_CHAINS*MCH_CHEST_NVACC_W-1:0] pass_nv_acc;
   output reg signed [MCH_CHEST_T_W-1:0] pass_slope_re;
   output reg signed [MCH_CHEST_T_W-1:0] pass_slope_im;
+  output reg [MCH_CHEST_COUNT_W-1:0] pass_inner_count;
 
   localparam integer STREAMS = 2;
   localparam integer LAT_IN = MCH_RAM_LAT;
@@ -344,10 +349,10 @@ module mch_chest_pass (
       wire [MCH_CHEST_DF_W-1:0] off0 = {1'b0, pass_off0};
       wire [MCH_CHEST_DF_W-1:0] off1 = {1'b0, pass_off1};
       assign ctrl_issue[s][CW_USED] = used_s[s];
-      assign ctrl_issue[s][CW_LAST] = slot_real & (slot_q[1:0] == 2'd3);
-      assign ctrl_issue[s][CW_SNAP0] = used_s[s] & (lat_mod_now[s] == off0);
-      assign ctrl_issue[s][CW_SNAP1] = used_s[s] & (lat_mod_now[s] == off1);
-      assign ctrl_issue[s][CW_PAIR] = used_s[s] & prev_used_q[s] & (slot_q != 12'd0);
+      assign ctrl_issue[s][CW_LAST] = pass_smooth & slot_real & (slot_q[1:0] == 2'd3);
+      assign ctrl_issue[s][CW_SNAP0] = pass_smooth & used_s[s] & (lat_mod_now[s] == off0);
+      assign ctrl_issue[s][CW_SNAP1] = pass_smooth & used_s[s] & (lat_mod_now[s] == off1);
+      assign ctrl_issue[s][CW_PAIR] = ~pass_smooth & used_s[s] & prev_used_q[s] & (slot_q != 12'd0);
       assign ctrl_issue[s][CW_COMB] = used_s[s] & grid_step & pass_short_ok;
       assign ctrl_issue[s][CW_REAL] = slot_real;
       assign ctrl_issue[s][CW_IDX+:MCH_LATTICE_W] = lat_div_now[s][MCH_LATTICE_W-1:0];
@@ -372,6 +377,7 @@ module mch_chest_pass (
   // lanes: stream s, chain c
   wire [MCH_CPLX_W-1:0] lane_hs[0:STREAMS-1][0:MCH_CHAINS-1];
   wire [MCH_CHEST_POW_W-1:0] lane_pow[0:STREAMS-1][0:MCH_CHAINS-1];
+  wire lane_inner[0:STREAMS-1][0:MCH_CHAINS-1];
   wire signed [MCH_CHEST_SLOPE_W-1:0] lane_sl_re[0:STREAMS-1][0:MCH_CHAINS-1];
   wire signed [MCH_CHEST_SLOPE_W-1:0] lane_sl_im[0:STREAMS-1][0:MCH_CHAINS-1];
 
@@ -408,6 +414,7 @@ module mch_chest_pass (
             .lane_ki(pass_ki),
             .lane_hs(lane_hs[s][ch]),
             .lane_pow(lane_pow[s][ch]),
+            .lane_inner(lane_inner[s][ch]),
             .lane_slope_re(lane_sl_re[s][ch]),
             .lane_slope_im(lane_sl_im[s][ch])
         );
@@ -538,16 +545,15 @@ module mch_chest_pass (
     end
   end
 
-  // residual power per chain
-  localparam integer POW_TAP = LAT_IN + MCH_CHEST_LANE_POW_LAT;
-  reg [POW_TAP-CTRL_D-1:0] pow_used_pipe[0:STREAMS-1];
+  // residual power per chain over the interior bins, and their count
   reg [MCH_CHEST_NVACC_W-1:0] nv_acc_q[0:MCH_CHAINS-1];
   wire [MCH_CHEST_NVACC_W-1:0] pow_ext[0:STREAMS-1][0:MCH_CHAINS-1];
+  wire [1:0] inner_now = {lane_inner[1][0], lane_inner[0][0]};
 
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_pow
       for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_pow_chain
-        assign pow_ext[s][ch] = pow_used_pipe[s][POW_TAP-CTRL_D-1] ?
+        assign pow_ext[s][ch] = lane_inner[s][0] ?
             {{(MCH_CHEST_NVACC_W - MCH_CHEST_POW_W) {1'b0}}, lane_pow[s][ch]} : {MCH_CHEST_NVACC_W{1'b0}};
       end
     end
@@ -555,20 +561,20 @@ module mch_chest_pass (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (d = 0; d < STREAMS; d = d + 1) begin
-        pow_used_pipe[d] <= {(POW_TAP - CTRL_D) {1'b0}};
-      end
+      pass_inner_count <= {MCH_CHEST_COUNT_W{1'b0}};
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
         nv_acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
       end
-    end else begin
-      for (d = 0; d < STREAMS; d = d + 1) begin
-        pow_used_pipe[d] <= {pow_used_pipe[d][POW_TAP-CTRL_D-2:0], ctrl_pipe[d][CTRL_D-1][CW_USED]};
-      end
+    end else if (pass_start & pass_smooth) begin
+      pass_inner_count <= {MCH_CHEST_COUNT_W{1'b0}};
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        if (pass_start) begin
-          nv_acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
-        end else if (pass_mask[c]) begin
+        nv_acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
+      end
+    end else if (pass_smooth) begin
+      pass_inner_count <= pass_inner_count + {{(MCH_CHEST_COUNT_W - 1) {1'b0}}, inner_now[0]} +
+          {{(MCH_CHEST_COUNT_W - 1) {1'b0}}, inner_now[1]};
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        if (pass_mask[c]) begin
           nv_acc_q[c] <= nv_acc_q[c] + pow_ext[0][c] + pow_ext[1][c];
         end
       end
@@ -618,10 +624,10 @@ module mch_chest_pass (
         sl_part_re_q[d] <= part_re[d];
         sl_part_im_q[d] <= part_im[d];
       end
-      if (pass_start) begin
+      if (pass_start & ~pass_smooth) begin
         pass_slope_re <= {MCH_CHEST_T_W{1'b0}};
         pass_slope_im <= {MCH_CHEST_T_W{1'b0}};
-      end else begin
+      end else if (~pass_smooth) begin
         pass_slope_re <= pass_slope_re + {{(MCH_CHEST_T_W - SUM4_W) {sl_part_re_q[0][SUM4_W-1]}}, sl_part_re_q[0]} +
             {{(MCH_CHEST_T_W - SUM4_W) {sl_part_re_q[1][SUM4_W-1]}}, sl_part_re_q[1]};
         pass_slope_im <= pass_slope_im + {{(MCH_CHEST_T_W - SUM4_W) {sl_part_im_q[0][SUM4_W-1]}}, sl_part_im_q[0]} +

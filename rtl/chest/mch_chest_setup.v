@@ -1,13 +1,14 @@
 // Per-burst constants of the channel estimator, computed one step at a time while
-// the full-band preamble is stored: the ramp-rotated smoother taps, the pilot
+// the full-band preamble is stored: the noise scale of the taps, the pilot
 // reciprocal, the lattice phase of each quarter start and the pilot pattern.
-// The short-preamble rotation needs g and is computed on its own kick.
+// The short-preamble rotation needs g and the ramp-rotated smoother taps need
+// the measured slope angle, so each is computed on its own kick.
 module mch_chest_setup (
     clk,
     rst_n,
     setup_start,
     setup_nlog2,
-    setup_z,
+    setup_short_ok,
     setup_cp,
     setup_df,
     setup_boost,
@@ -20,8 +21,12 @@ module mch_chest_setup (
     setup_pat_data,
     setup_g_start,
     setup_g,
+    setup_t_start,
+    setup_angle,
     setup_done,
     setup_k_done,
+    setup_t_done,
+    setup_vq,
     setup_c0,
     setup_a1,
     setup_a2,
@@ -44,7 +49,7 @@ module mch_chest_setup (
   input wire rst_n;
   input wire setup_start;
   input wire [MCH_NLOG2_W-1:0] setup_nlog2;
-  input wire [MCH_BIN_W-1:0] setup_z;
+  input wire setup_short_ok;
   input wire [MCH_CP_W-1:0] setup_cp;
   input wire [MCH_CHEST_DF_W-1:0] setup_df;
   input wire [MCH_CHEST_RHO_W-1:0] setup_boost;
@@ -57,8 +62,12 @@ module mch_chest_setup (
   input wire [MCH_PAT_W-1:0] setup_pat_data;
   input wire setup_g_start;
   input wire [MCH_G_W-1:0] setup_g;
+  input wire setup_t_start;
+  input wire [MCH_CHEST_ANGLE_W-1:0] setup_angle;
   output wire setup_done;
   output wire setup_k_done;
+  output reg setup_t_done;
+  output reg [MCH_CHEST_VQ_W-1:0] setup_vq;
   output reg signed [MCH_CHEST_W0_W-1:0] setup_c0;
   output reg signed [MCH_CHEST_RTAP_W-1:0] setup_a1;
   output reg signed [MCH_CHEST_RTAP_W-1:0] setup_a2;
@@ -105,12 +114,22 @@ module mch_chest_setup (
       .trig_sin(trig_sin)
   );
 
-  // tap angles (-i z 2^(12-n)) mod 4096, negated because the ramp of an early window falls
+  // tap angles ((i A + 8) >> 4) mod 4096 from the measured slope angle A
   wire [3:0] up_shift = 4'd12 - setup_nlog2;
-  wire [11:0] z2 = {setup_z[10:0], 1'b0};
-  wire [11:0] z3 = setup_z + z2;
-  wire [11:0] tap_mult = (step_q == 5'd0) ? setup_z : (step_q == 5'd1) ? z2 : z3;
-  wire [11:0] tap_angle = 12'd0 - (tap_mult << up_shift);
+  reg [1:0] t_step_q;
+  reg t_run_q;
+  wire signed [MCH_CHEST_ANGLE_W+1:0] angle_x1 = {
+    {2{setup_angle[MCH_CHEST_ANGLE_W-1]}}, setup_angle
+  };
+  wire signed [MCH_CHEST_ANGLE_W+1:0] angle_x2 = {
+    setup_angle[MCH_CHEST_ANGLE_W-1], setup_angle, 1'b0
+  };
+  wire signed [MCH_CHEST_ANGLE_W+1:0] tap_mult = (t_step_q == 2'd0) ? angle_x1 :
+      (t_step_q == 2'd1) ? angle_x2 : (angle_x1 + angle_x2);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MCH_CHEST_ANGLE_W+1:0] tap_rounded = tap_mult + 18'sd8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] tap_angle = tap_rounded[15:4];
 
   // rotation angle (g CP 2^(14-n)) mod 4096
   wire [3:0] k_shift = 4'd14 - setup_nlog2;
@@ -126,7 +145,7 @@ module mch_chest_setup (
   reg signed [MCH_CHEST_TRIG_W+15:0] prod_ks_q;
   reg k_done_q;
 
-  wire tap_issue = (state_q == ST_TAPS) & (step_q < 5'd3);
+  wire tap_issue = t_run_q;
   wire k_issue = setup_g_start;
 
   always @(*) begin
@@ -151,6 +170,9 @@ module mch_chest_setup (
       tap_sel_pipe[0] <= 3'd0;
       tap_sel_pipe[1] <= 3'd0;
       tap_sel_pipe[2] <= 3'd0;
+      t_step_q <= 2'd0;
+      t_run_q <= 1'b0;
+      setup_t_done <= 1'b0;
       k_pipe <= 3'd0;
       k_done_q <= 1'b0;
       setup_a1 <= {MCH_CHEST_RTAP_W{1'b0}};
@@ -164,10 +186,20 @@ module mch_chest_setup (
     end else begin
       tap_sel_pipe[0] <= 3'd0;
       if (tap_issue & ~k_issue) begin
-        tap_sel_pipe[0] <= 3'd1 << step_q[1:0];
+        tap_sel_pipe[0] <= 3'd1 << t_step_q;
       end
       tap_sel_pipe[1] <= tap_sel_pipe[0];
       tap_sel_pipe[2] <= tap_sel_pipe[1];
+      setup_t_done <= tap_sel_pipe[2][2];
+      if (setup_t_start) begin
+        t_run_q  <= 1'b1;
+        t_step_q <= 2'd0;
+      end else if (t_run_q & ~k_issue) begin
+        t_step_q <= t_step_q + 2'd1;
+        if (t_step_q == 2'd2) begin
+          t_run_q <= 1'b0;
+        end
+      end
       k_pipe <= {k_pipe[1:0], k_issue};
       if (setup_g_start) begin
         k_done_q <= 1'b0;
@@ -194,7 +226,7 @@ module mch_chest_setup (
   end
 
   always @(posedge clk) begin
-    tap_coef_pipe[0] <= (step_q == 5'd0) ? setup_c1 : (step_q == 5'd1) ? setup_c2 : setup_c3;
+    tap_coef_pipe[0] <= (t_step_q == 2'd0) ? setup_c1 : (t_step_q == 2'd1) ? setup_c2 : setup_c3;
     tap_coef_pipe[1] <= tap_coef_pipe[0];
     prod_c_q <= tap_coef_pipe[1] * trig_cos;
     prod_s_q <= tap_coef_pipe[1] * trig_sin;
@@ -208,6 +240,60 @@ module mch_chest_setup (
   wire signed [MCH_CHEST_W0_W-1:0] c_sum = {{(MCH_CHEST_W0_W - MCH_CHEST_TAP_W) {setup_c1[MCH_CHEST_TAP_W-1]}}, setup_c1} +
       {{(MCH_CHEST_W0_W - MCH_CHEST_TAP_W) {setup_c2[MCH_CHEST_TAP_W-1]}}, setup_c2} +
       {{(MCH_CHEST_W0_W - MCH_CHEST_TAP_W) {setup_c3[MCH_CHEST_TAP_W-1]}}, setup_c3};
+
+  // noise scale Q = 4 S^2 + 2 (c1^2 + c2^2 + c3^2), one square a step
+  wire signed [MCH_CHEST_TSUM_W-1:0] tap_sum = c_sum[MCH_CHEST_TSUM_W-1:0];
+  wire signed [MCH_CHEST_TSUM_W-1:0] tap_c1x = {
+    {(MCH_CHEST_TSUM_W - MCH_CHEST_TAP_W) {setup_c1[MCH_CHEST_TAP_W-1]}}, setup_c1
+  };
+  wire signed [MCH_CHEST_TSUM_W-1:0] tap_c2x = {
+    {(MCH_CHEST_TSUM_W - MCH_CHEST_TAP_W) {setup_c2[MCH_CHEST_TAP_W-1]}}, setup_c2
+  };
+  wire signed [MCH_CHEST_TSUM_W-1:0] tap_c3x = {
+    {(MCH_CHEST_TSUM_W - MCH_CHEST_TAP_W) {setup_c3[MCH_CHEST_TAP_W-1]}}, setup_c3
+  };
+  reg signed [MCH_CHEST_TSUM_W-1:0] sq_op_q;
+  reg [2*MCH_CHEST_TSUM_W-1:0] sq_q;
+  reg [1:0] sq_sel_q;
+  reg sq_four_q;
+  reg [1:0] sq_vld_q;
+  reg [MCH_CHEST_Q_W-1:0] q_acc_q;
+  wire [MCH_CHEST_QS_W-1:0] q_scaled = q_acc_q[MCH_CHEST_Q_W-1:8];
+  wire [MCH_CHEST_VQ_W-1:0] qs_ext = {{(MCH_CHEST_VQ_W - MCH_CHEST_QS_W) {1'b0}}, q_scaled};
+  // 53 Qs = 32 Qs + 16 Qs + 4 Qs + Qs
+  wire [MCH_CHEST_VQ_W-1:0] vq_combined = (qs_ext << 5) + (qs_ext << 4) + (qs_ext << 2) + qs_ext;
+  wire [MCH_CHEST_VQ_W-1:0] vq_dropped = qs_ext << 6;
+
+  always @(posedge clk) begin
+    sq_q <= sq_op_q * sq_op_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_op_q   <= {MCH_CHEST_TSUM_W{1'b0}};
+      sq_sel_q  <= 2'd0;
+      sq_four_q <= 1'b0;
+      sq_vld_q  <= 2'd0;
+      q_acc_q   <= {MCH_CHEST_Q_W{1'b0}};
+      setup_vq  <= {MCH_CHEST_VQ_W{1'b0}};
+    end else begin
+      sq_vld_q  <= {sq_vld_q[0], 1'b0};
+      sq_four_q <= (sq_sel_q == 2'd0);
+      if ((state_q == ST_TAPS) && (step_q < 5'd4)) begin
+        sq_op_q <= (step_q == 5'd0) ? tap_sum : (step_q == 5'd1) ? tap_c1x : (step_q == 5'd2) ? tap_c2x : tap_c3x;
+        sq_sel_q <= step_q[1:0];
+        sq_vld_q[0] <= 1'b1;
+      end
+      if (setup_start) begin
+        q_acc_q <= {MCH_CHEST_Q_W{1'b0}};
+      end else if (sq_vld_q[1]) begin
+        q_acc_q <= q_acc_q + (sq_four_q ? {sq_q[MCH_CHEST_Q_W-3:0], 2'b00} : {sq_q[MCH_CHEST_Q_W-2:0], 1'b0});
+      end
+      if ((state_q == ST_TAPS) && (step_q == 5'd7)) begin
+        setup_vq <= setup_short_ok ? vq_combined : vq_dropped;
+      end
+    end
+  end
 
   // restoring divider shared by the pilot reciprocal and the lattice phases
   reg [DIV_X_W-1:0] div_rem_q;

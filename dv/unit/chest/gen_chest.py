@@ -44,9 +44,10 @@ def parse():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--noise", type=float, default=0.0)
     parser.add_argument("--tolerance", type=float, default=0.01)
-    parser.add_argument("--backoff", type=int, default=REG["BACKOFF"], help="BACKOFF register, the back-off z")
+    parser.add_argument("--backoff", type=lambda text: int(text, 0), default=REG["BACKOFF"],
+                        help="BACKOFF register word, which the channel estimator must ignore")
     parser.add_argument("--lead", type=int, default=None,
-                        help="samples by which the windows start early, 0 to CP (default z)")
+                        help="samples by which the windows start early, 0 to CP (default CP/2)")
     parser.add_argument("--truth", action="store_true",
                         help="write the true H and fine timing for the bench to check the design against")
     parser.add_argument("--restart", type=int, default=0,
@@ -103,7 +104,7 @@ def preamble_windows(short_bins, full_bins, nlog2, cp, step, lead, start):
 
 def main():
     args = parse()
-    REG["BACKOFF"] = args.backoff & 0xFFFF
+    REG["BACKOFF"] = args.backoff & 0xFFFFFFFF
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     spacing = int(rng.choice([8, 12, 16]))
@@ -121,7 +122,7 @@ def main():
         period = len(entries)
         tables.pattern[:period] = entries
     fft_lines, cy_lines, out_lines, snap_lines, g_lines, res_lines, fine_lines, rec_lines = [], [], [], [], [], [], [], []
-    truth_lines, truth_h_lines = [], []
+    truth_lines, truth_h_lines, nv_truth_lines = [], [], []
     v_sets = {}
     good_bursts = 0
     for index, spec in enumerate(args.burst):
@@ -149,8 +150,7 @@ def main():
         gains = rng.uniform(0.5, 1.0, 4) * np.exp(1j * rng.uniform(-math.pi, math.pi, 4))
         bins = np.arange(n)
         used_bins = chest.used_mask(nlog2, used)
-        z = int(np.int16(REG["BACKOFF"]))
-        lead = z if args.lead is None else args.lead
+        lead = cp // 2 if args.lead is None else args.lead
         if not 0 <= lead <= cp:
             sys.exit("burst %d: a window lead of %d leaves the cyclic prefix of %d" % (index, lead, cp))
         grid = used_bins & (bins % 4 == 0)
@@ -203,19 +203,23 @@ def main():
                 sys.exit("burst %d: model estimate off the channel by %.3f" % (index, error.max()))
         if args.truth and expect:
             # whether a fine timing within a sample of the truth must shift (1), must not (0) or may (2)
+            # the fine timing is referred to the middle of the CP
             threshold = REG["FINE_THRESH"] & 0xFFF
-            shift = 1 if abs(lead - z) > threshold + 1 else 0 if abs(lead - z) + 1 <= threshold else 2
-            truth_lines.append("%x %d %d" % (ctx, 256 * (lead - z), shift))
+            error = lead - cp / 2
+            shift = 1 if abs(error) > threshold + 1 else 0 if abs(error) + 1 <= threshold else 2
+            truth_lines.append("%x %d %d" % (ctx, round(256 * error), shift))
             for k in bins[used_bins]:
                 truth_h_lines.append("%x %03x %s" % (ctx, k, " ".join("%.3f %.3f" % (h.real, h.imag)
                                                                      for h in truth[:, k])))
+        if expect:
+            # each FFT output component carries noise of deviation args.noise, and nv is sigma^2 / 16
+            nv_truth_lines.append("%x %.3f" % (ctx, 2.0 * args.noise ** 2 / 16.0))
         flags = (1 << defs.MCH_FLAG_FINE_SHIFT) if estimate["fine_shift"] else 0
         flags |= (1 << defs.MCH_FLAG_AGC_SHORT_DROP) if "s" in events else 0
         flags |= (1 << defs.MCH_FLAG_AGC_FULL_INVALID) if "f" in events else 0
         nv_word = sum(int(v) << (16 * c) for c, v in enumerate(estimate["nv"]))
         res_sink.append("%x %04x %016x %04x" % (ctx, estimate["fine"] & 0xFFFF, nv_word, flags))
-        if estimate["fine_shift"]:
-            fine_sink.append("%x %03x" % (ctx, estimate["shift"] & 0xFFF))
+        fine_sink.append("%x %03x" % (ctx, estimate["shift"] & 0xFFF))
         for symbol in (0, 1):
             offset = tables.pattern[symbol % period] % spacing
             for k in bins[used_bins & (bins % spacing == offset)]:
@@ -252,7 +256,7 @@ def main():
 
     files = dict(fft=fft_lines, cy=cy_lines, exp_out=out_lines, exp_snap=snap_lines, exp_g=g_lines,
                  exp_res=res_lines, exp_fine=fine_lines, rec=rec_lines, exp_count=["go %d" % good_bursts, "restart %d" % args.restart],
-                 truth=truth_lines, truth_h=truth_h_lines)
+                 truth=truth_lines, truth_h=truth_h_lines, nv_truth=nv_truth_lines)
     for name, lines in files.items():
         with open(os.path.join(args.out, name + ".txt"), "w") as handle:
             handle.write("\n".join(lines) + ("\n" if lines else ""))

@@ -7,6 +7,7 @@ rtl/chest/mch_chest_setup.v
 rtl/chest/mch_chest_lane.v
 rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
+rtl/chest/mch_chest_noise.v
 rtl/chest/mch_chest_outp.v
 rtl/chest/mch_chest.v
 dv/checkers/mch_ioff_chk.sv

@@ -273,6 +273,8 @@ module tb_chest;
   integer truth_shift[int];
   integer truth_shift_seen[int];
   integer truth_checked;
+  integer nv_truth_mode;
+  real nv_truth[int];
   integer fine_got;
   integer shift_got;
 
@@ -411,6 +413,45 @@ module tb_chest;
       $display("loaded %0d bursts, %0d FFT beats, %0d data beats, %0d snapshots", n_bursts, n_fft,
                n_cy, n_snap);
       if (truth_mode != 0) load_truth();
+      if (nv_truth_mode != 0) load_nv_truth();
+    end
+  endtask
+
+  // the noise variance the generator added, over 16, keyed by context
+  task automatic load_nv_truth;
+    reg [MCH_CTX_W-1:0] ctx;
+    real value;
+    begin
+      fd = $fopen({dir, "/nv_truth.txt"}, "r");
+      if (fd == 0) fail("no nv_truth.txt");
+      else begin
+        while ($fscanf(fd, "%h %f", ctx, value) == 2) nv_truth[ctx] = value;
+        $fclose(fd);
+      end
+      if (nv_truth.num() == 0) fail("empty nv_truth.txt");
+    end
+  endtask
+
+  // nv against the added noise: the mean of the chains within 0.5 dB, each within 1.5 dB
+  task automatic check_nv_truth(input [MCH_CTX_W-1:0] ctx, input [MCH_CHAINS*MCH_NV_W-1:0] nv);
+    real mean_db, chain_db, total;
+    integer c;
+    begin
+      if (!nv_truth.exists(ctx)) fail($sformatf("ctx %0d: no true noise variance", ctx));
+      else begin
+        total = 0.0;
+        for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+          chain_db = 10.0 * $log10(nv[c*MCH_NV_W+:MCH_NV_W] / nv_truth[ctx]);
+          total = total + nv[c*MCH_NV_W+:MCH_NV_W];
+          if (chain_db > 1.5 || chain_db < -1.5)
+            fail($sformatf("ctx %0d chain %0d: nv %0d is %0.2f dB from the true %0.1f", ctx, c,
+                           nv[c*MCH_NV_W+:MCH_NV_W], chain_db, nv_truth[ctx]));
+        end
+        mean_db = 10.0 * $log10(total / MCH_CHAINS / nv_truth[ctx]);
+        $display("ctx %0d: mean nv %0.2f dB from the true %0.1f", ctx, mean_db, nv_truth[ctx]);
+        if (mean_db > 0.5 || mean_db < -0.5)
+          fail($sformatf("ctx %0d: mean nv %0.2f dB from the true %0.1f", ctx, mean_db, nv_truth[ctx]));
+      end
     end
   endtask
 
@@ -546,6 +587,7 @@ module tb_chest;
         end
         got_res = got_res + 1;
       end
+      if (res_valid && nv_truth_mode != 0) check_nv_truth(res_ctx, res_nv);
       if (res_valid && truth_mode == 0) begin
         if (got_res >= n_res) fail("extra channel result");
         else if (res_ctx !== er_ctx[got_res] || res_fine !== er_fine[got_res] || res_nv !== er_nv[got_res] ||
@@ -563,11 +605,13 @@ module tb_chest;
                ));
         got_res = got_res + 1;
       end
+      // every pass sends one fine record, a zero delta when the windows stay
       if (fine_valid && truth_mode != 0) begin
         shift_got = $signed(fine_delta);
         if (!truth_fine.exists(fine_ctx))
-          fail($sformatf("fine shift for ctx %0d without a burst", fine_ctx));
-        else if (shift_got > truth_fine[fine_ctx] / 256 + 1 || shift_got < truth_fine[fine_ctx] / 256 - 1)
+          fail($sformatf("fine record for ctx %0d without a burst", fine_ctx));
+        else if (shift_got == 0) begin
+        end else if (shift_got > truth_fine[fine_ctx] / 256 + 1 || shift_got < truth_fine[fine_ctx] / 256 - 1)
           fail($sformatf(
                "ctx %0d: fine shift %0d, true %0d", fine_ctx, shift_got, truth_fine[fine_ctx] / 256
                ));
@@ -575,10 +619,10 @@ module tb_chest;
         got_fine = got_fine + 1;
       end
       if (fine_valid && truth_mode == 0) begin
-        if (got_fine >= n_fine) fail("extra fine shift");
+        if (got_fine >= n_fine) fail("extra fine record");
         else if (fine_ctx !== ef_ctx[got_fine] || fine_delta !== ef_delta[got_fine])
           fail($sformatf(
-               "fine shift: ctx %0d delta %h, expected ctx %0d delta %h",
+               "fine record: ctx %0d delta %h, expected ctx %0d delta %h",
                fine_ctx,
                fine_delta,
                ef_ctx[got_fine],
@@ -588,9 +632,9 @@ module tb_chest;
       end
       if (go_valid) begin
         got_go = got_go + 1;
-        // the per-burst pause of the channel pass: at most N/2 + 256 cycles once both
-        // the full-band preamble and g are in
-        pass_span = (1 << rec_mem[go_ctx][MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]) / 2 + 256;
+        // the channel pass with its two sweeps: at most N + 160 cycles once both the
+        // full-band preamble and g are in
+        pass_span = (1 << rec_mem[go_ctx][MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]) + 160;
         pass_from = (g_cycle[go_ctx] > full_end_cycle[go_ctx]) ? g_cycle[go_ctx] : full_end_cycle[go_ctx];
         $display("ctx %0d: go %0d cycles after the preamble and g (budget %0d)", go_ctx,
                  cycle - pass_from, pass_span);
@@ -673,6 +717,7 @@ module tb_chest;
     if (!$value$plusargs("check_handover=%d", check_handover)) check_handover = 0;
     if (!$value$plusargs("truth=%d", truth_mode)) truth_mode = 0;
     if (!$value$plusargs("truth_tol=%f", truth_tol)) truth_tol = 0.01;
+    if (!$value$plusargs("nv_truth=%d", nv_truth_mode)) nv_truth_mode = 0;
     truth_checked = 0;
     load();
     first_out_left = 0;
@@ -786,7 +831,7 @@ module tb_chest;
     if (got_g != n_g) fail($sformatf("%0d g results, expected %0d", got_g, n_g));
     if (got_res != n_res) fail($sformatf("%0d channel results, expected %0d", got_res, n_res));
     if (truth_mode == 0 && got_fine != n_fine)
-      fail($sformatf("%0d fine shifts, expected %0d", got_fine, n_fine));
+      fail($sformatf("%0d fine records, expected %0d", got_fine, n_fine));
     if (truth_mode != 0 && truth_checked == 0) fail("no used bin was checked against the true H");
     if (truth_mode != 0) $display("%0d bins of H checked against the true channel", truth_checked);
     // 1: the windows must shift, 0: they must not, 2: either
