@@ -8,10 +8,12 @@ pilots of every data symbol while it hands each corrected data bin, with its
 H, to the equalizer or the sync-only formatter.
 
 We keep the full-band preamble in a preamble store as it leaves the FFT.
-Once the integer offset unit has found g, one channel pass over the band
-forms the least-squares estimate, combines it with the short preamble's at
-the grid bins, smooths it across frequency and writes it into the channel
-store. Data symbols then come back from tracking in natural order, and each
+Once the integer offset unit has found g, the channel pass reads the band
+twice. The first sweep measures the timing ramp that the window lead puts on
+the least-squares estimate. The second forms the estimate again, combines it
+with the short preamble's at the grid bins, removes the measured ramp,
+smooths across frequency, restores the ramp and writes the result into the
+channel store. Data symbols then come back from tracking in natural order, and each
 one's output pass reads H, updates it from the symbol's pilots and writes it
 back. The channel store and the per-burst state have two banks, one per
 burst parity, so a new burst's channel pass never touches the estimate that
@@ -65,16 +67,17 @@ mask        Descriptor ``chains``
 Df          Descriptor ``pspace``
 P           Descriptor ``pper``
 tset        Descriptor ``tset``
-z           ``BACKOFF[15:0]``, signed, the timing back-off in samples
 c1, c2, c3  ``CE_FIR0[11:0]``, ``CE_FIR0[27:16]``, ``CE_FIR1[11:0]``, signed
 s           ``CE_UPDATE[3:0]``, the pilot update shift
 B           ``PILOT_BOOST[15:0]``, unsigned, the pilot level in units of 2^-14
 T           ``FINE_THRESH[11:0]``, unsigned
 ==========  ==================================================================
 
-From these it derives, before the channel pass, the smoothing taps, the
-rotation of the short preamble, the reciprocal of the pilot level and the
-first two pilot offsets, as defined in the sections below.
+The unit does not read ``BACKOFF``. From these values it derives the noise
+scale of the taps, the reciprocal of the pilot level and the first two pilot
+offsets while the full-band preamble is stored, the rotation of the short
+preamble once g is known, and the rotated smoother taps after the first
+sweep, as defined in the sections below.
 
 **Sine table.** Wherever this document needs cos and sin of an angle
 2*pi*e/4096 (e = 0 to 4,095), it uses the first-octant table, for i = 0 to
@@ -134,14 +137,18 @@ Channel pass
 ------------
 
 The pass starts when the burst's g has arrived (``chest_g_valid`` for its
-context) and the FULL window has been stored. It visits every transmitted
-bin k once, two bins per cycle, in two sweeps of N/4 steps. In sweep p and
-step w (0 to N/4 - 1) stream 0 takes bin k = w + p*N/4 and stream 1 takes bin
-k = w + (p + 2)*N/4, so each stream runs through one quarter in increasing
-order. For bin k the received bin is r = (k + 4g) mod N, read from word
-r mod (N/4), lane r >> (n - 2) of the preamble store.
+context) and the FULL window has been stored. It sweeps the band twice in the
+same order. A sweep visits every transmitted bin k once, two bins per cycle,
+in two halves of N/4 steps. In half p and step w (0 to N/4 - 1) stream 0
+takes bin k = w + p*N/4 and stream 1 takes bin k = w + (p + 2)*N/4, so each
+stream runs through one quarter in increasing order. For bin k the received
+bin is r = (k + 4g) mod N, read from word r mod (N/4), lane r >> (n - 2) of
+the preamble store.
 
-For every chain c in the mask and every bin k the pass computes, in order:
+The slope sweep forms F (step 1) at every bin and the slope sum T (step 2),
+and the angle of T (step 3) then sets the tap rotation (step 4). The
+smoothing sweep forms F again and carries out steps 5 to 10 with the rotated
+taps. For every chain c in the mask and every bin k:
 
 **1. Full-band LS.** With Y2 the stored bin r and b1 b0 the X2 code of bin
 k:
@@ -150,7 +157,57 @@ k:
 * u.im = (1 - 2 b0) Y2.im - (1 - 2 b1) Y2.re
 * F = rnd(u * 23170, 15), 17-bit
 
-**2. Short-preamble LS** (grid bins k = 4m only). With Y1 the grid store's
+**2. Slope sum.** For every chain in the mask and every used bin k whose
+neighbour k - 1 is a used bin in the same quarter, the 40-bit sum T gains
+
+* ((F[k].re F[k-1].re + F[k].im F[k-1].im) >> 12,
+  (F[k].im F[k-1].re - F[k].re F[k-1].im) >> 12)
+
+**3. Angle and fine timing.** After the slope sweep the angle of T is found
+by a vectoring CORDIC:
+
+1. m = max(abs(T.re), abs(T.im)). If m = 0 the angle is 0. Otherwise with L the
+   bit length of m and sh = max(0, L - 15), x = T.re >> sh and
+   y = T.im >> sh.
+2. If x < 0, then x = -x, y = -y and a = -32768, otherwise a = 0.
+3. For i = 0 to 13, using the values before the step: if y >= 0 then
+   x = x + (y >> i), y = y - (x >> i), a = a + A[i], else
+   x = x - (y >> i), y = y + (x >> i), a = a - A[i], with
+   A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1
+   (A[i] = floor(65536 atan(2^-i) / (2 pi) + 0.5)).
+4. The angle alpha is a wrapped to 16-bit two's complement, in 2^-16 cycles
+   per bin.
+
+The window lead is tau = -alpha * 2^(n - 8) (samples, 8 fraction bits),
+because a window that starts tau samples early gives H the ramp
+exp(-j*2*pi*k*tau/N) (see `Conventions`_), whose phase falls by tau/N cycles
+per bin. Note that -alpha reaches +32,768 when alpha is -32,768. With a
+multipath channel tau is the lead before the channel's mean delay. We aim the
+data windows at the middle of the CP, so the fine timing is fine =
+sat(tau - 128 CP, 16), the amount by which the windows should move later. A
+window that leads by CP/2 reads a fine timing near zero, and one that leads
+by less reads a negative value that moves the windows earlier. With r =
+rnd(fine, 8) the data windows are shifted when abs(r) > T, and the flag
+``fine_shift`` is then set.
+
+**4. Tap rotation.** The smoother works on H with the measured ramp
+exp(+j*2*pi*k*alpha/65536) removed and restores it afterwards. Removal,
+smoothing and restoration together give neighbour k + i the tap
+c_i exp(-j*2*pi*i*alpha/65536) and neighbour k - i its conjugate. With the
+angles
+
+* e_i = ((i * alpha + 8) >> 4) mod 4,096, for i = 1, 2, 3,
+
+in units of 2*pi/4096, the burst's rotated taps are
+
+* a_i = rnd(c_i * cos(e_i), 16), b_i = rnd(c_i * sin(e_i), 16)
+
+so that the tap of neighbour k + i is a_i - j b_i. For example a flat channel
+seen through a window 64 samples early at N = 1,024 gives alpha = -1,024,
+e_1 = -64 (4,032), and a tap turned by +22.5 degrees that undoes the ramp's
+fall from bin k + 1 to bin k.
+
+**5. Short-preamble LS** (grid bins k = 4m only). With Y1 the grid store's
 bin for received grid index (m + g) mod (N/4) and b1 b0 the X1 code of grid
 index m, form v from Y1 as u was formed from Y2, and then
 
@@ -163,97 +220,98 @@ with the burst's rotation K = exp(+j*theta) / (2 sqrt(2)):
   2*pi/4096
 * Kr = rnd(cos(e) * 23170, 16), Ki = rnd(sin(e) * 23170, 16)
 
-**3. Combined LS.** Hc = rnd(F + Sh, 1) at a used grid bin when the short
+**6. Combined LS.** Hc = rnd(F + Sh, 1) at a used grid bin when the short
 preamble is not dropped (see `AGC steps`_), Hc = F at any other used bin,
 and Hc = 0 at unused bins. Hc is 17-bit.
 
-**4. Smoothing.** The centre tap is c0 = 1024 - 2 (c1 + c2 + c3), so the
-smoother has unit gain at DC. With phi = 2*pi*z/N and e_i = (-i * z *
-2^(12 - n)) mod 4,096 for i = 1, 2, 3, the burst's rotated taps are
-
-* a_i = rnd(c_i * cos(e_i), 16), b_i = rnd(c_i * sin(e_i), 16)
-
-A neighbour k + i (i = -3 to 3, i not 0) counts when it is a used bin in
-the same quarter as k. A neighbour that does not count is taken as zero, and
-its c_abs(i) is added to the centre weight w0, which starts at c0. For the
-three pairs, with Hp = Hc[k + i] and Hm = Hc[k - i] (zero where they do not
-count), A = Hp + Hm and D = Hp - Hm:
+**7. Smoothing.** The centre tap is c0 = 1024 - 2 (c1 + c2 + c3), so the
+smoother has unit gain at DC. A neighbour k + i (i = -3 to 3, i not 0)
+counts when it is a used bin in the same quarter as k. A neighbour that does
+not count is taken as zero, and its c_abs(i) is added to the centre weight
+w0, which starts at c0. For the three pairs, with Hp = Hc[k + i] and
+Hm = Hc[k - i] (zero where they do not count), A = Hp + Hm and D = Hp - Hm:
 
 * acc.re = w0 * Hc.re + sum over i of (a_i * A.re + b_i * D.im)
 * acc.im = w0 * Hc.im + sum over i of (a_i * A.im - b_i * D.re)
 * Hs = sat(rnd(acc, 10), 16) at a used bin, and Hs = 0 elsewhere
 
-This is the FIR with taps c_i / 1024 applied after removing the timing ramp
-exp(-j*2*pi*k*z/N) of a window that starts z samples inside the cyclic
-prefix, and before restoring it. Removal, smoothing and restoration together
-give neighbour k + i the tap c_i * exp(+j*i*phi), which is a_i - j b_i
-because e_i stands for the angle -i*phi. A missing neighbour replaced by the
-centre value in the ramp-free domain is the centre value with weight
-c_abs(i) here, which keeps the gain at the band edges, at DC and at the
-quarter boundaries, which the smoother never crosses. The default taps (c1,
-c2, c3) = (128, 64, 32) give c0 = 576, that is (32, 64, 128, 576, 128, 64,
-32) / 1024.
+A missing neighbour replaced by the centre value in the ramp-free domain is
+the centre value with weight c_abs(i) here, which keeps the gain at the band
+edges, at DC and at the quarter boundaries, which the smoother never
+crosses.
 
-**5. Channel store.** Hs is written into the channel store of the burst's
+**8. Channel store.** Hs is written into the channel store of the burst's
 bank at bin k (word k >> 2, lane k mod 4, 1,024 words of four bins per chain).
 Chains outside the mask are written as zero.
 
-**6. Noise.** With e = sat(Hc - Hs, 16) at a used bin, the chain's sum
-acc_c gains (e.re^2 + e.im^2) >> 8 (36-bit sum). After the pass
+**9. Noise.** The noise sum takes only the interior bins, the used bins k
+whose six neighbours k +- 1, k +- 2 and k +- 3 all count. M is their number,
+the same for every chain. At an interior bin, with e = sat(Hc - Hs, 16), the
+chain's 36-bit sum acc_c gains (e.re^2 + e.im^2 + 128) >> 8.
 
-* nv_c = min(65535, max(1, acc_c >> (n - 4))) for chains in the mask and 0
-  for the others.
+nv_c estimates sigma^2 / 16, with sigma^2 the noise variance of Y at a bin.
+At an interior bin the residual is the LS noise less its smoothed share, so
+its variance is sigma^2 times v ((1 - w0)^2 + sum over i not 0 of w_i^2),
+averaged over the four grid phases, with w_i = c_i / 1024. Here
+1 - w0 = 2 (c1 + c2 + c3) / 1024, and v is the mean LS noise in units of
+sigma^2: 53/64 when the short preamble is combined, because Hc at every
+fourth bin has 5/16 of the noise of F, and 1 when it is dropped. With
 
-nv_c is the residual power per bin, sum of abs(e)^2 over N, in units of 16 LSB^2. It
-is not corrected for the noise the smoother keeps, nor for the unused bins,
-so with the default taps it reads about 0.23 U/N of the noise variance of Y.
+* S = c1 + c2 + c3 and Q = 4 S^2 + 2 (c1^2 + c2^2 + c3^2), so Q / 2^20 is
+  the bracket above,
+* Qs = Q >> 8,
+* V = 53 when the short preamble is combined and 64 when it is dropped,
+* D = V * Qs * M,
 
-**7. Fine timing.** For every chain in the mask and every bin k whose
-neighbour k - 1 is a used bin in the same quarter (k itself used), the
-40-bit sum T gains
+the noise variance is
 
-* ((F[k].re F[k-1].re + F[k].im F[k-1].im) >> 12,
-  (F[k].im F[k-1].re - F[k].re F[k-1].im) >> 12)
+* nv_c = 65535 when D = 0,
+* nv_c = min(65535, max(1, floor(acc_c * 2^22 / D))) otherwise,
 
-After the pass the angle of T is found by a vectoring CORDIC:
+for chains in the mask, and 0 for the others. For the taps (128, 64, 32),
+S = 224, Q = 243,712 and Qs = 952. D is below 2^39, because M is below
+4,096, so the division fits a 40-bit remainder.
 
-1. m = max(abs(T.re), abs(T.im)). If m = 0 the angle is 0. Otherwise with L the
-   bit length of m and sh = max(0, L - 15), x = T.re >> sh and
-   y = T.im >> sh.
-2. If x < 0, then x = -x, y = -y and a = -32768, otherwise a = 0.
-3. For i = 0 to 13, using the values before the step: if y >= 0 then
-   x = x + (y >> i), y = y - (x >> i), a = a + A[i], else
-   x = x - (y >> i), y = y + (x >> i), a = a - A[i], with
-   A = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1
-   (A[i] = floor(65536 atan(2^-i) / (2 pi) + 0.5)).
-4. The angle is a wrapped to 16-bit two's complement, in 2^-16 cycles.
-
-The window lead is tau = -angle * 2^(n - 8) (samples, 8 fraction bits),
-because a window that starts tau samples early gives H the ramp
-exp(-j*2*pi*k*tau/N) (see `Conventions`_), whose phase falls by tau/N cycles
-per bin. Note that -angle reaches +32,768 when the angle is -32,768. A
-window that starts late, after the end of the cyclic prefix, gives a rising
-phase, so the angle is positive and tau negative. The fine timing is fine =
-sat(tau - 256 z, 16), the amount by which the windows should move later. A
-window exactly z samples early reads a fine timing near zero, and a late one
-reads a negative value that moves the windows earlier. With r = rnd(fine,
-8), the data windows are shifted when abs(r) > T: ``chest_fine_valid``
-pulses with ``chest_fine_delta`` = r (positive: later) and the flag
-``fine_shift`` is set.
-
-**8. First snapshots.** The pilots of data symbol j sit at the used bins k
+**10. First snapshots.** The pilots of data symbol j sit at the used bins k
 with k mod Df = o_j, where o_j is the pattern table's entry j mod P taken
 modulo Df, and the lattice position of such a bin is k div Df. For j = 0 and
-1 the pass sends ``chest_snap`` with bank b, ``odd`` = j, ``idx`` = k div Df
-and the four chains' Hs. Snapshots leave in no particular order.
+1 the smoothing sweep sends ``chest_snap`` with bank b, ``odd`` = j,
+``idx`` = k div Df and the four chains' Hs. Snapshots leave in no particular
+order.
 
-**9. Results.** When the pass has ended, the last word has been written and
-the angle is known, the unit pulses ``chest_res_valid`` (fine, nv, flags),
-``chest_go_valid`` and, if the windows shift, ``chest_fine_valid``, all in
-the same cycle. The grid store is released to the integer offset unit
-(``ioff_grid_release``) in the cycle the pass ends. The pass takes N/2 + 12
-cycles of steps (a four-cycle prologue and a four-cycle flush after each
-sweep), and the results follow its last step by less than 64 cycles.
+**11. Results.** When the smoothing sweep has ended, its last word has been
+written and nv is known, the unit pulses ``chest_res_valid`` (fine, nv,
+flags), ``chest_go_valid`` and ``chest_fine_valid``, all in the same cycle.
+The fine record is sent after every pass so that the window sequencer never
+waits for one. Its ``chest_fine_delta`` is r when the windows shift and 0
+otherwise. The grid store is released to the integer offset unit
+(``ioff_grid_release``) in the cycle the smoothing sweep ends.
+
+Each sweep takes N/2 + 8 cycles of steps (a four-cycle prologue and a
+four-cycle flush after each half) and drains for 22 cycles. The angle, the
+taps and the noise division add about 50 cycles, so the results follow the
+later of the stored FULL window and g by at most N + 160 cycles.
+
+Smoother taps and the estimate's accuracy
+-----------------------------------------
+
+The EVM that the specification asks of the floating-point model is judged
+against the same receiver given the true channel. With 7 taps the smoothed
+estimate keeps a share sum w_i^2 of the LS noise, 0.36 for the reset taps
+(128, 64, 32) and 1/7 for equal taps. The design's own bound is that the
+floating-point model's EVM stays within 1 dB of the known-channel EVM at
+30 dB SNR, N = 1,024, CP = 128, on the 3-tap channel of the verification
+model, for one chain and for four chains combined. The bound is stated for
+the taps (146, 146, 146), that is ``CE_FIR0`` = 0x0092_0092 and
+``CE_FIR1`` = 0x92, whose estimate keeps less noise than the reset taps. The
+model's EVM target measures it (see the reference model's README). Equal taps
+bend a channel whose delay spread about its mean is large against N/7, so
+short FFTs with long channels should keep the reset taps.
+
+The true-channel equalizer takes H from the channel's response at each data
+window. Note that H taken as the noiseless Y over X would also remove the
+inter-carrier interference of a sample-clock offset, which no receiver
+knows, and would tighten the bound unfairly.
 
 Rotation of the short preamble
 ------------------------------
@@ -265,7 +323,7 @@ forward FFT the whole window gains exp(+j*2*pi*4g*t0/N). The FULL window
 starts N + CP samples after the SHORT one, so its phase leads by theta =
 2*pi*4g*(N + CP)/N = 2*pi*4g*CP/N modulo 2*pi, and the short estimate is
 multiplied by exp(+j*theta) to align it with the full-band window. Both
-windows start z samples early, so both carry the same timing ramp and their
+windows start equally early, so both carry the same timing ramp and their
 starts move alike, which leaves theta unchanged. The mismatch of the
 opposite sign, 16*pi*g*CP/N, vanishes for CP = N/8 and N/4, but at N =
 1,024, CP = 64 and g = 1 it is pi.
@@ -396,12 +454,16 @@ port with a one-cycle write buffer.
 Limits
 ------
 
-* Only the back-off z is removed before smoothing. The half sample that the
-  timing decision may round away is not in the context record, so it stays
-  on H as a small residual ramp.
 * The smoother does not reach across the quarter boundaries at N/4 and 3N/4,
   so three bins on each side of them are smoothed one-sided.
-* The noise variance is not corrected for the smoother (see step 6).
+* The noise sum leaves out the bins next to DC, the band edges and the
+  quarter boundaries, about 12 to 24 bins.
+* A sample-clock offset moves the FULL window against the SHORT one, and its
+  inter-carrier interference stays in the residual, so nv reads high at high
+  SNR (about 0.9 dB at 30 dB with 20 ppm at N = 1,024). The ±0.5 dB bound on
+  the mean of nv is stated without a clock offset.
+* nv saturates at 65,535, that is a noise variance of about 2^20 at the FFT
+  output.
 
 Tests
 -----
@@ -428,11 +490,19 @@ The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
 a mistake. Every used bin of H on ``chest_out`` must lie within 1% of the
 true H, every unused bin must be zero, and the fine timing must lie within
-one sample (256) of 256 (lead - z). A window shift must lie within a sample
-of the true one. It must happen when the true shift exceeds the threshold by
-more than a sample, and must not when it stays a sample or more inside it.
-One case has its windows exactly z early, and the others lead by three
-samples more and four samples less than z. The cases use CP values at which
-the opposite rotation of the short preamble also moves H by more than 1%. An
-estimator that takes the ramp with the wrong sign reads a fine timing near
--2z in these cases and misses H by far more than 1%.
+one sample (256) of 256 (lead - CP/2). A nonzero fine record must lie within
+a sample of the true shift. It must come when the true shift exceeds the
+threshold by more than a sample, and must not when it stays a sample or more
+inside it. One case has its windows in the middle of the CP, and the others
+lead by three samples more and four samples less. They set ``BACKOFF`` words
+that the unit must ignore. The cases use CP values at which the opposite
+rotation of the short preamble also moves H by more than 1%. An estimator
+that takes the ramp with the wrong sign misses H by far more than 1%, and
+one that smooths without removing the measured ramp bends H at N = 256 by
+more than 1% across the band.
+
+The noise cases (``chest_nv_truth_*``) check nv against the noise that the
+generator adds to the FFT outputs (sigma^2 / 16, with sigma^2 twice the
+variance per component). The mean over the four chains must lie within
+0.5 dB and each chain within 1.5 dB, at about 30 dB and 10 dB SNR per bin
+and with the short preamble dropped once.
