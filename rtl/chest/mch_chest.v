@@ -44,6 +44,10 @@ module mch_chest (
     chest_snap_odd,
     chest_snap_idx,
     chest_snap_data,
+    chest_sdone_valid,
+    chest_sdone_ctx,
+    chest_sdone_sym,
+    chest_sdone_base,
     chest_cy_valid,
     chest_cy_ready,
     chest_cy_data,
@@ -112,6 +116,10 @@ module mch_chest (
   output wire chest_snap_odd;
   output wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
+  output reg chest_sdone_valid;
+  output reg [MCH_CTX_W-1:0] chest_sdone_ctx;
+  output reg [MCH_SYM_W-1:0] chest_sdone_sym;
+  output reg [MCH_CHEST_BLOCK_W-1:0] chest_sdone_base;
   input wire chest_cy_valid;
   output wire chest_cy_ready;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_cy_data;
@@ -612,6 +620,7 @@ module mch_chest (
   wire pass_snap_odd;
   wire [MCH_LATTICE_W-1:0] pass_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] pass_snap_data;
+  wire pass_snap_idle;
 
   mch_chest_pass u_pass (
       .clk(clk),
@@ -658,6 +667,7 @@ module mch_chest (
       .pass_snap_odd(pass_snap_odd),
       .pass_snap_idx(pass_snap_idx),
       .pass_snap_data(pass_snap_data),
+      .pass_snap_idle(pass_snap_idle),
       .pass_busy(pass_busy),
       .pass_done(pass_done),
       .pass_nv_acc(nv_acc),
@@ -745,6 +755,10 @@ module mch_chest (
 
   // output pass
   wire outp_snap_valid;
+  wire outp_sdone_valid;
+  wire [MCH_CTX_W-1:0] outp_sdone_ctx;
+  wire [MCH_SYM_W-1:0] outp_sdone_sym;
+  wire outp_sdone_bank;
   wire outp_snap_bank;
   wire outp_snap_odd;
   wire [MCH_LATTICE_W-1:0] outp_snap_idx;
@@ -791,6 +805,10 @@ module mch_chest (
       .outp_snap_odd(outp_snap_odd),
       .outp_snap_idx(outp_snap_idx),
       .outp_snap_data(outp_snap_data),
+      .outp_sdone_valid(outp_sdone_valid),
+      .outp_sdone_ctx(outp_sdone_ctx),
+      .outp_sdone_sym(outp_sdone_sym),
+      .outp_sdone_bank(outp_sdone_bank),
       .outp_end_valid(outp_end_valid),
       .outp_end_bank(outp_end_bank),
       .outp_out_valid(chest_out_valid),
@@ -804,6 +822,45 @@ module mch_chest (
       .outp_out_last(chest_out_last),
       .outp_out_tag(chest_out_tag)
   );
+
+  // Snapshots-done notices. The output pass's notice has a fixed delay and goes
+  // first; the pass's notice for symbols 0 and 1 waits until its snapshot queue
+  // is empty and the port is free.
+  localparam [MCH_SYM_W-1:0] SYM_FIRST_PAIR = 12'd1;
+  reg sdone_pend_q;
+  reg [MCH_CTX_W-1:0] sdone_ctx_q;
+  reg sdone_bank_q;
+  wire sdone_pass_go = sdone_pend_q & pass_snap_idle & ~outp_sdone_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sdone_pend_q <= 1'b0;
+      sdone_ctx_q <= {MCH_CTX_W{1'b0}};
+      sdone_bank_q <= 1'b0;
+      chest_sdone_valid <= 1'b0;
+      chest_sdone_ctx <= {MCH_CTX_W{1'b0}};
+      chest_sdone_sym <= {MCH_SYM_W{1'b0}};
+      chest_sdone_base <= {MCH_CHEST_BLOCK_W{1'b0}};
+    end else begin
+      if ((bstate_q == BS_SMOOTH) & pass_done) begin
+        sdone_pend_q <= 1'b1;
+        sdone_ctx_q  <= act_ctx_q;
+        sdone_bank_q <= act_bank_q;
+      end else if (sdone_pass_go) begin
+        sdone_pend_q <= 1'b0;
+      end
+      chest_sdone_valid <= outp_sdone_valid | sdone_pass_go;
+      if (outp_sdone_valid) begin
+        chest_sdone_ctx  <= outp_sdone_ctx;
+        chest_sdone_sym  <= outp_sdone_sym;
+        chest_sdone_base <= outp_sdone_bank ? MCH_CHEST_BANK1_BASE : {MCH_CHEST_BLOCK_W{1'b0}};
+      end else if (sdone_pass_go) begin
+        chest_sdone_ctx  <= sdone_ctx_q;
+        chest_sdone_sym  <= SYM_FIRST_PAIR;
+        chest_sdone_base <= sdone_bank_q ? MCH_CHEST_BANK1_BASE : {MCH_CHEST_BLOCK_W{1'b0}};
+      end
+    end
+  end
 
   // snapshot port: the channel pass waits while the output pass sends one
   assign chest_snap_valid = outp_snap_valid | pass_snap_valid;

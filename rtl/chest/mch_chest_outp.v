@@ -44,6 +44,10 @@ module mch_chest_outp (
     outp_snap_odd,
     outp_snap_idx,
     outp_snap_data,
+    outp_sdone_valid,
+    outp_sdone_ctx,
+    outp_sdone_sym,
+    outp_sdone_bank,
     outp_end_valid,
     outp_end_bank,
     outp_out_valid,
@@ -101,6 +105,10 @@ module mch_chest_outp (
   output reg outp_snap_odd;
   output reg [MCH_LATTICE_W-1:0] outp_snap_idx;
   output reg [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
+  output wire outp_sdone_valid;
+  output wire [MCH_CTX_W-1:0] outp_sdone_ctx;
+  output wire [MCH_SYM_W-1:0] outp_sdone_sym;
+  output wire outp_sdone_bank;
   output reg outp_end_valid;
   output reg outp_end_bank;
   output wire outp_out_valid;
@@ -341,6 +349,41 @@ module mch_chest_outp (
           outp_h_rdata[c*MCH_CHEST_WORD_W+sn_lane_q[1]*MCH_CPLX_W+:MCH_CPLX_W];
     end
   end
+
+  // Snapshots done for symbol j + 2: the last write of symbol j leaves three
+  // cycles after its last beat was taken, so the notice follows one cycle later,
+  // whatever the output backpressure.
+  localparam integer SDONE_D = 4;
+  localparam [MCH_SYM_W-1:0] SYM_AHEAD = 12'd2;
+  reg [  SDONE_D-1:0] sd_vld_q;
+  reg [MCH_CTX_W-1:0] sd_ctx_q  [0:SDONE_D-1];
+  reg [MCH_SYM_W-1:0] sd_sym_q  [0:SDONE_D-1];
+  reg [  SDONE_D-1:0] sd_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sd_vld_q  <= {SDONE_D{1'b0}};
+      sd_bank_q <= {SDONE_D{1'b0}};
+      for (st = 0; st < SDONE_D; st = st + 1) begin
+        sd_ctx_q[st] <= {MCH_CTX_W{1'b0}};
+        sd_sym_q[st] <= {MCH_SYM_W{1'b0}};
+      end
+    end else begin
+      sd_vld_q <= {sd_vld_q[SDONE_D-2:0], cy_take & outp_cy_last & ~in_bad};
+      sd_bank_q <= {sd_bank_q[SDONE_D-2:0], in_bank};
+      sd_ctx_q[0] <= in_ctx;
+      sd_sym_q[0] <= outp_cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] + SYM_AHEAD;
+      for (st = 1; st < SDONE_D; st = st + 1) begin
+        sd_ctx_q[st] <= sd_ctx_q[st-1];
+        sd_sym_q[st] <= sd_sym_q[st-1];
+      end
+    end
+  end
+
+  assign outp_sdone_valid = sd_vld_q[SDONE_D-1];
+  assign outp_sdone_ctx   = sd_ctx_q[SDONE_D-1];
+  assign outp_sdone_sym   = sd_sym_q[SDONE_D-1];
+  assign outp_sdone_bank  = sd_bank_q[SDONE_D-1];
 
   // stage 4: signed and rounded pilot estimate
   function signed [D_W-1:0] sat_delta;

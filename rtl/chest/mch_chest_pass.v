@@ -50,6 +50,7 @@ module mch_chest_pass (
     pass_snap_odd,
     pass_snap_idx,
     pass_snap_data,
+    pass_snap_idle,
     pass_busy,
     pass_done,
     pass_nv_acc,
@@ -105,6 +106,7 @@ module mch_chest_pass (
   output reg pass_snap_odd;
   output reg [MCH_LATTICE_W-1:0] pass_snap_idx;
   output reg [MCH_CHAINS*MCH_CPLX_W-1:0] pass_snap_data;
+  output wire pass_snap_idle;
   output wire pass_busy;
   output reg pass_done;
   output wire [MCH_CHAINS*MCH_CHEST_NVACC_W-1:0] pass_nv_acc;
@@ -504,6 +506,8 @@ module mch_chest_pass (
       snap_pick = 2'd0;
     end
   end
+
+  assign pass_snap_idle = ~snap_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,6 +32,9 @@ localparam integer MCH_CHEST_QS_W = 21;
 localparam integer MCH_CHEST_VQ_W = 27;
 localparam integer MCH_CHEST_DEN_W = 40;
 
+// channel-store block of bank 1's first bin, in blocks of 256 bins
+localparam [MCH_CHEST_BLOCK_W-1:0] MCH_CHEST_BANK1_BASE = 6'd16;
+
 // noise scale: mean residual share of the LS noise, in 64ths
 localparam [6:0] MCH_CHEST_V_COMBINED = 7'd53;
 localparam [6:0] MCH_CHEST_V_DROPPED = 7'd64;

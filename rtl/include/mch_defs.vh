@@ -16,6 +16,8 @@ localparam integer MCH_BIN_W = 12;
 localparam integer MCH_CP_W = 11;
 localparam integer MCH_CP_MIN = 16;
 localparam integer MCH_SYM_W = 12;
+// channel-store block index, blocks of 256 bins
+localparam integer MCH_CHEST_BLOCK_W = 6;
 localparam integer MCH_USED_W = 12;
 localparam integer MCH_GRID_W = 10;
 localparam integer MCH_LATTICE_W = 9;

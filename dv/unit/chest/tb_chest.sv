@@ -115,6 +115,10 @@ module tb_chest;
   wire snap_odd;
   wire [MCH_LATTICE_W-1:0] snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] snap_data;
+  wire sdone_valid;
+  wire [MCH_CTX_W-1:0] sdone_ctx;
+  wire [MCH_SYM_W-1:0] sdone_sym;
+  wire [MCH_CHEST_BLOCK_W-1:0] sdone_base;
   reg cy_valid;
   wire cy_ready;
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] cy_data;
@@ -180,6 +184,10 @@ module tb_chest;
       .chest_snap_odd(snap_odd),
       .chest_snap_idx(snap_idx),
       .chest_snap_data(snap_data),
+      .chest_sdone_valid(sdone_valid),
+      .chest_sdone_ctx(sdone_ctx),
+      .chest_sdone_sym(sdone_sym),
+      .chest_sdone_base(sdone_base),
       .chest_cy_valid(cy_valid),
       .chest_cy_ready(cy_ready),
       .chest_cy_data(cy_data),
@@ -246,6 +254,12 @@ module tb_chest;
   integer g_cycle[0:MCH_CTX_NUM-1];
   integer full_end_cycle[0:MCH_CTX_NUM-1];
   integer pass_from;
+  // snapshots-done notices: due cycle of each data symbol's notice, last write per bank and parity
+  integer sdone_due[int];
+  integer last_snap_cycle[0:3];
+  integer sdone_pass_seen;
+  integer sdone_bank;
+  integer stall_at;
   integer pass_span;
 
   integer got_out, got_g, got_res, got_fine, got_go;
@@ -642,6 +656,28 @@ module tb_chest;
           fail($sformatf(
                "ctx %0d: go %0d cycles late, budget %0d", go_ctx, cycle - pass_from, pass_span));
       end
+      if (cy_valid && cy_ready && cy_last && !cy_tag[MCH_TAG_BAD_BIT])
+        sdone_due[cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]*4096+cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W]] = cycle;
+      if (snap_valid) last_snap_cycle[snap_bank*2+snap_odd] = cycle;
+      // the notice follows the last snapshot write it covers, and a data symbol's comes within
+      // 32 cycles of its last bin, whatever the output backpressure
+      if (sdone_valid) begin : sdone_check
+        integer key;
+        sdone_bank = sdone_base / 16;
+        key = sdone_ctx * 4096 + sdone_sym - 2;
+        if (sdone_base != 0 && sdone_base != 16) fail($sformatf("snapshots done: base %0d", sdone_base));
+        else if (last_snap_cycle[sdone_bank*2+sdone_sym[0]] >= cycle)
+          fail($sformatf("snapshots done for ctx %0d symbol %0d in the cycle of a write", sdone_ctx, sdone_sym));
+        if (sdone_sym == 1) sdone_pass_seen = sdone_pass_seen + 1;
+        else if (!sdone_due.exists(key))
+          fail($sformatf("unexpected snapshots done: ctx %0d symbol %0d", sdone_ctx, sdone_sym));
+        else begin
+          if (cycle - sdone_due[key] > 32)
+            fail($sformatf("snapshots done for ctx %0d symbol %0d %0d cycles after the last bin", sdone_ctx,
+                           sdone_sym, cycle - sdone_due[key]));
+          sdone_due.delete(key);
+        end
+      end
       if (snap_valid) begin : snap_check
         string key;
         key = $sformatf("%0d %0d %0d %032h", snap_bank, snap_odd, snap_idx, snap_data);
@@ -718,6 +754,9 @@ module tb_chest;
     if (!$value$plusargs("truth=%d", truth_mode)) truth_mode = 0;
     if (!$value$plusargs("truth_tol=%f", truth_tol)) truth_tol = 0.01;
     if (!$value$plusargs("nv_truth=%d", nv_truth_mode)) nv_truth_mode = 0;
+    if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = -1;
+    sdone_pass_seen = 0;
+    for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
     truth_checked = 0;
     load();
     first_out_left = 0;
@@ -780,6 +819,8 @@ module tb_chest;
         cy_valid = 1'b0;
         repeat (3) @(negedge clk);
         for (i = 0; i < MCH_CTX_NUM; i = i + 1) go_seen[i] = 1'b0;
+        sdone_due.delete();
+        for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
         fft_ptr = fft_restart;
         cy_ptr = cy_restart;
         rst_n = 1'b1;
@@ -823,6 +864,9 @@ module tb_chest;
         cy_tag   = c_tag[cy_ptr];
       end
       out_ready = ($urandom % 100) < out_rate;
+      // one long output stall
+      if (stall_at >= 0 && cycle >= stall_at && cycle < stall_at + 400) out_ready = 1'b0;
+      if (cycle == stall_at) $display("output stall from cycle %0d at output beat %0d", cycle, got_out);
     end
     out_ready = 1'b1;
     repeat (100) @(posedge clk);
@@ -842,6 +886,10 @@ module tb_chest;
              "ctx %0d: %0d fine shifts, expected %0d", ctx, truth_shift_seen[ctx], truth_shift[ctx]
              ));
     if (got_go != n_go) fail($sformatf("%0d go pulses, expected %0d", got_go, n_go));
+    if (sdone_pass_seen != n_go)
+      fail($sformatf("%0d snapshots-done notices for channel passes, expected %0d", sdone_pass_seen, n_go));
+    if (sdone_due.num() != 0)
+      fail($sformatf("%0d data symbols without a snapshots-done notice", sdone_due.num()));
     if (snap_seen != n_snap) fail($sformatf("%0d snapshots, expected %0d", snap_seen, n_snap));
     if (restart_burst > 0 && !reset_done) fail("the reset was never applied");
     if (check_handover != 0) begin
