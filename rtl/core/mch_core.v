@@ -229,6 +229,13 @@ module mch_core (
   wire chest_snap_odd;
   wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
+  // Tracking does not take the snapshots-done notice yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire chest_sdone_valid;
+  wire [MCH_CTX_W-1:0] chest_sdone_ctx;
+  wire [MCH_SYM_W-1:0] chest_sdone_sym;
+  wire [MCH_CHEST_BLOCK_W-1:0] chest_sdone_base;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire chest_cy_ready;
   wire chest_res_valid;
   wire [MCH_CTX_W-1:0] chest_res_ctx;
@@ -675,6 +682,10 @@ module mch_core (
       .chest_snap_odd(chest_snap_odd),
       .chest_snap_idx(chest_snap_idx),
       .chest_snap_data(chest_snap_data),
+      .chest_sdone_valid(chest_sdone_valid),
+      .chest_sdone_ctx(chest_sdone_ctx),
+      .chest_sdone_sym(chest_sdone_sym),
+      .chest_sdone_base(chest_sdone_base),
       .chest_cy_valid(track_cy_valid),
       .chest_cy_ready(chest_cy_ready),
       .chest_cy_data(track_cy_data),
