@@ -33,6 +33,7 @@ module mch_chest_chk (
 );
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -53,14 +54,14 @@ module mch_chest_chk (
   input wire chest_cy_valid;
   input wire chest_cy_ready;
   input wire chest_fine_valid;
-  input wire [1:0] bank_busy;
-  input wire next_bank;
+  input wire [MCH_CHEST_BANKS-1:0] bank_busy;
+  input wire [MCH_CHEST_BANK_W-1:0] next_bank;
   input wire y_write;
   input wire y_read;
   input wire pass_busy;
-  input wire pass_bank;
+  input wire [MCH_CHEST_BANK_W-1:0] pass_bank;
   input wire outp_h_en;
-  input wire outp_h_bank;
+  input wire [MCH_CHEST_BANK_W-1:0] outp_h_bank;
   input wire pass_snap_valid;
   input wire outp_snap_valid;
   input wire [1:0] out_count;
@@ -115,9 +116,13 @@ module mch_chest_chk (
       chest_cy_valid && chest_cy_ready, 3
   ));
 
-  // at most two bursts hold a bank
+  // at most one burst a bank has finished its channel pass and not its output
   a_out_count :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BANKS);
+
+  // banks are taken in burst order and never past the last one
+  a_bank_range :
+  assert property (@(posedge clk) disable iff (!rst_n) next_bank < MCH_CHEST_BANKS);
 
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :

@@ -2,7 +2,7 @@
 // channel pass as two sweeps, the first measuring the timing slope and the second
 // smoothing with that ramp removed, then reports fine timing and noise and serves
 // the data symbols' output passes. Channel store and per-burst state have two
-// banks by burst parity; a full-band preamble waits until its bank is free again.
+// banks in burst order; a full-band preamble waits until its bank is free again.
 module mch_chest (
     clk,
     rst_n,
@@ -166,16 +166,19 @@ module mch_chest (
 
   // burst and bank state
   reg parity_q;
-  reg [MCH_CTX_NUM-1:0] bank_of_ctx_q;
-  reg [1:0] bank_busy_q;
+  reg [MCH_CHEST_BANK_W-1:0] bank_count_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_BANK_W-1:0] bank_of_ctx_q;
+  reg [MCH_CTX_NUM-1:0] parity_of_ctx_q;
+  reg [MCH_CHEST_BANKS-1:0] bank_busy_q;
   reg y_busy_q;
   reg term_pend_q;
   reg term_release_q;
-  reg term_bank_q;
+  reg [MCH_CHEST_BANK_W-1:0] term_bank_q;
   reg [MCH_TAG_W-1:0] term_tag_q;
   reg [1:0] out_count_q;
 
-  reg next_bank_q;
+  reg [MCH_CHEST_BANK_W-1:0] next_bank_q;
+  reg next_parity_q;
   reg next_agc_q;
   reg [MCH_CTX_REC_W-1:0] next_rec_q;
   reg rec_grab_q;
@@ -192,7 +195,8 @@ module mch_chest (
 
   // active burst, taken over at its full-band preamble
   reg [MCH_CTX_W-1:0] act_ctx_q;
-  reg act_bank_q;
+  reg [MCH_CHEST_BANK_W-1:0] act_bank_q;
+  reg act_parity_q;
   reg act_short_ok_q;
   reg act_full_agc_q;
   reg act_stored_q;
@@ -216,14 +220,14 @@ module mch_chest (
   wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
 
   // per-bank state read by the output pass
-  reg [2*MCH_NLOG2_W-1:0] bank_nlog2_q;
-  reg [2*MCH_CHEST_DF_W-1:0] bank_df_q;
-  reg [2*MCH_DESC_PPERIOD_W-1:0] bank_period_q;
-  reg [2*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] bank_pattern_q;
-  reg [2*MCH_CHEST_RHO_W-1:0] bank_rho_q;
-  reg [2*MCH_CHEST_SHIFT_W-1:0] bank_shift_q;
-  reg [2*MCH_CHAINS*MCH_NV_W-1:0] bank_nv_q;
-  reg [1:0] bank_tset_q;
+  reg [MCH_CHEST_BANKS*MCH_NLOG2_W-1:0] bank_nlog2_q;
+  reg [MCH_CHEST_BANKS*MCH_CHEST_DF_W-1:0] bank_df_q;
+  reg [MCH_CHEST_BANKS*MCH_DESC_PPERIOD_W-1:0] bank_period_q;
+  reg [MCH_CHEST_BANKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] bank_pattern_q;
+  reg [MCH_CHEST_BANKS*MCH_CHEST_RHO_W-1:0] bank_rho_q;
+  reg [MCH_CHEST_BANKS*MCH_CHEST_SHIFT_W-1:0] bank_shift_q;
+  reg [MCH_CHEST_BANKS*MCH_CHAINS*MCH_NV_W-1:0] bank_nv_q;
+  reg [MCH_CHEST_BANKS-1:0] bank_tset_q;
 
   // setup, pass and fine timing
   wire setup_done;
@@ -268,7 +272,7 @@ module mch_chest (
   // output pass
   wire outp_term_ack;
   wire outp_end_valid;
-  wire outp_end_bank;
+  wire [MCH_CHEST_BANK_W-1:0] outp_end_bank;
   reg outp_init_q;
 
   wire term_req = term_pend_q & (out_count_q == 2'd0);
@@ -276,15 +280,18 @@ module mch_chest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_q <= 1'b0;
-      bank_of_ctx_q <= {MCH_CTX_NUM{1'b0}};
-      bank_busy_q <= 2'b00;
+      bank_count_q <= {MCH_CHEST_BANK_W{1'b0}};
+      bank_of_ctx_q <= {(MCH_CTX_NUM * MCH_CHEST_BANK_W) {1'b0}};
+      parity_of_ctx_q <= {MCH_CTX_NUM{1'b0}};
+      bank_busy_q <= {MCH_CHEST_BANKS{1'b0}};
       y_busy_q <= 1'b0;
       term_pend_q <= 1'b0;
       term_release_q <= 1'b0;
-      term_bank_q <= 1'b0;
+      term_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
       term_tag_q <= {MCH_TAG_W{1'b0}};
       out_count_q <= 2'd0;
-      next_bank_q <= 1'b0;
+      next_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
+      next_parity_q <= 1'b0;
       next_agc_q <= 1'b0;
       next_rec_q <= {MCH_CTX_REC_W{1'b0}};
       rec_grab_q <= 1'b0;
@@ -295,10 +302,13 @@ module mch_chest (
       end
 
       if (short_first) begin
-        next_bank_q <= parity_q;
+        next_bank_q <= bank_count_q;
+        next_parity_q <= parity_q;
         next_agc_q <= in_agc;
         parity_q <= ~parity_q;
-        bank_of_ctx_q[in_ctx] <= parity_q;
+        bank_count_q <= (bank_count_q == MCH_CHEST_LAST_BANK) ? {MCH_CHEST_BANK_W{1'b0}} : bank_count_q + 1'b1;
+        bank_of_ctx_q[in_ctx*MCH_CHEST_BANK_W+:MCH_CHEST_BANK_W] <= bank_count_q;
+        parity_of_ctx_q[in_ctx] <= parity_q;
       end
 
       if (full_first) begin
@@ -343,7 +353,8 @@ module mch_chest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_ctx_q <= {MCH_CTX_W{1'b0}};
-      act_bank_q <= 1'b0;
+      act_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
+      act_parity_q <= 1'b0;
       act_short_ok_q <= 1'b0;
       act_full_agc_q <= 1'b0;
       act_stored_q <= 1'b0;
@@ -368,6 +379,7 @@ module mch_chest (
       if (full_first) begin
         act_ctx_q <= in_ctx;
         act_bank_q <= next_bank_q;
+        act_parity_q <= next_parity_q;
         act_short_ok_q <= ~next_agc_q;
         act_full_agc_q <= in_agc;
         act_stored_q <= 1'b0;
@@ -520,14 +532,14 @@ module mch_chest (
       chest_res_fine <= {MCH_FINE_W{1'b0}};
       chest_res_nv <= {(MCH_CHAINS * MCH_NV_W) {1'b0}};
       chest_res_flags <= {MCH_FLAGS_W{1'b0}};
-      bank_nlog2_q <= {(2 * MCH_NLOG2_W) {1'b0}};
-      bank_df_q <= {(2 * MCH_CHEST_DF_W) {1'b0}};
-      bank_period_q <= {(2 * MCH_DESC_PPERIOD_W) {1'b0}};
-      bank_pattern_q <= {(2 * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
-      bank_rho_q <= {(2 * MCH_CHEST_RHO_W) {1'b0}};
-      bank_shift_q <= {(2 * MCH_CHEST_SHIFT_W) {1'b0}};
-      bank_nv_q <= {(2 * MCH_CHAINS * MCH_NV_W) {1'b0}};
-      bank_tset_q <= 2'b00;
+      bank_nlog2_q <= {(MCH_CHEST_BANKS * MCH_NLOG2_W) {1'b0}};
+      bank_df_q <= {(MCH_CHEST_BANKS * MCH_CHEST_DF_W) {1'b0}};
+      bank_period_q <= {(MCH_CHEST_BANKS * MCH_DESC_PPERIOD_W) {1'b0}};
+      bank_pattern_q <= {(MCH_CHEST_BANKS * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
+      bank_rho_q <= {(MCH_CHEST_BANKS * MCH_CHEST_RHO_W) {1'b0}};
+      bank_shift_q <= {(MCH_CHEST_BANKS * MCH_CHEST_SHIFT_W) {1'b0}};
+      bank_nv_q <= {(MCH_CHEST_BANKS * MCH_CHAINS * MCH_NV_W) {1'b0}};
+      bank_tset_q <= {MCH_CHEST_BANKS{1'b0}};
     end else begin
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
@@ -710,26 +722,27 @@ module mch_chest (
   // channel store banks
   wire outp_h_en;
   wire outp_h_we;
-  wire outp_h_bank;
+  wire [MCH_CHEST_BANK_W-1:0] outp_h_bank;
   wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:1];
-  reg [1:0] rd_bank_pipe;
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:MCH_CHEST_BANKS-1];
+  reg [MCH_CHEST_BANK_W-1:0] rd_bank_q[0:1];
 
   // The wrapper holds its read data until the next read, so the bank select
   // follows reads only and lags them by the read latency.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_bank_pipe <= 2'b00;
+      rd_bank_q[0] <= {MCH_CHEST_BANK_W{1'b0}};
+      rd_bank_q[1] <= {MCH_CHEST_BANK_W{1'b0}};
     end else begin
-      rd_bank_pipe[0] <= (outp_h_en & ~outp_h_we) ? outp_h_bank : rd_bank_pipe[0];
-      rd_bank_pipe[1] <= rd_bank_pipe[0];
+      rd_bank_q[0] <= (outp_h_en & ~outp_h_we) ? outp_h_bank : rd_bank_q[0];
+      rd_bank_q[1] <= rd_bank_q[0];
     end
   end
 
   genvar bk;
   generate
-    for (bk = 0; bk < 2; bk = bk + 1) begin : g_bank
+    for (bk = 0; bk < MCH_CHEST_BANKS; bk = bk + 1) begin : g_bank
       wire pass_owns = pass_busy & (act_bank_q == bk);
       wire outp_hits = outp_h_en & (outp_h_bank == bk);
       wire bank_en = pass_owns ? pass_h_wr_en : outp_hits;
@@ -758,7 +771,7 @@ module mch_chest (
   wire outp_sdone_valid;
   wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   wire [MCH_SYM_W-1:0] outp_sdone_sym;
-  wire outp_sdone_bank;
+  wire [MCH_CHEST_BANK_W-1:0] outp_sdone_bank;
   wire outp_snap_bank;
   wire outp_snap_odd;
   wire [MCH_LATTICE_W-1:0] outp_snap_idx;
@@ -780,6 +793,7 @@ module mch_chest (
       .outp_term_bank(term_bank_q),
       .outp_term_ack(outp_term_ack),
       .outp_bank_of_ctx(bank_of_ctx_q),
+      .outp_parity_of_ctx(parity_of_ctx_q),
       .outp_init_valid(outp_init_q),
       .outp_init_bank(act_bank_q),
       .outp_bank_nlog2(bank_nlog2_q),
@@ -795,7 +809,7 @@ module mch_chest (
       .outp_h_bank(outp_h_bank),
       .outp_h_addr(outp_h_addr),
       .outp_h_wdata(outp_h_wdata),
-      .outp_h_rdata(h_rdata[rd_bank_pipe[1]]),
+      .outp_h_rdata(h_rdata[rd_bank_q[1]]),
       .outp_pn_set(chest_pn_set),
       .outp_pn_addr(chest_pn_addr),
       .outp_pn_data(chest_pn_data),
@@ -829,14 +843,14 @@ module mch_chest (
   localparam [MCH_SYM_W-1:0] SYM_FIRST_PAIR = 12'd1;
   reg sdone_pend_q;
   reg [MCH_CTX_W-1:0] sdone_ctx_q;
-  reg sdone_bank_q;
+  reg [MCH_CHEST_BANK_W-1:0] sdone_bank_q;
   wire sdone_pass_go = sdone_pend_q & pass_snap_idle & ~outp_sdone_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sdone_pend_q <= 1'b0;
       sdone_ctx_q <= {MCH_CTX_W{1'b0}};
-      sdone_bank_q <= 1'b0;
+      sdone_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
       chest_sdone_valid <= 1'b0;
       chest_sdone_ctx <= {MCH_CTX_W{1'b0}};
       chest_sdone_sym <= {MCH_SYM_W{1'b0}};
@@ -853,18 +867,18 @@ module mch_chest (
       if (outp_sdone_valid) begin
         chest_sdone_ctx  <= outp_sdone_ctx;
         chest_sdone_sym  <= outp_sdone_sym;
-        chest_sdone_base <= outp_sdone_bank ? MCH_CHEST_BANK1_BASE : {MCH_CHEST_BLOCK_W{1'b0}};
+        chest_sdone_base <= {outp_sdone_bank, {MCH_CHEST_BANK_BLOCKS_LOG2{1'b0}}};
       end else if (sdone_pass_go) begin
         chest_sdone_ctx  <= sdone_ctx_q;
         chest_sdone_sym  <= SYM_FIRST_PAIR;
-        chest_sdone_base <= sdone_bank_q ? MCH_CHEST_BANK1_BASE : {MCH_CHEST_BLOCK_W{1'b0}};
+        chest_sdone_base <= {sdone_bank_q, {MCH_CHEST_BANK_BLOCKS_LOG2{1'b0}}};
       end
     end
   end
 
   // snapshot port: the channel pass waits while the output pass sends one
   assign chest_snap_valid = outp_snap_valid | pass_snap_valid;
-  assign chest_snap_bank  = outp_snap_valid ? outp_snap_bank : act_bank_q;
+  assign chest_snap_bank  = outp_snap_valid ? outp_snap_bank : act_parity_q;
   assign chest_snap_odd   = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
   assign chest_snap_idx   = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
   assign chest_snap_data  = outp_snap_valid ? outp_snap_data : pass_snap_data;

@@ -19,6 +19,7 @@ module mch_chest_outp (
     outp_term_bank,
     outp_term_ack,
     outp_bank_of_ctx,
+    outp_parity_of_ctx,
     outp_init_valid,
     outp_init_bank,
     outp_bank_nlog2,
@@ -77,22 +78,23 @@ module mch_chest_outp (
   input wire [MCH_TAG_W-1:0] outp_cy_tag;
   input wire outp_term_req;
   input wire [MCH_TAG_W-1:0] outp_term_tag;
-  input wire outp_term_bank;
+  input wire [MCH_CHEST_BANK_W-1:0] outp_term_bank;
   output wire outp_term_ack;
-  input wire [MCH_CTX_NUM-1:0] outp_bank_of_ctx;
+  input wire [MCH_CTX_NUM*MCH_CHEST_BANK_W-1:0] outp_bank_of_ctx;
+  input wire [MCH_CTX_NUM-1:0] outp_parity_of_ctx;
   input wire outp_init_valid;
-  input wire outp_init_bank;
-  input wire [2*MCH_NLOG2_W-1:0] outp_bank_nlog2;
-  input wire [2*MCH_CHEST_DF_W-1:0] outp_bank_df;
-  input wire [2*MCH_DESC_PPERIOD_W-1:0] outp_bank_period;
-  input wire [2*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_bank_pattern;
-  input wire [2*MCH_CHEST_RHO_W-1:0] outp_bank_rho;
-  input wire [2*MCH_CHEST_SHIFT_W-1:0] outp_bank_shift;
-  input wire [2*MCH_CHAINS*MCH_NV_W-1:0] outp_bank_nv;
-  input wire [1:0] outp_bank_tset;
+  input wire [MCH_CHEST_BANK_W-1:0] outp_init_bank;
+  input wire [MCH_CHEST_BANKS*MCH_NLOG2_W-1:0] outp_bank_nlog2;
+  input wire [MCH_CHEST_BANKS*MCH_CHEST_DF_W-1:0] outp_bank_df;
+  input wire [MCH_CHEST_BANKS*MCH_DESC_PPERIOD_W-1:0] outp_bank_period;
+  input wire [MCH_CHEST_BANKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_bank_pattern;
+  input wire [MCH_CHEST_BANKS*MCH_CHEST_RHO_W-1:0] outp_bank_rho;
+  input wire [MCH_CHEST_BANKS*MCH_CHEST_SHIFT_W-1:0] outp_bank_shift;
+  input wire [MCH_CHEST_BANKS*MCH_CHAINS*MCH_NV_W-1:0] outp_bank_nv;
+  input wire [MCH_CHEST_BANKS-1:0] outp_bank_tset;
   output wire outp_h_en;
   output wire outp_h_we;
-  output wire outp_h_bank;
+  output wire [MCH_CHEST_BANK_W-1:0] outp_h_bank;
   output wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   output wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
   input wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_rdata;
@@ -108,9 +110,9 @@ module mch_chest_outp (
   output wire outp_sdone_valid;
   output wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   output wire [MCH_SYM_W-1:0] outp_sdone_sym;
-  output wire outp_sdone_bank;
+  output wire [MCH_CHEST_BANK_W-1:0] outp_sdone_bank;
   output reg outp_end_valid;
-  output reg outp_end_bank;
+  output reg [MCH_CHEST_BANK_W-1:0] outp_end_bank;
   output wire outp_out_valid;
   input wire outp_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_y;
@@ -138,7 +140,7 @@ module mch_chest_outp (
   // pipeline registers, stage 0 to 7
   reg vld_q[0:STAGES-1];
   reg bad_q[0:STAGES-1];
-  reg bank_q[0:STAGES-1];
+  reg [MCH_CHEST_BANK_W-1:0] bank_q[0:STAGES-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] y_q[0:STAGES-1];
   reg [MCH_BIN_W-1:0] bin_q[0:STAGES-1];
   reg [MCH_CLASS_W-1:0] cls_q[0:STAGES-1];
@@ -152,7 +154,8 @@ module mch_chest_outp (
   // beat entering stage 0
   wire in_bad = outp_cy_tag[MCH_TAG_BAD_BIT];
   wire [MCH_CTX_W-1:0] in_ctx = outp_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  wire in_bank = outp_bank_of_ctx[in_ctx];
+  wire [MCH_CHEST_BANK_W-1:0] in_bank = outp_bank_of_ctx[in_ctx*MCH_CHEST_BANK_W+:MCH_CHEST_BANK_W];
+  wire in_parity = outp_parity_of_ctx[in_ctx];
   wire term_take = rst_n & advance & outp_term_req;
   wire cy_take = outp_cy_ready & outp_cy_valid;
 
@@ -162,7 +165,7 @@ module mch_chest_outp (
   // lattice position and pattern pointer
   reg [MCH_CHEST_DF_W-1:0] lat_mod_q;
   reg [MCH_CHEST_IDX_W-1:0] lat_div_q;
-  reg [3:0] pat_ptr_q[0:1];
+  reg [3:0] pat_ptr_q[0:MCH_CHEST_BANKS-1];
   wire [MCH_CHEST_DF_W-1:0] in_df = outp_bank_df[in_bank*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
   wire [MCH_CHEST_DF_W-1:0] mod_now = outp_cy_first ? {MCH_CHEST_DF_W{1'b0}} : lat_mod_q;
   wire [MCH_CHEST_IDX_W-1:0] div_now = outp_cy_first ? {MCH_CHEST_IDX_W{1'b0}} : lat_div_q;
@@ -188,7 +191,7 @@ module mch_chest_outp (
   // RAM and PN reads at stage 0
   wire rd_word = cy_take & ~in_bad & (outp_cy_bin[1:0] == 2'b00);
   reg wb_pend_q;
-  reg wb_bank_q;
+  reg [MCH_CHEST_BANK_W-1:0] wb_bank_q;
   reg [MCH_CHEST_STORE_AW-1:0] wb_addr_q;
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_data_q;
 
@@ -206,7 +209,7 @@ module mch_chest_outp (
       for (st = 0; st < STAGES; st = st + 1) begin
         vld_q[st]   <= 1'b0;
         bad_q[st]   <= 1'b0;
-        bank_q[st]  <= 1'b0;
+        bank_q[st]  <= {MCH_CHEST_BANK_W{1'b0}};
         first_q[st] <= 1'b0;
         last_q[st]  <= 1'b0;
         term_q[st]  <= 1'b0;
@@ -318,7 +321,7 @@ module mch_chest_outp (
       sn_idx_q[1] <= {MCH_LATTICE_W{1'b0}};
     end else begin
       sn_vld_q <= {sn_vld_q[0], cy_take & in_snap};
-      sn_bank_q <= {sn_bank_q[0], in_bank};
+      sn_bank_q <= {sn_bank_q[0], in_parity};
       sn_odd_q <= {sn_odd_q[0], outp_cy_tag[MCH_TAG_SYM_LSB]};
       sn_lane_q[0] <= outp_cy_bin[1:0];
       sn_lane_q[1] <= sn_lane_q[0];
@@ -355,27 +358,28 @@ module mch_chest_outp (
   // whatever the output backpressure.
   localparam integer SDONE_D = 4;
   localparam [MCH_SYM_W-1:0] SYM_AHEAD = 12'd2;
-  reg [  SDONE_D-1:0] sd_vld_q;
-  reg [MCH_CTX_W-1:0] sd_ctx_q  [0:SDONE_D-1];
-  reg [MCH_SYM_W-1:0] sd_sym_q  [0:SDONE_D-1];
-  reg [  SDONE_D-1:0] sd_bank_q;
+  reg [SDONE_D-1:0] sd_vld_q;
+  reg [MCH_CTX_W-1:0] sd_ctx_q[0:SDONE_D-1];
+  reg [MCH_SYM_W-1:0] sd_sym_q[0:SDONE_D-1];
+  reg [MCH_CHEST_BANK_W-1:0] sd_bank_q[0:SDONE_D-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sd_vld_q  <= {SDONE_D{1'b0}};
-      sd_bank_q <= {SDONE_D{1'b0}};
+      sd_vld_q <= {SDONE_D{1'b0}};
       for (st = 0; st < SDONE_D; st = st + 1) begin
-        sd_ctx_q[st] <= {MCH_CTX_W{1'b0}};
-        sd_sym_q[st] <= {MCH_SYM_W{1'b0}};
+        sd_ctx_q[st]  <= {MCH_CTX_W{1'b0}};
+        sd_sym_q[st]  <= {MCH_SYM_W{1'b0}};
+        sd_bank_q[st] <= {MCH_CHEST_BANK_W{1'b0}};
       end
     end else begin
       sd_vld_q <= {sd_vld_q[SDONE_D-2:0], cy_take & outp_cy_last & ~in_bad};
-      sd_bank_q <= {sd_bank_q[SDONE_D-2:0], in_bank};
+      sd_bank_q[0] <= in_bank;
       sd_ctx_q[0] <= in_ctx;
       sd_sym_q[0] <= outp_cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] + SYM_AHEAD;
       for (st = 1; st < SDONE_D; st = st + 1) begin
-        sd_ctx_q[st] <= sd_ctx_q[st-1];
-        sd_sym_q[st] <= sd_sym_q[st-1];
+        sd_ctx_q[st]  <= sd_ctx_q[st-1];
+        sd_sym_q[st]  <= sd_sym_q[st-1];
+        sd_bank_q[st] <= sd_bank_q[st-1];
       end
     end
   end
@@ -560,7 +564,7 @@ module mch_chest_outp (
   end
 
   wire leave = vld_q[STAGES-1] & outp_out_ready;
-  wire out_bank = bank_q[STAGES-1];
+  wire [MCH_CHEST_BANK_W-1:0] out_bank = bank_q[STAGES-1];
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_next;
 
   always @(*) begin
@@ -582,12 +586,13 @@ module mch_chest_outp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_pend_q <= 1'b0;
-      wb_bank_q <= 1'b0;
+      wb_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
       wb_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
       outp_end_valid <= 1'b0;
-      outp_end_bank <= 1'b0;
-      pat_ptr_q[0] <= 4'd0;
-      pat_ptr_q[1] <= 4'd0;
+      outp_end_bank <= {MCH_CHEST_BANK_W{1'b0}};
+      for (st = 0; st < MCH_CHEST_BANKS; st = st + 1) begin
+        pat_ptr_q[st] <= 4'd0;
+      end
     end else begin
       if (wb_pend_q & ~rd_word) begin
         wb_pend_q <= 1'b0;

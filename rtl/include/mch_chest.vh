@@ -32,8 +32,11 @@ localparam integer MCH_CHEST_QS_W = 21;
 localparam integer MCH_CHEST_VQ_W = 27;
 localparam integer MCH_CHEST_DEN_W = 40;
 
-// channel-store block of bank 1's first bin, in blocks of 256 bins
-localparam [MCH_CHEST_BLOCK_W-1:0] MCH_CHEST_BANK1_BASE = 6'd16;
+// channel-store banks in burst order; bank b starts at block 16 b (blocks of 256 bins)
+localparam integer MCH_CHEST_BANKS = 3;
+localparam integer MCH_CHEST_BANK_W = 2;
+localparam [MCH_CHEST_BANK_W-1:0] MCH_CHEST_LAST_BANK = 2'd2;
+localparam integer MCH_CHEST_BANK_BLOCKS_LOG2 = 4;
 
 // noise scale: mean residual share of the LS noise, in 64ths
 localparam [6:0] MCH_CHEST_V_COMBINED = 7'd53;

@@ -135,6 +135,7 @@ def main():
         used = n - n // 8 - 2 * int(rng.integers(0, 8))
         # results of bursts before a reset are not expected, and the banks count again from it
         expect = index >= args.restart
+        # the snapshot halves go by burst parity
         bank = (index - args.restart) % 2
         g_sink = g_lines if expect else []
         res_sink = res_lines if expect else []

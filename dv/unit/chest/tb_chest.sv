@@ -260,6 +260,9 @@ module tb_chest;
   integer sdone_pass_seen;
   integer sdone_bank;
   integer stall_at;
+  // bursts of this size must never find their bank busy (0: no check)
+  integer nowait_nlog2;
+  integer bank_waits;
   integer pass_span;
 
   integer got_out, got_g, got_res, got_fine, got_go;
@@ -275,7 +278,7 @@ module tb_chest;
   integer short_seen;
   reg checking;
   reg reset_done;
-  integer first_end_cycle, second_full_cycle, third_full_cycle;
+  integer first_end_cycle, second_full_cycle, third_full_cycle, fourth_full_cycle;
   integer first_out_left;
 
   // true channel and fine timing, keyed by context, bin and chain
@@ -519,6 +522,14 @@ module tb_chest;
     end
   endtask
 
+  function automatic integer burst_index(input [MCH_CTX_W-1:0] ctx);
+    integer k;
+    begin
+      burst_index = -1;
+      for (k = 0; k < n_bursts; k = k + 1) if (burst_ctx[k] == ctx) burst_index = k;
+    end
+  endfunction
+
   function automatic int truth_key(input integer ctx, input integer bin, input integer chain);
     truth_key = (ctx * 4096 + bin) * MCH_CHAINS + chain;
   endfunction
@@ -663,10 +674,12 @@ module tb_chest;
       // 32 cycles of its last bin, whatever the output backpressure
       if (sdone_valid) begin : sdone_check
         integer key;
-        sdone_bank = sdone_base / 16;
+        // bursts take banks 0, 1, 2 in turn and snapshot halves by parity from the first one after reset
+        sdone_bank = burst_index(sdone_ctx) - restart_burst;
         key = sdone_ctx * 4096 + sdone_sym - 2;
-        if (sdone_base != 0 && sdone_base != 16) fail($sformatf("snapshots done: base %0d", sdone_base));
-        else if (last_snap_cycle[sdone_bank*2+sdone_sym[0]] >= cycle)
+        if (sdone_bank < 0 || sdone_base != 16 * (sdone_bank % 3))
+          fail($sformatf("snapshots done for ctx %0d: base %0d", sdone_ctx, sdone_base));
+        else if (last_snap_cycle[(sdone_bank%2)*2+sdone_sym[0]] >= cycle)
           fail($sformatf("snapshots done for ctx %0d symbol %0d in the cycle of a write", sdone_ctx, sdone_sym));
         if (sdone_sym == 1) sdone_pass_seen = sdone_pass_seen + 1;
         else if (!sdone_due.exists(key))
@@ -725,12 +738,19 @@ module tb_chest;
         if (got_out == first_out_left - 1) first_end_cycle = cycle;
         got_out = got_out + 1;
       end
+      if (nowait_nlog2 != 0 && fft_valid && fft_first && !fft_tag[MCH_TAG_BAD_BIT] &&
+          fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL &&
+          fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] == nowait_nlog2 &&
+          u_chest.bank_busy_q[u_chest.next_bank_q])
+        bank_waits = bank_waits + 1;
       if (take && fft_last && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL)
         full_end_cycle[fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = cycle;
       if (take && fft_first && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL) begin
         if (fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] == burst_ctx[1]) second_full_cycle = cycle;
         if (n_bursts > 2 && fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] == burst_ctx[2])
           third_full_cycle = cycle;
+        if (n_bursts > 3 && fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] == burst_ctx[3])
+          fourth_full_cycle = cycle;
       end
     end
   end
@@ -755,6 +775,8 @@ module tb_chest;
     if (!$value$plusargs("truth_tol=%f", truth_tol)) truth_tol = 0.01;
     if (!$value$plusargs("nv_truth=%d", nv_truth_mode)) nv_truth_mode = 0;
     if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = -1;
+    if (!$value$plusargs("nowait_nlog2=%d", nowait_nlog2)) nowait_nlog2 = 0;
+    bank_waits = 0;
     sdone_pass_seen = 0;
     for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
     truth_checked = 0;
@@ -790,6 +812,7 @@ module tb_chest;
     first_end_cycle = -1;
     second_full_cycle = -1;
     third_full_cycle = -1;
+    fourth_full_cycle = -1;
     fft_valid = 1'b0;
     fft_data = 0;
     fft_bin = 0;
@@ -892,26 +915,33 @@ module tb_chest;
       fail($sformatf("%0d data symbols without a snapshots-done notice", sdone_due.num()));
     if (snap_seen != n_snap) fail($sformatf("%0d snapshots, expected %0d", snap_seen, n_snap));
     if (restart_burst > 0 && !reset_done) fail("the reset was never applied");
+    if (nowait_nlog2 != 0) $display("full-band preambles of size 2^%0d waited %0d cycles for a bank", nowait_nlog2, bank_waits);
+    if (nowait_nlog2 != 0 && bank_waits != 0)
+      fail($sformatf("full-band preambles of size 2^%0d waited %0d cycles for a bank", nowait_nlog2, bank_waits));
     if (check_handover != 0) begin
-      if (n_bursts < 3) fail("hand-over check needs three bursts");
-      else if (!(second_full_cycle >= 0 && second_full_cycle < first_end_cycle))
+      // the second and third bursts take banks 1 and 2 while the first still leaves, and the
+      // fourth waits for bank 0
+      if (n_bursts < 4) fail("hand-over check needs four bursts");
+      else if (!(second_full_cycle >= 0 && third_full_cycle >= 0 && third_full_cycle < first_end_cycle))
         fail($sformatf(
-             "second burst's full-band preamble (cycle %0d) did not overlap the first burst's output (end %0d)",
+             "second and third bursts' full-band preambles (cycles %0d, %0d) did not overlap the first burst's output (end %0d)",
              second_full_cycle,
+             third_full_cycle,
              first_end_cycle
              ));
-      else if (!(third_full_cycle > first_end_cycle))
+      else if (!(fourth_full_cycle > first_end_cycle))
         fail($sformatf(
-             "third burst's full-band preamble taken at cycle %0d before its bank was released at %0d",
-             third_full_cycle,
+             "fourth burst's full-band preamble taken at cycle %0d before its bank was released at %0d",
+             fourth_full_cycle,
              first_end_cycle
              ));
       else
         $display(
-            "hand-over: second full-band at %0d, first output end %0d, third full-band at %0d",
+            "hand-over: full-band preambles at %0d, %0d, first output end %0d, fourth full-band at %0d",
             second_full_cycle,
+            third_full_cycle,
             first_end_cycle,
-            third_full_cycle
+            fourth_full_cycle
         );
     end
     $display("%0d output beats, %0d snapshots, %0d cycles", got_out, snap_seen, cycle);
