@@ -15,9 +15,9 @@ with the short preamble's at the grid bins, removes the measured ramp,
 smooths across frequency, restores the ramp and writes the result into the
 channel store. Data symbols then come back from tracking in natural order, and each
 one's output pass reads H, updates it from the symbol's pilots and writes it
-back. The channel store and the per-burst state have two banks, one per
-burst parity, so a new burst's channel pass never touches the estimate that
-the burst before it is still using.
+back. The channel store and the per-burst state have three banks, taken in
+burst order, so a new burst's channel pass never touches the estimate that
+the two bursts before it are still using.
 
 Conventions
 -----------
@@ -95,15 +95,17 @@ Flow and banks
 --------------
 
 Bursts are numbered in the order their SHORT windows reach the FFT output,
-and burst number i uses bank b = i mod 2 (the first burst after reset uses
-bank 0). Each bank holds, per chain, a channel store of 4,096 bins and a
-noise variance, and the bank records which context uses it.
+counting from 0 after reset. Burst number i uses channel-store bank
+b = i mod 3, and its pilot snapshots go to tracking's half p = i mod 2 (the
+burst parity that tracking counts too). Each bank holds, per chain, a
+channel store of 4,096 bins and a noise variance, and the bank records which
+context uses it.
 
 A bank is busy from the first beat of its burst's FULL window until the
 burst's last output pass ends. The FULL window waits at the FFT output
 (``chest_in_ready`` low on its first beat) while any of these holds:
 
-* its bank is still busy, that is, the burst two before has not finished
+* its bank is still busy, that is, the burst three before has not finished
   its output, or
 * the channel pass of the previous burst has not finished, because there is
   only one preamble store, or
@@ -117,10 +119,12 @@ Every other beat is taken at once. The data symbols of a burst wait in the
 reorder buffer until ``chest_go_valid`` for the burst, so the output passes
 of one burst never overlap the channel pass of the same bank.
 
-Example: burst A (N = 4,096, bank 0) is followed by burst B (N = 256, bank
-1) and C (bank 0). B's FULL window enters at once and B's channel pass runs
-while A's last symbols are still leaving. C's FULL window waits until A's
-last output pass has ended, and then C's channel pass rewrites bank 0.
+Example: burst A (N = 4,096, bank 0) is followed by bursts B1 and B2
+(N = 256, banks 1 and 2), and then A' (bank 0), B1' (bank 1) and so on. The
+FULL windows of B1 and B2 enter at once, and their channel passes run while
+A's symbol is still leaving. With two banks B2 would wait for A's last
+output pass, which in the unit bench's long-then-short case adds up to about
+14,000 cycles of waiting over three groups, against none with three.
 
 Full-band preamble store
 ------------------------
@@ -371,6 +375,26 @@ band, scaled by 2^-s. Bins below the first pilot of a half are not updated.
 A burst's output ends with the beat whose ``last`` is set and whose tag has
 the last-symbol bit or the bad bit. The bank is then released.
 
+Snapshots-done notice
+---------------------
+
+Tracking reduces a data symbol's pilots only after the unit has said that
+the symbol's snapshot is written. ``chest_sdone_valid`` is a registered pulse
+with the burst's context, a symbol number s and the first channel-store
+block of the burst's bank (16 b, in blocks of 256 bins). It means that every
+snapshot of symbols 0 to s of that burst has been written, and it comes in a
+cycle after the last of those writes.
+
+* After the channel pass, s = 1. It is sent once the pass's snapshot queue
+  is empty, and it waits a cycle when it meets a data symbol's notice.
+* After the last bin of data symbol j (not bad) is taken on ``chest_cy``,
+  s = j + 2, exactly four cycles later, whatever the backpressure on
+  ``chest_out``. It is sent also when symbol j + 2 does not exist.
+
+For example, at N = 256 a 400-cycle stall of ``chest_out`` in the middle of
+symbol 4 holds ``chest_cy_ready`` low, so bin 255 is taken only after the
+stall, and the notice for symbol 6 follows it by four cycles.
+
 AGC steps
 ---------
 
@@ -395,9 +419,9 @@ Reset
 
 While ``rst_n`` is low, ``chest_in_ready`` and ``chest_cy_ready`` are low
 and no valid or pulse output is raised, so nothing is taken or sent. Reset
-clears every control register: the burst count starts again at bank 0, both
-banks are free and a pass, a pending terminator or a queued result is
-dropped. The RAM contents are kept, but a bank is always rewritten by a
+clears every control register: the burst count starts again at bank 0,
+every bank is free and a pass, a pending terminator, a queued result or a
+pending snapshots-done notice is dropped. The RAM contents are kept, but a bank is always rewritten by a
 channel pass before an output pass reads it. The first cycle after release
 takes beats.
 
@@ -419,8 +443,9 @@ Port                       Dir     Width  Meaning
 ``chest_pat_*``            out/in         Pattern table read, entry, 5-bit offset
 ``chest_ctx_id/rec``       out/in         Context read port
 ``chest_go_*``             out            Pulse: the burst's data may flow
-``chest_fine_*``           out            Pulse: window shift, 12-bit signed
-``chest_snap_*``           out            Snapshot write: bank, odd, idx, four chains' H
+``chest_fine_*``           out            Pulse after every pass: window shift, 12-bit signed
+``chest_snap_*``           out            Snapshot write: parity, odd, idx, four chains' H
+``chest_sdone_*``          out            Pulse: snapshots written up to symbol ``sym``
 ``chest_cy_*``             in/out         Corrected data bins, valid/ready
 ``chest_out_*``            out/in         Output bins, valid/ready
 ``chest_res_*``            out            Pulse: fine (16-bit), nv (4 x 16), flags
@@ -437,7 +462,7 @@ Memories
 Memory                    Words x bits  Instances  Wrapper
 ========================  ============  =========  ===========
 Preamble store            1,024 x 128   4          single-port
-Channel store, two banks  1,024 x 128   8          single-port
+Channel store, 3 banks    1,024 x 128   12         single-port
 ========================  ============  =========  ===========
 
 The preamble store is separate from the channel store because the two are
@@ -482,9 +507,15 @@ it. The noiseless cases that check the rotation use odd g of both signs at
 CP = N/16 and at a CP that is not a power of two (N = 256 with CP = 16 and
 g = 3, N = 1,024 with CP = 64 and g = ±1, and CP = 200 with g = 3 and -1).
 The opposite rotation turns the grid bins' combined estimate by about
-16*pi*g*CP/N there. The hand-over case runs a burst of 1,024 points, then one
-of 256 points whose full-band preamble enters while the first burst is still
-leaving, and a third one that must wait for the first burst's bank.
+16*pi*g*CP/N there. The hand-over case runs a burst of 1,024 points, then two whose full-band
+preambles enter while the first burst is still leaving, and a fourth that
+must wait for the first burst's bank. The long-then-short case runs three
+groups of one burst at N = 4,096 and two at N = 256, and no full-band
+preamble at N = 256 may find its bank busy. The snapshots-done case stalls
+``chest_out`` for 400 cycles in the middle of a symbol at N = 256. In every
+case each notice must follow the last snapshot write it covers and come
+within 32 cycles of its symbol's last bin, and every data symbol and every
+pass must get one.
 
 The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
