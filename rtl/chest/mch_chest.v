@@ -391,12 +391,12 @@ module mch_chest (
         act_tset_q <= nrec[DESC+MCH_DESC_TSET_BIT];
         act_df_q <= nrec[DESC+MCH_DESC_PSPACE_LSB+:MCH_CHEST_DF_W];
         act_period_q <= nrec[DESC+MCH_DESC_PPERIOD_LSB+:MCH_DESC_PPERIOD_W];
-        act_thresh_q <= nrec[SHD+32*MCH_SHD_FINE_THRESH+:MCH_BIN_W];
-        act_c1_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+:MCH_CHEST_TAP_W];
-        act_c2_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+16+:MCH_CHEST_TAP_W];
-        act_c3_q <= nrec[SHD+32*MCH_SHD_CE_FIR1+:MCH_CHEST_TAP_W];
-        act_shift_q <= nrec[SHD+32*MCH_SHD_CE_UPDATE+:MCH_CHEST_SHIFT_W];
-        act_boost_q <= nrec[SHD+32*MCH_SHD_PILOT_BOOST+:MCH_CHEST_RHO_W];
+        act_thresh_q <= nrec[SHD+MCH_CHEST_THRESH_LSB+:MCH_BIN_W];
+        act_c1_q <= nrec[SHD+MCH_CHEST_C1_LSB+:MCH_CHEST_TAP_W];
+        act_c2_q <= nrec[SHD+MCH_CHEST_C2_LSB+:MCH_CHEST_TAP_W];
+        act_c3_q <= nrec[SHD+MCH_CHEST_C3_LSB+:MCH_CHEST_TAP_W];
+        act_shift_q <= nrec[SHD+MCH_CHEST_UPDATE_LSB+:MCH_CHEST_SHIFT_W];
+        act_boost_q <= nrec[SHD+MCH_CHEST_BOOST_LSB+:MCH_CHEST_RHO_W];
       end
       if (full_last) begin
         act_stored_q <= 1'b1;
@@ -413,7 +413,7 @@ module mch_chest (
   reg [MCH_CHEST_WORD_W-1:0] coll_q[0:MCH_CHAINS-1];
   wire full_beat = chest_in_take & in_full & ~in_bad;
   wire [3:0] in_nlog2 = chest_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
-  wire [3:0] beat_lane_shift = in_nlog2 - 4'd2;
+  wire [3:0] beat_lane_shift = in_nlog2 - MCH_CHEST_QUARTER_LOG2;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_BIN_W-1:0] beat_lane_full = chest_in_bin >> beat_lane_shift;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -94,18 +94,18 @@ module mch_chest_lane (
   reg signed [MCH_FFT_W-1:0] y1im_s1;
   reg [MCH_QPSK_W-1:0] code2_s1;
   reg [MCH_QPSK_W-1:0] code1_s1;
-  reg [3:0] comb_pipe;
-  reg [3:0] used_pipe;
+  reg [3:0] comb_q;
+  reg [3:0] used_q;
 
   always @(posedge clk) begin
-    y2re_s1   <= lane_y2[MCH_FFT_W-1:0];
-    y2im_s1   <= lane_y2[MCH_CPLX_W-1:MCH_FFT_W];
-    y1re_s1   <= lane_y1[MCH_FFT_W-1:0];
-    y1im_s1   <= lane_y1[MCH_CPLX_W-1:MCH_FFT_W];
-    code2_s1  <= lane_code2;
-    code1_s1  <= lane_code1;
-    comb_pipe <= {comb_pipe[2:0], lane_comb};
-    used_pipe <= {used_pipe[2:0], lane_used};
+    y2re_s1  <= lane_y2[MCH_FFT_W-1:0];
+    y2im_s1  <= lane_y2[MCH_CPLX_W-1:MCH_FFT_W];
+    y1re_s1  <= lane_y1[MCH_FFT_W-1:0];
+    y1im_s1  <= lane_y1[MCH_CPLX_W-1:MCH_FFT_W];
+    code2_s1 <= lane_code2;
+    code1_s1 <= lane_code1;
+    comb_q   <= {comb_q[2:0], lane_comb};
+    used_q   <= {used_q[2:0], lane_used};
   end
 
   // stage 2: multiply by the conjugate sign pattern
@@ -179,12 +179,12 @@ module mch_chest_lane (
   wire signed [MCH_CHEST_SUM_W-1:0] cim_sum = {fim_s4[MCH_CHEST_LS_W-1], fim_s4} +
       {shim_s4[MCH_CHEST_LS_W-1], shim_s4} + RND_C;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire comb_s4 = comb_pipe[3];
-  wire used_s4 = used_pipe[3];
+  wire comb_s4 = comb_q[3];
+  wire used_s4 = used_q[3];
 
-  reg signed [MCH_CHEST_LS_W-1:0] win_re[0:WIN-1];
-  reg signed [MCH_CHEST_LS_W-1:0] win_im[0:WIN-1];
-  reg [WIN-1:0] win_cnt;
+  reg signed [MCH_CHEST_LS_W-1:0] win_re_q[0:WIN-1];
+  reg signed [MCH_CHEST_LS_W-1:0] win_im_q[0:WIN-1];
+  reg [WIN-1:0] win_cnt_q;
   reg signed [MCH_CHEST_LS_W-1:0] f_re_s5;
   reg signed [MCH_CHEST_LS_W-1:0] f_im_s5;
   reg signed [MCH_CHEST_LS_W-1:0] fprev_re_s5;
@@ -192,20 +192,20 @@ module mch_chest_lane (
 
   always @(posedge clk) begin
     for (i = WIN - 1; i > 0; i = i - 1) begin
-      win_re[i] <= win_re[i-1];
-      win_im[i] <= win_im[i-1];
+      win_re_q[i] <= win_re_q[i-1];
+      win_im_q[i] <= win_im_q[i-1];
     end
     if (!used_s4) begin
-      win_re[0] <= {MCH_CHEST_LS_W{1'b0}};
-      win_im[0] <= {MCH_CHEST_LS_W{1'b0}};
+      win_re_q[0] <= {MCH_CHEST_LS_W{1'b0}};
+      win_im_q[0] <= {MCH_CHEST_LS_W{1'b0}};
     end else if (comb_s4) begin
-      win_re[0] <= cre_sum[MCH_CHEST_SUM_W-1:1];
-      win_im[0] <= cim_sum[MCH_CHEST_SUM_W-1:1];
+      win_re_q[0] <= cre_sum[MCH_CHEST_SUM_W-1:1];
+      win_im_q[0] <= cim_sum[MCH_CHEST_SUM_W-1:1];
     end else begin
-      win_re[0] <= fre_s4;
-      win_im[0] <= fim_s4;
+      win_re_q[0] <= fre_s4;
+      win_im_q[0] <= fim_s4;
     end
-    win_cnt <= {win_cnt[WIN-2:0], used_s4};
+    win_cnt_q <= {win_cnt_q[WIN-2:0], used_s4};
     f_re_s5 <= fre_s4;
     f_im_s5 <= fim_s4;
     fprev_re_s5 <= f_re_s5;
@@ -238,12 +238,12 @@ module mch_chest_lane (
   genvar tp;
   generate
     for (tp = 1; tp <= CTR; tp = tp + 1) begin : g_tap
-      assign hp_re[tp] = win_cnt[CTR-tp] ? {win_re[CTR-tp][MCH_CHEST_LS_W-1], win_re[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign hp_im[tp] = win_cnt[CTR-tp] ? {win_im[CTR-tp][MCH_CHEST_LS_W-1], win_im[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign hm_re[tp] = win_cnt[CTR+tp] ? {win_re[CTR+tp][MCH_CHEST_LS_W-1], win_re[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign hm_im[tp] = win_cnt[CTR+tp] ? {win_im[CTR+tp][MCH_CHEST_LS_W-1], win_im[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign fold_p[tp] = win_cnt[CTR-tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
-      assign fold_m[tp] = win_cnt[CTR+tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
+      assign hp_re[tp] = win_cnt_q[CTR-tp] ? {win_re_q[CTR-tp][MCH_CHEST_LS_W-1], win_re_q[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign hp_im[tp] = win_cnt_q[CTR-tp] ? {win_im_q[CTR-tp][MCH_CHEST_LS_W-1], win_im_q[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign hm_re[tp] = win_cnt_q[CTR+tp] ? {win_re_q[CTR+tp][MCH_CHEST_LS_W-1], win_re_q[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign hm_im[tp] = win_cnt_q[CTR+tp] ? {win_im_q[CTR+tp][MCH_CHEST_LS_W-1], win_im_q[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign fold_p[tp] = win_cnt_q[CTR-tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
+      assign fold_m[tp] = win_cnt_q[CTR+tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
 
       always @(posedge clk) begin
         sum_re_s6[tp] <= hp_re[tp] + hm_re[tp];
@@ -256,10 +256,10 @@ module mch_chest_lane (
 
   always @(posedge clk) begin
     w0_s6 <= lane_c0 + (fold_p[1] + fold_m[1]) + (fold_p[2] + fold_m[2]) + (fold_p[3] + fold_m[3]);
-    hc_re_s6 <= win_re[CTR];
-    hc_im_s6 <= win_im[CTR];
-    cnt_s6 <= win_cnt[CTR];
-    inner_s6 <= &win_cnt;
+    hc_re_s6 <= win_re_q[CTR];
+    hc_im_s6 <= win_im_q[CTR];
+    cnt_s6 <= win_cnt_q[CTR];
+    inner_s6 <= &win_cnt_q;
   end
 
   // stage 7: smoother products
@@ -383,15 +383,15 @@ module mch_chest_lane (
   end
 
   // interior flag, aligned with the power
-  reg [13:7] inner_pipe;
+  reg [13:7] inner_q;
 
   always @(posedge clk) begin
-    inner_pipe <= {inner_pipe[12:7], inner_s6};
+    inner_q <= {inner_q[12:7], inner_s6};
   end
 
   assign lane_hs = hs_s11;
   assign lane_pow = pow_s13;
-  assign lane_inner = inner_pipe[13];
+  assign lane_inner = inner_q[13];
 
   // Slope term F[k] * conj(F[k-1]). Each 17 x 17 product is split at bit 9 of
   // F[k-1] into two registered partial products, so no stage holds a full

@@ -471,13 +471,13 @@ module mch_chest_outp (
   reg signed [D_W-1:0] step_re_s6[0:MCH_CHAINS-1];
   reg signed [D_W-1:0] step_im_s6[0:MCH_CHAINS-1];
   wire [MCH_NLOG2_W-1:0] nlog2_5 = outp_bank_nlog2[bank_q[5]*MCH_NLOG2_W+:MCH_NLOG2_W];
-  wire [MCH_BIN_W-1:0] half_bin = 12'd2048 >> (4'd12 - nlog2_5);
+  wire [MCH_BIN_W-1:0] half_bin = 12'd2048 >> (MCH_CHEST_NLOG2_TOP - nlog2_5);
   wire held_clear = (bin_q[5] == 12'd0) | (bin_q[5] == half_bin);
   wire is_pilot5 = (cls_q[5] == MCH_CLASS_PILOT);
   wire is_live5 = (cls_q[5] != MCH_CLASS_NULL) & ~bad_q[5];
   wire [MCH_CHEST_SHIFT_W-1:0] shift5 = outp_bank_shift[bank_q[5]*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W];
-  reg signed [D_W-1:0] eff_re[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] eff_im[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] held_re_d[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] held_im_d[0:MCH_CHAINS-1];
   reg signed [D_W:0] rnd_re[0:MCH_CHAINS-1];
   reg signed [D_W:0] rnd_im[0:MCH_CHAINS-1];
   wire signed [D_W:0] half_step = (shift5 == 4'd0) ? {(D_W + 1) {1'b0}} :
@@ -486,17 +486,17 @@ module mch_chest_outp (
   always @(*) begin
     for (c = 0; c < MCH_CHAINS; c = c + 1) begin
       if (is_pilot5) begin
-        eff_re[c] = dre_s5[c];
-        eff_im[c] = dim_s5[c];
+        held_re_d[c] = dre_s5[c];
+        held_im_d[c] = dim_s5[c];
       end else if (held_clear) begin
-        eff_re[c] = {D_W{1'b0}};
-        eff_im[c] = {D_W{1'b0}};
+        held_re_d[c] = {D_W{1'b0}};
+        held_im_d[c] = {D_W{1'b0}};
       end else begin
-        eff_re[c] = held_re_q[c];
-        eff_im[c] = held_im_q[c];
+        held_re_d[c] = held_re_q[c];
+        held_im_d[c] = held_im_q[c];
       end
-      rnd_re[c] = $signed({eff_re[c][D_W-1], eff_re[c]} + half_step) >>> shift5;
-      rnd_im[c] = $signed({eff_im[c][D_W-1], eff_im[c]} + half_step) >>> shift5;
+      rnd_re[c] = $signed({held_re_d[c][D_W-1], held_re_d[c]} + half_step) >>> shift5;
+      rnd_im[c] = $signed({held_im_d[c][D_W-1], held_im_d[c]} + half_step) >>> shift5;
     end
   end
 
@@ -508,8 +508,8 @@ module mch_chest_outp (
       end
     end else if (advance & vld_q[5] & ~bad_q[5]) begin
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        held_re_q[c] <= eff_re[c];
-        held_im_q[c] <= eff_im[c];
+        held_re_q[c] <= held_re_d[c];
+        held_im_q[c] <= held_im_d[c];
       end
     end
   end
@@ -565,21 +565,21 @@ module mch_chest_outp (
 
   wire leave = vld_q[STAGES-1] & outp_out_ready;
   wire [MCH_CHEST_BANK_W-1:0] out_bank = bank_q[STAGES-1];
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_next;
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_d;
 
   always @(*) begin
-    wb_next = wb_word_q;
+    wb_d = wb_word_q;
     for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      wb_next[c*MCH_CHEST_WORD_W+bin_q[STAGES-1][1:0]*MCH_CPLX_W+:MCH_CPLX_W] = hn_s7[c];
+      wb_d[c*MCH_CHEST_WORD_W+bin_q[STAGES-1][1:0]*MCH_CPLX_W+:MCH_CPLX_W] = hn_s7[c];
     end
   end
 
   always @(posedge clk) begin
     if (leave & ~bad_q[STAGES-1]) begin
-      wb_word_q <= wb_next;
+      wb_word_q <= wb_d;
     end
     if (leave & ~bad_q[STAGES-1] & (bin_q[STAGES-1][1:0] == 2'b11)) begin
-      wb_data_q <= wb_next;
+      wb_data_q <= wb_d;
     end
   end
 

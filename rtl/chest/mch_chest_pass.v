@@ -133,8 +133,8 @@ module mch_chest_pass (
   reg [MCH_BIN_W-1:0] slot_q;
   reg [5:0] drain_q;
 
-  wire [3:0] quarter_shift = 4'd12 - pass_nlog2;
-  wire [3:0] lane_shift = pass_nlog2 - 4'd2;
+  wire [3:0] quarter_shift = MCH_CHEST_NLOG2_TOP - pass_nlog2;
+  wire [3:0] lane_shift = pass_nlog2 - MCH_CHEST_QUARTER_LOG2;
   wire [MCH_BIN_W-1:0] quarter_w = QUARTER_MAX >> quarter_shift;
   wire [MCH_BIN_W-1:0] half_n = {quarter_w[MCH_BIN_W-2:0], 1'b0};
   wire [MCH_BIN_W-1:0] segment_last = quarter_w + 12'd3;
@@ -234,32 +234,32 @@ module mch_chest_pass (
   assign pass_x1_addr = ahead_bin[MCH_BIN_W-1:2];
   assign pass_x2_addr = ahead_bin[MCH_BIN_W-1:4];
 
-  reg [1:0] ahead_read_pipe;
-  reg [1:0] ahead_stream_pipe;
-  reg [1:0] ahead_sub_pipe[0:1];
-  reg [MCH_CHAINS*MCH_CPLX_W-1:0] stage_grid[0:STREAMS-1];
-  reg [MCH_QPSK_W-1:0] stage_x1[0:STREAMS-1];
-  reg [7:0] stage_x2[0:STREAMS-1];
-  reg [MCH_CHAINS*MCH_CPLX_W-1:0] cur_grid[0:STREAMS-1];
-  reg [MCH_QPSK_W-1:0] cur_x1[0:STREAMS-1];
-  reg [7:0] cur_x2[0:STREAMS-1];
-  wire [7:0] x2_group = pass_x2_data[ahead_sub_pipe[1]*8+:8];
+  reg [1:0] ahead_read_q;
+  reg [1:0] ahead_stream_q;
+  reg [1:0] ahead_sub_q[0:1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] stage_grid_q[0:STREAMS-1];
+  reg [MCH_QPSK_W-1:0] stage_x1_q[0:STREAMS-1];
+  reg [7:0] stage_x2_q[0:STREAMS-1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] cur_grid_q[0:STREAMS-1];
+  reg [MCH_QPSK_W-1:0] cur_x1_q[0:STREAMS-1];
+  reg [7:0] cur_x2_q[0:STREAMS-1];
+  wire [7:0] x2_group = pass_x2_data[ahead_sub_q[1]*8+:8];
 
   always @(posedge clk) begin
-    ahead_read_pipe   <= {ahead_read_pipe[0], ahead_read};
-    ahead_stream_pipe <= {ahead_stream_pipe[0], ahead_stream};
-    ahead_sub_pipe[0] <= ahead_bin[3:2];
-    ahead_sub_pipe[1] <= ahead_sub_pipe[0];
-    if (ahead_read_pipe[1]) begin
-      stage_grid[ahead_stream_pipe[1]] <= pass_grid_rd_data;
-      stage_x1[ahead_stream_pipe[1]]   <= pass_x1_data;
-      stage_x2[ahead_stream_pipe[1]]   <= x2_group;
+    ahead_read_q   <= {ahead_read_q[0], ahead_read};
+    ahead_stream_q <= {ahead_stream_q[0], ahead_stream};
+    ahead_sub_q[0] <= ahead_bin[3:2];
+    ahead_sub_q[1] <= ahead_sub_q[0];
+    if (ahead_read_q[1]) begin
+      stage_grid_q[ahead_stream_q[1]] <= pass_grid_rd_data;
+      stage_x1_q[ahead_stream_q[1]]   <= pass_x1_data;
+      stage_x2_q[ahead_stream_q[1]]   <= x2_group;
     end
     if (slot_phase == 2'd1) begin
       for (c = 0; c < STREAMS; c = c + 1) begin
-        cur_grid[c] <= stage_grid[c];
-        cur_x1[c]   <= stage_x1[c];
-        cur_x2[c]   <= stage_x2[c];
+        cur_grid_q[c] <= stage_grid_q[c];
+        cur_x1_q[c]   <= stage_x1_q[c];
+        cur_x2_q[c]   <= stage_x2_q[c];
       end
     end
   end
@@ -343,7 +343,7 @@ module mch_chest_pass (
   localparam integer CW_W = CW_LANE + 2;
 
   wire [CW_W-1:0] ctrl_issue[0:STREAMS-1];
-  reg  [CW_W-1:0] ctrl_pipe [0:STREAMS-1] [0:CTRL_D-1];
+  reg [CW_W-1:0] ctrl_q[0:STREAMS-1][0:CTRL_D-1];
 
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_ctrl
@@ -364,12 +364,12 @@ module mch_chest_pass (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (d = 0; d < CTRL_D; d = d + 1) begin
-            ctrl_pipe[s][d] <= {CW_W{1'b0}};
+            ctrl_q[s][d] <= {CW_W{1'b0}};
           end
         end else begin
-          ctrl_pipe[s][0] <= ctrl_issue[s];
+          ctrl_q[s][0] <= ctrl_issue[s];
           for (d = 1; d < CTRL_D; d = d + 1) begin
-            ctrl_pipe[s][d] <= ctrl_pipe[s][d-1];
+            ctrl_q[s][d] <= ctrl_q[s][d-1];
           end
         end
       end
@@ -386,20 +386,20 @@ module mch_chest_pass (
   genvar ch;
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_stream
-      wire [CW_W-1:0] cw_in = ctrl_pipe[s][LAT_IN-1];
+      wire [CW_W-1:0] cw_in = ctrl_q[s][LAT_IN-1];
       wire [1:0] in_lane = cw_in[CW_LANE+:2];
       wire [1:0] in_sub = cw_in[CW_BIN+:2];
       for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_chain
         wire [MCH_CHEST_WORD_W-1:0] y_word = pass_y_rd_data[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W];
         wire [MCH_CPLX_W-1:0] y2_bin = y_word[in_lane*MCH_CPLX_W+:MCH_CPLX_W];
-        wire [MCH_QPSK_W-1:0] code2 = cur_x2[s][in_sub*MCH_QPSK_W+:MCH_QPSK_W];
+        wire [MCH_QPSK_W-1:0] code2 = cur_x2_q[s][in_sub*MCH_QPSK_W+:MCH_QPSK_W];
 
         mch_chest_lane u_lane (
             .clk(clk),
             .lane_y2(y2_bin),
             .lane_code2(code2),
-            .lane_y1(cur_grid[s][ch*MCH_CPLX_W+:MCH_CPLX_W]),
-            .lane_code1(cur_x1[s]),
+            .lane_y1(cur_grid_q[s][ch*MCH_CPLX_W+:MCH_CPLX_W]),
+            .lane_code1(cur_x1_q[s]),
             .lane_comb(cw_in[CW_COMB]),
             .lane_used(cw_in[CW_USED]),
             .lane_c0(pass_c0),
@@ -430,14 +430,14 @@ module mch_chest_pass (
   reg [MCH_CHEST_STORE_AW-1:0] pend_addr_q[0:STREAMS-1];
   reg pend_vld_q[0:STREAMS-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] hs_masked[0:STREAMS-1];
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_next[0:STREAMS-1];
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_d[0:STREAMS-1];
 
   always @(*) begin
     for (d = 0; d < STREAMS; d = d + 1) begin
-      word_next[d] = word_q[d];
+      word_d[d] = word_q[d];
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
         hs_masked[d][c*MCH_CPLX_W+:MCH_CPLX_W] = pass_mask[c] ? lane_hs[d][c] : {MCH_CPLX_W{1'b0}};
-        word_next[d][c*MCH_CHEST_WORD_W+ctrl_pipe[d][CTRL_D-1][CW_BIN+:2]*MCH_CPLX_W+:MCH_CPLX_W] =
+        word_d[d][c*MCH_CHEST_WORD_W+ctrl_q[d][CTRL_D-1][CW_BIN+:2]*MCH_CPLX_W+:MCH_CPLX_W] =
             hs_masked[d][c*MCH_CPLX_W+:MCH_CPLX_W];
       end
     end
@@ -463,9 +463,9 @@ module mch_chest_pass (
         pend_vld_q[1]  <= 1'b0;
       end
       for (d = 0; d < STREAMS; d = d + 1) begin
-        if (ctrl_pipe[d][CTRL_D-1][CW_LAST]) begin
+        if (ctrl_q[d][CTRL_D-1][CW_LAST]) begin
           pend_vld_q[d]  <= 1'b1;
-          pend_addr_q[d] <= ctrl_pipe[d][CTRL_D-1][CW_BIN+2+:MCH_CHEST_STORE_AW];
+          pend_addr_q[d] <= ctrl_q[d][CTRL_D-1][CW_BIN+2+:MCH_CHEST_STORE_AW];
         end
       end
     end
@@ -474,11 +474,11 @@ module mch_chest_pass (
   always @(posedge clk) begin
     pass_h_wr_data <= pend_vld_q[0] ? pend_data_q[0] : pend_data_q[1];
     for (d = 0; d < STREAMS; d = d + 1) begin
-      if (ctrl_pipe[d][CTRL_D-1][CW_REAL]) begin
-        word_q[d] <= word_next[d];
+      if (ctrl_q[d][CTRL_D-1][CW_REAL]) begin
+        word_q[d] <= word_d[d];
       end
-      if (ctrl_pipe[d][CTRL_D-1][CW_LAST]) begin
-        pend_data_q[d] <= word_next[d];
+      if (ctrl_q[d][CTRL_D-1][CW_LAST]) begin
+        pend_data_q[d] <= word_d[d];
       end
     end
   end
@@ -523,10 +523,10 @@ module mch_chest_pass (
         snap_vld_q[snap_pick] <= 1'b0;
       end
       for (d = 0; d < STREAMS; d = d + 1) begin
-        if (ctrl_pipe[d][CTRL_D-1][CW_SNAP0]) begin
+        if (ctrl_q[d][CTRL_D-1][CW_SNAP0]) begin
           snap_vld_q[2*d] <= 1'b1;
         end
-        if (ctrl_pipe[d][CTRL_D-1][CW_SNAP1]) begin
+        if (ctrl_q[d][CTRL_D-1][CW_SNAP1]) begin
           snap_vld_q[2*d+1] <= 1'b1;
         end
       end
@@ -538,12 +538,12 @@ module mch_chest_pass (
       pass_snap_data <= snap_data_q[snap_pick];
     end
     for (d = 0; d < STREAMS; d = d + 1) begin
-      if (ctrl_pipe[d][CTRL_D-1][CW_SNAP0]) begin
-        snap_idx_q[2*d]  <= ctrl_pipe[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
+      if (ctrl_q[d][CTRL_D-1][CW_SNAP0]) begin
+        snap_idx_q[2*d]  <= ctrl_q[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
         snap_data_q[2*d] <= hs_masked[d];
       end
-      if (ctrl_pipe[d][CTRL_D-1][CW_SNAP1]) begin
-        snap_idx_q[2*d+1]  <= ctrl_pipe[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
+      if (ctrl_q[d][CTRL_D-1][CW_SNAP1]) begin
+        snap_idx_q[2*d+1]  <= ctrl_q[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
         snap_data_q[2*d+1] <= hs_masked[d];
       end
     end
@@ -604,7 +604,7 @@ module mch_chest_pass (
     for (d = 0; d < STREAMS; d = d + 1) begin
       part_re[d] = {SUM4_W{1'b0}};
       part_im[d] = {SUM4_W{1'b0}};
-      if (ctrl_pipe[d][SLOPE_TAP-1][CW_PAIR]) begin
+      if (ctrl_q[d][SLOPE_TAP-1][CW_PAIR]) begin
         for (c = 0; c < MCH_CHAINS; c = c + 1) begin
           if (pass_mask[c]) begin
             part_re[d] = part_re[d] + {{2{lane_sl_re[d][c][MCH_CHEST_SLOPE_W-1]}}, lane_sl_re[d][c]};

@@ -115,7 +115,7 @@ module mch_chest_setup (
   );
 
   // tap angles ((i A + 8) >> 4) mod 4096 from the measured slope angle A
-  wire [3:0] up_shift = 4'd12 - setup_nlog2;
+  wire [3:0] up_shift = MCH_CHEST_NLOG2_TOP - setup_nlog2;
   reg [1:0] t_step_q;
   reg t_run_q;
   wire signed [MCH_CHEST_ANGLE_W+1:0] angle_x1 = {
@@ -132,13 +132,13 @@ module mch_chest_setup (
   wire [11:0] tap_angle = tap_rounded[15:4];
 
   // rotation angle (g CP 2^(14-n)) mod 4096
-  wire [3:0] k_shift = 4'd14 - setup_nlog2;
+  wire [3:0] k_shift = MCH_CHEST_ROT_LOG2 - setup_nlog2;
   wire [11:0] g_cp = {{(12 - MCH_G_W) {setup_g[MCH_G_W-1]}}, setup_g} * {1'b0, setup_cp};
   wire [11:0] k_angle = g_cp << k_shift;
 
-  reg [2:0] tap_sel_pipe[0:2];
-  reg [2:0] k_pipe;
-  reg signed [MCH_CHEST_TAP_W-1:0] tap_coef_pipe[0:1];
+  reg [2:0] tap_sel_q[0:2];
+  reg [2:0] k_q;
+  reg signed [MCH_CHEST_TAP_W-1:0] tap_coef_q[0:1];
   reg signed [MCH_CHEST_TAP_W+MCH_CHEST_TRIG_W-1:0] prod_c_q;
   reg signed [MCH_CHEST_TAP_W+MCH_CHEST_TRIG_W-1:0] prod_s_q;
   reg signed [MCH_CHEST_TRIG_W+15:0] prod_kc_q;
@@ -167,13 +167,13 @@ module mch_chest_setup (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tap_sel_pipe[0] <= 3'd0;
-      tap_sel_pipe[1] <= 3'd0;
-      tap_sel_pipe[2] <= 3'd0;
+      tap_sel_q[0] <= 3'd0;
+      tap_sel_q[1] <= 3'd0;
+      tap_sel_q[2] <= 3'd0;
       t_step_q <= 2'd0;
       t_run_q <= 1'b0;
       setup_t_done <= 1'b0;
-      k_pipe <= 3'd0;
+      k_q <= 3'd0;
       k_done_q <= 1'b0;
       setup_a1 <= {MCH_CHEST_RTAP_W{1'b0}};
       setup_a2 <= {MCH_CHEST_RTAP_W{1'b0}};
@@ -184,13 +184,13 @@ module mch_chest_setup (
       setup_kr <= {MCH_CHEST_K_W{1'b0}};
       setup_ki <= {MCH_CHEST_K_W{1'b0}};
     end else begin
-      tap_sel_pipe[0] <= 3'd0;
+      tap_sel_q[0] <= 3'd0;
       if (tap_issue & ~k_issue) begin
-        tap_sel_pipe[0] <= 3'd1 << t_step_q;
+        tap_sel_q[0] <= 3'd1 << t_step_q;
       end
-      tap_sel_pipe[1] <= tap_sel_pipe[0];
-      tap_sel_pipe[2] <= tap_sel_pipe[1];
-      setup_t_done <= tap_sel_pipe[2][2];
+      tap_sel_q[1] <= tap_sel_q[0];
+      tap_sel_q[2] <= tap_sel_q[1];
+      setup_t_done <= tap_sel_q[2][2];
       if (setup_t_start) begin
         t_run_q  <= 1'b1;
         t_step_q <= 2'd0;
@@ -200,25 +200,25 @@ module mch_chest_setup (
           t_run_q <= 1'b0;
         end
       end
-      k_pipe <= {k_pipe[1:0], k_issue};
+      k_q <= {k_q[1:0], k_issue};
       if (setup_g_start) begin
         k_done_q <= 1'b0;
-      end else if (k_pipe[2]) begin
+      end else if (k_q[2]) begin
         k_done_q <= 1'b1;
       end
-      if (tap_sel_pipe[2][0]) begin
+      if (tap_sel_q[2][0]) begin
         setup_a1 <= tap_c_rnd[16+:MCH_CHEST_RTAP_W];
         setup_b1 <= tap_s_rnd[16+:MCH_CHEST_RTAP_W];
       end
-      if (tap_sel_pipe[2][1]) begin
+      if (tap_sel_q[2][1]) begin
         setup_a2 <= tap_c_rnd[16+:MCH_CHEST_RTAP_W];
         setup_b2 <= tap_s_rnd[16+:MCH_CHEST_RTAP_W];
       end
-      if (tap_sel_pipe[2][2]) begin
+      if (tap_sel_q[2][2]) begin
         setup_a3 <= tap_c_rnd[16+:MCH_CHEST_RTAP_W];
         setup_b3 <= tap_s_rnd[16+:MCH_CHEST_RTAP_W];
       end
-      if (k_pipe[2]) begin
+      if (k_q[2]) begin
         setup_kr <= k_c_rnd[16+:MCH_CHEST_K_W];
         setup_ki <= k_s_rnd[16+:MCH_CHEST_K_W];
       end
@@ -226,10 +226,10 @@ module mch_chest_setup (
   end
 
   always @(posedge clk) begin
-    tap_coef_pipe[0] <= (t_step_q == 2'd0) ? setup_c1 : (t_step_q == 2'd1) ? setup_c2 : setup_c3;
-    tap_coef_pipe[1] <= tap_coef_pipe[0];
-    prod_c_q <= tap_coef_pipe[1] * trig_cos;
-    prod_s_q <= tap_coef_pipe[1] * trig_sin;
+    tap_coef_q[0] <= (t_step_q == 2'd0) ? setup_c1 : (t_step_q == 2'd1) ? setup_c2 : setup_c3;
+    tap_coef_q[1] <= tap_coef_q[0];
+    prod_c_q <= tap_coef_q[1] * trig_cos;
+    prod_s_q <= tap_coef_q[1] * trig_sin;
     prod_kc_q <= trig_cos * MCH_CHEST_INV_SQRT2;
     prod_ks_q <= trig_sin * MCH_CHEST_INV_SQRT2;
   end
@@ -303,14 +303,14 @@ module mch_chest_setup (
   wire [DIV_D_W-1:0] div_den = (div_job_q == 2'd0) ? {16'd0, setup_boost} : {26'd0, setup_df};
   wire [DIV_D_W-1:0] div_shifted = div_den << (DIV_LAST - step_q);
   wire div_fits = ({3'b000, div_rem_q} >= div_shifted);
-  wire [DIV_X_W-1:0] div_rem_next = div_fits ? (div_rem_q - div_shifted[DIV_X_W-1:0]) : div_rem_q;
-  wire [MCH_CHEST_RHO_W-1:0] div_quo_next = {div_quo_q, div_fits};
+  wire [DIV_X_W-1:0] div_rem_d = div_fits ? (div_rem_q - div_shifted[DIV_X_W-1:0]) : div_rem_q;
+  wire [MCH_CHEST_RHO_W-1:0] div_quo_d = {div_quo_q, div_fits};
   wire [MCH_BIN_W:0] quarter_start = QUARTER_MAX >> up_shift;
 
   // pattern entries
   reg [MCH_PAT_W-1:0] pattern_q[0:MCH_CHEST_PAT_NUM-1];
-  reg [1:0] pat_vld_pipe;
-  reg [3:0] pat_idx_pipe[0:1];
+  reg [1:0] pat_vld_q;
+  reg [3:0] pat_idx_q[0:1];
 
   // entry mod Df: entries are below 32 and Df at least 8, so three steps suffice
   wire [MCH_CHEST_DF_W+1:0] df_x1 = {2'b00, setup_df};
@@ -336,9 +336,9 @@ module mch_chest_setup (
       div_quo_q <= {(MCH_CHEST_RHO_W - 1) {1'b0}};
       setup_rho <= {MCH_CHEST_RHO_W{1'b0}};
       setup_c0 <= {MCH_CHEST_W0_W{1'b0}};
-      pat_vld_pipe <= 2'b00;
-      pat_idx_pipe[0] <= 4'd0;
-      pat_idx_pipe[1] <= 4'd0;
+      pat_vld_q <= 2'b00;
+      pat_idx_q[0] <= 4'd0;
+      pat_idx_q[1] <= 4'd0;
       for (e = 1; e <= 3; e = e + 1) begin
         lat_mod_q[e] <= {MCH_CHEST_DF_W{1'b0}};
         lat_div_q[e] <= {MCH_CHEST_IDX_W{1'b0}};
@@ -347,11 +347,11 @@ module mch_chest_setup (
         pattern_q[e] <= {MCH_PAT_W{1'b0}};
       end
     end else begin
-      pat_vld_pipe <= {pat_vld_pipe[0], 1'b0};
-      pat_idx_pipe[0] <= pat_q[3:0];
-      pat_idx_pipe[1] <= pat_idx_pipe[0];
-      if (pat_vld_pipe[1]) begin
-        pattern_q[pat_idx_pipe[1]] <= pat_reduced;
+      pat_vld_q <= {pat_vld_q[0], 1'b0};
+      pat_idx_q[0] <= pat_q[3:0];
+      pat_idx_q[1] <= pat_idx_q[0];
+      if (pat_vld_q[1]) begin
+        pattern_q[pat_idx_q[1]] <= pat_reduced;
       end
 
       case (state_q)
@@ -376,8 +376,8 @@ module mch_chest_setup (
           end
         end
         ST_DIV: begin
-          div_rem_q <= div_rem_next;
-          div_quo_q <= div_quo_next[MCH_CHEST_RHO_W-2:0];
+          div_rem_q <= div_rem_d;
+          div_quo_q <= div_quo_d[MCH_CHEST_RHO_W-2:0];
           if (step_q == DIV_LAST) begin
             step_q <= 5'd0;
             if (div_job_q == 2'd0) begin
@@ -386,11 +386,11 @@ module mch_chest_setup (
               end else if (setup_boost <= BOOST_SAT) begin
                 setup_rho <= RHO_MAX;
               end else begin
-                setup_rho <= div_quo_next;
+                setup_rho <= div_quo_d;
               end
             end else begin
-              lat_mod_q[div_job_q] <= div_rem_next[MCH_CHEST_DF_W-1:0];
-              lat_div_q[div_job_q] <= div_quo_next[MCH_CHEST_IDX_W-1:0];
+              lat_mod_q[div_job_q] <= div_rem_d[MCH_CHEST_DF_W-1:0];
+              lat_div_q[div_job_q] <= div_quo_d[MCH_CHEST_IDX_W-1:0];
             end
             if (div_job_q == 2'd3) begin
               state_q <= ST_PAT;
@@ -409,7 +409,7 @@ module mch_chest_setup (
           end
         end
         ST_PAT: begin
-          pat_vld_pipe[0] <= 1'b1;
+          pat_vld_q[0] <= 1'b1;
           pat_q <= pat_q + 5'd1;
           if (pat_q == 5'd15) begin
             state_q <= ST_DONE;

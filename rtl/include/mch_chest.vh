@@ -21,7 +21,6 @@ localparam integer MCH_CHEST_STORE_AW = 10;
 localparam integer MCH_CHEST_WORD_W = 4 * MCH_CPLX_W;
 localparam integer MCH_CHEST_PAT_NUM = 16;
 localparam integer MCH_CHEST_DF_W = 6;
-localparam integer MCH_CHEST_Z_W = 16;
 localparam integer MCH_CHEST_IDX_W = 10;
 localparam integer MCH_CHEST_ANGLE_W = 16;
 localparam integer MCH_CHEST_CORDIC_STEPS = 14;
@@ -42,6 +41,23 @@ localparam integer MCH_CHEST_BANK_BLOCKS_LOG2 = 4;
 localparam [6:0] MCH_CHEST_V_COMBINED = 7'd53;
 localparam [6:0] MCH_CHEST_V_DROPPED = 7'd64;
 localparam integer MCH_CHEST_NV_FRAC = 22;
+
+// shadow-word fields the estimator reads, bit offsets in the record's shadow words
+localparam integer MCH_CHEST_SHD_WORD_W = 32;
+localparam integer MCH_CHEST_FIR_C1_LSB = 0;
+localparam integer MCH_CHEST_FIR_C2_LSB = 16;
+localparam integer MCH_CHEST_FIR_C3_LSB = 0;
+localparam integer MCH_CHEST_THRESH_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_FINE_THRESH;
+localparam integer MCH_CHEST_C1_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_FIR0 + MCH_CHEST_FIR_C1_LSB;
+localparam integer MCH_CHEST_C2_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_FIR0 + MCH_CHEST_FIR_C2_LSB;
+localparam integer MCH_CHEST_C3_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_FIR1 + MCH_CHEST_FIR_C3_LSB;
+localparam integer MCH_CHEST_UPDATE_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_UPDATE;
+localparam integer MCH_CHEST_BOOST_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_PILOT_BOOST;
+
+// numerology: lane shift n - 2 (quarter), rotation scale 2^(14 - n), tap scale 2^(12 - n)
+localparam [MCH_NLOG2_W-1:0] MCH_CHEST_QUARTER_LOG2 = 4'd2;
+localparam [MCH_NLOG2_W-1:0] MCH_CHEST_ROT_LOG2 = 4'd14;
+localparam [MCH_NLOG2_W-1:0] MCH_CHEST_NLOG2_TOP = 4'd12;
 
 // fixed-point constants
 localparam signed [15:0] MCH_CHEST_INV_SQRT2 = 16'sd23170;
