@@ -165,7 +165,7 @@ Bits       Name     Meaning
 [63:48]    peak     Mean second-correlation product at the peak, T/(K*CP/2), 12 fraction bits
 [127:64]   timing   Absolute sample index of the first sample of the last pair's short-preamble FFT window
 [143:128]  frac     Fractional offset, signed, spacings with 13 fraction bits
-[159:144]  fine     Fine timing, signed, samples with 8 fraction bits
+[159:144]  fine     Fine timing, signed, samples with 8 fraction bits: the full-band window's measured lead less CP/2
 [171:160]  nsym     Data symbols delivered
 [183:176]  slips    Window slips requested by tracking
 [191:184]  stuffs   Window stuffs requested by tracking

@@ -84,7 +84,7 @@ described in `tools/README.rst`.
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -22.19 dB, floating-point model -22.20 dB (200 bursts) | within 0.5 dB of the model | `make targets` (EVM part) |
 | Short target runs in CI (20 bursts each) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
-| Channel pass | at most N/2 + 66 cycles | N/2 + 256 | `make test` (`chest_*`) |
+| Channel pass (two sweeps) | at most N + 160 cycles, 2,182 at N = 2,048 | N/2 + 256 | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
 | Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
@@ -104,10 +104,12 @@ These are open. Each is also described where it arises.
   position moves by 23 to 49 samples between table sets, so no single
   back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
   reset back-off of 8 is too small for every size (`dv/model/README.rst`).
-- The channel estimator removes the back-off but not the measured window
-  lead before smoothing, which costs about 1.5 dB of EVM, and its noise
-  variance reads about 0.23 U/N of the true value, which makes the LLR
-  scaling optimistic.
+- The channel pass now takes two sweeps (slope, then smoothing with the
+  measured ramp removed), at most N + 160 cycles against the N/2 + 256 of the
+  throughput budget. The noise variance is unbiased, but its 16-bit word in
+  units of 16 LSB^2 saturates below about 6 dB SNR at the nominal level, so
+  its bound at -3 dB is not met. The pilot update of the output pass folds a
+  residual slope into H over long bursts with a clock offset.
 - `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
   (the tracking beat queue and the sync-only output queue) and must move
   behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
