@@ -54,6 +54,7 @@ def parse():
                         help="the bench resets the units during the bursts before this one, so only this "
                              "burst and the later ones are expected, and burst numbering starts again here")
     parser.add_argument("--spacing", type=int, default=None, help="pilot spacing Df (default drawn from 8, 12, 16)")
+    parser.add_argument("--taps", default=None, help="smoother taps c1,c2,c3 (default the reset CE_FIR0 and CE_FIR1)")
     parser.add_argument("--pattern", default=None,
                         help="comma-separated pattern entries from entry 0 (default drawn), which also set the period")
     return parser.parse_args()
@@ -105,6 +106,10 @@ def preamble_windows(short_bins, full_bins, nlog2, cp, step, lead, start):
 def main():
     args = parse()
     REG["BACKOFF"] = args.backoff & 0xFFFFFFFF
+    if args.taps is not None:
+        c1, c2, c3 = [int(tap) & 0xFFF for tap in args.taps.split(",")]
+        REG["CE_FIR0"] = (c2 << 16) | c1
+        REG["CE_FIR1"] = c3
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
     spacing = int(rng.choice([8, 12, 16]))
