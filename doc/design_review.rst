@@ -62,10 +62,12 @@ First review
        ramp. A window 64 samples into the CP at N = 1,024 turns the phase
        22.5 degrees per bin, and a 5-tap smoother loses 10 % of H.
      - medium
-     - Remove the known ramp (back-off and timing rounding) before smoothing
-       and restore it after. The ramp's sign follows from the FFT's
-       convention, and the timing rounding is not yet removed.
-     - ``chest_truth_*`` (H against the true channel within 1 %)
+     - Measure the ramp on the full-band LS in a first sweep, remove exactly
+       that ramp before smoothing and restore it after, so H stays
+       referenced to the full-band window. The ramp's sign follows from the
+       FFT's convention.
+     - ``chest_truth_*`` (H against the true channel within 1 %, windows
+       in the middle of the CP, three samples earlier and four later)
    * - R6
      - Overlapping passes. At N = 256, CP = 32, S = 2 the passes are 576
        apart but a window of 2,048 keeps four passes live.
