@@ -262,136 +262,225 @@ module mch_chest_lane (
     inner_s6 <= &win_cnt_q;
   end
 
-  // stage 7: smoother products
-  reg signed [CP_W-1:0] cen_re_s7;
-  reg signed [CP_W-1:0] cen_im_s7;
-  reg signed [TP_W-1:0] asum_re_s7[1:3];
-  reg signed [TP_W-1:0] asum_im_s7[1:3];
-  reg signed [TP_W-1:0] bdif_im_s7[1:3];
-  reg signed [TP_W-1:0] bdif_re_s7[1:3];
+  // Stage 7: smoother partial products. Each data operand is split at bit 9
+  // into a signed high part and an unsigned low part, so no stage holds a full
+  // multiplier and its final adder.
+  localparam integer SM_LO_W = 9;
+  localparam integer TPH_W = MCH_CHEST_RTAP_W + MCH_CHEST_SUM_W - SM_LO_W;
+  localparam integer TPL_W = MCH_CHEST_RTAP_W + SM_LO_W + 1;
+  localparam integer CPH_W = MCH_CHEST_W0_W + MCH_CHEST_LS_W - SM_LO_W;
+  localparam integer CPL_W = MCH_CHEST_W0_W + SM_LO_W + 1;
+
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_a[1:3];
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_b[1:3];
+  assign tap_a[1] = lane_a1;
+  assign tap_a[2] = lane_a2;
+  assign tap_a[3] = lane_a3;
+  assign tap_b[1] = lane_b1;
+  assign tap_b[2] = lane_b2;
+  assign tap_b[3] = lane_b3;
+
+  reg signed [CPH_W-1:0] cen_re_hi_s7;
+  reg signed [CPH_W-1:0] cen_im_hi_s7;
+  reg signed [CPL_W-1:0] cen_re_lo_s7;
+  reg signed [CPL_W-1:0] cen_im_lo_s7;
+  reg signed [TPH_W-1:0] asum_re_hi_s7[1:3];
+  reg signed [TPH_W-1:0] asum_im_hi_s7[1:3];
+  reg signed [TPH_W-1:0] bdif_im_hi_s7[1:3];
+  reg signed [TPH_W-1:0] bdif_re_hi_s7[1:3];
+  reg signed [TPL_W-1:0] asum_re_lo_s7[1:3];
+  reg signed [TPL_W-1:0] asum_im_lo_s7[1:3];
+  reg signed [TPL_W-1:0] bdif_im_lo_s7[1:3];
+  reg signed [TPL_W-1:0] bdif_re_lo_s7[1:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s7;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s7;
   reg cnt_s7;
 
+  wire signed [MCH_CHEST_LS_W-SM_LO_W-1:0] hc_re_hi = hc_re_s6[MCH_CHEST_LS_W-1:SM_LO_W];
+  wire signed [MCH_CHEST_LS_W-SM_LO_W-1:0] hc_im_hi = hc_im_s6[MCH_CHEST_LS_W-1:SM_LO_W];
+  wire signed [SM_LO_W:0] hc_re_lo = {1'b0, hc_re_s6[SM_LO_W-1:0]};
+  wire signed [SM_LO_W:0] hc_im_lo = {1'b0, hc_im_s6[SM_LO_W-1:0]};
+
+  genvar pp;
+  generate
+    for (pp = 1; pp <= CTR; pp = pp + 1) begin : g_part
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] sre_hi = sum_re_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] sim_hi = sum_im_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] dre_hi = dif_re_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] dim_hi = dif_im_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [SM_LO_W:0] sre_lo = {1'b0, sum_re_s6[pp][SM_LO_W-1:0]};
+      wire signed [SM_LO_W:0] sim_lo = {1'b0, sum_im_s6[pp][SM_LO_W-1:0]};
+      wire signed [SM_LO_W:0] dre_lo = {1'b0, dif_re_s6[pp][SM_LO_W-1:0]};
+      wire signed [SM_LO_W:0] dim_lo = {1'b0, dif_im_s6[pp][SM_LO_W-1:0]};
+
+      always @(posedge clk) begin
+        asum_re_hi_s7[pp] <= tap_a[pp] * sre_hi;
+        asum_im_hi_s7[pp] <= tap_a[pp] * sim_hi;
+        bdif_im_hi_s7[pp] <= tap_b[pp] * dim_hi;
+        bdif_re_hi_s7[pp] <= tap_b[pp] * dre_hi;
+        asum_re_lo_s7[pp] <= tap_a[pp] * sre_lo;
+        asum_im_lo_s7[pp] <= tap_a[pp] * sim_lo;
+        bdif_im_lo_s7[pp] <= tap_b[pp] * dim_lo;
+        bdif_re_lo_s7[pp] <= tap_b[pp] * dre_lo;
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    cen_re_s7 <= w0_s6 * hc_re_s6;
-    cen_im_s7 <= w0_s6 * hc_im_s6;
-    asum_re_s7[1] <= lane_a1 * sum_re_s6[1];
-    asum_im_s7[1] <= lane_a1 * sum_im_s6[1];
-    bdif_im_s7[1] <= lane_b1 * dif_im_s6[1];
-    bdif_re_s7[1] <= lane_b1 * dif_re_s6[1];
-    asum_re_s7[2] <= lane_a2 * sum_re_s6[2];
-    asum_im_s7[2] <= lane_a2 * sum_im_s6[2];
-    bdif_im_s7[2] <= lane_b2 * dif_im_s6[2];
-    bdif_re_s7[2] <= lane_b2 * dif_re_s6[2];
-    asum_re_s7[3] <= lane_a3 * sum_re_s6[3];
-    asum_im_s7[3] <= lane_a3 * sum_im_s6[3];
-    bdif_im_s7[3] <= lane_b3 * dif_im_s6[3];
-    bdif_re_s7[3] <= lane_b3 * dif_re_s6[3];
+    cen_re_hi_s7 <= w0_s6 * hc_re_hi;
+    cen_im_hi_s7 <= w0_s6 * hc_im_hi;
+    cen_re_lo_s7 <= w0_s6 * hc_re_lo;
+    cen_im_lo_s7 <= w0_s6 * hc_im_lo;
     hc_re_s7 <= hc_re_s6;
     hc_im_s7 <= hc_im_s6;
     cnt_s7 <= cnt_s6;
   end
 
-  // stage 8: partial sums
-  reg signed [MCH_CHEST_ACC_W-1:0] part_re_s8[0:3];
-  reg signed [MCH_CHEST_ACC_W-1:0] part_im_s8[0:3];
+  // stage 8: whole smoother products
+  function signed [TP_W-1:0] tap_whole;
+    input signed [TPH_W-1:0] high;
+    input signed [TPL_W-1:0] low;
+    begin
+      tap_whole = {high, {SM_LO_W{1'b0}}} + {{(TP_W - TPL_W) {low[TPL_W-1]}}, low};
+    end
+  endfunction
+
+  function signed [CP_W-1:0] cen_whole;
+    input signed [CPH_W-1:0] high;
+    input signed [CPL_W-1:0] low;
+    begin
+      cen_whole = {high, {SM_LO_W{1'b0}}} + {{(CP_W - CPL_W) {low[CPL_W-1]}}, low};
+    end
+  endfunction
+
+  reg signed [CP_W-1:0] cen_re_s8;
+  reg signed [CP_W-1:0] cen_im_s8;
+  reg signed [TP_W-1:0] asum_re_s8[1:3];
+  reg signed [TP_W-1:0] asum_im_s8[1:3];
+  reg signed [TP_W-1:0] bdif_im_s8[1:3];
+  reg signed [TP_W-1:0] bdif_re_s8[1:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s8;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s8;
   reg cnt_s8;
 
+  generate
+    for (pp = 1; pp <= CTR; pp = pp + 1) begin : g_whole
+      always @(posedge clk) begin
+        asum_re_s8[pp] <= tap_whole(asum_re_hi_s7[pp], asum_re_lo_s7[pp]);
+        asum_im_s8[pp] <= tap_whole(asum_im_hi_s7[pp], asum_im_lo_s7[pp]);
+        bdif_im_s8[pp] <= tap_whole(bdif_im_hi_s7[pp], bdif_im_lo_s7[pp]);
+        bdif_re_s8[pp] <= tap_whole(bdif_re_hi_s7[pp], bdif_re_lo_s7[pp]);
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    part_re_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_re_s7[CP_W-1]}}, cen_re_s7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s7[1][TP_W-1]}}, asum_re_s7[1]};
-    part_re_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s7[1][TP_W-1]}}, bdif_im_s7[1]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s7[2][TP_W-1]}}, asum_re_s7[2]};
-    part_re_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s7[2][TP_W-1]}}, bdif_im_s7[2]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s7[3][TP_W-1]}}, asum_re_s7[3]};
-    part_re_s8[3] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s7[3][TP_W-1]}}, bdif_im_s7[3]};
-    part_im_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_im_s7[CP_W-1]}}, cen_im_s7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s7[1][TP_W-1]}}, asum_im_s7[1]};
-    part_im_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s7[2][TP_W-1]}}, asum_im_s7[2]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s7[1][TP_W-1]}}, bdif_re_s7[1]};
-    part_im_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s7[3][TP_W-1]}}, asum_im_s7[3]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s7[2][TP_W-1]}}, bdif_re_s7[2]};
-    part_im_s8[3] <= -{{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s7[3][TP_W-1]}}, bdif_re_s7[3]};
+    cen_re_s8 <= cen_whole(cen_re_hi_s7, cen_re_lo_s7);
+    cen_im_s8 <= cen_whole(cen_im_hi_s7, cen_im_lo_s7);
     hc_re_s8 <= hc_re_s7;
     hc_im_s8 <= hc_im_s7;
     cnt_s8 <= cnt_s7;
   end
 
-  // stage 9: totals
-  reg signed [MCH_CHEST_ACC_W-1:0] tot_re_s9;
-  reg signed [MCH_CHEST_ACC_W-1:0] tot_im_s9;
+  // stage 9: partial sums
+  reg signed [MCH_CHEST_ACC_W-1:0] part_re_s9[0:3];
+  reg signed [MCH_CHEST_ACC_W-1:0] part_im_s9[0:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s9;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s9;
   reg cnt_s9;
 
   always @(posedge clk) begin
-    tot_re_s9 <= part_re_s8[0] + part_re_s8[1] + part_re_s8[2] + part_re_s8[3];
-    tot_im_s9 <= part_im_s8[0] + part_im_s8[1] + part_im_s8[2] + part_im_s8[3];
+    part_re_s9[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_re_s8[CP_W-1]}}, cen_re_s8} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s8[1][TP_W-1]}}, asum_re_s8[1]};
+    part_re_s9[1] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s8[1][TP_W-1]}}, bdif_im_s8[1]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s8[2][TP_W-1]}}, asum_re_s8[2]};
+    part_re_s9[2] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s8[2][TP_W-1]}}, bdif_im_s8[2]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s8[3][TP_W-1]}}, asum_re_s8[3]};
+    part_re_s9[3] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s8[3][TP_W-1]}}, bdif_im_s8[3]};
+    part_im_s9[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_im_s8[CP_W-1]}}, cen_im_s8} + {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s8[1][TP_W-1]}}, asum_im_s8[1]};
+    part_im_s9[1] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s8[2][TP_W-1]}}, asum_im_s8[2]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s8[1][TP_W-1]}}, bdif_re_s8[1]};
+    part_im_s9[2] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s8[3][TP_W-1]}}, asum_im_s8[3]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s8[2][TP_W-1]}}, bdif_re_s8[2]};
+    part_im_s9[3] <= -{{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s8[3][TP_W-1]}}, bdif_re_s8[3]};
     hc_re_s9 <= hc_re_s8;
     hc_im_s9 <= hc_im_s8;
     cnt_s9 <= cnt_s8;
   end
 
-  // stage 10: round and saturate
-  wire signed [MCH_CHEST_ACC_W-1:0] tot_re_rnd = tot_re_s9 + RND_H;
-  wire signed [MCH_CHEST_ACC_W-1:0] tot_im_rnd = tot_im_s9 + RND_H;
-
-  reg [MCH_FFT_W-1:0] hs_re_s10;
-  reg [MCH_FFT_W-1:0] hs_im_s10;
+  // stage 10: totals
+  reg signed [MCH_CHEST_ACC_W-1:0] tot_re_s10;
+  reg signed [MCH_CHEST_ACC_W-1:0] tot_im_s10;
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s10;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s10;
+  reg cnt_s10;
 
   always @(posedge clk) begin
-    if (cnt_s9) begin
-      hs_re_s10 <= sat16(tot_re_rnd >>> 10);
-      hs_im_s10 <= sat16(tot_im_rnd >>> 10);
-    end else begin
-      hs_re_s10 <= {MCH_FFT_W{1'b0}};
-      hs_im_s10 <= {MCH_FFT_W{1'b0}};
-    end
+    tot_re_s10 <= part_re_s9[0] + part_re_s9[1] + part_re_s9[2] + part_re_s9[3];
+    tot_im_s10 <= part_im_s9[0] + part_im_s9[1] + part_im_s9[2] + part_im_s9[3];
     hc_re_s10 <= hc_re_s9;
     hc_im_s10 <= hc_im_s9;
+    cnt_s10 <= cnt_s9;
   end
 
-  // stage 11: residual
-  wire signed [MCH_CHEST_LS_W:0] res_re = {hc_re_s10[MCH_CHEST_LS_W-1], hc_re_s10} -
-      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_re_s10[MCH_FFT_W-1]}}, hs_re_s10};
-  wire signed [MCH_CHEST_LS_W:0] res_im = {hc_im_s10[MCH_CHEST_LS_W-1], hc_im_s10} -
-      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_im_s10[MCH_FFT_W-1]}}, hs_im_s10};
+  // stage 11: round and saturate
+  wire signed [MCH_CHEST_ACC_W-1:0] tot_re_rnd = tot_re_s10 + RND_H;
+  wire signed [MCH_CHEST_ACC_W-1:0] tot_im_rnd = tot_im_s10 + RND_H;
 
-  reg [MCH_CPLX_W-1:0] hs_s11;
-  reg signed [MCH_FFT_W-1:0] e_re_s11;
-  reg signed [MCH_FFT_W-1:0] e_im_s11;
+  reg [MCH_FFT_W-1:0] hs_re_s11;
+  reg [MCH_FFT_W-1:0] hs_im_s11;
+  reg signed [MCH_CHEST_LS_W-1:0] hc_re_s11;
+  reg signed [MCH_CHEST_LS_W-1:0] hc_im_s11;
 
   always @(posedge clk) begin
-    hs_s11   <= {hs_im_s10, hs_re_s10};
-    e_re_s11 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_re[MCH_CHEST_LS_W]}}, res_re});
-    e_im_s11 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_im[MCH_CHEST_LS_W]}}, res_im});
+    if (cnt_s10) begin
+      hs_re_s11 <= sat16(tot_re_rnd >>> 10);
+      hs_im_s11 <= sat16(tot_im_rnd >>> 10);
+    end else begin
+      hs_re_s11 <= {MCH_FFT_W{1'b0}};
+      hs_im_s11 <= {MCH_FFT_W{1'b0}};
+    end
+    hc_re_s11 <= hc_re_s10;
+    hc_im_s11 <= hc_im_s10;
   end
 
-  // stages 12 and 13: residual power, rounded to 2^8
+  // stage 12: residual
+  wire signed [MCH_CHEST_LS_W:0] res_re = {hc_re_s11[MCH_CHEST_LS_W-1], hc_re_s11} -
+      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_re_s11[MCH_FFT_W-1]}}, hs_re_s11};
+  wire signed [MCH_CHEST_LS_W:0] res_im = {hc_im_s11[MCH_CHEST_LS_W-1], hc_im_s11} -
+      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_im_s11[MCH_FFT_W-1]}}, hs_im_s11};
+
+  reg [MCH_CPLX_W-1:0] hs_s12;
+  reg signed [MCH_FFT_W-1:0] e_re_s12;
+  reg signed [MCH_FFT_W-1:0] e_im_s12;
+
+  always @(posedge clk) begin
+    hs_s12   <= {hs_im_s11, hs_re_s11};
+    e_re_s12 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_re[MCH_CHEST_LS_W]}}, res_re});
+    e_im_s12 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_im[MCH_CHEST_LS_W]}}, res_im});
+  end
+
+  // stages 13 and 14: residual power, rounded to 2^8
   localparam [2*MCH_FFT_W:0] RND_POW = {{(2 * MCH_FFT_W - 7) {1'b0}}, 1'b1, 7'd0};
-  reg [2*MCH_FFT_W-1:0] e_re2_s12;
-  reg [2*MCH_FFT_W-1:0] e_im2_s12;
-  reg [MCH_CHEST_POW_W-1:0] pow_s13;
+  reg [2*MCH_FFT_W-1:0] e_re2_s13;
+  reg [2*MCH_FFT_W-1:0] e_im2_s13;
+  reg [MCH_CHEST_POW_W-1:0] pow_s14;
   // The sum of two squares of saturated 16-bit values stays below 2^31.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*MCH_FFT_W:0] pow_sum = {1'b0, e_re2_s12} + {1'b0, e_im2_s12} + RND_POW;
+  wire [2*MCH_FFT_W:0] pow_sum = {1'b0, e_re2_s13} + {1'b0, e_im2_s13} + RND_POW;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    e_re2_s12 <= e_re_s11 * e_re_s11;
-    e_im2_s12 <= e_im_s11 * e_im_s11;
-    pow_s13   <= pow_sum[8+:MCH_CHEST_POW_W];
+    e_re2_s13 <= e_re_s12 * e_re_s12;
+    e_im2_s13 <= e_im_s12 * e_im_s12;
+    pow_s14   <= pow_sum[8+:MCH_CHEST_POW_W];
   end
 
   // interior flag, aligned with the power
-  reg [13:7] inner_q;
+  reg [14:7] inner_q;
 
   always @(posedge clk) begin
-    inner_q <= {inner_q[12:7], inner_s6};
+    inner_q <= {inner_q[13:7], inner_s6};
   end
 
-  assign lane_hs = hs_s11;
-  assign lane_pow = pow_s13;
-  assign lane_inner = inner_q[13];
+  assign lane_hs = hs_s12;
+  assign lane_pow = pow_s14;
+  assign lane_inner = inner_q[14];
 
   // Slope term F[k] * conj(F[k-1]). Each 17 x 17 product is split at bit 9 of
   // F[k-1] into two registered partial products, so no stage holds a full

@@ -64,6 +64,6 @@ localparam signed [15:0] MCH_CHEST_INV_SQRT2 = 16'sd23170;
 localparam signed [15:0] MCH_CHEST_FIR_UNITY = 16'sd1024;
 
 // lane pipeline: cycles from the lane inputs to each output
-localparam integer MCH_CHEST_LANE_HS_LAT = 14;
-localparam integer MCH_CHEST_LANE_POW_LAT = 16;
+localparam integer MCH_CHEST_LANE_HS_LAT = 15;
+localparam integer MCH_CHEST_LANE_POW_LAT = 17;
 localparam integer MCH_CHEST_LANE_SLOPE_LAT = 7;
