@@ -253,13 +253,15 @@ whose six neighbours k +- 1, k +- 2 and k +- 3 all count. M is their number,
 the same for every chain. At an interior bin, with e = sat(Hc - Hs, 16), the
 chain's 36-bit sum acc_c gains (e.re^2 + e.im^2 + 128) >> 8.
 
-nv_c estimates sigma^2 / 16, with sigma^2 the noise variance of Y at a bin.
-At an interior bin the residual is the LS noise less its smoothed share, so
-its variance is sigma^2 times v ((1 - w0)^2 + sum over i not 0 of w_i^2),
-averaged over the four grid phases, with w_i = c_i / 1024. Here
-1 - w0 = 2 (c1 + c2 + c3) / 1024, and v is the mean LS noise in units of
-sigma^2: 53/64 when the short preamble is combined, because Hc at every
-fourth bin has 5/16 of the noise of F, and 1 when it is dropped. With
+nv_c estimates sigma^2 / 256, with sigma^2 the noise variance of Y at a bin
+in LSB^2. The unit of 256 LSB^2 keeps the 16-bit word unsaturated down to
+-3 dB SNR at the nominal input level. At an interior bin the residual is the
+LS noise less its smoothed share, so its variance is sigma^2 times
+v ((1 - w0)^2 + sum over i not 0 of w_i^2), averaged over the four grid
+phases, with w_i = c_i / 1024. Here 1 - w0 = 2 (c1 + c2 + c3) / 1024, and v
+is the mean LS noise in units of sigma^2: 53/64 when the short preamble is
+combined, because Hc at every fourth bin has 5/16 of the noise of F, and 1
+when it is dropped. With
 
 * S = c1 + c2 + c3 and Q = 4 S^2 + 2 (c1^2 + c2^2 + c3^2), so Q / 2^20 is
   the bracket above,
@@ -267,14 +269,16 @@ fourth bin has 5/16 of the noise of F, and 1 when it is dropped. With
 * V = 53 when the short preamble is combined and 64 when it is dropped,
 * D = V * Qs * M,
 
-the noise variance is
+the quotient q = floor(acc_c * 2^19 / D) has one bit more than the word and
+is rounded:
 
-* nv_c = 65535 when D = 0,
-* nv_c = min(65535, max(1, floor(acc_c * 2^22 / D))) otherwise,
+* nv_c = 65535 when D = 0 or acc_c * 4 >= D,
+* nv_c = min(65535, max(1, (q + 1) >> 1)) otherwise,
 
 for chains in the mask, and 0 for the others. For the taps (128, 64, 32),
 S = 224, Q = 243,712 and Qs = 952. D is below 2^39, because M is below
-4,096, so the division fits a 40-bit remainder.
+4,096, so the division fits a 40-bit remainder. At 30 dB SNR and the nominal
+level nv is only about 16, which is why the quotient is rounded.
 
 **10. First snapshots.** The pilots of data symbol j sit at the used bins k
 with k mod Df = o_j, where o_j is the pattern table's entry j mod P taken
@@ -292,7 +296,7 @@ otherwise. The grid store is released to the integer offset unit
 (``ioff_grid_release``) in the cycle the smoothing sweep ends.
 
 Each sweep takes N/2 + 8 cycles of steps (a four-cycle prologue and a
-four-cycle flush after each half) and drains for 22 cycles. The angle, the
+four-cycle flush after each half) and drains for 23 cycles. The angle, the
 taps and the noise division add about 50 cycles, so the results follow the
 later of the stored FULL window and g by at most N + 160 cycles.
 
@@ -533,7 +537,7 @@ one that smooths without removing the measured ramp bends H at N = 256 by
 more than 1% across the band.
 
 The noise cases (``chest_nv_truth_*``) check nv against the noise that the
-generator adds to the FFT outputs (sigma^2 / 16, with sigma^2 twice the
+generator adds to the FFT outputs (sigma^2 / 256, with sigma^2 twice the
 variance per component). The mean over the four chains must lie within
 0.5 dB and each chain within 1.5 dB, at about 30 dB and 10 dB SNR per bin
 and with the short preamble dropped once.

@@ -1,7 +1,7 @@
 // Noise variance of each chain from the interior residual power of the smoothing
-// sweep: nv = acc 2^22 / (V Qs M), saturated to 16 bits. The denominator is formed
-// by two 14 x 13 products, and the four chains share it in four restoring
-// dividers that take one quotient bit a cycle on a 40-bit remainder.
+// sweep: nv = acc 2^18 / (V Qs M) rounded, saturated to 16 bits. The denominator
+// is formed by two 14 x 13 products, and the four chains share it in four
+// restoring dividers that take one quotient bit a cycle on a 40-bit remainder.
 module mch_chest_noise (
     clk,
     rst_n,
@@ -30,19 +30,19 @@ module mch_chest_noise (
   localparam integer LO_W = 13;
   localparam integer HI_W = MCH_CHEST_VQ_W - LO_W;
   localparam integer REM_W = MCH_CHEST_DEN_W;
-  localparam integer SAT_BIT = REM_W - 6;
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_PROD = 3'd1;
   localparam [2:0] ST_SUM = 3'd2;
   localparam [2:0] ST_LOAD = 3'd3;
   localparam [2:0] ST_DIV = 3'd4;
   localparam [2:0] ST_OUT = 3'd5;
-  localparam [3:0] STEP_LAST = 4'd15;
+  localparam [4:0] STEP_LAST = 5'd16;
+  localparam integer QUO_W = MCH_NV_W + 1;
 
   integer c;
 
   reg [2:0] state_q;
-  reg [3:0] step_q;
+  reg [4:0] step_q;
 
   // denominator V Qs M
   reg [HI_W-1:0] vq_hi_s1;
@@ -65,30 +65,31 @@ module mch_chest_noise (
   // per-chain restoring division
   reg [MCH_CHEST_NVACC_W-1:0] acc_q[0:MCH_CHAINS-1];
   reg [REM_W-1:0] rem_q[0:MCH_CHAINS-1];
-  reg [MCH_NV_W-1:0] quo_q[0:MCH_CHAINS-1];
+  reg [QUO_W-1:0] quo_q[0:MCH_CHAINS-1];
   reg [MCH_CHAINS-1:0] sat_q;
   reg den_zero_q;
 
   wire [REM_W-1:0] rem_twice[0:MCH_CHAINS-1];
   wire rem_fits[0:MCH_CHAINS-1];
-  wire acc_high[0:MCH_CHAINS-1];
   wire [REM_W-1:0] acc_scaled[0:MCH_CHAINS-1];
+  wire [MCH_NV_W-1:0] quo_rounded[0:MCH_CHAINS-1];
 
   genvar ch;
   generate
     for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_div
       // the remainder stays below the denominator, which is below 2^39
-      assign rem_twice[ch]  = {rem_q[ch][REM_W-2:0], 1'b0};
-      assign rem_fits[ch]   = (rem_twice[ch] >= den_q);
-      assign acc_high[ch]   = |acc_q[ch][MCH_CHEST_NVACC_W-1:SAT_BIT];
-      assign acc_scaled[ch] = {acc_q[ch][SAT_BIT-1:0], 6'd0};
+      assign rem_twice[ch] = {rem_q[ch][REM_W-2:0], 1'b0};
+      assign rem_fits[ch] = (rem_twice[ch] >= den_q);
+      assign acc_scaled[ch] = {{(REM_W - MCH_CHEST_NVACC_W - 2) {1'b0}}, acc_q[ch], 2'd0};
+      // one quotient bit more than the word, rounded half up
+      assign quo_rounded[ch] = quo_q[ch][QUO_W-1:1] + {{(MCH_NV_W - 1) {1'b0}}, quo_q[ch][0]};
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      step_q <= 4'd0;
+      step_q <= 5'd0;
       den_q <= {REM_W{1'b0}};
       den_zero_q <= 1'b0;
       sat_q <= {MCH_CHAINS{1'b0}};
@@ -97,7 +98,7 @@ module mch_chest_noise (
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
         acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
         rem_q[c] <= {REM_W{1'b0}};
-        quo_q[c] <= {MCH_NV_W{1'b0}};
+        quo_q[c] <= {QUO_W{1'b0}};
       end
     end else begin
       noise_done <= 1'b0;
@@ -120,19 +121,19 @@ module mch_chest_noise (
         ST_LOAD: begin
           den_zero_q <= (den_q == {REM_W{1'b0}});
           for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-            sat_q[c] <= acc_high[c] | (acc_scaled[c] >= den_q);
+            sat_q[c] <= (acc_scaled[c] >= den_q);
             rem_q[c] <= acc_scaled[c];
-            quo_q[c] <= {MCH_NV_W{1'b0}};
+            quo_q[c] <= {QUO_W{1'b0}};
           end
-          step_q  <= 4'd0;
+          step_q  <= 5'd0;
           state_q <= ST_DIV;
         end
         ST_DIV: begin
           for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-            quo_q[c] <= {quo_q[c][MCH_NV_W-2:0], rem_fits[c]};
+            quo_q[c] <= {quo_q[c][QUO_W-2:0], rem_fits[c]};
             rem_q[c] <= rem_fits[c] ? (rem_twice[c] - den_q) : rem_twice[c];
           end
-          step_q <= step_q + 4'd1;
+          step_q <= step_q + 5'd1;
           if (step_q == STEP_LAST) begin
             state_q <= ST_OUT;
           end
@@ -143,10 +144,12 @@ module mch_chest_noise (
               noise_nv[c*MCH_NV_W+:MCH_NV_W] <= {MCH_NV_W{1'b0}};
             end else if (den_zero_q || sat_q[c]) begin
               noise_nv[c*MCH_NV_W+:MCH_NV_W] <= {MCH_NV_W{1'b1}};
-            end else if (quo_q[c] == {MCH_NV_W{1'b0}}) begin
+            end else if (quo_q[c] == {QUO_W{1'b1}}) begin
+              noise_nv[c*MCH_NV_W+:MCH_NV_W] <= {MCH_NV_W{1'b1}};
+            end else if (quo_q[c][QUO_W-1:1] == {MCH_NV_W{1'b0}}) begin
               noise_nv[c*MCH_NV_W+:MCH_NV_W] <= {{(MCH_NV_W - 1) {1'b0}}, 1'b1};
             end else begin
-              noise_nv[c*MCH_NV_W+:MCH_NV_W] <= quo_q[c];
+              noise_nv[c*MCH_NV_W+:MCH_NV_W] <= quo_rounded[c];
             end
           end
           noise_done <= 1'b1;

@@ -218,8 +218,8 @@ def main():
                 truth_h_lines.append("%x %03x %s" % (ctx, k, " ".join("%.3f %.3f" % (h.real, h.imag)
                                                                      for h in truth[:, k])))
         if expect:
-            # each FFT output component carries noise of deviation args.noise, and nv is sigma^2 / 16
-            nv_truth_lines.append("%x %.3f" % (ctx, 2.0 * args.noise ** 2 / 16.0))
+            # each FFT output component carries noise of deviation args.noise, and nv is sigma^2 / 256
+            nv_truth_lines.append("%x %.3f" % (ctx, 2.0 * args.noise ** 2 / 256.0))
         flags = (1 << defs.MCH_FLAG_FINE_SHIFT) if estimate["fine_shift"] else 0
         flags |= (1 << defs.MCH_FLAG_AGC_SHORT_DROP) if "s" in events else 0
         flags |= (1 << defs.MCH_FLAG_AGC_FULL_INVALID) if "f" in events else 0
