@@ -390,7 +390,7 @@ module mch_eqdm (
       .dly_out(s12_lmax)
   );
 
-  assign one_s12 = {{(MCH_EQ_SUM_W - 1) {1'b0}}, 1'b1} << (6'd19 - {2'b00, s12_lmax});
+  assign one_s12 = {{(MCH_EQ_SUM_W - 1) {1'b0}}, 1'b1} << (6'd23 - {2'b00, s12_lmax});
 
   always @(posedge clk) begin
     for (p = 0; p < 2; p = p + 1) begin

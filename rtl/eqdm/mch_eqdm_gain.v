@@ -59,7 +59,7 @@ module mch_eqdm_gain (
   reg [MCH_EQ_LZ_W-1:0] lmax_s4;
   wire [LEN_W-1:0] e2_s4;
   wire [LEN_W:0] exponent_s4;
-  // the shift lies in [-16, 49], so its top bit only repeats the sign
+  // the shift lies in [-12, 53], so its top bit only repeats the sign
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MCH_EQ_EXP_W:0] shift_s4;
   // the shifts leave at most 17 significant bits
@@ -86,7 +86,7 @@ module mch_eqdm_gain (
   assign e1_s2 = excess({{(WIDE_W - PROD_W) {1'b0}}, w1_s2});
   assign e2_s4 = excess({{(WIDE_W - PROD_W) {1'b0}}, w2_s4});
   assign exponent_s4 = {1'b0, e_s4} + {1'b0, e2_s4};
-  assign shift_s4 = 8'sd49 - $signed({1'b0, exponent_s4}) - $signed({4'b0000, lmax_s4});
+  assign shift_s4 = 8'sd53 - $signed({1'b0, exponent_s4}) - $signed({4'b0000, lmax_s4});
 
   always @(posedge clk) begin
     eg_s1 <= eg_s0;

@@ -57,7 +57,7 @@ def equalize(y, h, nv, mask):
     xr = np.zeros(bins, dtype=np.int64)
     xi = np.zeros(bins, dtype=np.int64)
     for b in range(bins):
-        dt = gs[b] + (1 << (19 - lmax))
+        dt = gs[b] + (1 << (23 - lmax))
         q = dt.bit_length() - 1
         d2 = dt >> (q - 15) if q >= 15 else dt << (15 - q)
         y2 = int(recip(np.array([d2]))[0])
@@ -92,7 +92,7 @@ def scale_words(gs, lmax, ls, mod):
         w2 = g2 * INVK[mod]
         e2 = max(0, w2.bit_length() - 17)
         g3 = w2 >> e2
-        out.append((g3, 49 - (eg + e1 + e2) - lmax))
+        out.append((g3, 53 - (eg + e1 + e2) - lmax))
     return out
 
 

@@ -72,7 +72,7 @@ def make_burst(rng, args, burst_index):
         if args.style == "extreme":
             h = h * 8
         x = points[rng.integers(0, len(points), bins)]
-        sigma = np.sqrt(np.maximum(nv, 1) * 16.0 / 2)[:, None]
+        sigma = np.sqrt(np.maximum(nv, 1) * 256.0 / 2)[:, None]
         y = h * x[None, :] + (rng.normal(size=(CHAINS, bins)) + 1j * rng.normal(size=(CHAINS, bins))) * sigma
         yq = quantize(y)
         hq = quantize(h)
