@@ -169,7 +169,7 @@ Bits       Name     Meaning
 [171:160]  nsym     Data symbols delivered
 [183:176]  slips    Window slips requested by tracking
 [191:184]  stuffs   Window stuffs requested by tracking
-[255:192]  nv       Noise variance per chain, chain c at [192+16c +: 16]
+[255:192]  nv       Noise variance per chain, chain c at [192+16c +: 16], in units of 256 LSB^2 of Y
 =========  =======  ===========================================================
 
 Fields that a status leaves without meaning are zero: an INVALID or LATE
@@ -230,7 +230,7 @@ mapping are given in the equalizer and demapper document.
 
 In the sync-only build each burst starts with one header beat (``header``
 and ``burst_first`` set) whose bits [16c +: 16] carry chain c's noise
-variance. Each data beat then carries, for chain c, the corrected symbol Y at
+variance, in units of 256 LSB^2 of the 16-bit Y. Each data beat then carries, for chain c, the corrected symbol Y at
 [64c +: 32] and the channel estimate H at [64c+32 +: 32], each as {Q, I} of
 16 bits. Chains outside the burst's chain mask carry zero.
 

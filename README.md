@@ -106,10 +106,8 @@ These are open. Each is also described where it arises.
   reset back-off of 8 is too small for every size (`dv/model/README.rst`).
 - The channel pass now takes two sweeps (slope, then smoothing with the
   measured ramp removed), at most N + 160 cycles against the N/2 + 256 of the
-  throughput budget. The noise variance is unbiased, but its 16-bit word in
-  units of 16 LSB^2 saturates below about 6 dB SNR at the nominal level, so
-  its bound at -3 dB is not met. The pilot update of the output pass folds a
-  residual slope into H over long bursts with a clock offset.
+  throughput budget. The pilot update of the output pass folds a residual
+  slope into H over long bursts with a clock offset.
 - `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
   (the tracking beat queue and the sync-only output queue) and must move
   behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
