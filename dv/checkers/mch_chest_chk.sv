@@ -1,4 +1,4 @@
-// Bound checker of the channel estimator: output handshake, bank ownership and port sharing
+// Bound checker of the channel estimator: output handshake, block allocation and port sharing
 module mch_chest_chk (
     clk,
     rst_n,
@@ -19,14 +19,15 @@ module mch_chest_chk (
     chest_cy_valid,
     chest_cy_ready,
     chest_fine_valid,
-    bank_busy,
-    next_bank,
+    free_blocks,
+    in_blocks,
     y_write,
     y_read,
     pass_busy,
-    pass_bank,
+    pass_write,
+    pass_blk,
     outp_h_en,
-    outp_h_bank,
+    outp_blk,
     pass_snap_valid,
     outp_snap_valid,
     out_count
@@ -54,17 +55,18 @@ module mch_chest_chk (
   input wire chest_cy_valid;
   input wire chest_cy_ready;
   input wire chest_fine_valid;
-  input wire [MCH_CHEST_BANKS-1:0] bank_busy;
-  input wire [MCH_CHEST_BANK_W-1:0] next_bank;
+  input wire [MCH_CHEST_BLK_W:0] free_blocks;
+  input wire [MCH_CHEST_BLK_W:0] in_blocks;
   input wire y_write;
   input wire y_read;
   input wire pass_busy;
-  input wire [MCH_CHEST_BANK_W-1:0] pass_bank;
+  input wire pass_write;
+  input wire [MCH_CHEST_BLK_W-1:0] pass_blk;
   input wire outp_h_en;
-  input wire [MCH_CHEST_BANK_W-1:0] outp_h_bank;
+  input wire [MCH_CHEST_BLK_W-1:0] outp_blk;
   input wire pass_snap_valid;
   input wire outp_snap_valid;
-  input wire [1:0] out_count;
+  input wire [MCH_CHEST_BLK_W:0] out_count;
 
   wire in_full_first = chest_in_take && chest_in_first && !chest_in_tag[MCH_TAG_BAD_BIT] &&
       (chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL);
@@ -84,14 +86,18 @@ module mch_chest_chk (
       chest_out_tag
   )));
 
-  // a full-band preamble enters only a released bank
-  a_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) in_full_first |-> !bank_busy[next_bank]);
+  // a full-band preamble enters only when its blocks are free
+  a_blocks_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_full_first |-> (free_blocks >= in_blocks));
 
-  // the channel pass and an output pass never share a bank's port
-  a_bank_exclusive :
+  // never more blocks free than there are
+  a_blocks_range :
+  assert property (@(posedge clk) disable iff (!rst_n) free_blocks <= MCH_CHEST_BLOCKS);
+
+  // the channel pass and an output pass never meet in a block
+  a_block_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(pass_busy && outp_h_en && (outp_h_bank == pass_bank)));
+    !(pass_busy && pass_write && outp_h_en && (outp_blk == pass_blk)));
 
   // the preamble store is written and read at different times
   a_store_single :
@@ -116,13 +122,9 @@ module mch_chest_chk (
       chest_cy_valid && chest_cy_ready, 3
   ));
 
-  // at most one burst a bank has finished its channel pass and not its output
+  // every burst that has finished its channel pass and not its output holds a block
   a_out_count :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BANKS);
-
-  // banks are taken in burst order and never past the last one
-  a_bank_range :
-  assert property (@(posedge clk) disable iff (!rst_n) next_bank < MCH_CHEST_BANKS);
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BLOCKS);
 
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :

@@ -2,7 +2,8 @@
 // channel pass as two sweeps, the first measuring the timing slope and the second
 // smoothing with that ramp removed, then reports fine timing and noise and serves
 // the data symbols' output passes. Channel store and per-burst state have two
-// banks in burst order; a full-band preamble waits until its bank is free again.
+// blocks of 512 bins taken in ring order by size; a full-band preamble waits
+// only while too few blocks are free.
 module mch_chest (
     clk,
     rst_n,
@@ -41,6 +42,7 @@ module mch_chest (
     chest_fine_delta,
     chest_snap_valid,
     chest_snap_bank,
+    chest_snap_base,
     chest_snap_odd,
     chest_snap_idx,
     chest_snap_data,
@@ -113,6 +115,7 @@ module mch_chest (
   output reg [MCH_SHIFT_W-1:0] chest_fine_delta;
   output wire chest_snap_valid;
   output wire chest_snap_bank;
+  output wire [MCH_CHEST_BLOCK_W-1:0] chest_snap_base;
   output wire chest_snap_odd;
   output wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
@@ -164,20 +167,17 @@ module mch_chest (
   wire in_short = (in_kind == MCH_KIND_SHORT);
   wire in_full = (in_kind == MCH_KIND_FULL);
 
-  // burst and bank state
+  // burst and block state
   reg parity_q;
-  reg [MCH_CHEST_BANK_W-1:0] bank_count_q;
-  reg [MCH_CTX_NUM*MCH_CHEST_BANK_W-1:0] bank_of_ctx_q;
   reg [MCH_CTX_NUM-1:0] parity_of_ctx_q;
-  reg [MCH_CHEST_BANKS-1:0] bank_busy_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_BLK_W-1:0] base_of_ctx_q;
+  reg [MCH_CHEST_BLK_W-1:0] alloc_q;
+  reg [MCH_CHEST_BLK_W:0] free_q;
   reg y_busy_q;
   reg term_pend_q;
-  reg term_release_q;
-  reg [MCH_CHEST_BANK_W-1:0] term_bank_q;
   reg [MCH_TAG_W-1:0] term_tag_q;
-  reg [1:0] out_count_q;
+  reg [MCH_CHEST_BLK_W:0] out_count_q;
 
-  reg [MCH_CHEST_BANK_W-1:0] next_bank_q;
   reg next_parity_q;
   reg next_agc_q;
   reg [MCH_CTX_REC_W-1:0] next_rec_q;
@@ -188,14 +188,26 @@ module mch_chest (
   wire full_last = chest_in_take & in_full & chest_in_last & ~in_bad;
   wire bad_end = chest_in_take & (in_short | in_full) & in_bad & chest_in_last;
 
+  // blocks a burst of size 2^n takes: one up to 512 bins, N/512 above
+  function [MCH_CHEST_BLK_W:0] blocks_of;
+    input [MCH_NLOG2_W-1:0] nlog2;
+    begin
+      blocks_of = (nlog2 <= MCH_CHEST_BLK_LOG2) ? 1 : ({{MCH_CHEST_BLK_W{1'b0}}, 1'b1} << (nlog2 - MCH_CHEST_BLK_LOG2));
+    end
+  endfunction
+
+  wire [MCH_NLOG2_W-1:0] in_nlog2_tag = chest_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
+  wire [MCH_CHEST_BLK_W:0] in_blocks = blocks_of(in_nlog2_tag);
+  wire blocks_short = (free_q < in_blocks);
+
   assign chest_in_ready = rst_n & ~((in_short & chest_in_first & term_pend_q) |
-      (in_full & chest_in_first & (bank_busy_q[next_bank_q] | y_busy_q | term_pend_q)));
+      (in_full & chest_in_first & (blocks_short | y_busy_q | term_pend_q)));
 
   assign chest_ctx_id = in_ctx;
 
   // active burst, taken over at its full-band preamble
   reg [MCH_CTX_W-1:0] act_ctx_q;
-  reg [MCH_CHEST_BANK_W-1:0] act_bank_q;
+  reg [MCH_CHEST_BLK_W-1:0] act_base_q;
   reg act_parity_q;
   reg act_short_ok_q;
   reg act_full_agc_q;
@@ -219,15 +231,15 @@ module mch_chest (
 
   wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
 
-  // per-bank state read by the output pass
-  reg [MCH_CHEST_BANKS*MCH_NLOG2_W-1:0] bank_nlog2_q;
-  reg [MCH_CHEST_BANKS*MCH_CHEST_DF_W-1:0] bank_df_q;
-  reg [MCH_CHEST_BANKS*MCH_DESC_PPERIOD_W-1:0] bank_period_q;
-  reg [MCH_CHEST_BANKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] bank_pattern_q;
-  reg [MCH_CHEST_BANKS*MCH_CHEST_RHO_W-1:0] bank_rho_q;
-  reg [MCH_CHEST_BANKS*MCH_CHEST_SHIFT_W-1:0] bank_shift_q;
-  reg [MCH_CHEST_BANKS*MCH_CHAINS*MCH_NV_W-1:0] bank_nv_q;
-  reg [MCH_CHEST_BANKS-1:0] bank_tset_q;
+  // per-burst state read by the output pass, one slot per context
+  reg [MCH_CTX_NUM*MCH_NLOG2_W-1:0] slot_nlog2_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_DF_W-1:0] slot_df_q;
+  reg [MCH_CTX_NUM*MCH_DESC_PPERIOD_W-1:0] slot_period_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] slot_pattern_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_RHO_W-1:0] slot_rho_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_SHIFT_W-1:0] slot_shift_q;
+  reg [MCH_CTX_NUM*MCH_CHAINS*MCH_NV_W-1:0] slot_nv_q;
+  reg [MCH_CTX_NUM-1:0] slot_tset_q;
 
   // setup, pass and fine timing
   wire setup_done;
@@ -272,25 +284,32 @@ module mch_chest (
   // output pass
   wire outp_term_ack;
   wire outp_end_valid;
-  wire [MCH_CHEST_BANK_W-1:0] outp_end_bank;
+  wire [MCH_CTX_W-1:0] outp_end_slot;
+  wire [MCH_CHEST_BLK_W:0] end_blocks = blocks_of(
+      slot_nlog2_q[outp_end_slot*MCH_NLOG2_W+:MCH_NLOG2_W]
+  );
+  wire [MCH_CHEST_BLK_W:0] take_blocks = full_first ? in_blocks : {(MCH_CHEST_BLK_W + 1) {1'b0}};
+  wire [MCH_CHEST_BLK_W:0] give_blocks = outp_end_valid ? end_blocks : {(MCH_CHEST_BLK_W + 1) {1'b0}};
+  wire [MCH_CHEST_BLK_W:0] alloc_sum = {1'b0, alloc_q} + in_blocks;
+  // the wrapped pointer stays below 24, so its top bit is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_CHEST_BLK_W:0] alloc_wrap = (alloc_sum >= MCH_CHEST_BLOCKS_ALL) ? (alloc_sum - MCH_CHEST_BLOCKS_ALL) : alloc_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg outp_init_q;
 
-  wire term_req = term_pend_q & (out_count_q == 2'd0);
+  wire term_req = term_pend_q & (out_count_q == {(MCH_CHEST_BLK_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_q <= 1'b0;
-      bank_count_q <= {MCH_CHEST_BANK_W{1'b0}};
-      bank_of_ctx_q <= {(MCH_CTX_NUM * MCH_CHEST_BANK_W) {1'b0}};
       parity_of_ctx_q <= {MCH_CTX_NUM{1'b0}};
-      bank_busy_q <= {MCH_CHEST_BANKS{1'b0}};
+      base_of_ctx_q <= {(MCH_CTX_NUM * MCH_CHEST_BLK_W) {1'b0}};
+      alloc_q <= {MCH_CHEST_BLK_W{1'b0}};
+      free_q <= MCH_CHEST_BLOCKS_ALL;
       y_busy_q <= 1'b0;
       term_pend_q <= 1'b0;
-      term_release_q <= 1'b0;
-      term_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
       term_tag_q <= {MCH_TAG_W{1'b0}};
-      out_count_q <= 2'd0;
-      next_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
+      out_count_q <= {(MCH_CHEST_BLK_W + 1) {1'b0}};
       next_parity_q <= 1'b0;
       next_agc_q <= 1'b0;
       next_rec_q <= {MCH_CTX_REC_W{1'b0}};
@@ -302,45 +321,34 @@ module mch_chest (
       end
 
       if (short_first) begin
-        next_bank_q <= bank_count_q;
         next_parity_q <= parity_q;
         next_agc_q <= in_agc;
         parity_q <= ~parity_q;
-        bank_count_q <= (bank_count_q == MCH_CHEST_LAST_BANK) ? {MCH_CHEST_BANK_W{1'b0}} : bank_count_q + 1'b1;
-        bank_of_ctx_q[in_ctx*MCH_CHEST_BANK_W+:MCH_CHEST_BANK_W] <= bank_count_q;
         parity_of_ctx_q[in_ctx] <= parity_q;
       end
 
+      // Blocks are taken in ring order at the FULL window and freed in burst
+      // order, so the free ones always follow the allocation pointer.
       if (full_first) begin
-        bank_busy_q[next_bank_q] <= 1'b1;
         y_busy_q <= 1'b1;
+        base_of_ctx_q[in_ctx*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W] <= alloc_q;
+        alloc_q <= alloc_wrap[MCH_CHEST_BLK_W-1:0];
       end
+      free_q <= free_q - take_blocks + give_blocks;
 
       if (bad_end) begin
         term_pend_q <= 1'b1;
-        term_tag_q <= chest_in_tag;
-        term_bank_q <= next_bank_q;
-        term_release_q <= in_full;
-        if (in_full) begin
-          bank_busy_q[next_bank_q] <= 1'b1;
-        end
+        term_tag_q  <= chest_in_tag;
       end
 
       if (outp_term_ack) begin
         term_pend_q <= 1'b0;
-        if (term_release_q) begin
-          bank_busy_q[term_bank_q] <= 1'b0;
-        end
-      end
-
-      if (outp_end_valid) begin
-        bank_busy_q[outp_end_bank] <= 1'b0;
       end
 
       if (result_now & ~outp_end_valid) begin
-        out_count_q <= out_count_q + 2'd1;
+        out_count_q <= out_count_q + 1'b1;
       end else if (outp_end_valid & ~result_now) begin
-        out_count_q <= out_count_q - 2'd1;
+        out_count_q <= out_count_q - 1'b1;
       end
 
       if (result_now) begin
@@ -353,7 +361,7 @@ module mch_chest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_ctx_q <= {MCH_CTX_W{1'b0}};
-      act_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
+      act_base_q <= {MCH_CHEST_BLK_W{1'b0}};
       act_parity_q <= 1'b0;
       act_short_ok_q <= 1'b0;
       act_full_agc_q <= 1'b0;
@@ -378,7 +386,7 @@ module mch_chest (
       setup_start_q <= full_first;
       if (full_first) begin
         act_ctx_q <= in_ctx;
-        act_bank_q <= next_bank_q;
+        act_base_q <= alloc_q;
         act_parity_q <= next_parity_q;
         act_short_ok_q <= ~next_agc_q;
         act_full_agc_q <= in_agc;
@@ -532,14 +540,14 @@ module mch_chest (
       chest_res_fine <= {MCH_FINE_W{1'b0}};
       chest_res_nv <= {(MCH_CHAINS * MCH_NV_W) {1'b0}};
       chest_res_flags <= {MCH_FLAGS_W{1'b0}};
-      bank_nlog2_q <= {(MCH_CHEST_BANKS * MCH_NLOG2_W) {1'b0}};
-      bank_df_q <= {(MCH_CHEST_BANKS * MCH_CHEST_DF_W) {1'b0}};
-      bank_period_q <= {(MCH_CHEST_BANKS * MCH_DESC_PPERIOD_W) {1'b0}};
-      bank_pattern_q <= {(MCH_CHEST_BANKS * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
-      bank_rho_q <= {(MCH_CHEST_BANKS * MCH_CHEST_RHO_W) {1'b0}};
-      bank_shift_q <= {(MCH_CHEST_BANKS * MCH_CHEST_SHIFT_W) {1'b0}};
-      bank_nv_q <= {(MCH_CHEST_BANKS * MCH_CHAINS * MCH_NV_W) {1'b0}};
-      bank_tset_q <= {MCH_CHEST_BANKS{1'b0}};
+      slot_nlog2_q <= {(MCH_CTX_NUM * MCH_NLOG2_W) {1'b0}};
+      slot_df_q <= {(MCH_CTX_NUM * MCH_CHEST_DF_W) {1'b0}};
+      slot_period_q <= {(MCH_CTX_NUM * MCH_DESC_PPERIOD_W) {1'b0}};
+      slot_pattern_q <= {(MCH_CTX_NUM * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
+      slot_rho_q <= {(MCH_CTX_NUM * MCH_CHEST_RHO_W) {1'b0}};
+      slot_shift_q <= {(MCH_CTX_NUM * MCH_CHEST_SHIFT_W) {1'b0}};
+      slot_nv_q <= {(MCH_CTX_NUM * MCH_CHAINS * MCH_NV_W) {1'b0}};
+      slot_tset_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
@@ -563,13 +571,13 @@ module mch_chest (
             pass_start_q <= 1'b1;
             pass_smooth_q <= 1'b0;
             bstate_q <= BS_SLOPE;
-            bank_nlog2_q[act_bank_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
-            bank_df_q[act_bank_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
-            bank_period_q[act_bank_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
-            bank_pattern_q[act_bank_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
-            bank_rho_q[act_bank_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
-            bank_shift_q[act_bank_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
-            bank_tset_q[act_bank_q] <= act_tset_q;
+            slot_nlog2_q[act_ctx_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
+            slot_df_q[act_ctx_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
+            slot_period_q[act_ctx_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
+            slot_pattern_q[act_ctx_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
+            slot_rho_q[act_ctx_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
+            slot_shift_q[act_ctx_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
+            slot_tset_q[act_ctx_q] <= act_tset_q;
           end
         end
         BS_SLOPE: begin
@@ -602,7 +610,7 @@ module mch_chest (
           if (noise_done) begin
             bstate_q <= BS_IDLE;
             outp_init_q <= 1'b1;
-            bank_nv_q[act_bank_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= noise_nv;
+            slot_nv_q[act_ctx_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= noise_nv;
             chest_go_valid <= 1'b1;
             chest_go_ctx <= act_ctx_q;
             chest_res_valid <= 1'b1;
@@ -719,47 +727,74 @@ module mch_chest (
       .noise_nv(noise_nv)
   );
 
-  // channel store banks
+  // Channel store: 24 blocks of 128 words (512 bins) per chain. A burst's word w
+  // lies in block (base + w / 128) mod 24 at address w mod 128. The pass and an
+  // output pass always serve different bursts, so they never meet in a block.
   wire outp_h_en;
   wire outp_h_we;
-  wire [MCH_CHEST_BANK_W-1:0] outp_h_bank;
+  wire [MCH_CTX_W-1:0] outp_h_slot;
   wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:MCH_CHEST_BANKS-1];
-  reg [MCH_CHEST_BANK_W-1:0] rd_bank_q[0:1];
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:MCH_CHEST_BLOCKS-1];
+  reg [MCH_CHEST_BLK_W-1:0] rd_blk_q[0:1];
 
-  // The wrapper holds its read data until the next read, so the bank select
+  localparam integer WORD_HI_W = MCH_CHEST_STORE_AW - MCH_CHEST_BLK_AW;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [MCH_CHEST_BLK_W-1:0] block_of;
+    input [MCH_CHEST_BLK_W-1:0] base;
+    input [WORD_HI_W-1:0] word_high;
+    reg [MCH_CHEST_BLK_W:0] sum;
+    reg [MCH_CHEST_BLK_W:0] wrapped;
+    begin
+      sum = {1'b0, base} + {{(MCH_CHEST_BLK_W + 1 - WORD_HI_W) {1'b0}}, word_high};
+      wrapped = (sum >= MCH_CHEST_BLOCKS_ALL) ? (sum - MCH_CHEST_BLOCKS_ALL) : sum;
+      block_of = wrapped[MCH_CHEST_BLK_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [MCH_CHEST_BLK_W-1:0] pass_blk = block_of(
+      act_base_q, pass_h_wr_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
+  );
+  wire [MCH_CHEST_BLK_W-1:0] outp_blk = block_of(
+      base_of_ctx_q[outp_h_slot*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W],
+      outp_h_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
+  );
+
+  // The wrapper holds its read data until the next read, so the block select
   // follows reads only and lags them by the read latency.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_bank_q[0] <= {MCH_CHEST_BANK_W{1'b0}};
-      rd_bank_q[1] <= {MCH_CHEST_BANK_W{1'b0}};
+      rd_blk_q[0] <= {MCH_CHEST_BLK_W{1'b0}};
+      rd_blk_q[1] <= {MCH_CHEST_BLK_W{1'b0}};
     end else begin
-      rd_bank_q[0] <= (outp_h_en & ~outp_h_we) ? outp_h_bank : rd_bank_q[0];
-      rd_bank_q[1] <= rd_bank_q[0];
+      rd_blk_q[0] <= (outp_h_en & ~outp_h_we) ? outp_blk : rd_blk_q[0];
+      rd_blk_q[1] <= rd_blk_q[0];
     end
   end
 
   genvar bk;
   generate
-    for (bk = 0; bk < MCH_CHEST_BANKS; bk = bk + 1) begin : g_bank
-      wire pass_owns = pass_busy & (act_bank_q == bk);
-      wire outp_hits = outp_h_en & (outp_h_bank == bk);
-      wire bank_en = pass_owns ? pass_h_wr_en : outp_hits;
-      wire bank_we = pass_owns ? 1'b1 : outp_h_we;
-      wire [MCH_CHEST_STORE_AW-1:0] bank_addr = pass_owns ? pass_h_wr_addr : outp_h_addr;
-      wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] bank_wdata = pass_owns ? pass_h_wr_data : outp_h_wdata;
+    for (bk = 0; bk < MCH_CHEST_BLOCKS; bk = bk + 1) begin : g_block
+      wire pass_hits = pass_busy & pass_h_wr_en & (pass_blk == bk);
+      wire outp_hits = outp_h_en & (outp_blk == bk);
+      wire blk_en = pass_hits | outp_hits;
+      wire blk_we = pass_hits | outp_h_we;
+      wire [MCH_CHEST_BLK_AW-1:0] blk_addr = pass_hits ? pass_h_wr_addr[MCH_CHEST_BLK_AW-1:0] :
+          outp_h_addr[MCH_CHEST_BLK_AW-1:0];
+      wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] blk_wdata = pass_hits ? pass_h_wr_data : outp_h_wdata;
       for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_chain
         mch_ram_sp #(
-            .DEPTH(MCH_CHEST_STORE_DEPTH),
+            .DEPTH(MCH_CHEST_BLK_DEPTH),
             .WIDTH(MCH_CHEST_WORD_W),
-            .AW(MCH_CHEST_STORE_AW)
+            .AW(MCH_CHEST_BLK_AW)
         ) u_hstore (
             .clk(clk),
-            .ram_en(bank_en),
-            .ram_we(bank_we),
-            .ram_addr(bank_addr),
-            .ram_wdata(bank_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
+            .ram_en(blk_en),
+            .ram_we(blk_we),
+            .ram_addr(blk_addr),
+            .ram_wdata(blk_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
             .ram_rdata(h_rdata[bk][ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
         );
       end
@@ -771,8 +806,8 @@ module mch_chest (
   wire outp_sdone_valid;
   wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   wire [MCH_SYM_W-1:0] outp_sdone_sym;
-  wire [MCH_CHEST_BANK_W-1:0] outp_sdone_bank;
   wire outp_snap_bank;
+  wire [MCH_CTX_W-1:0] outp_snap_slot;
   wire outp_snap_odd;
   wire [MCH_LATTICE_W-1:0] outp_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
@@ -790,41 +825,39 @@ module mch_chest (
       .outp_cy_tag(chest_cy_tag),
       .outp_term_req(term_req),
       .outp_term_tag(term_tag_q),
-      .outp_term_bank(term_bank_q),
       .outp_term_ack(outp_term_ack),
-      .outp_bank_of_ctx(bank_of_ctx_q),
       .outp_parity_of_ctx(parity_of_ctx_q),
       .outp_init_valid(outp_init_q),
-      .outp_init_bank(act_bank_q),
-      .outp_bank_nlog2(bank_nlog2_q),
-      .outp_bank_df(bank_df_q),
-      .outp_bank_period(bank_period_q),
-      .outp_bank_pattern(bank_pattern_q),
-      .outp_bank_rho(bank_rho_q),
-      .outp_bank_shift(bank_shift_q),
-      .outp_bank_nv(bank_nv_q),
-      .outp_bank_tset(bank_tset_q),
+      .outp_init_slot(act_ctx_q),
+      .outp_slot_nlog2(slot_nlog2_q),
+      .outp_slot_df(slot_df_q),
+      .outp_slot_period(slot_period_q),
+      .outp_slot_pattern(slot_pattern_q),
+      .outp_slot_rho(slot_rho_q),
+      .outp_slot_shift(slot_shift_q),
+      .outp_slot_nv(slot_nv_q),
+      .outp_slot_tset(slot_tset_q),
       .outp_h_en(outp_h_en),
       .outp_h_we(outp_h_we),
-      .outp_h_bank(outp_h_bank),
+      .outp_h_slot(outp_h_slot),
       .outp_h_addr(outp_h_addr),
       .outp_h_wdata(outp_h_wdata),
-      .outp_h_rdata(h_rdata[rd_bank_q[1]]),
+      .outp_h_rdata(h_rdata[rd_blk_q[1]]),
       .outp_pn_set(chest_pn_set),
       .outp_pn_addr(chest_pn_addr),
       .outp_pn_data(chest_pn_data),
       .outp_snap_next(outp_snap_next),
       .outp_snap_valid(outp_snap_valid),
       .outp_snap_bank(outp_snap_bank),
+      .outp_snap_slot(outp_snap_slot),
       .outp_snap_odd(outp_snap_odd),
       .outp_snap_idx(outp_snap_idx),
       .outp_snap_data(outp_snap_data),
       .outp_sdone_valid(outp_sdone_valid),
       .outp_sdone_ctx(outp_sdone_ctx),
       .outp_sdone_sym(outp_sdone_sym),
-      .outp_sdone_bank(outp_sdone_bank),
       .outp_end_valid(outp_end_valid),
-      .outp_end_bank(outp_end_bank),
+      .outp_end_slot(outp_end_slot),
       .outp_out_valid(chest_out_valid),
       .outp_out_ready(chest_out_ready),
       .outp_out_y(chest_out_y),
@@ -843,14 +876,14 @@ module mch_chest (
   localparam [MCH_SYM_W-1:0] SYM_FIRST_PAIR = 12'd1;
   reg sdone_pend_q;
   reg [MCH_CTX_W-1:0] sdone_ctx_q;
-  reg [MCH_CHEST_BANK_W-1:0] sdone_bank_q;
+  reg [MCH_CHEST_BLK_W-1:0] sdone_base_q;
   wire sdone_pass_go = sdone_pend_q & pass_snap_idle & ~outp_sdone_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sdone_pend_q <= 1'b0;
       sdone_ctx_q <= {MCH_CTX_W{1'b0}};
-      sdone_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
+      sdone_base_q <= {MCH_CHEST_BLK_W{1'b0}};
       chest_sdone_valid <= 1'b0;
       chest_sdone_ctx <= {MCH_CTX_W{1'b0}};
       chest_sdone_sym <= {MCH_SYM_W{1'b0}};
@@ -859,7 +892,7 @@ module mch_chest (
       if ((bstate_q == BS_SMOOTH) & pass_done) begin
         sdone_pend_q <= 1'b1;
         sdone_ctx_q  <= act_ctx_q;
-        sdone_bank_q <= act_bank_q;
+        sdone_base_q <= act_base_q;
       end else if (sdone_pass_go) begin
         sdone_pend_q <= 1'b0;
       end
@@ -867,20 +900,22 @@ module mch_chest (
       if (outp_sdone_valid) begin
         chest_sdone_ctx  <= outp_sdone_ctx;
         chest_sdone_sym  <= outp_sdone_sym;
-        chest_sdone_base <= {outp_sdone_bank, {MCH_CHEST_BANK_BLOCKS_LOG2{1'b0}}};
+        chest_sdone_base <= {base_of_ctx_q[outp_sdone_ctx*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W], 1'b0};
       end else if (sdone_pass_go) begin
         chest_sdone_ctx  <= sdone_ctx_q;
         chest_sdone_sym  <= SYM_FIRST_PAIR;
-        chest_sdone_base <= {sdone_bank_q, {MCH_CHEST_BANK_BLOCKS_LOG2{1'b0}}};
+        chest_sdone_base <= {sdone_base_q, 1'b0};
       end
     end
   end
 
   // snapshot port: the channel pass waits while the output pass sends one
   assign chest_snap_valid = outp_snap_valid | pass_snap_valid;
-  assign chest_snap_bank  = outp_snap_valid ? outp_snap_bank : act_parity_q;
-  assign chest_snap_odd   = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
-  assign chest_snap_idx   = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
-  assign chest_snap_data  = outp_snap_valid ? outp_snap_data : pass_snap_data;
+  assign chest_snap_bank = outp_snap_valid ? outp_snap_bank : act_parity_q;
+  assign chest_snap_base = outp_snap_valid ? {base_of_ctx_q[outp_snap_slot*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W], 1'b0} :
+      {act_base_q, 1'b0};
+  assign chest_snap_odd = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
+  assign chest_snap_idx = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
+  assign chest_snap_data = outp_snap_valid ? outp_snap_data : pass_snap_data;
 
 endmodule

@@ -1,4 +1,4 @@
-// Output pass: each corrected data bin reads H from its burst's bank (one word per
+// Output pass: each corrected data bin reads H from its burst's blocks (one word per
 // four bins), raises the snapshot for symbol j+2 from the value read, updates H
 // with the held pilot delta and leaves with Y, H and the noise variances. The
 // updated word is written back after its fourth bin; a read wins the port and
@@ -16,23 +16,21 @@ module mch_chest_outp (
     outp_cy_tag,
     outp_term_req,
     outp_term_tag,
-    outp_term_bank,
     outp_term_ack,
-    outp_bank_of_ctx,
     outp_parity_of_ctx,
     outp_init_valid,
-    outp_init_bank,
-    outp_bank_nlog2,
-    outp_bank_df,
-    outp_bank_period,
-    outp_bank_pattern,
-    outp_bank_rho,
-    outp_bank_shift,
-    outp_bank_nv,
-    outp_bank_tset,
+    outp_init_slot,
+    outp_slot_nlog2,
+    outp_slot_df,
+    outp_slot_period,
+    outp_slot_pattern,
+    outp_slot_rho,
+    outp_slot_shift,
+    outp_slot_nv,
+    outp_slot_tset,
     outp_h_en,
     outp_h_we,
-    outp_h_bank,
+    outp_h_slot,
     outp_h_addr,
     outp_h_wdata,
     outp_h_rdata,
@@ -42,15 +40,15 @@ module mch_chest_outp (
     outp_snap_next,
     outp_snap_valid,
     outp_snap_bank,
+    outp_snap_slot,
     outp_snap_odd,
     outp_snap_idx,
     outp_snap_data,
     outp_sdone_valid,
     outp_sdone_ctx,
     outp_sdone_sym,
-    outp_sdone_bank,
     outp_end_valid,
-    outp_end_bank,
+    outp_end_slot,
     outp_out_valid,
     outp_out_ready,
     outp_out_y,
@@ -78,23 +76,21 @@ module mch_chest_outp (
   input wire [MCH_TAG_W-1:0] outp_cy_tag;
   input wire outp_term_req;
   input wire [MCH_TAG_W-1:0] outp_term_tag;
-  input wire [MCH_CHEST_BANK_W-1:0] outp_term_bank;
   output wire outp_term_ack;
-  input wire [MCH_CTX_NUM*MCH_CHEST_BANK_W-1:0] outp_bank_of_ctx;
   input wire [MCH_CTX_NUM-1:0] outp_parity_of_ctx;
   input wire outp_init_valid;
-  input wire [MCH_CHEST_BANK_W-1:0] outp_init_bank;
-  input wire [MCH_CHEST_BANKS*MCH_NLOG2_W-1:0] outp_bank_nlog2;
-  input wire [MCH_CHEST_BANKS*MCH_CHEST_DF_W-1:0] outp_bank_df;
-  input wire [MCH_CHEST_BANKS*MCH_DESC_PPERIOD_W-1:0] outp_bank_period;
-  input wire [MCH_CHEST_BANKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_bank_pattern;
-  input wire [MCH_CHEST_BANKS*MCH_CHEST_RHO_W-1:0] outp_bank_rho;
-  input wire [MCH_CHEST_BANKS*MCH_CHEST_SHIFT_W-1:0] outp_bank_shift;
-  input wire [MCH_CHEST_BANKS*MCH_CHAINS*MCH_NV_W-1:0] outp_bank_nv;
-  input wire [MCH_CHEST_BANKS-1:0] outp_bank_tset;
+  input wire [MCH_CTX_W-1:0] outp_init_slot;
+  input wire [MCH_CTX_NUM*MCH_NLOG2_W-1:0] outp_slot_nlog2;
+  input wire [MCH_CTX_NUM*MCH_CHEST_DF_W-1:0] outp_slot_df;
+  input wire [MCH_CTX_NUM*MCH_DESC_PPERIOD_W-1:0] outp_slot_period;
+  input wire [MCH_CTX_NUM*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_slot_pattern;
+  input wire [MCH_CTX_NUM*MCH_CHEST_RHO_W-1:0] outp_slot_rho;
+  input wire [MCH_CTX_NUM*MCH_CHEST_SHIFT_W-1:0] outp_slot_shift;
+  input wire [MCH_CTX_NUM*MCH_CHAINS*MCH_NV_W-1:0] outp_slot_nv;
+  input wire [MCH_CTX_NUM-1:0] outp_slot_tset;
   output wire outp_h_en;
   output wire outp_h_we;
-  output wire [MCH_CHEST_BANK_W-1:0] outp_h_bank;
+  output wire [MCH_CTX_W-1:0] outp_h_slot;
   output wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   output wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
   input wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_rdata;
@@ -104,15 +100,15 @@ module mch_chest_outp (
   output wire outp_snap_next;
   output reg outp_snap_valid;
   output reg outp_snap_bank;
+  output reg [MCH_CTX_W-1:0] outp_snap_slot;
   output reg outp_snap_odd;
   output reg [MCH_LATTICE_W-1:0] outp_snap_idx;
   output reg [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
   output wire outp_sdone_valid;
   output wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   output wire [MCH_SYM_W-1:0] outp_sdone_sym;
-  output wire [MCH_CHEST_BANK_W-1:0] outp_sdone_bank;
   output reg outp_end_valid;
-  output reg [MCH_CHEST_BANK_W-1:0] outp_end_bank;
+  output reg [MCH_CTX_W-1:0] outp_end_slot;
   output wire outp_out_valid;
   input wire outp_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_y;
@@ -140,7 +136,7 @@ module mch_chest_outp (
   // pipeline registers, stage 0 to 7
   reg vld_q[0:STAGES-1];
   reg bad_q[0:STAGES-1];
-  reg [MCH_CHEST_BANK_W-1:0] bank_q[0:STAGES-1];
+  reg [MCH_CTX_W-1:0] slot_q[0:STAGES-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] y_q[0:STAGES-1];
   reg [MCH_BIN_W-1:0] bin_q[0:STAGES-1];
   reg [MCH_CLASS_W-1:0] cls_q[0:STAGES-1];
@@ -154,7 +150,6 @@ module mch_chest_outp (
   // beat entering stage 0
   wire in_bad = outp_cy_tag[MCH_TAG_BAD_BIT];
   wire [MCH_CTX_W-1:0] in_ctx = outp_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  wire [MCH_CHEST_BANK_W-1:0] in_bank = outp_bank_of_ctx[in_ctx*MCH_CHEST_BANK_W+:MCH_CHEST_BANK_W];
   wire in_parity = outp_parity_of_ctx[in_ctx];
   wire term_take = rst_n & advance & outp_term_req;
   wire cy_take = outp_cy_ready & outp_cy_valid;
@@ -165,12 +160,12 @@ module mch_chest_outp (
   // lattice position and pattern pointer
   reg [MCH_CHEST_DF_W-1:0] lat_mod_q;
   reg [MCH_CHEST_IDX_W-1:0] lat_div_q;
-  reg [3:0] pat_ptr_q[0:MCH_CHEST_BANKS-1];
-  wire [MCH_CHEST_DF_W-1:0] in_df = outp_bank_df[in_bank*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
+  reg [3:0] pat_ptr_q[0:MCH_CTX_NUM-1];
+  wire [MCH_CHEST_DF_W-1:0] in_df = outp_slot_df[in_ctx*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
   wire [MCH_CHEST_DF_W-1:0] mod_now = outp_cy_first ? {MCH_CHEST_DF_W{1'b0}} : lat_mod_q;
   wire [MCH_CHEST_IDX_W-1:0] div_now = outp_cy_first ? {MCH_CHEST_IDX_W{1'b0}} : lat_div_q;
-  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_bank_pattern[in_bank*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
-  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_bank]*MCH_PAT_W+:MCH_PAT_W];
+  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_slot_pattern[in_ctx*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
+  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_ctx]*MCH_PAT_W+:MCH_PAT_W];
   wire in_snap = ~in_bad & (outp_cy_class != MCH_CLASS_NULL) & (mod_now == {1'b0, in_offset});
 
   always @(posedge clk or negedge rst_n) begin
@@ -191,16 +186,16 @@ module mch_chest_outp (
   // RAM and PN reads at stage 0
   wire rd_word = cy_take & ~in_bad & (outp_cy_bin[1:0] == 2'b00);
   reg wb_pend_q;
-  reg [MCH_CHEST_BANK_W-1:0] wb_bank_q;
+  reg [MCH_CTX_W-1:0] wb_slot_q;
   reg [MCH_CHEST_STORE_AW-1:0] wb_addr_q;
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_data_q;
 
   assign outp_h_en = rd_word | wb_pend_q;
   assign outp_h_we = ~rd_word;
-  assign outp_h_bank = rd_word ? in_bank : wb_bank_q;
+  assign outp_h_slot = rd_word ? in_ctx : wb_slot_q;
   assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
   assign outp_h_wdata = wb_data_q;
-  assign outp_pn_set = outp_bank_tset[in_bank];
+  assign outp_pn_set = outp_slot_tset[in_ctx];
   assign outp_pn_addr = outp_cy_bin[MCH_BIN_W-1:5];
 
   // pipeline shift
@@ -209,7 +204,7 @@ module mch_chest_outp (
       for (st = 0; st < STAGES; st = st + 1) begin
         vld_q[st]   <= 1'b0;
         bad_q[st]   <= 1'b0;
-        bank_q[st]  <= {MCH_CHEST_BANK_W{1'b0}};
+        slot_q[st]  <= {MCH_CTX_W{1'b0}};
         first_q[st] <= 1'b0;
         last_q[st]  <= 1'b0;
         term_q[st]  <= 1'b0;
@@ -220,7 +215,7 @@ module mch_chest_outp (
     end else if (advance) begin
       vld_q[0]   <= cy_take | term_take;
       bad_q[0]   <= term_take | in_bad;
-      bank_q[0]  <= term_take ? outp_term_bank : in_bank;
+      slot_q[0]  <= term_take ? outp_term_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] : in_ctx;
       first_q[0] <= term_take | outp_cy_first;
       last_q[0]  <= term_take | outp_cy_last;
       term_q[0]  <= term_take;
@@ -230,7 +225,7 @@ module mch_chest_outp (
       for (st = 1; st < STAGES; st = st + 1) begin
         vld_q[st]   <= vld_q[st-1];
         bad_q[st]   <= bad_q[st-1];
-        bank_q[st]  <= bank_q[st-1];
+        slot_q[st]  <= slot_q[st-1];
         first_q[st] <= first_q[st-1];
         last_q[st]  <= last_q[st-1];
         term_q[st]  <= term_q[st-1];
@@ -272,7 +267,7 @@ module mch_chest_outp (
   reg signed [PR_W-1:0] pre_s3[0:MCH_CHAINS-1];
   reg signed [PR_W-1:0] pim_s3[0:MCH_CHAINS-1];
   reg pn_s3;
-  wire [MCH_CHEST_RHO_W-1:0] rho2 = outp_bank_rho[bank_q[2]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
+  wire [MCH_CHEST_RHO_W-1:0] rho2 = outp_slot_rho[slot_q[2]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
   wire signed [MCH_CHEST_RHO_W:0] rho_s = {1'b0, rho2};
   wire signed [YP_W-1:0] y2_re[0:MCH_CHAINS-1];
   wire signed [YP_W-1:0] y2_im[0:MCH_CHAINS-1];
@@ -307,6 +302,7 @@ module mch_chest_outp (
   reg [1:0] sn_vld_q;
   reg [1:0] sn_lane_q[0:1];
   reg [1:0] sn_bank_q;
+  reg [MCH_CTX_W-1:0] sn_slot_q[0:1];
   reg [1:0] sn_odd_q;
   reg [MCH_LATTICE_W-1:0] sn_idx_q[0:1];
 
@@ -314,6 +310,8 @@ module mch_chest_outp (
     if (!rst_n) begin
       sn_vld_q <= 2'b00;
       sn_bank_q <= 2'b00;
+      sn_slot_q[0] <= {MCH_CTX_W{1'b0}};
+      sn_slot_q[1] <= {MCH_CTX_W{1'b0}};
       sn_odd_q <= 2'b00;
       sn_lane_q[0] <= 2'd0;
       sn_lane_q[1] <= 2'd0;
@@ -322,6 +320,8 @@ module mch_chest_outp (
     end else begin
       sn_vld_q <= {sn_vld_q[0], cy_take & in_snap};
       sn_bank_q <= {sn_bank_q[0], in_parity};
+      sn_slot_q[0] <= in_ctx;
+      sn_slot_q[1] <= sn_slot_q[0];
       sn_odd_q <= {sn_odd_q[0], outp_cy_tag[MCH_TAG_SYM_LSB]};
       sn_lane_q[0] <= outp_cy_bin[1:0];
       sn_lane_q[1] <= sn_lane_q[0];
@@ -336,11 +336,13 @@ module mch_chest_outp (
     if (!rst_n) begin
       outp_snap_valid <= 1'b0;
       outp_snap_bank  <= 1'b0;
+      outp_snap_slot  <= {MCH_CTX_W{1'b0}};
       outp_snap_odd   <= 1'b0;
       outp_snap_idx   <= {MCH_LATTICE_W{1'b0}};
     end else begin
       outp_snap_valid <= outp_snap_next;
       outp_snap_bank  <= sn_bank_q[1];
+      outp_snap_slot  <= sn_slot_q[1];
       outp_snap_odd   <= sn_odd_q[1];
       outp_snap_idx   <= sn_idx_q[1];
     end
@@ -358,28 +360,24 @@ module mch_chest_outp (
   // whatever the output backpressure.
   localparam integer SDONE_D = 4;
   localparam [MCH_SYM_W-1:0] SYM_AHEAD = 12'd2;
-  reg [SDONE_D-1:0] sd_vld_q;
-  reg [MCH_CTX_W-1:0] sd_ctx_q[0:SDONE_D-1];
-  reg [MCH_SYM_W-1:0] sd_sym_q[0:SDONE_D-1];
-  reg [MCH_CHEST_BANK_W-1:0] sd_bank_q[0:SDONE_D-1];
+  reg [  SDONE_D-1:0] sd_vld_q;
+  reg [MCH_CTX_W-1:0] sd_ctx_q [0:SDONE_D-1];
+  reg [MCH_SYM_W-1:0] sd_sym_q [0:SDONE_D-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sd_vld_q <= {SDONE_D{1'b0}};
       for (st = 0; st < SDONE_D; st = st + 1) begin
-        sd_ctx_q[st]  <= {MCH_CTX_W{1'b0}};
-        sd_sym_q[st]  <= {MCH_SYM_W{1'b0}};
-        sd_bank_q[st] <= {MCH_CHEST_BANK_W{1'b0}};
+        sd_ctx_q[st] <= {MCH_CTX_W{1'b0}};
+        sd_sym_q[st] <= {MCH_SYM_W{1'b0}};
       end
     end else begin
       sd_vld_q <= {sd_vld_q[SDONE_D-2:0], cy_take & outp_cy_last & ~in_bad};
-      sd_bank_q[0] <= in_bank;
       sd_ctx_q[0] <= in_ctx;
       sd_sym_q[0] <= outp_cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] + SYM_AHEAD;
       for (st = 1; st < SDONE_D; st = st + 1) begin
-        sd_ctx_q[st]  <= sd_ctx_q[st-1];
-        sd_sym_q[st]  <= sd_sym_q[st-1];
-        sd_bank_q[st] <= sd_bank_q[st-1];
+        sd_ctx_q[st] <= sd_ctx_q[st-1];
+        sd_sym_q[st] <= sd_sym_q[st-1];
       end
     end
   end
@@ -387,7 +385,6 @@ module mch_chest_outp (
   assign outp_sdone_valid = sd_vld_q[SDONE_D-1];
   assign outp_sdone_ctx   = sd_ctx_q[SDONE_D-1];
   assign outp_sdone_sym   = sd_sym_q[SDONE_D-1];
-  assign outp_sdone_bank  = sd_bank_q[SDONE_D-1];
 
   // stage 4: signed and rounded pilot estimate
   function signed [D_W-1:0] sat_delta;
@@ -470,12 +467,12 @@ module mch_chest_outp (
   reg [MCH_CPLX_W-1:0] hr_s6[0:MCH_CHAINS-1];
   reg signed [D_W-1:0] step_re_s6[0:MCH_CHAINS-1];
   reg signed [D_W-1:0] step_im_s6[0:MCH_CHAINS-1];
-  wire [MCH_NLOG2_W-1:0] nlog2_5 = outp_bank_nlog2[bank_q[5]*MCH_NLOG2_W+:MCH_NLOG2_W];
+  wire [MCH_NLOG2_W-1:0] nlog2_5 = outp_slot_nlog2[slot_q[5]*MCH_NLOG2_W+:MCH_NLOG2_W];
   wire [MCH_BIN_W-1:0] half_bin = 12'd2048 >> (MCH_CHEST_NLOG2_TOP - nlog2_5);
   wire held_clear = (bin_q[5] == 12'd0) | (bin_q[5] == half_bin);
   wire is_pilot5 = (cls_q[5] == MCH_CLASS_PILOT);
   wire is_live5 = (cls_q[5] != MCH_CLASS_NULL) & ~bad_q[5];
-  wire [MCH_CHEST_SHIFT_W-1:0] shift5 = outp_bank_shift[bank_q[5]*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W];
+  wire [MCH_CHEST_SHIFT_W-1:0] shift5 = outp_slot_shift[slot_q[5]*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W];
   reg signed [D_W-1:0] held_re_d[0:MCH_CHAINS-1];
   reg signed [D_W-1:0] held_im_d[0:MCH_CHAINS-1];
   reg signed [D_W:0] rnd_re[0:MCH_CHAINS-1];
@@ -564,7 +561,7 @@ module mch_chest_outp (
   end
 
   wire leave = vld_q[STAGES-1] & outp_out_ready;
-  wire [MCH_CHEST_BANK_W-1:0] out_bank = bank_q[STAGES-1];
+  wire [MCH_CTX_W-1:0] out_slot = slot_q[STAGES-1];
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_d;
 
   always @(*) begin
@@ -586,11 +583,11 @@ module mch_chest_outp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_pend_q <= 1'b0;
-      wb_bank_q <= {MCH_CHEST_BANK_W{1'b0}};
+      wb_slot_q <= {MCH_CTX_W{1'b0}};
       wb_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
       outp_end_valid <= 1'b0;
-      outp_end_bank <= {MCH_CHEST_BANK_W{1'b0}};
-      for (st = 0; st < MCH_CHEST_BANKS; st = st + 1) begin
+      outp_end_slot <= {MCH_CTX_W{1'b0}};
+      for (st = 0; st < MCH_CTX_NUM; st = st + 1) begin
         pat_ptr_q[st] <= 4'd0;
       end
     end else begin
@@ -599,22 +596,22 @@ module mch_chest_outp (
       end
       if (leave & ~bad_q[STAGES-1] & (bin_q[STAGES-1][1:0] == 2'b11)) begin
         wb_pend_q <= 1'b1;
-        wb_bank_q <= out_bank;
+        wb_slot_q <= out_slot;
         wb_addr_q <= bin_q[STAGES-1][MCH_BIN_W-1:2];
       end
-      // A terminator's bank is released when it is sent, not here.
+      // A terminator holds no channel-store blocks, so it frees nothing.
       outp_end_valid <= leave & last_q[STAGES-1] & ~term_q[STAGES-1] &
           (bad_q[STAGES-1] | tag_q[STAGES-1][MCH_TAG_LAST_BIT]);
-      outp_end_bank <= out_bank;
+      outp_end_slot <= out_slot;
       if (cy_take & outp_cy_last & ~in_bad) begin
-        if ({1'b0, pat_ptr_q[in_bank]} + 5'd1 == outp_bank_period[in_bank*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
-          pat_ptr_q[in_bank] <= 4'd0;
+        if ({1'b0, pat_ptr_q[in_ctx]} + 5'd1 == outp_slot_period[in_ctx*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
+          pat_ptr_q[in_ctx] <= 4'd0;
         end else begin
-          pat_ptr_q[in_bank] <= pat_ptr_q[in_bank] + 4'd1;
+          pat_ptr_q[in_ctx] <= pat_ptr_q[in_ctx] + 4'd1;
         end
       end
       if (outp_init_valid) begin
-        pat_ptr_q[outp_init_bank] <= (outp_bank_period[outp_init_bank*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] > 5'd2) ? 4'd2 : 4'd0;
+        pat_ptr_q[outp_init_slot] <= (outp_slot_period[outp_init_slot*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] > 5'd2) ? 4'd2 : 4'd0;
       end
     end
   end
@@ -630,7 +627,7 @@ module mch_chest_outp (
   assign outp_out_valid = vld_q[STAGES-1];
   assign outp_out_y = y_q[STAGES-1];
   assign outp_out_nv = bad_q[STAGES-1] ? {(MCH_CHAINS * MCH_NV_W) {1'b0}} :
-      outp_bank_nv[out_bank*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W];
+      outp_slot_nv[out_slot*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W];
   assign outp_out_class = cls_q[STAGES-1];
   assign outp_out_bin = bin_q[STAGES-1];
   assign outp_out_first = first_q[STAGES-1];

@@ -31,11 +31,13 @@ localparam integer MCH_CHEST_QS_W = 21;
 localparam integer MCH_CHEST_VQ_W = 27;
 localparam integer MCH_CHEST_DEN_W = 40;
 
-// channel-store banks in burst order; bank b starts at block 16 b (blocks of 256 bins)
-localparam integer MCH_CHEST_BANKS = 3;
-localparam integer MCH_CHEST_BANK_W = 2;
-localparam [MCH_CHEST_BANK_W-1:0] MCH_CHEST_LAST_BANK = 2'd2;
-localparam integer MCH_CHEST_BANK_BLOCKS_LOG2 = 4;
+// channel store: 24 blocks of 512 bins (128 words of four bins) per chain
+localparam integer MCH_CHEST_BLOCKS = 24;
+localparam integer MCH_CHEST_BLK_W = 5;
+localparam [MCH_CHEST_BLK_W:0] MCH_CHEST_BLOCKS_ALL = 6'd24;
+localparam [MCH_NLOG2_W-1:0] MCH_CHEST_BLK_LOG2 = 4'd9;
+localparam integer MCH_CHEST_BLK_AW = 7;
+localparam integer MCH_CHEST_BLK_DEPTH = 128;
 
 // noise scale: mean residual share of the LS noise, in 64ths
 localparam [6:0] MCH_CHEST_V_COMBINED = 7'd53;

@@ -115,6 +115,7 @@ module tb_chest;
   wire snap_odd;
   wire [MCH_LATTICE_W-1:0] snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] snap_data;
+  wire [MCH_CHEST_BLOCK_W-1:0] snap_base;
   wire sdone_valid;
   wire [MCH_CTX_W-1:0] sdone_ctx;
   wire [MCH_SYM_W-1:0] sdone_sym;
@@ -184,6 +185,7 @@ module tb_chest;
       .chest_snap_odd(snap_odd),
       .chest_snap_idx(snap_idx),
       .chest_snap_data(snap_data),
+      .chest_snap_base(snap_base),
       .chest_sdone_valid(sdone_valid),
       .chest_sdone_ctx(sdone_ctx),
       .chest_sdone_sym(sdone_sym),
@@ -259,8 +261,11 @@ module tb_chest;
   integer last_snap_cycle[0:3];
   integer sdone_pass_seen;
   integer sdone_bank;
+  // the allocator's expected blocks: 24 of 512 bins in ring order from reset
+  integer block_base[int];
+  integer block_ptr;
   integer stall_at;
-  // bursts of this size must never find their bank busy (0: no check)
+  // bursts of this size must never find too few free blocks (0: no check)
   integer nowait_nlog2;
   integer bank_waits;
   integer pass_span;
@@ -670,14 +675,22 @@ module tb_chest;
       if (cy_valid && cy_ready && cy_last && !cy_tag[MCH_TAG_BAD_BIT])
         sdone_due[cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]*4096+cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W]] = cycle;
       if (snap_valid) last_snap_cycle[snap_bank*2+snap_odd] = cycle;
+      // a snapshot names the first block of a burst that holds blocks
+      if (snap_valid) begin : snap_base_check
+        integer found;
+        found = 0;
+        foreach (block_base[ctx]) if (block_base[ctx] == snap_base) found = 1;
+        if (found == 0) fail($sformatf("snapshot with base %0d, no burst there", snap_base));
+      end
       // the notice follows the last snapshot write it covers, and a data symbol's comes within
       // 32 cycles of its last bin, whatever the output backpressure
       if (sdone_valid) begin : sdone_check
         integer key;
-        // bursts take banks 0, 1, 2 in turn and snapshot halves by parity from the first one after reset
+        // snapshot halves go by burst parity from the first burst after reset, and the base is
+        // the burst's first channel-store block in units of 256 bins
         sdone_bank = burst_index(sdone_ctx) - restart_burst;
         key = sdone_ctx * 4096 + sdone_sym - 2;
-        if (sdone_bank < 0 || sdone_base != 16 * (sdone_bank % 3))
+        if (sdone_bank < 0 || !block_base.exists(sdone_ctx) || sdone_base != block_base[sdone_ctx])
           fail($sformatf("snapshots done for ctx %0d: base %0d", sdone_ctx, sdone_base));
         else if (last_snap_cycle[(sdone_bank%2)*2+sdone_sym[0]] >= cycle)
           fail($sformatf("snapshots done for ctx %0d symbol %0d in the cycle of a write", sdone_ctx, sdone_sym));
@@ -740,9 +753,14 @@ module tb_chest;
       end
       if (nowait_nlog2 != 0 && fft_valid && fft_first && !fft_tag[MCH_TAG_BAD_BIT] &&
           fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL &&
-          fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] == nowait_nlog2 &&
-          u_chest.bank_busy_q[u_chest.next_bank_q])
+          fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] == nowait_nlog2 && u_chest.blocks_short)
         bank_waits = bank_waits + 1;
+      if (take && fft_first && !fft_tag[MCH_TAG_BAD_BIT] && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL)
+      begin
+        block_base[fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = 2 * block_ptr;
+        block_ptr = (block_ptr + ((fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] <= 9) ? 1 :
+                                  (1 << (fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] - 9)))) % 24;
+      end
       if (take && fft_last && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL)
         full_end_cycle[fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = cycle;
       if (take && fft_first && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL) begin
@@ -778,6 +796,7 @@ module tb_chest;
     if (!$value$plusargs("nowait_nlog2=%d", nowait_nlog2)) nowait_nlog2 = 0;
     bank_waits = 0;
     sdone_pass_seen = 0;
+    block_ptr = 0;
     for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
     truth_checked = 0;
     load();
@@ -843,6 +862,8 @@ module tb_chest;
         repeat (3) @(negedge clk);
         for (i = 0; i < MCH_CTX_NUM; i = i + 1) go_seen[i] = 1'b0;
         sdone_due.delete();
+        block_base.delete();
+        block_ptr = 0;
         for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
         fft_ptr = fft_restart;
         cy_ptr = cy_restart;
@@ -915,12 +936,12 @@ module tb_chest;
       fail($sformatf("%0d data symbols without a snapshots-done notice", sdone_due.num()));
     if (snap_seen != n_snap) fail($sformatf("%0d snapshots, expected %0d", snap_seen, n_snap));
     if (restart_burst > 0 && !reset_done) fail("the reset was never applied");
-    if (nowait_nlog2 != 0) $display("full-band preambles of size 2^%0d waited %0d cycles for a bank", nowait_nlog2, bank_waits);
+    if (nowait_nlog2 != 0) $display("full-band preambles of size 2^%0d waited %0d cycles for blocks", nowait_nlog2, bank_waits);
     if (nowait_nlog2 != 0 && bank_waits != 0)
-      fail($sformatf("full-band preambles of size 2^%0d waited %0d cycles for a bank", nowait_nlog2, bank_waits));
+      fail($sformatf("full-band preambles of size 2^%0d waited %0d cycles for blocks", nowait_nlog2, bank_waits));
     if (check_handover != 0) begin
-      // the second and third bursts take banks 1 and 2 while the first still leaves, and the
-      // fourth waits for bank 0
+      // the second and third bursts take the remaining blocks while the first still leaves, and
+      // the fourth waits for the first burst's blocks
       if (n_bursts < 4) fail("hand-over check needs four bursts");
       else if (!(second_full_cycle >= 0 && third_full_cycle >= 0 && third_full_cycle < first_end_cycle))
         fail($sformatf(
@@ -931,7 +952,7 @@ module tb_chest;
              ));
       else if (!(fourth_full_cycle > first_end_cycle))
         fail($sformatf(
-             "fourth burst's full-band preamble taken at cycle %0d before its bank was released at %0d",
+             "fourth burst's full-band preamble taken at cycle %0d before its blocks were freed at %0d",
              fourth_full_cycle,
              first_end_cycle
              ));
