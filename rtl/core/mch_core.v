@@ -229,8 +229,9 @@ module mch_core (
   wire chest_snap_odd;
   wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
-  // Tracking does not take the snapshots-done notice yet.
+  // Tracking does not take the snapshots-done notice or the snapshot base yet.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_CHEST_BLOCK_W-1:0] chest_snap_base;
   wire chest_sdone_valid;
   wire [MCH_CTX_W-1:0] chest_sdone_ctx;
   wire [MCH_SYM_W-1:0] chest_sdone_sym;
@@ -682,6 +683,7 @@ module mch_core (
       .chest_snap_odd(chest_snap_odd),
       .chest_snap_idx(chest_snap_idx),
       .chest_snap_data(chest_snap_data),
+      .chest_snap_base(chest_snap_base),
       .chest_sdone_valid(chest_sdone_valid),
       .chest_sdone_ctx(chest_sdone_ctx),
       .chest_sdone_sym(chest_sdone_sym),
