@@ -15,9 +15,9 @@ with the short preamble's at the grid bins, removes the measured ramp,
 smooths across frequency, restores the ramp and writes the result into the
 channel store. Data symbols then come back from tracking in natural order, and each
 one's output pass reads H, updates it from the symbol's pilots and writes it
-back. The channel store and the per-burst state have three banks, taken in
-burst order, so a new burst's channel pass never touches the estimate that
-the two bursts before it are still using.
+back. The channel store is allocated by FFT size in blocks, so a new burst's
+channel pass never touches the estimate that earlier bursts are still
+using.
 
 Conventions
 -----------
@@ -91,40 +91,45 @@ r <= 512 and (S[1024 - r], C[1024 - r]) otherwise. Then (cos, sin) is
 (c, t), (-t, c), (-c, -t) or (t, -c) for q = 0, 1, 2 or 3. Both are 18-bit
 signed values with 16 fraction bits.
 
-Flow and banks
---------------
+Flow and channel-store blocks
+-----------------------------
 
 Bursts are numbered in the order their SHORT windows reach the FFT output,
-counting from 0 after reset. Burst number i uses channel-store bank
-b = i mod 3, and its pilot snapshots go to tracking's half p = i mod 2 (the
-burst parity that tracking counts too). Each bank holds, per chain, a
-channel store of 4,096 bins and a noise variance, and the bank records which
-context uses it.
+counting from 0 after reset, and burst number i sends its pilot snapshots to
+tracking's half p = i mod 2 (the burst parity that tracking counts too). The
+channel store is allocated by size. It holds 24 blocks of 512 bins per chain,
+and a burst of size N takes max(1, N/512) consecutive blocks in ring order
+(block numbers modulo 24) at the first beat of its FULL window. The burst's
+first block B is its base, and its word w (bins 4w to 4w + 3) lies in block
+(B + w div 128) mod 24 at address w mod 128. The per-burst state (N, pilot
+spacing and pattern, the pilot reciprocal, the update shift, the noise
+variances and the table set) is kept per context slot.
 
-A bank is busy from the first beat of its burst's FULL window until the
-burst's last output pass ends. The FULL window waits at the FFT output
+Blocks are freed in burst order when the burst's last output pass ends, so
+the free blocks always follow the allocation pointer and one count of free
+blocks describes them. The FULL window waits at the FFT output
 (``chest_in_ready`` low on its first beat) while any of these holds:
 
-* its bank is still busy, that is, the burst three before has not finished
-  its output, or
+* fewer blocks are free than its size needs,
 * the channel pass of the previous burst has not finished, because there is
   only one preamble store, or
 * a terminator beat of an earlier burst (see `Bad windows`_) has not been
   sent yet.
 
 The first beat of a SHORT window also waits while such a terminator is
-pending, so at most one is ever queued.
+pending, so at most one is ever queued. A burst that ends with a bad window
+takes no blocks.
 
 Every other beat is taken at once. The data symbols of a burst wait in the
 reorder buffer until ``chest_go_valid`` for the burst, so the output passes
-of one burst never overlap the channel pass of the same bank.
+of a burst never overlap its own channel pass, and the pass of one burst and
+the output pass of another always use different blocks.
 
-Example: burst A (N = 4,096, bank 0) is followed by bursts B1 and B2
-(N = 256, banks 1 and 2), and then A' (bank 0), B1' (bank 1) and so on. The
-FULL windows of B1 and B2 enter at once, and their channel passes run while
-A's symbol is still leaving. With two banks B2 would wait for A's last
-output pass, which in the unit bench's long-then-short case adds up to about
-14,000 cycles of waiting over three groups, against none with three.
+Example: burst A (N = 4,096) takes blocks 0 to 7, and bursts B1, B2 and B3
+(N = 256) take blocks 8, 9 and 10 while A's symbol is still leaving. The
+next A' takes blocks 11 to 18 without waiting, because A's blocks are not
+needed yet. Three bursts of N = 4,096 fill the store, and a fourth burst
+then waits until the first one's last output pass has ended.
 
 Full-band preamble store
 ------------------------
@@ -245,7 +250,7 @@ edges, at DC and at the quarter boundaries, which the smoother never
 crosses.
 
 **8. Channel store.** Hs is written into the channel store of the burst's
-bank at bin k (word k >> 2, lane k mod 4, 1,024 words of four bins per chain).
+blocks at bin k (word k >> 2, lane k mod 4, see `Flow and channel-store blocks`_).
 Chains outside the mask are written as zero.
 
 **9. Noise.** The noise sum takes only the interior bins, the used bins k
@@ -283,7 +288,7 @@ level nv is only about 16, which is why the quotient is rounded.
 **10. First snapshots.** The pilots of data symbol j sit at the used bins k
 with k mod Df = o_j, where o_j is the pattern table's entry j mod P taken
 modulo Df, and the lattice position of such a bin is k div Df. For j = 0 and
-1 the smoothing sweep sends ``chest_snap`` with bank b, ``odd`` = j,
+1 the smoothing sweep sends ``chest_snap`` with parity p, ``odd`` = j,
 ``idx`` = k div Df and the four chains' Hs. Snapshots leave in no particular
 order.
 
@@ -344,12 +349,12 @@ Output pass
 
 Each data symbol arrives from tracking on ``chest_cy`` with all its bins
 k = 0 to N-1 in order, already corrected for phase and timing, with class
-DATA, PILOT or NULL. The unit reads H of the burst's bank four bins at a
+DATA, PILOT or NULL. The unit reads H of the burst's blocks four bins at a
 time, and for each bin, per chain:
 
 1. Hr = the stored H[k].
 2. Snapshot. When k is used and k mod Df = o_(j+2), the unit sends
-   ``chest_snap`` with bank b, ``odd`` = j mod 2, ``idx`` = k div Df and Hr.
+   ``chest_snap`` with parity p, ``odd`` = j mod 2, ``idx`` = k div Df and Hr.
    This is the snapshot tracking uses two symbols later, taken before this
    symbol's own update. The write leaves three cycles after the bin was taken
    on ``chest_cy``, whatever the backpressure on ``chest_out``, so the last
@@ -365,7 +370,7 @@ time, and for each bin, per chain:
 4. Update. At a DATA or PILOT bin, Hn = sat(Hr + rnd(d, s), 16) when
    s >= 1, and Hn = Hr when s = 0. At a NULL bin Hn = Hr.
 5. Output and write-back. The beat leaves on ``chest_out`` with Y, Hn, the
-   bank's nv, class, bin, first, last and tag, and Hn is written back.
+   burst's nv, class, bin, first, last and tag, and Hn is written back.
 
 The pilot reciprocal is rho = min(65535, floor(2^28 / B)) for B >= 1, and
 rho = 0 for B = 0. It is found once per burst by a restoring division, 16
@@ -377,15 +382,17 @@ takes the correction of the nearest pilot at or below it in its half of the
 band, scaled by 2^-s. Bins below the first pilot of a half are not updated.
 
 A burst's output ends with the beat whose ``last`` is set and whose tag has
-the last-symbol bit or the bad bit. The bank is then released.
+the last-symbol bit or the bad bit. Its blocks are then freed.
 
 Snapshots-done notice
 ---------------------
 
 Tracking reduces a data symbol's pilots only after the unit has said that
 the symbol's snapshot is written. ``chest_sdone_valid`` is a registered pulse
-with the burst's context, a symbol number s and the first channel-store
-block of the burst's bank (16 b, in blocks of 256 bins). It means that every
+with the burst's context, a symbol number s and the burst's base in units of
+256 bins (2B). Every snapshot write carries the same base on
+``chest_snap_base``, so tracking can place a burst's snapshots by its blocks,
+which no other burst in flight holds. It means that every
 snapshot of symbols 0 to s of that burst has been written, and it comes in a
 cycle after the last of those writes.
 
@@ -413,20 +420,21 @@ Bad windows
 A SHORT or FULL window whose tag has the bad bit ends its burst: nothing is
 stored and there is no pass, go or result. When every burst before it has
 ended its output, the unit sends one terminator beat on ``chest_out`` with
-that window's tag, class NULL, bin 0, first and last set, and zero data, and
-then releases the bank. A ``chest_cy`` beat whose tag has the bad bit passes
-to the output unchanged, with H and nv zero, and without touching the
-channel store.
+that window's tag, class NULL, bin 0, first and last set, and zero data.
+Such a burst holds no blocks, so the terminator frees none. A ``chest_cy``
+beat whose tag has the bad bit passes to the output unchanged, with H and nv
+zero, and without touching the channel store.
 
 Reset
 -----
 
 While ``rst_n`` is low, ``chest_in_ready`` and ``chest_cy_ready`` are low
 and no valid or pulse output is raised, so nothing is taken or sent. Reset
-clears every control register: the burst count starts again at bank 0,
-every bank is free and a pass, a pending terminator, a queued result or a
-pending snapshots-done notice is dropped. The RAM contents are kept, but a bank is always rewritten by a
-channel pass before an output pass reads it. The first cycle after release
+clears every control register: the burst count starts again, every block is
+free and the allocation starts at block 0, and a pass, a pending terminator,
+a queued result or a pending snapshots-done notice is dropped. The RAM
+contents are kept, but a block is always rewritten by a channel pass before
+an output pass reads it. The first cycle after release
 takes beats.
 
 Ports
@@ -448,7 +456,7 @@ Port                       Dir     Width  Meaning
 ``chest_ctx_id/rec``       out/in         Context read port
 ``chest_go_*``             out            Pulse: the burst's data may flow
 ``chest_fine_*``           out            Pulse after every pass: window shift, 12-bit signed
-``chest_snap_*``           out            Snapshot write: parity, odd, idx, four chains' H
+``chest_snap_*``           out            Snapshot write: parity, odd, idx, base, four chains' H
 ``chest_sdone_*``          out            Pulse: snapshots written up to symbol ``sym``
 ``chest_cy_*``             in/out         Corrected data bins, valid/ready
 ``chest_out_*``            out/in         Output bins, valid/ready
@@ -466,7 +474,7 @@ Memories
 Memory                    Words x bits  Instances  Wrapper
 ========================  ============  =========  ===========
 Preamble store            1,024 x 128   4          single-port
-Channel store, 3 banks    1,024 x 128   12         single-port
+Channel store, 24 blocks  128 x 128     96         single-port
 ========================  ============  =========  ===========
 
 The preamble store is separate from the channel store because the two are
@@ -511,15 +519,15 @@ it. The noiseless cases that check the rotation use odd g of both signs at
 CP = N/16 and at a CP that is not a power of two (N = 256 with CP = 16 and
 g = 3, N = 1,024 with CP = 64 and g = ±1, and CP = 200 with g = 3 and -1).
 The opposite rotation turns the grid bins' combined estimate by about
-16*pi*g*CP/N there. The hand-over case runs a burst of 1,024 points, then two whose full-band
-preambles enter while the first burst is still leaving, and a fourth that
-must wait for the first burst's bank. The long-then-short case runs three
-groups of one burst at N = 4,096 and two at N = 256, and no full-band
-preamble at N = 256 may find its bank busy. The snapshots-done case stalls
-``chest_out`` for 400 cycles in the middle of a symbol at N = 256. In every
-case each notice must follow the last snapshot write it covers and come
-within 32 cycles of its symbol's last bin, and every data symbol and every
-pass must get one.
+16*pi*g*CP/N there. The hand-over case runs three bursts at N = 4,096, which fill the channel
+store while the first is still leaving, and a fourth that must wait for the
+first burst's blocks. The long-then-short cases run groups of one burst at
+N = 4,096 and two or three at N = 256, and no full-band preamble at N = 256
+may find too few blocks free. The snapshots-done case stalls ``chest_out``
+for 400 cycles in the middle of a symbol at N = 256. In every case each
+notice must carry the burst's base, follow the last snapshot write it covers
+and come within 32 cycles of its symbol's last bin, and every data symbol
+and every pass must get one.
 
 The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
