@@ -86,7 +86,7 @@ described in `tools/README.rst`.
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | at most N + 160 cycles, 2,182 at N = 2,048 | N/2 + 256 | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
-| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
+| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps (before the channel estimator's changes); the channel estimator alone meets by 4 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
 The target runs set the back-off register to CP/2. The EVM run covered 200
 bursts of the planned 1,000. Place and route has not been run.
@@ -110,8 +110,9 @@ These are open. Each is also described where it arises.
   slope into H over long bursts with a clock offset.
 - `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
   (the tracking beat queue and the sync-only output queue) and must move
-  behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
-  its slope products. Place and route (`make pnr`) is not written.
+  behind the RAM wrapper. Place and route (`make pnr`) is not written. The
+  channel store's 96 block RAMs tile into 384 half-used fakeram7_256x32
+  macros.
 - Line and branch coverage is not measured in CI. Under Verilator the unit
   checkers' reset assertions fire at the first edge from a random initial
   state, because a reset held low from time zero gives the flops no edge.
