@@ -735,7 +735,8 @@ module mch_chest (
   wire [MCH_CTX_W-1:0] outp_h_slot;
   wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:MCH_CHEST_BLOCKS-1];
+  // the read select spans a power of two, and the entries past the last block read zero
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:(1<<MCH_CHEST_BLK_W)-1];
   reg [MCH_CHEST_BLK_W-1:0] rd_blk_q[0:1];
 
   localparam integer WORD_HI_W = MCH_CHEST_STORE_AW - MCH_CHEST_BLK_AW;
@@ -798,6 +799,9 @@ module mch_chest (
             .ram_rdata(h_rdata[bk][ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
         );
       end
+    end
+    for (bk = MCH_CHEST_BLOCKS; bk < (1 << MCH_CHEST_BLK_W); bk = bk + 1) begin : g_no_block
+      assign h_rdata[bk] = {(MCH_CHAINS * MCH_CHEST_WORD_W) {1'b0}};
     end
   endgenerate
 
