@@ -13,11 +13,11 @@ twice. The first sweep measures the timing ramp that the window lead puts on
 the least-squares estimate. The second forms the estimate again, combines it
 with the short preamble's at the grid bins, removes the measured ramp,
 smooths across frequency, restores the ramp and writes the result into the
-channel store. Data symbols then come back from tracking in natural order, and each
-one's output pass reads H, updates it from the symbol's pilots and writes it
-back. The channel store is allocated by FFT size in blocks, so a new burst's
-channel pass never touches the estimate that earlier bursts are still
-using.
+channel store. Data symbols then come back from tracking in natural order,
+and each one's output pass reads H, updates it from the symbol's pilots and
+writes it back. The channel store is allocated by FFT size in blocks, so a
+new burst's channel pass never touches the estimate that earlier bursts are
+still using.
 
 Conventions
 -----------
@@ -250,8 +250,9 @@ edges, at DC and at the quarter boundaries, which the smoother never
 crosses.
 
 **8. Channel store.** Hs is written into the channel store of the burst's
-blocks at bin k (word k >> 2, lane k mod 4, see `Flow and channel-store blocks`_).
-Chains outside the mask are written as zero.
+blocks at bin k (word k >> 2, lane k mod 4, see
+`Flow and channel-store blocks`_). Chains outside the mask are written as
+zero.
 
 **9. Noise.** The noise sum takes only the interior bins, the used bins k
 whose six neighbours k +- 1, k +- 2 and k +- 3 all count. M is their number,
