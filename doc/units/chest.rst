@@ -549,4 +549,5 @@ The noise cases (``chest_nv_truth_*``) check nv against the noise that the
 generator adds to the FFT outputs (sigma^2 / 256, with sigma^2 twice the
 variance per component). The mean over the four chains must lie within
 0.5 dB and each chain within 1.5 dB, at about 30 dB and 10 dB SNR per bin
-and with the short preamble dropped once.
+and with the short preamble dropped once. With every tap zero the residual
+vanishes and nv must read 65,535 (``chest_nv_no_smoothing``).
