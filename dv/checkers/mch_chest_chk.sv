@@ -18,6 +18,9 @@ module mch_chest_chk (
     chest_snap_valid,
     chest_cy_valid,
     chest_cy_ready,
+    chest_cy_last,
+    chest_cy_tag,
+    chest_sdone_valid,
     chest_fine_valid,
     free_blocks,
     in_blocks,
@@ -54,6 +57,9 @@ module mch_chest_chk (
   input wire chest_snap_valid;
   input wire chest_cy_valid;
   input wire chest_cy_ready;
+  input wire chest_cy_last;
+  input wire [MCH_TAG_W-1:0] chest_cy_tag;
+  input wire chest_sdone_valid;
   input wire chest_fine_valid;
   input wire [MCH_CHEST_BLK_W:0] free_blocks;
   input wire [MCH_CHEST_BLK_W:0] in_blocks;
@@ -125,6 +131,12 @@ module mch_chest_chk (
   // every burst that has finished its channel pass and not its output holds a block
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BLOCKS);
+
+  // a data symbol's snapshots-done notice comes four cycles after its last bin was taken
+  a_sdone_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (chest_cy_valid && chest_cy_ready && chest_cy_last && !chest_cy_tag[MCH_TAG_BAD_BIT]) |-> ##4
+      chest_sdone_valid);
 
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :

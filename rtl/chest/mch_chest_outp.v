@@ -356,9 +356,9 @@ module mch_chest_outp (
   end
 
   // Snapshots done for symbol j + 2: the last write of symbol j leaves three
-  // cycles after its last beat was taken, so the notice follows one cycle later,
-  // whatever the output backpressure.
-  localparam integer SDONE_D = 4;
+  // cycles after its last beat was taken, so the notice, registered once more at
+  // the unit's port, follows one cycle later, whatever the output backpressure.
+  localparam integer SDONE_D = 3;
   localparam [MCH_SYM_W-1:0] SYM_AHEAD = 12'd2;
   reg [  SDONE_D-1:0] sd_vld_q;
   reg [MCH_CTX_W-1:0] sd_ctx_q [0:SDONE_D-1];
