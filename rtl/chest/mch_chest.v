@@ -1,9 +1,9 @@
 // Channel estimator: stores the full-band preamble and, once g is known, runs the
 // channel pass as two sweeps, the first measuring the timing slope and the second
 // smoothing with that ramp removed, then reports fine timing and noise and serves
-// the data symbols' output passes. Channel store and per-burst state have two
-// blocks of 512 bins taken in ring order by size; a full-band preamble waits
-// only while too few blocks are free.
+// the data symbols' output passes. The channel store is allocated by size in
+// blocks of 512 bins taken in ring order, and a full-band preamble waits only
+// while too few blocks are free.
 module mch_chest (
     clk,
     rst_n,
