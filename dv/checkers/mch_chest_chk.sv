@@ -141,6 +141,6 @@ module mch_chest_chk (
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> (!chest_in_ready && !chest_cy_ready &&
-      !chest_out_valid && !chest_go_valid && !chest_res_valid && !chest_snap_valid));
+      !chest_out_valid && !chest_go_valid && !chest_res_valid && !chest_snap_valid && !chest_sdone_valid));
 
 endmodule
