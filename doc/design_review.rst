@@ -42,10 +42,12 @@ First review
        at N = 4,096 followed by one at N = 256 overwrote the estimate while
        the first burst's last output pass still used it.
      - high
-     - Two banks by burst parity for the channel store, snapshots, noise
-       variances and tracking state. A full-band preamble waits until its
-       bank is released.
-     - ``chest_bank_handover``, ``top_back_to_back_rx``,
+     - The channel store is allocated by size in blocks of 512 bins, taken
+       in ring order and freed in burst order, and the per-burst state is
+       kept per context. A full-band preamble waits only while too few
+       blocks are free.
+     - ``chest_bank_handover``, ``chest_bank_long_short``,
+       ``chest_bank_long_three_short``, ``top_back_to_back_rx``,
        ``top_back_to_back_sync``
    * - R4
      - AGC hold started at detection, after the first data symbol at
