@@ -84,7 +84,7 @@ described in `tools/README.rst`.
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -22.19 dB, floating-point model -22.20 dB (200 bursts) | within 0.5 dB of the model | `make targets` (EVM part) |
 | Short target runs in CI (20 bursts each) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
-| Channel pass (two sweeps) | at most N + 160 cycles, 2,182 at N = 2,048 | N/2 + 256 | `make test` (`chest_*`) |
+| Channel pass (two sweeps) | N + 137 cycles at every size in the unit bench (4,233 at N = 4,096) | N/2 + 256 | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
 | Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps (before the channel estimator's changes); the channel estimator alone meets by 4 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
