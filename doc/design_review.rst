@@ -44,10 +44,12 @@ First review
        at N = 4,096 followed by one at N = 256 overwrote the estimate while
        the first burst's last output pass still used it.
      - high
-     - Two banks by burst parity for the channel store, snapshots, noise
-       variances and tracking state. A full-band preamble waits until its
-       bank is released.
-     - ``chest_bank_handover``, ``top_back_to_back_rx``,
+     - The channel store is allocated by size in blocks of 512 bins, taken
+       in ring order and freed in burst order, and the per-burst state is
+       kept per context. A full-band preamble waits only while too few
+       blocks are free.
+     - ``chest_bank_handover``, ``chest_bank_long_short``,
+       ``chest_bank_long_three_short``, ``top_back_to_back_rx``,
        ``top_back_to_back_sync``
    * - R4
      - AGC hold started at detection, after the first data symbol at
@@ -64,10 +66,12 @@ First review
        ramp. A window 64 samples into the CP at N = 1,024 turns the phase
        22.5 degrees per bin, and a 5-tap smoother loses 10 % of H.
      - medium
-     - Remove the known ramp (back-off and timing rounding) before smoothing
-       and restore it after. The ramp's sign follows from the FFT's
-       convention, and the timing rounding is not yet removed.
-     - ``chest_truth_*`` (H against the true channel within 1 %)
+     - Measure the ramp on the full-band LS in a first sweep, remove exactly
+       that ramp before smoothing and restore it after, so H stays
+       referenced to the full-band window. The ramp's sign follows from the
+       FFT's convention.
+     - ``chest_truth_*`` (H against the true channel within 1 %, windows
+       in the middle of the CP, three samples earlier and four later)
    * - R6
      - Overlapping passes. At N = 256, CP = 32, S = 2 the passes are 576
        apart but a window of 2,048 keeps four passes live.

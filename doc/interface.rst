@@ -163,11 +163,11 @@ Bits       Name     Meaning
 [63:48]    peak     Mean second-correlation product at the peak, T/(K*CP/2), 12 fraction bits
 [127:64]   timing   Absolute sample index of the first sample of the last pair's short-preamble FFT window
 [143:128]  frac     Fractional offset, signed, spacings with 13 fraction bits
-[159:144]  fine     Fine timing, signed, samples with 8 fraction bits
+[159:144]  fine     Fine timing, signed, samples with 8 fraction bits: the full-band window's measured lead less CP/2
 [171:160]  nsym     Data symbols delivered
 [183:176]  slips    Window slips requested by tracking
 [191:184]  stuffs   Window stuffs requested by tracking
-[255:192]  nv       Noise variance per chain, chain c at [192+16c +: 16]
+[255:192]  nv       Noise variance per chain, chain c at [192+16c +: 16], in units of 256 LSB^2 of Y
 =========  =======  ===========================================================
 
 Fields that a status leaves without meaning are zero: an INVALID or LATE
@@ -241,7 +241,7 @@ mapping are given in the equalizer and demapper document.
 
 In the sync-only build each burst starts with one header beat (``header``
 and ``burst_first`` set) whose bits [16c +: 16] carry chain c's noise
-variance. Each data beat then carries, for chain c, the corrected symbol Y at
+variance, in units of 256 LSB^2 of the 16-bit Y. Each data beat then carries, for chain c, the corrected symbol Y at
 [64c +: 32] and the channel estimate H at [64c+32 +: 32], each as {Q, I} of
 16 bits. Chains outside the burst's chain mask carry zero.
 

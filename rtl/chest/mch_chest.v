@@ -1,7 +1,9 @@
-// Channel estimator: stores the full-band preamble, runs the channel pass once g
-// is known, reports fine timing and noise, and then serves the data symbols'
-// output passes. Channel store and per-burst state have two banks by burst
-// parity; a full-band preamble waits until its bank is free again.
+// Channel estimator: stores the full-band preamble and, once g is known, runs the
+// channel pass as two sweeps, the first measuring the timing slope and the second
+// smoothing with that ramp removed, then reports fine timing and noise and serves
+// the data symbols' output passes. The channel store is allocated by size in
+// blocks of 512 bins taken in ring order, and a full-band preamble waits only
+// while too few blocks are free.
 module mch_chest (
     clk,
     rst_n,
@@ -40,9 +42,14 @@ module mch_chest (
     chest_fine_delta,
     chest_snap_valid,
     chest_snap_bank,
+    chest_snap_base,
     chest_snap_odd,
     chest_snap_idx,
     chest_snap_data,
+    chest_sdone_valid,
+    chest_sdone_ctx,
+    chest_sdone_sym,
+    chest_sdone_base,
     chest_cy_valid,
     chest_cy_ready,
     chest_cy_data,
@@ -108,9 +115,14 @@ module mch_chest (
   output reg [MCH_SHIFT_W-1:0] chest_fine_delta;
   output wire chest_snap_valid;
   output wire chest_snap_bank;
+  output wire [MCH_CHEST_BLOCK_W-1:0] chest_snap_base;
   output wire chest_snap_odd;
   output wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
+  output reg chest_sdone_valid;
+  output reg [MCH_CTX_W-1:0] chest_sdone_ctx;
+  output reg [MCH_SYM_W-1:0] chest_sdone_sym;
+  output reg [MCH_CHEST_BLOCK_W-1:0] chest_sdone_base;
   input wire chest_cy_valid;
   output wire chest_cy_ready;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_cy_data;
@@ -137,10 +149,13 @@ module mch_chest (
 
   localparam integer DESC = MCH_CTX_DESC_LSB;
   localparam integer SHD = MCH_CTX_SHD_LSB;
-  localparam [1:0] BS_IDLE = 2'd0;
-  localparam [1:0] BS_KICK = 2'd1;
-  localparam [1:0] BS_PASS = 2'd2;
-  localparam [1:0] BS_FINE = 2'd3;
+  localparam [2:0] BS_IDLE = 3'd0;
+  localparam [2:0] BS_KICK = 3'd1;
+  localparam [2:0] BS_SLOPE = 3'd2;
+  localparam [2:0] BS_ANGLE = 3'd3;
+  localparam [2:0] BS_TAPS = 3'd4;
+  localparam [2:0] BS_SMOOTH = 3'd5;
+  localparam [2:0] BS_NOISE = 3'd6;
 
   integer c;
 
@@ -152,18 +167,18 @@ module mch_chest (
   wire in_short = (in_kind == MCH_KIND_SHORT);
   wire in_full = (in_kind == MCH_KIND_FULL);
 
-  // burst and bank state
+  // burst and block state
   reg parity_q;
-  reg [MCH_CTX_NUM-1:0] bank_of_ctx_q;
-  reg [1:0] bank_busy_q;
+  reg [MCH_CTX_NUM-1:0] parity_of_ctx_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_BLK_W-1:0] base_of_ctx_q;
+  reg [MCH_CHEST_BLK_W-1:0] alloc_q;
+  reg [MCH_CHEST_BLK_W:0] free_q;
   reg y_busy_q;
   reg term_pend_q;
-  reg term_release_q;
-  reg term_bank_q;
   reg [MCH_TAG_W-1:0] term_tag_q;
-  reg [1:0] out_count_q;
+  reg [MCH_CHEST_BLK_W:0] out_count_q;
 
-  reg next_bank_q;
+  reg next_parity_q;
   reg next_agc_q;
   reg [MCH_CTX_REC_W-1:0] next_rec_q;
   reg rec_grab_q;
@@ -173,14 +188,27 @@ module mch_chest (
   wire full_last = chest_in_take & in_full & chest_in_last & ~in_bad;
   wire bad_end = chest_in_take & (in_short | in_full) & in_bad & chest_in_last;
 
+  // blocks a burst of size 2^n takes: one up to 512 bins, N/512 above
+  function [MCH_CHEST_BLK_W:0] blocks_of;
+    input [MCH_NLOG2_W-1:0] nlog2;
+    begin
+      blocks_of = (nlog2 <= MCH_CHEST_BLK_LOG2) ? 1 : ({{MCH_CHEST_BLK_W{1'b0}}, 1'b1} << (nlog2 - MCH_CHEST_BLK_LOG2));
+    end
+  endfunction
+
+  wire [MCH_NLOG2_W-1:0] in_nlog2_tag = chest_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
+  wire [MCH_CHEST_BLK_W:0] in_blocks = blocks_of(in_nlog2_tag);
+  wire blocks_short = (free_q < in_blocks);
+
   assign chest_in_ready = rst_n & ~((in_short & chest_in_first & term_pend_q) |
-      (in_full & chest_in_first & (bank_busy_q[next_bank_q] | y_busy_q | term_pend_q)));
+      (in_full & chest_in_first & (blocks_short | y_busy_q | term_pend_q)));
 
   assign chest_ctx_id = in_ctx;
 
   // active burst, taken over at its full-band preamble
   reg [MCH_CTX_W-1:0] act_ctx_q;
-  reg act_bank_q;
+  reg [MCH_CHEST_BLK_W-1:0] act_base_q;
+  reg act_parity_q;
   reg act_short_ok_q;
   reg act_full_agc_q;
   reg act_stored_q;
@@ -193,26 +221,25 @@ module mch_chest (
   reg act_tset_q;
   reg [MCH_CHEST_DF_W-1:0] act_df_q;
   reg [MCH_DESC_PPERIOD_W-1:0] act_period_q;
-  reg [MCH_CHEST_Z_W-1:0] act_z_q;
   reg [MCH_BIN_W-1:0] act_thresh_q;
   reg [MCH_CHEST_TAP_W-1:0] act_c1_q;
   reg [MCH_CHEST_TAP_W-1:0] act_c2_q;
   reg [MCH_CHEST_TAP_W-1:0] act_c3_q;
   reg [MCH_CHEST_SHIFT_W-1:0] act_shift_q;
   reg [MCH_CHEST_RHO_W-1:0] act_boost_q;
-  reg [1:0] bstate_q;
+  reg [2:0] bstate_q;
 
   wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
 
-  // per-bank state read by the output pass
-  reg [2*MCH_NLOG2_W-1:0] bank_nlog2_q;
-  reg [2*MCH_CHEST_DF_W-1:0] bank_df_q;
-  reg [2*MCH_DESC_PPERIOD_W-1:0] bank_period_q;
-  reg [2*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] bank_pattern_q;
-  reg [2*MCH_CHEST_RHO_W-1:0] bank_rho_q;
-  reg [2*MCH_CHEST_SHIFT_W-1:0] bank_shift_q;
-  reg [2*MCH_CHAINS*MCH_NV_W-1:0] bank_nv_q;
-  reg [1:0] bank_tset_q;
+  // per-burst state read by the output pass, one slot per context
+  reg [MCH_CTX_NUM*MCH_NLOG2_W-1:0] slot_nlog2_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_DF_W-1:0] slot_df_q;
+  reg [MCH_CTX_NUM*MCH_DESC_PPERIOD_W-1:0] slot_period_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] slot_pattern_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_RHO_W-1:0] slot_rho_q;
+  reg [MCH_CTX_NUM*MCH_CHEST_SHIFT_W-1:0] slot_shift_q;
+  reg [MCH_CTX_NUM*MCH_CHAINS*MCH_NV_W-1:0] slot_nv_q;
+  reg [MCH_CTX_NUM-1:0] slot_tset_q;
 
   // setup, pass and fine timing
   wire setup_done;
@@ -233,6 +260,16 @@ module mch_chest (
   reg setup_start_q;
   reg g_start_q;
   reg pass_start_q;
+  reg pass_smooth_q;
+  reg cordic_start_q;
+  reg taps_start_q;
+  reg noise_start_q;
+  wire setup_t_done;
+  wire [MCH_CHEST_VQ_W-1:0] setup_vq;
+  wire [MCH_CHEST_COUNT_W-1:0] inner_count;
+  wire [MCH_CHEST_ANGLE_W-1:0] cordic_angle;
+  wire noise_done;
+  wire [MCH_CHAINS*MCH_NV_W-1:0] noise_nv;
   wire pass_busy;
   wire pass_done;
   wire [MCH_CHAINS*MCH_CHEST_NVACC_W-1:0] nv_acc;
@@ -242,28 +279,38 @@ module mch_chest (
   wire [MCH_FINE_W-1:0] cordic_fine;
   wire cordic_shift;
   wire [MCH_SHIFT_W-1:0] cordic_delta;
-  reg [MCH_CHAINS*MCH_NV_W-1:0] nv_q;
+  wire result_now = (bstate_q == BS_NOISE) & noise_done;
 
   // output pass
   wire outp_term_ack;
   wire outp_end_valid;
-  wire outp_end_bank;
+  wire [MCH_CTX_W-1:0] outp_end_slot;
+  wire [MCH_CHEST_BLK_W:0] end_blocks = blocks_of(
+      slot_nlog2_q[outp_end_slot*MCH_NLOG2_W+:MCH_NLOG2_W]
+  );
+  wire [MCH_CHEST_BLK_W:0] take_blocks = full_first ? in_blocks : {(MCH_CHEST_BLK_W + 1) {1'b0}};
+  wire [MCH_CHEST_BLK_W:0] give_blocks = outp_end_valid ? end_blocks : {(MCH_CHEST_BLK_W + 1) {1'b0}};
+  wire [MCH_CHEST_BLK_W:0] alloc_sum = {1'b0, alloc_q} + in_blocks;
+  // the wrapped pointer stays below 24, so its top bit is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_CHEST_BLK_W:0] alloc_wrap = (alloc_sum >= MCH_CHEST_BLOCKS_ALL) ? (alloc_sum - MCH_CHEST_BLOCKS_ALL) : alloc_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg outp_init_q;
 
-  wire term_req = term_pend_q & (out_count_q == 2'd0);
+  wire term_req = term_pend_q & (out_count_q == {(MCH_CHEST_BLK_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_q <= 1'b0;
-      bank_of_ctx_q <= {MCH_CTX_NUM{1'b0}};
-      bank_busy_q <= 2'b00;
+      parity_of_ctx_q <= {MCH_CTX_NUM{1'b0}};
+      base_of_ctx_q <= {(MCH_CTX_NUM * MCH_CHEST_BLK_W) {1'b0}};
+      alloc_q <= {MCH_CHEST_BLK_W{1'b0}};
+      free_q <= MCH_CHEST_BLOCKS_ALL;
       y_busy_q <= 1'b0;
       term_pend_q <= 1'b0;
-      term_release_q <= 1'b0;
-      term_bank_q <= 1'b0;
       term_tag_q <= {MCH_TAG_W{1'b0}};
-      out_count_q <= 2'd0;
-      next_bank_q <= 1'b0;
+      out_count_q <= {(MCH_CHEST_BLK_W + 1) {1'b0}};
+      next_parity_q <= 1'b0;
       next_agc_q <= 1'b0;
       next_rec_q <= {MCH_CTX_REC_W{1'b0}};
       rec_grab_q <= 1'b0;
@@ -274,45 +321,37 @@ module mch_chest (
       end
 
       if (short_first) begin
-        next_bank_q <= parity_q;
+        next_parity_q <= parity_q;
         next_agc_q <= in_agc;
         parity_q <= ~parity_q;
-        bank_of_ctx_q[in_ctx] <= parity_q;
+        parity_of_ctx_q[in_ctx] <= parity_q;
       end
 
+      // Blocks are taken in ring order at the FULL window and freed in burst
+      // order, so the free ones always follow the allocation pointer.
       if (full_first) begin
-        bank_busy_q[next_bank_q] <= 1'b1;
         y_busy_q <= 1'b1;
+        base_of_ctx_q[in_ctx*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W] <= alloc_q;
+        alloc_q <= alloc_wrap[MCH_CHEST_BLK_W-1:0];
       end
+      free_q <= free_q - take_blocks + give_blocks;
 
       if (bad_end) begin
         term_pend_q <= 1'b1;
-        term_tag_q <= chest_in_tag;
-        term_bank_q <= next_bank_q;
-        term_release_q <= in_full;
-        if (in_full) begin
-          bank_busy_q[next_bank_q] <= 1'b1;
-        end
+        term_tag_q  <= chest_in_tag;
       end
 
       if (outp_term_ack) begin
         term_pend_q <= 1'b0;
-        if (term_release_q) begin
-          bank_busy_q[term_bank_q] <= 1'b0;
-        end
       end
 
-      if (outp_end_valid) begin
-        bank_busy_q[outp_end_bank] <= 1'b0;
+      if (result_now & ~outp_end_valid) begin
+        out_count_q <= out_count_q + 1'b1;
+      end else if (outp_end_valid & ~result_now) begin
+        out_count_q <= out_count_q - 1'b1;
       end
 
-      if (cordic_done & ~outp_end_valid) begin
-        out_count_q <= out_count_q + 2'd1;
-      end else if (outp_end_valid & ~cordic_done) begin
-        out_count_q <= out_count_q - 2'd1;
-      end
-
-      if (cordic_done) begin
+      if (result_now) begin
         y_busy_q <= 1'b0;
       end
     end
@@ -322,7 +361,8 @@ module mch_chest (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_ctx_q <= {MCH_CTX_W{1'b0}};
-      act_bank_q <= 1'b0;
+      act_base_q <= {MCH_CHEST_BLK_W{1'b0}};
+      act_parity_q <= 1'b0;
       act_short_ok_q <= 1'b0;
       act_full_agc_q <= 1'b0;
       act_stored_q <= 1'b0;
@@ -335,7 +375,6 @@ module mch_chest (
       act_tset_q <= 1'b0;
       act_df_q <= {MCH_CHEST_DF_W{1'b0}};
       act_period_q <= {MCH_DESC_PPERIOD_W{1'b0}};
-      act_z_q <= {MCH_CHEST_Z_W{1'b0}};
       act_thresh_q <= {MCH_BIN_W{1'b0}};
       act_c1_q <= {MCH_CHEST_TAP_W{1'b0}};
       act_c2_q <= {MCH_CHEST_TAP_W{1'b0}};
@@ -347,7 +386,8 @@ module mch_chest (
       setup_start_q <= full_first;
       if (full_first) begin
         act_ctx_q <= in_ctx;
-        act_bank_q <= next_bank_q;
+        act_base_q <= alloc_q;
+        act_parity_q <= next_parity_q;
         act_short_ok_q <= ~next_agc_q;
         act_full_agc_q <= in_agc;
         act_stored_q <= 1'b0;
@@ -359,13 +399,12 @@ module mch_chest (
         act_tset_q <= nrec[DESC+MCH_DESC_TSET_BIT];
         act_df_q <= nrec[DESC+MCH_DESC_PSPACE_LSB+:MCH_CHEST_DF_W];
         act_period_q <= nrec[DESC+MCH_DESC_PPERIOD_LSB+:MCH_DESC_PPERIOD_W];
-        act_z_q <= nrec[SHD+32*MCH_SHD_BACKOFF+:MCH_CHEST_Z_W];
-        act_thresh_q <= nrec[SHD+32*MCH_SHD_FINE_THRESH+:MCH_BIN_W];
-        act_c1_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+:MCH_CHEST_TAP_W];
-        act_c2_q <= nrec[SHD+32*MCH_SHD_CE_FIR0+16+:MCH_CHEST_TAP_W];
-        act_c3_q <= nrec[SHD+32*MCH_SHD_CE_FIR1+:MCH_CHEST_TAP_W];
-        act_shift_q <= nrec[SHD+32*MCH_SHD_CE_UPDATE+:MCH_CHEST_SHIFT_W];
-        act_boost_q <= nrec[SHD+32*MCH_SHD_PILOT_BOOST+:MCH_CHEST_RHO_W];
+        act_thresh_q <= nrec[SHD+MCH_CHEST_THRESH_LSB+:MCH_BIN_W];
+        act_c1_q <= nrec[SHD+MCH_CHEST_C1_LSB+:MCH_CHEST_TAP_W];
+        act_c2_q <= nrec[SHD+MCH_CHEST_C2_LSB+:MCH_CHEST_TAP_W];
+        act_c3_q <= nrec[SHD+MCH_CHEST_C3_LSB+:MCH_CHEST_TAP_W];
+        act_shift_q <= nrec[SHD+MCH_CHEST_UPDATE_LSB+:MCH_CHEST_SHIFT_W];
+        act_boost_q <= nrec[SHD+MCH_CHEST_BOOST_LSB+:MCH_CHEST_RHO_W];
       end
       if (full_last) begin
         act_stored_q <= 1'b1;
@@ -382,7 +421,7 @@ module mch_chest (
   reg [MCH_CHEST_WORD_W-1:0] coll_q[0:MCH_CHAINS-1];
   wire full_beat = chest_in_take & in_full & ~in_bad;
   wire [3:0] in_nlog2 = chest_in_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
-  wire [3:0] beat_lane_shift = in_nlog2 - 4'd2;
+  wire [3:0] beat_lane_shift = in_nlog2 - MCH_CHEST_QUARTER_LOG2;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_BIN_W-1:0] beat_lane_full = chest_in_bin >> beat_lane_shift;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -443,7 +482,7 @@ module mch_chest (
       .rst_n(rst_n),
       .setup_start(setup_start_q),
       .setup_nlog2(act_nlog2_q),
-      .setup_z(act_z_q[MCH_BIN_W-1:0]),
+      .setup_short_ok(act_short_ok_q),
       .setup_cp(act_cp_q),
       .setup_df(act_df_q),
       .setup_boost(act_boost_q),
@@ -456,8 +495,12 @@ module mch_chest (
       .setup_pat_data(chest_pat_data),
       .setup_g_start(g_start_q),
       .setup_g(act_g_q),
+      .setup_t_start(taps_start_q),
+      .setup_angle(cordic_angle),
       .setup_done(setup_done),
       .setup_k_done(setup_k_done),
+      .setup_t_done(setup_t_done),
+      .setup_vq(setup_vq),
       .setup_c0(tap_c0),
       .setup_a1(tap_a1),
       .setup_a2(tap_a2),
@@ -476,31 +519,15 @@ module mch_chest (
   // burst sequencing: rotation, pass, fine timing
   wire [MCH_PAT_W-1:0] off0 = pattern[0+:MCH_PAT_W];
   wire [MCH_PAT_W-1:0] off1 = (act_period_q == 5'd1) ? pattern[0+:MCH_PAT_W] : pattern[MCH_PAT_W+:MCH_PAT_W];
-  wire [3:0] nv_shift = act_nlog2_q - 4'd4;
-
-  genvar nc;
-  generate
-    for (nc = 0; nc < MCH_CHAINS; nc = nc + 1) begin : g_nv
-      wire [MCH_CHEST_NVACC_W-1:0] nv_scaled = nv_acc[nc*MCH_CHEST_NVACC_W+:MCH_CHEST_NVACC_W] >> nv_shift;
-      always @(*) begin
-        if (!act_mask_q[nc]) begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {MCH_NV_W{1'b0}};
-        end else if (nv_scaled[MCH_CHEST_NVACC_W-1:MCH_NV_W] != {(MCH_CHEST_NVACC_W - MCH_NV_W) {1'b0}}) begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {MCH_NV_W{1'b1}};
-        end else if (nv_scaled[MCH_NV_W-1:0] == {MCH_NV_W{1'b0}}) begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = {{(MCH_NV_W - 1) {1'b0}}, 1'b1};
-        end else begin
-          nv_q[nc*MCH_NV_W+:MCH_NV_W] = nv_scaled[MCH_NV_W-1:0];
-        end
-      end
-    end
-  endgenerate
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bstate_q <= BS_IDLE;
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
+      pass_smooth_q <= 1'b0;
+      cordic_start_q <= 1'b0;
+      taps_start_q <= 1'b0;
+      noise_start_q <= 1'b0;
       outp_init_q <= 1'b0;
       chest_grid_release <= 1'b0;
       chest_go_valid <= 1'b0;
@@ -513,17 +540,20 @@ module mch_chest (
       chest_res_fine <= {MCH_FINE_W{1'b0}};
       chest_res_nv <= {(MCH_CHAINS * MCH_NV_W) {1'b0}};
       chest_res_flags <= {MCH_FLAGS_W{1'b0}};
-      bank_nlog2_q <= {(2 * MCH_NLOG2_W) {1'b0}};
-      bank_df_q <= {(2 * MCH_CHEST_DF_W) {1'b0}};
-      bank_period_q <= {(2 * MCH_DESC_PPERIOD_W) {1'b0}};
-      bank_pattern_q <= {(2 * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
-      bank_rho_q <= {(2 * MCH_CHEST_RHO_W) {1'b0}};
-      bank_shift_q <= {(2 * MCH_CHEST_SHIFT_W) {1'b0}};
-      bank_nv_q <= {(2 * MCH_CHAINS * MCH_NV_W) {1'b0}};
-      bank_tset_q <= 2'b00;
+      slot_nlog2_q <= {(MCH_CTX_NUM * MCH_NLOG2_W) {1'b0}};
+      slot_df_q <= {(MCH_CTX_NUM * MCH_CHEST_DF_W) {1'b0}};
+      slot_period_q <= {(MCH_CTX_NUM * MCH_DESC_PPERIOD_W) {1'b0}};
+      slot_pattern_q <= {(MCH_CTX_NUM * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
+      slot_rho_q <= {(MCH_CTX_NUM * MCH_CHEST_RHO_W) {1'b0}};
+      slot_shift_q <= {(MCH_CTX_NUM * MCH_CHEST_SHIFT_W) {1'b0}};
+      slot_nv_q <= {(MCH_CTX_NUM * MCH_CHAINS * MCH_NV_W) {1'b0}};
+      slot_tset_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
+      cordic_start_q <= 1'b0;
+      taps_start_q <= 1'b0;
+      noise_start_q <= 1'b0;
       outp_init_q <= 1'b0;
       chest_grid_release <= 1'b0;
       chest_go_valid <= 1'b0;
@@ -539,40 +569,62 @@ module mch_chest (
         BS_KICK: begin
           if (setup_k_done & ~g_start_q) begin
             pass_start_q <= 1'b1;
-            bstate_q <= BS_PASS;
-            bank_nlog2_q[act_bank_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
-            bank_df_q[act_bank_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
-            bank_period_q[act_bank_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
-            bank_pattern_q[act_bank_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
-            bank_rho_q[act_bank_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
-            bank_shift_q[act_bank_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
-            bank_tset_q[act_bank_q] <= act_tset_q;
+            pass_smooth_q <= 1'b0;
+            bstate_q <= BS_SLOPE;
+            slot_nlog2_q[act_ctx_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
+            slot_df_q[act_ctx_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
+            slot_period_q[act_ctx_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
+            slot_pattern_q[act_ctx_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
+            slot_rho_q[act_ctx_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
+            slot_shift_q[act_ctx_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
+            slot_tset_q[act_ctx_q] <= act_tset_q;
           end
         end
-        BS_PASS: begin
+        BS_SLOPE: begin
           if (pass_done) begin
-            bstate_q <= BS_FINE;
+            cordic_start_q <= 1'b1;
+            bstate_q <= BS_ANGLE;
+          end
+        end
+        BS_ANGLE: begin
+          if (cordic_done) begin
+            taps_start_q <= 1'b1;
+            bstate_q <= BS_TAPS;
+          end
+        end
+        BS_TAPS: begin
+          if (setup_t_done) begin
+            pass_start_q <= 1'b1;
+            pass_smooth_q <= 1'b1;
+            bstate_q <= BS_SMOOTH;
+          end
+        end
+        BS_SMOOTH: begin
+          if (pass_done) begin
+            noise_start_q <= 1'b1;
             chest_grid_release <= 1'b1;
-            bank_nv_q[act_bank_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= nv_q;
-            chest_res_nv <= nv_q;
+            bstate_q <= BS_NOISE;
           end
         end
         default: begin
-          if (cordic_done) begin
+          if (noise_done) begin
             bstate_q <= BS_IDLE;
             outp_init_q <= 1'b1;
+            slot_nv_q[act_ctx_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= noise_nv;
             chest_go_valid <= 1'b1;
             chest_go_ctx <= act_ctx_q;
             chest_res_valid <= 1'b1;
             chest_res_ctx <= act_ctx_q;
             chest_res_fine <= cordic_fine;
+            chest_res_nv <= noise_nv;
             chest_res_flags <= {MCH_FLAGS_W{1'b0}};
             chest_res_flags[MCH_FLAG_AGC_SHORT_DROP] <= ~act_short_ok_q;
             chest_res_flags[MCH_FLAG_AGC_FULL_INVALID] <= act_full_agc_q;
             chest_res_flags[MCH_FLAG_FINE_SHIFT] <= cordic_shift;
-            chest_fine_valid <= cordic_shift;
+            // The window sequencer takes one fine record per pass, a null one when nothing shifts.
+            chest_fine_valid <= 1'b1;
             chest_fine_ctx <= act_ctx_q;
-            chest_fine_delta <= cordic_delta;
+            chest_fine_delta <= cordic_shift ? cordic_delta : {MCH_SHIFT_W{1'b0}};
           end
         end
       endcase
@@ -588,11 +640,13 @@ module mch_chest (
   wire pass_snap_odd;
   wire [MCH_LATTICE_W-1:0] pass_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] pass_snap_data;
+  wire pass_snap_idle;
 
   mch_chest_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
       .pass_start(pass_start_q),
+      .pass_smooth(pass_smooth_q),
       .pass_nlog2(act_nlog2_q),
       .pass_used(act_used_q),
       .pass_mask(act_mask_q),
@@ -633,11 +687,13 @@ module mch_chest (
       .pass_snap_odd(pass_snap_odd),
       .pass_snap_idx(pass_snap_idx),
       .pass_snap_data(pass_snap_data),
+      .pass_snap_idle(pass_snap_idle),
       .pass_busy(pass_busy),
       .pass_done(pass_done),
       .pass_nv_acc(nv_acc),
       .pass_slope_re(slope_re),
-      .pass_slope_im(slope_im)
+      .pass_slope_im(slope_im),
+      .pass_inner_count(inner_count)
   );
 
   assign chest_x1_set = act_tset_q;
@@ -646,67 +702,116 @@ module mch_chest (
   mch_chest_cordic u_cordic (
       .clk(clk),
       .rst_n(rst_n),
-      .cordic_start(pass_done),
+      .cordic_start(cordic_start_q),
       .cordic_re(slope_re),
       .cordic_im(slope_im),
       .cordic_nlog2(act_nlog2_q),
-      .cordic_z(act_z_q),
+      .cordic_cp(act_cp_q),
       .cordic_thresh(act_thresh_q),
       .cordic_done(cordic_done),
+      .cordic_angle(cordic_angle),
       .cordic_fine(cordic_fine),
       .cordic_shift(cordic_shift),
       .cordic_delta(cordic_delta)
   );
 
-  // channel store banks
+  mch_chest_noise u_noise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .noise_start(noise_start_q),
+      .noise_vq(setup_vq),
+      .noise_count(inner_count),
+      .noise_mask(act_mask_q),
+      .noise_acc(nv_acc),
+      .noise_done(noise_done),
+      .noise_nv(noise_nv)
+  );
+
+  // Channel store: 24 blocks of 128 words (512 bins) per chain. A burst's word w
+  // lies in block (base + w / 128) mod 24 at address w mod 128. The pass and an
+  // output pass always serve different bursts, so they never meet in a block.
   wire outp_h_en;
   wire outp_h_we;
-  wire outp_h_bank;
+  wire [MCH_CTX_W-1:0] outp_h_slot;
   wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:1];
-  reg [1:0] rd_bank_pipe;
+  // the read select spans a power of two, and the entries past the last block read zero
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:(1<<MCH_CHEST_BLK_W)-1];
+  reg [MCH_CHEST_BLK_W-1:0] rd_blk_q[0:1];
 
-  // The wrapper holds its read data until the next read, so the bank select
+  localparam integer WORD_HI_W = MCH_CHEST_STORE_AW - MCH_CHEST_BLK_AW;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [MCH_CHEST_BLK_W-1:0] block_of;
+    input [MCH_CHEST_BLK_W-1:0] base;
+    input [WORD_HI_W-1:0] word_high;
+    reg [MCH_CHEST_BLK_W:0] sum;
+    reg [MCH_CHEST_BLK_W:0] wrapped;
+    begin
+      sum = {1'b0, base} + {{(MCH_CHEST_BLK_W + 1 - WORD_HI_W) {1'b0}}, word_high};
+      wrapped = (sum >= MCH_CHEST_BLOCKS_ALL) ? (sum - MCH_CHEST_BLOCKS_ALL) : sum;
+      block_of = wrapped[MCH_CHEST_BLK_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [MCH_CHEST_BLK_W-1:0] pass_blk = block_of(
+      act_base_q, pass_h_wr_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
+  );
+  wire [MCH_CHEST_BLK_W-1:0] outp_blk = block_of(
+      base_of_ctx_q[outp_h_slot*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W],
+      outp_h_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
+  );
+
+  // The wrapper holds its read data until the next read, so the block select
   // follows reads only and lags them by the read latency.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_bank_pipe <= 2'b00;
+      rd_blk_q[0] <= {MCH_CHEST_BLK_W{1'b0}};
+      rd_blk_q[1] <= {MCH_CHEST_BLK_W{1'b0}};
     end else begin
-      rd_bank_pipe[0] <= (outp_h_en & ~outp_h_we) ? outp_h_bank : rd_bank_pipe[0];
-      rd_bank_pipe[1] <= rd_bank_pipe[0];
+      rd_blk_q[0] <= (outp_h_en & ~outp_h_we) ? outp_blk : rd_blk_q[0];
+      rd_blk_q[1] <= rd_blk_q[0];
     end
   end
 
   genvar bk;
   generate
-    for (bk = 0; bk < 2; bk = bk + 1) begin : g_bank
-      wire pass_owns = pass_busy & (act_bank_q == bk);
-      wire outp_hits = outp_h_en & (outp_h_bank == bk);
-      wire bank_en = pass_owns ? pass_h_wr_en : outp_hits;
-      wire bank_we = pass_owns ? 1'b1 : outp_h_we;
-      wire [MCH_CHEST_STORE_AW-1:0] bank_addr = pass_owns ? pass_h_wr_addr : outp_h_addr;
-      wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] bank_wdata = pass_owns ? pass_h_wr_data : outp_h_wdata;
+    for (bk = 0; bk < MCH_CHEST_BLOCKS; bk = bk + 1) begin : g_block
+      wire pass_hits = pass_busy & pass_h_wr_en & (pass_blk == bk);
+      wire outp_hits = outp_h_en & (outp_blk == bk);
+      wire blk_en = pass_hits | outp_hits;
+      wire blk_we = pass_hits | outp_h_we;
+      wire [MCH_CHEST_BLK_AW-1:0] blk_addr = pass_hits ? pass_h_wr_addr[MCH_CHEST_BLK_AW-1:0] :
+          outp_h_addr[MCH_CHEST_BLK_AW-1:0];
+      wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] blk_wdata = pass_hits ? pass_h_wr_data : outp_h_wdata;
       for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_chain
         mch_ram_sp #(
-            .DEPTH(MCH_CHEST_STORE_DEPTH),
+            .DEPTH(MCH_CHEST_BLK_DEPTH),
             .WIDTH(MCH_CHEST_WORD_W),
-            .AW(MCH_CHEST_STORE_AW)
+            .AW(MCH_CHEST_BLK_AW)
         ) u_hstore (
             .clk(clk),
-            .ram_en(bank_en),
-            .ram_we(bank_we),
-            .ram_addr(bank_addr),
-            .ram_wdata(bank_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
+            .ram_en(blk_en),
+            .ram_we(blk_we),
+            .ram_addr(blk_addr),
+            .ram_wdata(blk_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
             .ram_rdata(h_rdata[bk][ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
         );
       end
+    end
+    for (bk = MCH_CHEST_BLOCKS; bk < (1 << MCH_CHEST_BLK_W); bk = bk + 1) begin : g_no_block
+      assign h_rdata[bk] = {(MCH_CHAINS * MCH_CHEST_WORD_W) {1'b0}};
     end
   endgenerate
 
   // output pass
   wire outp_snap_valid;
+  wire outp_sdone_valid;
+  wire [MCH_CTX_W-1:0] outp_sdone_ctx;
+  wire [MCH_SYM_W-1:0] outp_sdone_sym;
   wire outp_snap_bank;
+  wire [MCH_CTX_W-1:0] outp_snap_slot;
   wire outp_snap_odd;
   wire [MCH_LATTICE_W-1:0] outp_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
@@ -724,36 +829,39 @@ module mch_chest (
       .outp_cy_tag(chest_cy_tag),
       .outp_term_req(term_req),
       .outp_term_tag(term_tag_q),
-      .outp_term_bank(term_bank_q),
       .outp_term_ack(outp_term_ack),
-      .outp_bank_of_ctx(bank_of_ctx_q),
+      .outp_parity_of_ctx(parity_of_ctx_q),
       .outp_init_valid(outp_init_q),
-      .outp_init_bank(act_bank_q),
-      .outp_bank_nlog2(bank_nlog2_q),
-      .outp_bank_df(bank_df_q),
-      .outp_bank_period(bank_period_q),
-      .outp_bank_pattern(bank_pattern_q),
-      .outp_bank_rho(bank_rho_q),
-      .outp_bank_shift(bank_shift_q),
-      .outp_bank_nv(bank_nv_q),
-      .outp_bank_tset(bank_tset_q),
+      .outp_init_slot(act_ctx_q),
+      .outp_slot_nlog2(slot_nlog2_q),
+      .outp_slot_df(slot_df_q),
+      .outp_slot_period(slot_period_q),
+      .outp_slot_pattern(slot_pattern_q),
+      .outp_slot_rho(slot_rho_q),
+      .outp_slot_shift(slot_shift_q),
+      .outp_slot_nv(slot_nv_q),
+      .outp_slot_tset(slot_tset_q),
       .outp_h_en(outp_h_en),
       .outp_h_we(outp_h_we),
-      .outp_h_bank(outp_h_bank),
+      .outp_h_slot(outp_h_slot),
       .outp_h_addr(outp_h_addr),
       .outp_h_wdata(outp_h_wdata),
-      .outp_h_rdata(h_rdata[rd_bank_pipe[1]]),
+      .outp_h_rdata(h_rdata[rd_blk_q[1]]),
       .outp_pn_set(chest_pn_set),
       .outp_pn_addr(chest_pn_addr),
       .outp_pn_data(chest_pn_data),
       .outp_snap_next(outp_snap_next),
       .outp_snap_valid(outp_snap_valid),
       .outp_snap_bank(outp_snap_bank),
+      .outp_snap_slot(outp_snap_slot),
       .outp_snap_odd(outp_snap_odd),
       .outp_snap_idx(outp_snap_idx),
       .outp_snap_data(outp_snap_data),
+      .outp_sdone_valid(outp_sdone_valid),
+      .outp_sdone_ctx(outp_sdone_ctx),
+      .outp_sdone_sym(outp_sdone_sym),
       .outp_end_valid(outp_end_valid),
-      .outp_end_bank(outp_end_bank),
+      .outp_end_slot(outp_end_slot),
       .outp_out_valid(chest_out_valid),
       .outp_out_ready(chest_out_ready),
       .outp_out_y(chest_out_y),
@@ -766,11 +874,52 @@ module mch_chest (
       .outp_out_tag(chest_out_tag)
   );
 
+  // Snapshots-done notices. The output pass's notice has a fixed delay and goes
+  // first; the pass's notice for symbols 0 and 1 waits until its snapshot queue
+  // is empty and the port is free.
+  localparam [MCH_SYM_W-1:0] SYM_FIRST_PAIR = 12'd1;
+  reg sdone_pend_q;
+  reg [MCH_CTX_W-1:0] sdone_ctx_q;
+  reg [MCH_CHEST_BLK_W-1:0] sdone_base_q;
+  wire sdone_pass_go = sdone_pend_q & pass_snap_idle & ~outp_sdone_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sdone_pend_q <= 1'b0;
+      sdone_ctx_q <= {MCH_CTX_W{1'b0}};
+      sdone_base_q <= {MCH_CHEST_BLK_W{1'b0}};
+      chest_sdone_valid <= 1'b0;
+      chest_sdone_ctx <= {MCH_CTX_W{1'b0}};
+      chest_sdone_sym <= {MCH_SYM_W{1'b0}};
+      chest_sdone_base <= {MCH_CHEST_BLOCK_W{1'b0}};
+    end else begin
+      if ((bstate_q == BS_SMOOTH) & pass_done) begin
+        sdone_pend_q <= 1'b1;
+        sdone_ctx_q  <= act_ctx_q;
+        sdone_base_q <= act_base_q;
+      end else if (sdone_pass_go) begin
+        sdone_pend_q <= 1'b0;
+      end
+      chest_sdone_valid <= outp_sdone_valid | sdone_pass_go;
+      if (outp_sdone_valid) begin
+        chest_sdone_ctx  <= outp_sdone_ctx;
+        chest_sdone_sym  <= outp_sdone_sym;
+        chest_sdone_base <= {base_of_ctx_q[outp_sdone_ctx*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W], 1'b0};
+      end else if (sdone_pass_go) begin
+        chest_sdone_ctx  <= sdone_ctx_q;
+        chest_sdone_sym  <= SYM_FIRST_PAIR;
+        chest_sdone_base <= {sdone_base_q, 1'b0};
+      end
+    end
+  end
+
   // snapshot port: the channel pass waits while the output pass sends one
   assign chest_snap_valid = outp_snap_valid | pass_snap_valid;
-  assign chest_snap_bank  = outp_snap_valid ? outp_snap_bank : act_bank_q;
-  assign chest_snap_odd   = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
-  assign chest_snap_idx   = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
-  assign chest_snap_data  = outp_snap_valid ? outp_snap_data : pass_snap_data;
+  assign chest_snap_bank = outp_snap_valid ? outp_snap_bank : act_parity_q;
+  assign chest_snap_base = outp_snap_valid ? {base_of_ctx_q[outp_snap_slot*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W], 1'b0} :
+      {act_base_q, 1'b0};
+  assign chest_snap_odd = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
+  assign chest_snap_idx = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
+  assign chest_snap_data = outp_snap_valid ? outp_snap_data : pass_snap_data;
 
 endmodule

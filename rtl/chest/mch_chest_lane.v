@@ -1,7 +1,7 @@
 // One chain of one channel-pass stream: full-band and short-preamble LS, their
 // combination, the seven-tap smoother with ramp-rotated taps, the residual power
-// and the adjacent-bin slope term. It runs every cycle and a flush input
-// (used low) enters as zero, so the control only has to delay its own flags.
+// of interior bins and the adjacent-bin slope term. It runs every cycle and a
+// flush input (used low) enters as zero, so the control only delays its own flags.
 module mch_chest_lane (
     clk,
     lane_y2,
@@ -24,6 +24,7 @@ module mch_chest_lane (
     lane_ki,
     lane_hs,
     lane_pow,
+    lane_inner,
     lane_slope_re,
     lane_slope_im
 );
@@ -52,6 +53,7 @@ module mch_chest_lane (
   input signed [MCH_CHEST_K_W-1:0] lane_ki;
   output wire [MCH_CPLX_W-1:0] lane_hs;
   output wire [MCH_CHEST_POW_W-1:0] lane_pow;
+  output wire lane_inner;
   output signed [MCH_CHEST_SLOPE_W-1:0] lane_slope_re;
   output signed [MCH_CHEST_SLOPE_W-1:0] lane_slope_im;
 
@@ -92,18 +94,18 @@ module mch_chest_lane (
   reg signed [MCH_FFT_W-1:0] y1im_s1;
   reg [MCH_QPSK_W-1:0] code2_s1;
   reg [MCH_QPSK_W-1:0] code1_s1;
-  reg [3:0] comb_pipe;
-  reg [3:0] used_pipe;
+  reg [3:0] comb_q;
+  reg [3:0] used_q;
 
   always @(posedge clk) begin
-    y2re_s1   <= lane_y2[MCH_FFT_W-1:0];
-    y2im_s1   <= lane_y2[MCH_CPLX_W-1:MCH_FFT_W];
-    y1re_s1   <= lane_y1[MCH_FFT_W-1:0];
-    y1im_s1   <= lane_y1[MCH_CPLX_W-1:MCH_FFT_W];
-    code2_s1  <= lane_code2;
-    code1_s1  <= lane_code1;
-    comb_pipe <= {comb_pipe[2:0], lane_comb};
-    used_pipe <= {used_pipe[2:0], lane_used};
+    y2re_s1  <= lane_y2[MCH_FFT_W-1:0];
+    y2im_s1  <= lane_y2[MCH_CPLX_W-1:MCH_FFT_W];
+    y1re_s1  <= lane_y1[MCH_FFT_W-1:0];
+    y1im_s1  <= lane_y1[MCH_CPLX_W-1:MCH_FFT_W];
+    code2_s1 <= lane_code2;
+    code1_s1 <= lane_code1;
+    comb_q   <= {comb_q[2:0], lane_comb};
+    used_q   <= {used_q[2:0], lane_used};
   end
 
   // stage 2: multiply by the conjugate sign pattern
@@ -133,29 +135,29 @@ module mch_chest_lane (
   end
 
   // stage 3: products
-  reg signed [FP_W-1:0] fre_p3;
-  reg signed [FP_W-1:0] fim_p3;
-  reg signed [FP_W-1:0] vrkr_p3;
-  reg signed [FP_W-1:0] viki_p3;
-  reg signed [FP_W-1:0] vrki_p3;
-  reg signed [FP_W-1:0] vikr_p3;
+  reg signed [FP_W-1:0] fre_s3;
+  reg signed [FP_W-1:0] fim_s3;
+  reg signed [FP_W-1:0] vrkr_s3;
+  reg signed [FP_W-1:0] viki_s3;
+  reg signed [FP_W-1:0] vrki_s3;
+  reg signed [FP_W-1:0] vikr_s3;
 
   always @(posedge clk) begin
-    fre_p3  <= ure_s2 * MCH_CHEST_INV_SQRT2;
-    fim_p3  <= uim_s2 * MCH_CHEST_INV_SQRT2;
-    vrkr_p3 <= vre_s2 * lane_kr;
-    viki_p3 <= vim_s2 * lane_ki;
-    vrki_p3 <= vre_s2 * lane_ki;
-    vikr_p3 <= vim_s2 * lane_kr;
+    fre_s3  <= ure_s2 * MCH_CHEST_INV_SQRT2;
+    fim_s3  <= uim_s2 * MCH_CHEST_INV_SQRT2;
+    vrkr_s3 <= vre_s2 * lane_kr;
+    viki_s3 <= vim_s2 * lane_ki;
+    vrki_s3 <= vre_s2 * lane_ki;
+    vikr_s3 <= vim_s2 * lane_kr;
   end
 
   // stage 4: round the full-band and short estimates
   // Only the rounded middle bits are kept; the range analysis bounds the top.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [FP_W-1:0] fre_rnd = fre_p3 + RND_F;
-  wire signed [FP_W-1:0] fim_rnd = fim_p3 + RND_F;
-  wire signed [SH_W-1:0] shre_sum = {vrkr_p3[FP_W-1], vrkr_p3} - {viki_p3[FP_W-1], viki_p3} + RND_SH;
-  wire signed [SH_W-1:0] shim_sum = {vrki_p3[FP_W-1], vrki_p3} + {vikr_p3[FP_W-1], vikr_p3} + RND_SH;
+  wire signed [FP_W-1:0] fre_rnd = fre_s3 + RND_F;
+  wire signed [FP_W-1:0] fim_rnd = fim_s3 + RND_F;
+  wire signed [SH_W-1:0] shre_sum = {vrkr_s3[FP_W-1], vrkr_s3} - {viki_s3[FP_W-1], viki_s3} + RND_SH;
+  wire signed [SH_W-1:0] shim_sum = {vrki_s3[FP_W-1], vrki_s3} + {vikr_s3[FP_W-1], vikr_s3} + RND_SH;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [MCH_CHEST_LS_W-1:0] fre_s4;
@@ -177,12 +179,12 @@ module mch_chest_lane (
   wire signed [MCH_CHEST_SUM_W-1:0] cim_sum = {fim_s4[MCH_CHEST_LS_W-1], fim_s4} +
       {shim_s4[MCH_CHEST_LS_W-1], shim_s4} + RND_C;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire comb_s4 = comb_pipe[3];
-  wire used_s4 = used_pipe[3];
+  wire comb_s4 = comb_q[3];
+  wire used_s4 = used_q[3];
 
-  reg signed [MCH_CHEST_LS_W-1:0] win_re[0:WIN-1];
-  reg signed [MCH_CHEST_LS_W-1:0] win_im[0:WIN-1];
-  reg [WIN-1:0] win_cnt;
+  reg signed [MCH_CHEST_LS_W-1:0] win_re_q[0:WIN-1];
+  reg signed [MCH_CHEST_LS_W-1:0] win_im_q[0:WIN-1];
+  reg [WIN-1:0] win_cnt_q;
   reg signed [MCH_CHEST_LS_W-1:0] f_re_s5;
   reg signed [MCH_CHEST_LS_W-1:0] f_im_s5;
   reg signed [MCH_CHEST_LS_W-1:0] fprev_re_s5;
@@ -190,20 +192,20 @@ module mch_chest_lane (
 
   always @(posedge clk) begin
     for (i = WIN - 1; i > 0; i = i - 1) begin
-      win_re[i] <= win_re[i-1];
-      win_im[i] <= win_im[i-1];
+      win_re_q[i] <= win_re_q[i-1];
+      win_im_q[i] <= win_im_q[i-1];
     end
     if (!used_s4) begin
-      win_re[0] <= {MCH_CHEST_LS_W{1'b0}};
-      win_im[0] <= {MCH_CHEST_LS_W{1'b0}};
+      win_re_q[0] <= {MCH_CHEST_LS_W{1'b0}};
+      win_im_q[0] <= {MCH_CHEST_LS_W{1'b0}};
     end else if (comb_s4) begin
-      win_re[0] <= cre_sum[MCH_CHEST_SUM_W-1:1];
-      win_im[0] <= cim_sum[MCH_CHEST_SUM_W-1:1];
+      win_re_q[0] <= cre_sum[MCH_CHEST_SUM_W-1:1];
+      win_im_q[0] <= cim_sum[MCH_CHEST_SUM_W-1:1];
     end else begin
-      win_re[0] <= fre_s4;
-      win_im[0] <= fim_s4;
+      win_re_q[0] <= fre_s4;
+      win_im_q[0] <= fim_s4;
     end
-    win_cnt <= {win_cnt[WIN-2:0], used_s4};
+    win_cnt_q <= {win_cnt_q[WIN-2:0], used_s4};
     f_re_s5 <= fre_s4;
     f_im_s5 <= fim_s4;
     fprev_re_s5 <= f_re_s5;
@@ -219,6 +221,7 @@ module mch_chest_lane (
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s6;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s6;
   reg cnt_s6;
+  reg inner_s6;
 
   wire signed [MCH_CHEST_W0_W-1:0] tap_x[1:3];
   wire signed [MCH_CHEST_SUM_W-1:0] hp_re[1:3];
@@ -235,12 +238,12 @@ module mch_chest_lane (
   genvar tp;
   generate
     for (tp = 1; tp <= CTR; tp = tp + 1) begin : g_tap
-      assign hp_re[tp] = win_cnt[CTR-tp] ? {win_re[CTR-tp][MCH_CHEST_LS_W-1], win_re[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign hp_im[tp] = win_cnt[CTR-tp] ? {win_im[CTR-tp][MCH_CHEST_LS_W-1], win_im[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign hm_re[tp] = win_cnt[CTR+tp] ? {win_re[CTR+tp][MCH_CHEST_LS_W-1], win_re[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign hm_im[tp] = win_cnt[CTR+tp] ? {win_im[CTR+tp][MCH_CHEST_LS_W-1], win_im[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
-      assign fold_p[tp] = win_cnt[CTR-tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
-      assign fold_m[tp] = win_cnt[CTR+tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
+      assign hp_re[tp] = win_cnt_q[CTR-tp] ? {win_re_q[CTR-tp][MCH_CHEST_LS_W-1], win_re_q[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign hp_im[tp] = win_cnt_q[CTR-tp] ? {win_im_q[CTR-tp][MCH_CHEST_LS_W-1], win_im_q[CTR-tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign hm_re[tp] = win_cnt_q[CTR+tp] ? {win_re_q[CTR+tp][MCH_CHEST_LS_W-1], win_re_q[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign hm_im[tp] = win_cnt_q[CTR+tp] ? {win_im_q[CTR+tp][MCH_CHEST_LS_W-1], win_im_q[CTR+tp]} : {MCH_CHEST_SUM_W{1'b0}};
+      assign fold_p[tp] = win_cnt_q[CTR-tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
+      assign fold_m[tp] = win_cnt_q[CTR+tp] ? {MCH_CHEST_W0_W{1'b0}} : tap_x[tp];
 
       always @(posedge clk) begin
         sum_re_s6[tp] <= hp_re[tp] + hm_re[tp];
@@ -253,150 +256,303 @@ module mch_chest_lane (
 
   always @(posedge clk) begin
     w0_s6 <= lane_c0 + (fold_p[1] + fold_m[1]) + (fold_p[2] + fold_m[2]) + (fold_p[3] + fold_m[3]);
-    hc_re_s6 <= win_re[CTR];
-    hc_im_s6 <= win_im[CTR];
-    cnt_s6 <= win_cnt[CTR];
+    hc_re_s6 <= win_re_q[CTR];
+    hc_im_s6 <= win_im_q[CTR];
+    cnt_s6 <= win_cnt_q[CTR];
+    inner_s6 <= &win_cnt_q;
   end
 
-  // stage 7: smoother products
-  reg signed [CP_W-1:0] cen_re_p7;
-  reg signed [CP_W-1:0] cen_im_p7;
-  reg signed [TP_W-1:0] asum_re_p7[1:3];
-  reg signed [TP_W-1:0] asum_im_p7[1:3];
-  reg signed [TP_W-1:0] bdif_im_p7[1:3];
-  reg signed [TP_W-1:0] bdif_re_p7[1:3];
+  // Stage 7: smoother partial products. Each data operand is split at bit 9
+  // into a signed high part and an unsigned low part, so no stage holds a full
+  // multiplier and its final adder.
+  localparam integer SM_LO_W = 9;
+  localparam integer TPH_W = MCH_CHEST_RTAP_W + MCH_CHEST_SUM_W - SM_LO_W;
+  localparam integer TPL_W = MCH_CHEST_RTAP_W + SM_LO_W + 1;
+  localparam integer CPH_W = MCH_CHEST_W0_W + MCH_CHEST_LS_W - SM_LO_W;
+  localparam integer CPL_W = MCH_CHEST_W0_W + SM_LO_W + 1;
+
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_a[1:3];
+  wire signed [MCH_CHEST_RTAP_W-1:0] tap_b[1:3];
+  assign tap_a[1] = lane_a1;
+  assign tap_a[2] = lane_a2;
+  assign tap_a[3] = lane_a3;
+  assign tap_b[1] = lane_b1;
+  assign tap_b[2] = lane_b2;
+  assign tap_b[3] = lane_b3;
+
+  reg signed [CPH_W-1:0] cen_re_hi_s7;
+  reg signed [CPH_W-1:0] cen_im_hi_s7;
+  reg signed [CPL_W-1:0] cen_re_lo_s7;
+  reg signed [CPL_W-1:0] cen_im_lo_s7;
+  reg signed [TPH_W-1:0] asum_re_hi_s7[1:3];
+  reg signed [TPH_W-1:0] asum_im_hi_s7[1:3];
+  reg signed [TPH_W-1:0] bdif_im_hi_s7[1:3];
+  reg signed [TPH_W-1:0] bdif_re_hi_s7[1:3];
+  reg signed [TPL_W-1:0] asum_re_lo_s7[1:3];
+  reg signed [TPL_W-1:0] asum_im_lo_s7[1:3];
+  reg signed [TPL_W-1:0] bdif_im_lo_s7[1:3];
+  reg signed [TPL_W-1:0] bdif_re_lo_s7[1:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s7;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s7;
   reg cnt_s7;
 
+  wire signed [MCH_CHEST_LS_W-SM_LO_W-1:0] hc_re_hi = hc_re_s6[MCH_CHEST_LS_W-1:SM_LO_W];
+  wire signed [MCH_CHEST_LS_W-SM_LO_W-1:0] hc_im_hi = hc_im_s6[MCH_CHEST_LS_W-1:SM_LO_W];
+  wire signed [SM_LO_W:0] hc_re_lo = {1'b0, hc_re_s6[SM_LO_W-1:0]};
+  wire signed [SM_LO_W:0] hc_im_lo = {1'b0, hc_im_s6[SM_LO_W-1:0]};
+
+  genvar pp;
+  generate
+    for (pp = 1; pp <= CTR; pp = pp + 1) begin : g_part
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] sre_hi = sum_re_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] sim_hi = sum_im_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] dre_hi = dif_re_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [MCH_CHEST_SUM_W-SM_LO_W-1:0] dim_hi = dif_im_s6[pp][MCH_CHEST_SUM_W-1:SM_LO_W];
+      wire signed [SM_LO_W:0] sre_lo = {1'b0, sum_re_s6[pp][SM_LO_W-1:0]};
+      wire signed [SM_LO_W:0] sim_lo = {1'b0, sum_im_s6[pp][SM_LO_W-1:0]};
+      wire signed [SM_LO_W:0] dre_lo = {1'b0, dif_re_s6[pp][SM_LO_W-1:0]};
+      wire signed [SM_LO_W:0] dim_lo = {1'b0, dif_im_s6[pp][SM_LO_W-1:0]};
+
+      always @(posedge clk) begin
+        asum_re_hi_s7[pp] <= tap_a[pp] * sre_hi;
+        asum_im_hi_s7[pp] <= tap_a[pp] * sim_hi;
+        bdif_im_hi_s7[pp] <= tap_b[pp] * dim_hi;
+        bdif_re_hi_s7[pp] <= tap_b[pp] * dre_hi;
+        asum_re_lo_s7[pp] <= tap_a[pp] * sre_lo;
+        asum_im_lo_s7[pp] <= tap_a[pp] * sim_lo;
+        bdif_im_lo_s7[pp] <= tap_b[pp] * dim_lo;
+        bdif_re_lo_s7[pp] <= tap_b[pp] * dre_lo;
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    cen_re_p7 <= w0_s6 * hc_re_s6;
-    cen_im_p7 <= w0_s6 * hc_im_s6;
-    asum_re_p7[1] <= lane_a1 * sum_re_s6[1];
-    asum_im_p7[1] <= lane_a1 * sum_im_s6[1];
-    bdif_im_p7[1] <= lane_b1 * dif_im_s6[1];
-    bdif_re_p7[1] <= lane_b1 * dif_re_s6[1];
-    asum_re_p7[2] <= lane_a2 * sum_re_s6[2];
-    asum_im_p7[2] <= lane_a2 * sum_im_s6[2];
-    bdif_im_p7[2] <= lane_b2 * dif_im_s6[2];
-    bdif_re_p7[2] <= lane_b2 * dif_re_s6[2];
-    asum_re_p7[3] <= lane_a3 * sum_re_s6[3];
-    asum_im_p7[3] <= lane_a3 * sum_im_s6[3];
-    bdif_im_p7[3] <= lane_b3 * dif_im_s6[3];
-    bdif_re_p7[3] <= lane_b3 * dif_re_s6[3];
+    cen_re_hi_s7 <= w0_s6 * hc_re_hi;
+    cen_im_hi_s7 <= w0_s6 * hc_im_hi;
+    cen_re_lo_s7 <= w0_s6 * hc_re_lo;
+    cen_im_lo_s7 <= w0_s6 * hc_im_lo;
     hc_re_s7 <= hc_re_s6;
     hc_im_s7 <= hc_im_s6;
     cnt_s7 <= cnt_s6;
   end
 
-  // stage 8: partial sums
-  reg signed [MCH_CHEST_ACC_W-1:0] part_re_s8[0:3];
-  reg signed [MCH_CHEST_ACC_W-1:0] part_im_s8[0:3];
+  // stage 8: whole smoother products
+  function signed [TP_W-1:0] tap_whole;
+    input signed [TPH_W-1:0] high;
+    input signed [TPL_W-1:0] low;
+    begin
+      tap_whole = {high, {SM_LO_W{1'b0}}} + {{(TP_W - TPL_W) {low[TPL_W-1]}}, low};
+    end
+  endfunction
+
+  function signed [CP_W-1:0] cen_whole;
+    input signed [CPH_W-1:0] high;
+    input signed [CPL_W-1:0] low;
+    begin
+      cen_whole = {high, {SM_LO_W{1'b0}}} + {{(CP_W - CPL_W) {low[CPL_W-1]}}, low};
+    end
+  endfunction
+
+  reg signed [CP_W-1:0] cen_re_s8;
+  reg signed [CP_W-1:0] cen_im_s8;
+  reg signed [TP_W-1:0] asum_re_s8[1:3];
+  reg signed [TP_W-1:0] asum_im_s8[1:3];
+  reg signed [TP_W-1:0] bdif_im_s8[1:3];
+  reg signed [TP_W-1:0] bdif_re_s8[1:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s8;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s8;
   reg cnt_s8;
 
+  generate
+    for (pp = 1; pp <= CTR; pp = pp + 1) begin : g_whole
+      always @(posedge clk) begin
+        asum_re_s8[pp] <= tap_whole(asum_re_hi_s7[pp], asum_re_lo_s7[pp]);
+        asum_im_s8[pp] <= tap_whole(asum_im_hi_s7[pp], asum_im_lo_s7[pp]);
+        bdif_im_s8[pp] <= tap_whole(bdif_im_hi_s7[pp], bdif_im_lo_s7[pp]);
+        bdif_re_s8[pp] <= tap_whole(bdif_re_hi_s7[pp], bdif_re_lo_s7[pp]);
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    part_re_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_re_p7[CP_W-1]}}, cen_re_p7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_p7[1][TP_W-1]}}, asum_re_p7[1]};
-    part_re_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_p7[1][TP_W-1]}}, bdif_im_p7[1]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_p7[2][TP_W-1]}}, asum_re_p7[2]};
-    part_re_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_p7[2][TP_W-1]}}, bdif_im_p7[2]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_p7[3][TP_W-1]}}, asum_re_p7[3]};
-    part_re_s8[3] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_p7[3][TP_W-1]}}, bdif_im_p7[3]};
-    part_im_s8[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_im_p7[CP_W-1]}}, cen_im_p7} + {{(MCH_CHEST_ACC_W - TP_W) {asum_im_p7[1][TP_W-1]}}, asum_im_p7[1]};
-    part_im_s8[1] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_p7[2][TP_W-1]}}, asum_im_p7[2]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_p7[1][TP_W-1]}}, bdif_re_p7[1]};
-    part_im_s8[2] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_p7[3][TP_W-1]}}, asum_im_p7[3]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_p7[2][TP_W-1]}}, bdif_re_p7[2]};
-    part_im_s8[3] <= -{{(MCH_CHEST_ACC_W - TP_W) {bdif_re_p7[3][TP_W-1]}}, bdif_re_p7[3]};
+    cen_re_s8 <= cen_whole(cen_re_hi_s7, cen_re_lo_s7);
+    cen_im_s8 <= cen_whole(cen_im_hi_s7, cen_im_lo_s7);
     hc_re_s8 <= hc_re_s7;
     hc_im_s8 <= hc_im_s7;
     cnt_s8 <= cnt_s7;
   end
 
-  // stage 9: totals
-  reg signed [MCH_CHEST_ACC_W-1:0] tot_re_s9;
-  reg signed [MCH_CHEST_ACC_W-1:0] tot_im_s9;
+  // stage 9: partial sums
+  reg signed [MCH_CHEST_ACC_W-1:0] part_re_s9[0:3];
+  reg signed [MCH_CHEST_ACC_W-1:0] part_im_s9[0:3];
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s9;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s9;
   reg cnt_s9;
 
   always @(posedge clk) begin
-    tot_re_s9 <= part_re_s8[0] + part_re_s8[1] + part_re_s8[2] + part_re_s8[3];
-    tot_im_s9 <= part_im_s8[0] + part_im_s8[1] + part_im_s8[2] + part_im_s8[3];
+    part_re_s9[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_re_s8[CP_W-1]}}, cen_re_s8} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s8[1][TP_W-1]}}, asum_re_s8[1]};
+    part_re_s9[1] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s8[1][TP_W-1]}}, bdif_im_s8[1]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s8[2][TP_W-1]}}, asum_re_s8[2]};
+    part_re_s9[2] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s8[2][TP_W-1]}}, bdif_im_s8[2]} + {{(MCH_CHEST_ACC_W - TP_W) {asum_re_s8[3][TP_W-1]}}, asum_re_s8[3]};
+    part_re_s9[3] <= {{(MCH_CHEST_ACC_W - TP_W) {bdif_im_s8[3][TP_W-1]}}, bdif_im_s8[3]};
+    part_im_s9[0] <= {{(MCH_CHEST_ACC_W - CP_W) {cen_im_s8[CP_W-1]}}, cen_im_s8} + {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s8[1][TP_W-1]}}, asum_im_s8[1]};
+    part_im_s9[1] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s8[2][TP_W-1]}}, asum_im_s8[2]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s8[1][TP_W-1]}}, bdif_re_s8[1]};
+    part_im_s9[2] <= {{(MCH_CHEST_ACC_W - TP_W) {asum_im_s8[3][TP_W-1]}}, asum_im_s8[3]} - {{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s8[2][TP_W-1]}}, bdif_re_s8[2]};
+    part_im_s9[3] <= -{{(MCH_CHEST_ACC_W - TP_W) {bdif_re_s8[3][TP_W-1]}}, bdif_re_s8[3]};
     hc_re_s9 <= hc_re_s8;
     hc_im_s9 <= hc_im_s8;
     cnt_s9 <= cnt_s8;
   end
 
-  // stage 10: round and saturate
-  wire signed [MCH_CHEST_ACC_W-1:0] tot_re_rnd = tot_re_s9 + RND_H;
-  wire signed [MCH_CHEST_ACC_W-1:0] tot_im_rnd = tot_im_s9 + RND_H;
-
-  reg [MCH_FFT_W-1:0] hs_re_s10;
-  reg [MCH_FFT_W-1:0] hs_im_s10;
+  // stage 10: totals
+  reg signed [MCH_CHEST_ACC_W-1:0] tot_re_s10;
+  reg signed [MCH_CHEST_ACC_W-1:0] tot_im_s10;
   reg signed [MCH_CHEST_LS_W-1:0] hc_re_s10;
   reg signed [MCH_CHEST_LS_W-1:0] hc_im_s10;
+  reg cnt_s10;
 
   always @(posedge clk) begin
-    if (cnt_s9) begin
-      hs_re_s10 <= sat16(tot_re_rnd >>> 10);
-      hs_im_s10 <= sat16(tot_im_rnd >>> 10);
-    end else begin
-      hs_re_s10 <= {MCH_FFT_W{1'b0}};
-      hs_im_s10 <= {MCH_FFT_W{1'b0}};
-    end
+    tot_re_s10 <= part_re_s9[0] + part_re_s9[1] + part_re_s9[2] + part_re_s9[3];
+    tot_im_s10 <= part_im_s9[0] + part_im_s9[1] + part_im_s9[2] + part_im_s9[3];
     hc_re_s10 <= hc_re_s9;
     hc_im_s10 <= hc_im_s9;
+    cnt_s10 <= cnt_s9;
   end
 
-  // stage 11: residual
-  wire signed [MCH_CHEST_LS_W:0] res_re = {hc_re_s10[MCH_CHEST_LS_W-1], hc_re_s10} -
-      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_re_s10[MCH_FFT_W-1]}}, hs_re_s10};
-  wire signed [MCH_CHEST_LS_W:0] res_im = {hc_im_s10[MCH_CHEST_LS_W-1], hc_im_s10} -
-      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_im_s10[MCH_FFT_W-1]}}, hs_im_s10};
+  // stage 11: round and saturate
+  wire signed [MCH_CHEST_ACC_W-1:0] tot_re_rnd = tot_re_s10 + RND_H;
+  wire signed [MCH_CHEST_ACC_W-1:0] tot_im_rnd = tot_im_s10 + RND_H;
 
-  reg [MCH_CPLX_W-1:0] hs_s11;
-  reg signed [MCH_FFT_W-1:0] e_re_s11;
-  reg signed [MCH_FFT_W-1:0] e_im_s11;
+  reg [MCH_FFT_W-1:0] hs_re_s11;
+  reg [MCH_FFT_W-1:0] hs_im_s11;
+  reg signed [MCH_CHEST_LS_W-1:0] hc_re_s11;
+  reg signed [MCH_CHEST_LS_W-1:0] hc_im_s11;
 
   always @(posedge clk) begin
-    hs_s11   <= {hs_im_s10, hs_re_s10};
-    e_re_s11 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_re[MCH_CHEST_LS_W]}}, res_re});
-    e_im_s11 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_im[MCH_CHEST_LS_W]}}, res_im});
+    if (cnt_s10) begin
+      hs_re_s11 <= sat16(tot_re_rnd >>> 10);
+      hs_im_s11 <= sat16(tot_im_rnd >>> 10);
+    end else begin
+      hs_re_s11 <= {MCH_FFT_W{1'b0}};
+      hs_im_s11 <= {MCH_FFT_W{1'b0}};
+    end
+    hc_re_s11 <= hc_re_s10;
+    hc_im_s11 <= hc_im_s10;
   end
 
-  // stages 12 and 13: residual power
-  reg [2*MCH_FFT_W-1:0] e_re2_p12;
-  reg [2*MCH_FFT_W-1:0] e_im2_p12;
-  reg [MCH_CHEST_POW_W-1:0] pow_s13;
+  // stage 12: residual
+  wire signed [MCH_CHEST_LS_W:0] res_re = {hc_re_s11[MCH_CHEST_LS_W-1], hc_re_s11} -
+      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_re_s11[MCH_FFT_W-1]}}, hs_re_s11};
+  wire signed [MCH_CHEST_LS_W:0] res_im = {hc_im_s11[MCH_CHEST_LS_W-1], hc_im_s11} -
+      {{(MCH_CHEST_LS_W + 1 - MCH_FFT_W) {hs_im_s11[MCH_FFT_W-1]}}, hs_im_s11};
+
+  reg [MCH_CPLX_W-1:0] hs_s12;
+  reg signed [MCH_FFT_W-1:0] e_re_s12;
+  reg signed [MCH_FFT_W-1:0] e_im_s12;
+
+  always @(posedge clk) begin
+    hs_s12   <= {hs_im_s11, hs_re_s11};
+    e_re_s12 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_re[MCH_CHEST_LS_W]}}, res_re});
+    e_im_s12 <= sat16({{(MCH_CHEST_ACC_W - MCH_CHEST_LS_W - 1) {res_im[MCH_CHEST_LS_W]}}, res_im});
+  end
+
+  // stages 13 and 14: residual power, rounded to 2^8
+  localparam [2*MCH_FFT_W:0] RND_POW = {{(2 * MCH_FFT_W - 7) {1'b0}}, 1'b1, 7'd0};
+  reg [2*MCH_FFT_W-1:0] e_re2_s13;
+  reg [2*MCH_FFT_W-1:0] e_im2_s13;
+  reg [MCH_CHEST_POW_W-1:0] pow_s14;
   // The sum of two squares of saturated 16-bit values stays below 2^31.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*MCH_FFT_W:0] pow_sum = {1'b0, e_re2_p12} + {1'b0, e_im2_p12};
+  wire [2*MCH_FFT_W:0] pow_sum = {1'b0, e_re2_s13} + {1'b0, e_im2_s13} + RND_POW;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    e_re2_p12 <= e_re_s11 * e_re_s11;
-    e_im2_p12 <= e_im_s11 * e_im_s11;
-    pow_s13   <= pow_sum[8+:MCH_CHEST_POW_W];
+    e_re2_s13 <= e_re_s12 * e_re_s12;
+    e_im2_s13 <= e_im_s12 * e_im_s12;
+    pow_s14   <= pow_sum[8+:MCH_CHEST_POW_W];
   end
 
-  assign lane_hs  = hs_s11;
-  assign lane_pow = pow_s13;
-
-  // slope term F[k] * conj(F[k-1])
-  reg signed [SL_W-1:0] sl_rr_p6;
-  reg signed [SL_W-1:0] sl_ii_p6;
-  reg signed [SL_W-1:0] sl_ir_p6;
-  reg signed [SL_W-1:0] sl_ri_p6;
-  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_re_s7;
-  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_im_s7;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SL_W:0] sl_re_sum = {sl_rr_p6[SL_W-1], sl_rr_p6} + {sl_ii_p6[SL_W-1], sl_ii_p6};
-  wire signed [SL_W:0] sl_im_sum = {sl_ir_p6[SL_W-1], sl_ir_p6} - {sl_ri_p6[SL_W-1], sl_ri_p6};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // interior flag, aligned with the power
+  reg [14:7] inner_q;
 
   always @(posedge clk) begin
-    sl_rr_p6 <= f_re_s5 * fprev_re_s5;
-    sl_ii_p6 <= f_im_s5 * fprev_im_s5;
-    sl_ir_p6 <= f_im_s5 * fprev_re_s5;
-    sl_ri_p6 <= f_re_s5 * fprev_im_s5;
+    inner_q <= {inner_q[13:7], inner_s6};
+  end
+
+  assign lane_hs = hs_s12;
+  assign lane_pow = pow_s14;
+  assign lane_inner = inner_q[14];
+
+  // Slope term F[k] * conj(F[k-1]). Each 17 x 17 product is split at bit 9 of
+  // F[k-1] into two registered partial products, so no stage holds a full
+  // multiplier and its final adder.
+  localparam integer LO_W = 9;
+  localparam integer HI_W = MCH_CHEST_LS_W - LO_W;
+  localparam integer PH_W = MCH_CHEST_LS_W + HI_W;
+  localparam integer PL_W = MCH_CHEST_LS_W + LO_W + 1;
+  wire signed [HI_W-1:0] prev_re_hi = fprev_re_s5[MCH_CHEST_LS_W-1:LO_W];
+  wire signed [HI_W-1:0] prev_im_hi = fprev_im_s5[MCH_CHEST_LS_W-1:LO_W];
+  wire signed [  LO_W:0] prev_re_lo = {1'b0, fprev_re_s5[LO_W-1:0]};
+  wire signed [  LO_W:0] prev_im_lo = {1'b0, fprev_im_s5[LO_W-1:0]};
+
+  reg signed  [PH_W-1:0] rr_hi_s6;
+  reg signed  [PH_W-1:0] ii_hi_s6;
+  reg signed  [PH_W-1:0] ir_hi_s6;
+  reg signed  [PH_W-1:0] ri_hi_s6;
+  reg signed  [PL_W-1:0] rr_lo_s6;
+  reg signed  [PL_W-1:0] ii_lo_s6;
+  reg signed  [PL_W-1:0] ir_lo_s6;
+  reg signed  [PL_W-1:0] ri_lo_s6;
+
+  always @(posedge clk) begin
+    rr_hi_s6 <= f_re_s5 * prev_re_hi;
+    ii_hi_s6 <= f_im_s5 * prev_im_hi;
+    ir_hi_s6 <= f_im_s5 * prev_re_hi;
+    ri_hi_s6 <= f_re_s5 * prev_im_hi;
+    rr_lo_s6 <= f_re_s5 * prev_re_lo;
+    ii_lo_s6 <= f_im_s5 * prev_im_lo;
+    ir_lo_s6 <= f_im_s5 * prev_re_lo;
+    ri_lo_s6 <= f_re_s5 * prev_im_lo;
+  end
+
+  // stage 7: whole products, their sum and the 2^-12 scale
+  function signed [SL_W:0] hi_ext;
+    input signed [PH_W-1:0] value;
+    begin
+      hi_ext = {{(SL_W + 1 - PH_W - LO_W) {value[PH_W-1]}}, value, {LO_W{1'b0}}};
+    end
+  endfunction
+
+  function signed [SL_W:0] lo_ext;
+    input signed [PL_W-1:0] value;
+    begin
+      lo_ext = {{(SL_W + 1 - PL_W) {value[PL_W-1]}}, value};
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SL_W:0] sl_re_sum = hi_ext(
+      rr_hi_s6
+  ) + lo_ext(
+      rr_lo_s6
+  ) + hi_ext(
+      ii_hi_s6
+  ) + lo_ext(
+      ii_lo_s6
+  );
+  wire signed [SL_W:0] sl_im_sum = hi_ext(
+      ir_hi_s6
+  ) + lo_ext(
+      ir_lo_s6
+  ) - hi_ext(
+      ri_hi_s6
+  ) - lo_ext(
+      ri_lo_s6
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_re_s7;
+  reg signed [MCH_CHEST_SLOPE_W-1:0] sl_im_s7;
+
+  always @(posedge clk) begin
     sl_re_s7 <= sl_re_sum[12+:MCH_CHEST_SLOPE_W];
     sl_im_s7 <= sl_im_sum[12+:MCH_CHEST_SLOPE_W];
   end

@@ -1,13 +1,15 @@
-// Channel pass: two streams walk two quarters of the band at a time, one bin each
-// per cycle, reading the stored full-band preamble with the 4g offset. Table and
-// grid reads for a group of four steps are fetched one group ahead, so every
-// read port sees at most one access a cycle. Each stream feeds one lane per
-// chain, collects four smoothed bins into a channel-store word, and raises the
-// first two symbols' pilot snapshots; the residual power and the slope are summed.
+// Channel pass sweep: two streams walk two quarters of the band at a time, one
+// bin each per cycle, reading the stored full-band preamble with the 4g offset.
+// Table and grid reads for a group of four steps are fetched one group ahead, so
+// every read port sees at most one access a cycle. A slope sweep only sums the
+// adjacent-bin slope. A smoothing sweep collects four smoothed bins into a
+// channel-store word per stream, raises the first two symbols' pilot snapshots
+// and sums the residual power of the interior bins.
 module mch_chest_pass (
     clk,
     rst_n,
     pass_start,
+    pass_smooth,
     pass_nlog2,
     pass_used,
     pass_mask,
@@ -48,11 +50,13 @@ module mch_chest_pass (
     pass_snap_odd,
     pass_snap_idx,
     pass_snap_data,
+    pass_snap_idle,
     pass_busy,
     pass_done,
     pass_nv_acc,
     pass_slope_re,
-    pass_slope_im
+    pass_slope_im,
+    pass_inner_count
 );
 
   `include "mch_all.vh"
@@ -61,6 +65,7 @@ module mch_chest_pass (
   input wire clk;
   input wire rst_n;
   input wire pass_start;
+  input wire pass_smooth;
   input wire [MCH_NLOG2_W-1:0] pass_nlog2;
   input wire [MCH_USED_W-1:0] pass_used;
   input wire [MCH_CHAINS-1:0] pass_mask;
@@ -101,11 +106,13 @@ module mch_chest_pass (
   output reg pass_snap_odd;
   output reg [MCH_LATTICE_W-1:0] pass_snap_idx;
   output reg [MCH_CHAINS*MCH_CPLX_W-1:0] pass_snap_data;
+  output wire pass_snap_idle;
   output wire pass_busy;
   output reg pass_done;
   output wire [MCH_CHAINS*MCH_CHEST_NVACC_W-1:0] pass_nv_acc;
   output reg signed [MCH_CHEST_T_W-1:0] pass_slope_re;
   output reg signed [MCH_CHEST_T_W-1:0] pass_slope_im;
+  output reg [MCH_CHEST_COUNT_W-1:0] pass_inner_count;
 
   localparam integer STREAMS = 2;
   localparam integer LAT_IN = MCH_RAM_LAT;
@@ -126,8 +133,8 @@ module mch_chest_pass (
   reg [MCH_BIN_W-1:0] slot_q;
   reg [5:0] drain_q;
 
-  wire [3:0] quarter_shift = 4'd12 - pass_nlog2;
-  wire [3:0] lane_shift = pass_nlog2 - 4'd2;
+  wire [3:0] quarter_shift = MCH_CHEST_NLOG2_TOP - pass_nlog2;
+  wire [3:0] lane_shift = pass_nlog2 - MCH_CHEST_QUARTER_LOG2;
   wire [MCH_BIN_W-1:0] quarter_w = QUARTER_MAX >> quarter_shift;
   wire [MCH_BIN_W-1:0] half_n = {quarter_w[MCH_BIN_W-2:0], 1'b0};
   wire [MCH_BIN_W-1:0] segment_last = quarter_w + 12'd3;
@@ -227,32 +234,32 @@ module mch_chest_pass (
   assign pass_x1_addr = ahead_bin[MCH_BIN_W-1:2];
   assign pass_x2_addr = ahead_bin[MCH_BIN_W-1:4];
 
-  reg [1:0] ahead_read_pipe;
-  reg [1:0] ahead_stream_pipe;
-  reg [1:0] ahead_sub_pipe[0:1];
-  reg [MCH_CHAINS*MCH_CPLX_W-1:0] stage_grid[0:STREAMS-1];
-  reg [MCH_QPSK_W-1:0] stage_x1[0:STREAMS-1];
-  reg [7:0] stage_x2[0:STREAMS-1];
-  reg [MCH_CHAINS*MCH_CPLX_W-1:0] cur_grid[0:STREAMS-1];
-  reg [MCH_QPSK_W-1:0] cur_x1[0:STREAMS-1];
-  reg [7:0] cur_x2[0:STREAMS-1];
-  wire [7:0] x2_group = pass_x2_data[ahead_sub_pipe[1]*8+:8];
+  reg [1:0] ahead_read_q;
+  reg [1:0] ahead_stream_q;
+  reg [1:0] ahead_sub_q[0:1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] stage_grid_q[0:STREAMS-1];
+  reg [MCH_QPSK_W-1:0] stage_x1_q[0:STREAMS-1];
+  reg [7:0] stage_x2_q[0:STREAMS-1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] cur_grid_q[0:STREAMS-1];
+  reg [MCH_QPSK_W-1:0] cur_x1_q[0:STREAMS-1];
+  reg [7:0] cur_x2_q[0:STREAMS-1];
+  wire [7:0] x2_group = pass_x2_data[ahead_sub_q[1]*8+:8];
 
   always @(posedge clk) begin
-    ahead_read_pipe   <= {ahead_read_pipe[0], ahead_read};
-    ahead_stream_pipe <= {ahead_stream_pipe[0], ahead_stream};
-    ahead_sub_pipe[0] <= ahead_bin[3:2];
-    ahead_sub_pipe[1] <= ahead_sub_pipe[0];
-    if (ahead_read_pipe[1]) begin
-      stage_grid[ahead_stream_pipe[1]] <= pass_grid_rd_data;
-      stage_x1[ahead_stream_pipe[1]]   <= pass_x1_data;
-      stage_x2[ahead_stream_pipe[1]]   <= x2_group;
+    ahead_read_q   <= {ahead_read_q[0], ahead_read};
+    ahead_stream_q <= {ahead_stream_q[0], ahead_stream};
+    ahead_sub_q[0] <= ahead_bin[3:2];
+    ahead_sub_q[1] <= ahead_sub_q[0];
+    if (ahead_read_q[1]) begin
+      stage_grid_q[ahead_stream_q[1]] <= pass_grid_rd_data;
+      stage_x1_q[ahead_stream_q[1]]   <= pass_x1_data;
+      stage_x2_q[ahead_stream_q[1]]   <= x2_group;
     end
     if (slot_phase == 2'd1) begin
       for (c = 0; c < STREAMS; c = c + 1) begin
-        cur_grid[c] <= stage_grid[c];
-        cur_x1[c]   <= stage_x1[c];
-        cur_x2[c]   <= stage_x2[c];
+        cur_grid_q[c] <= stage_grid_q[c];
+        cur_x1_q[c]   <= stage_x1_q[c];
+        cur_x2_q[c]   <= stage_x2_q[c];
       end
     end
   end
@@ -336,7 +343,7 @@ module mch_chest_pass (
   localparam integer CW_W = CW_LANE + 2;
 
   wire [CW_W-1:0] ctrl_issue[0:STREAMS-1];
-  reg  [CW_W-1:0] ctrl_pipe [0:STREAMS-1] [0:CTRL_D-1];
+  reg [CW_W-1:0] ctrl_q[0:STREAMS-1][0:CTRL_D-1];
 
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_ctrl
@@ -344,10 +351,10 @@ module mch_chest_pass (
       wire [MCH_CHEST_DF_W-1:0] off0 = {1'b0, pass_off0};
       wire [MCH_CHEST_DF_W-1:0] off1 = {1'b0, pass_off1};
       assign ctrl_issue[s][CW_USED] = used_s[s];
-      assign ctrl_issue[s][CW_LAST] = slot_real & (slot_q[1:0] == 2'd3);
-      assign ctrl_issue[s][CW_SNAP0] = used_s[s] & (lat_mod_now[s] == off0);
-      assign ctrl_issue[s][CW_SNAP1] = used_s[s] & (lat_mod_now[s] == off1);
-      assign ctrl_issue[s][CW_PAIR] = used_s[s] & prev_used_q[s] & (slot_q != 12'd0);
+      assign ctrl_issue[s][CW_LAST] = pass_smooth & slot_real & (slot_q[1:0] == 2'd3);
+      assign ctrl_issue[s][CW_SNAP0] = pass_smooth & used_s[s] & (lat_mod_now[s] == off0);
+      assign ctrl_issue[s][CW_SNAP1] = pass_smooth & used_s[s] & (lat_mod_now[s] == off1);
+      assign ctrl_issue[s][CW_PAIR] = ~pass_smooth & used_s[s] & prev_used_q[s] & (slot_q != 12'd0);
       assign ctrl_issue[s][CW_COMB] = used_s[s] & grid_step & pass_short_ok;
       assign ctrl_issue[s][CW_REAL] = slot_real;
       assign ctrl_issue[s][CW_IDX+:MCH_LATTICE_W] = lat_div_now[s][MCH_LATTICE_W-1:0];
@@ -357,12 +364,12 @@ module mch_chest_pass (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (d = 0; d < CTRL_D; d = d + 1) begin
-            ctrl_pipe[s][d] <= {CW_W{1'b0}};
+            ctrl_q[s][d] <= {CW_W{1'b0}};
           end
         end else begin
-          ctrl_pipe[s][0] <= ctrl_issue[s];
+          ctrl_q[s][0] <= ctrl_issue[s];
           for (d = 1; d < CTRL_D; d = d + 1) begin
-            ctrl_pipe[s][d] <= ctrl_pipe[s][d-1];
+            ctrl_q[s][d] <= ctrl_q[s][d-1];
           end
         end
       end
@@ -372,26 +379,27 @@ module mch_chest_pass (
   // lanes: stream s, chain c
   wire [MCH_CPLX_W-1:0] lane_hs[0:STREAMS-1][0:MCH_CHAINS-1];
   wire [MCH_CHEST_POW_W-1:0] lane_pow[0:STREAMS-1][0:MCH_CHAINS-1];
+  wire lane_inner[0:STREAMS-1][0:MCH_CHAINS-1];
   wire signed [MCH_CHEST_SLOPE_W-1:0] lane_sl_re[0:STREAMS-1][0:MCH_CHAINS-1];
   wire signed [MCH_CHEST_SLOPE_W-1:0] lane_sl_im[0:STREAMS-1][0:MCH_CHAINS-1];
 
   genvar ch;
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_stream
-      wire [CW_W-1:0] cw_in = ctrl_pipe[s][LAT_IN-1];
+      wire [CW_W-1:0] cw_in = ctrl_q[s][LAT_IN-1];
       wire [1:0] in_lane = cw_in[CW_LANE+:2];
       wire [1:0] in_sub = cw_in[CW_BIN+:2];
       for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_chain
         wire [MCH_CHEST_WORD_W-1:0] y_word = pass_y_rd_data[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W];
         wire [MCH_CPLX_W-1:0] y2_bin = y_word[in_lane*MCH_CPLX_W+:MCH_CPLX_W];
-        wire [MCH_QPSK_W-1:0] code2 = cur_x2[s][in_sub*MCH_QPSK_W+:MCH_QPSK_W];
+        wire [MCH_QPSK_W-1:0] code2 = cur_x2_q[s][in_sub*MCH_QPSK_W+:MCH_QPSK_W];
 
         mch_chest_lane u_lane (
             .clk(clk),
             .lane_y2(y2_bin),
             .lane_code2(code2),
-            .lane_y1(cur_grid[s][ch*MCH_CPLX_W+:MCH_CPLX_W]),
-            .lane_code1(cur_x1[s]),
+            .lane_y1(cur_grid_q[s][ch*MCH_CPLX_W+:MCH_CPLX_W]),
+            .lane_code1(cur_x1_q[s]),
             .lane_comb(cw_in[CW_COMB]),
             .lane_used(cw_in[CW_USED]),
             .lane_c0(pass_c0),
@@ -408,6 +416,7 @@ module mch_chest_pass (
             .lane_ki(pass_ki),
             .lane_hs(lane_hs[s][ch]),
             .lane_pow(lane_pow[s][ch]),
+            .lane_inner(lane_inner[s][ch]),
             .lane_slope_re(lane_sl_re[s][ch]),
             .lane_slope_im(lane_sl_im[s][ch])
         );
@@ -421,14 +430,14 @@ module mch_chest_pass (
   reg [MCH_CHEST_STORE_AW-1:0] pend_addr_q[0:STREAMS-1];
   reg pend_vld_q[0:STREAMS-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] hs_masked[0:STREAMS-1];
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_next[0:STREAMS-1];
+  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_d[0:STREAMS-1];
 
   always @(*) begin
     for (d = 0; d < STREAMS; d = d + 1) begin
-      word_next[d] = word_q[d];
+      word_d[d] = word_q[d];
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
         hs_masked[d][c*MCH_CPLX_W+:MCH_CPLX_W] = pass_mask[c] ? lane_hs[d][c] : {MCH_CPLX_W{1'b0}};
-        word_next[d][c*MCH_CHEST_WORD_W+ctrl_pipe[d][CTRL_D-1][CW_BIN+:2]*MCH_CPLX_W+:MCH_CPLX_W] =
+        word_d[d][c*MCH_CHEST_WORD_W+ctrl_q[d][CTRL_D-1][CW_BIN+:2]*MCH_CPLX_W+:MCH_CPLX_W] =
             hs_masked[d][c*MCH_CPLX_W+:MCH_CPLX_W];
       end
     end
@@ -454,9 +463,9 @@ module mch_chest_pass (
         pend_vld_q[1]  <= 1'b0;
       end
       for (d = 0; d < STREAMS; d = d + 1) begin
-        if (ctrl_pipe[d][CTRL_D-1][CW_LAST]) begin
+        if (ctrl_q[d][CTRL_D-1][CW_LAST]) begin
           pend_vld_q[d]  <= 1'b1;
-          pend_addr_q[d] <= ctrl_pipe[d][CTRL_D-1][CW_BIN+2+:MCH_CHEST_STORE_AW];
+          pend_addr_q[d] <= ctrl_q[d][CTRL_D-1][CW_BIN+2+:MCH_CHEST_STORE_AW];
         end
       end
     end
@@ -465,11 +474,11 @@ module mch_chest_pass (
   always @(posedge clk) begin
     pass_h_wr_data <= pend_vld_q[0] ? pend_data_q[0] : pend_data_q[1];
     for (d = 0; d < STREAMS; d = d + 1) begin
-      if (ctrl_pipe[d][CTRL_D-1][CW_REAL]) begin
-        word_q[d] <= word_next[d];
+      if (ctrl_q[d][CTRL_D-1][CW_REAL]) begin
+        word_q[d] <= word_d[d];
       end
-      if (ctrl_pipe[d][CTRL_D-1][CW_LAST]) begin
-        pend_data_q[d] <= word_next[d];
+      if (ctrl_q[d][CTRL_D-1][CW_LAST]) begin
+        pend_data_q[d] <= word_d[d];
       end
     end
   end
@@ -498,6 +507,8 @@ module mch_chest_pass (
     end
   end
 
+  assign pass_snap_idle = ~snap_any;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_vld_q <= 4'd0;
@@ -512,10 +523,10 @@ module mch_chest_pass (
         snap_vld_q[snap_pick] <= 1'b0;
       end
       for (d = 0; d < STREAMS; d = d + 1) begin
-        if (ctrl_pipe[d][CTRL_D-1][CW_SNAP0]) begin
+        if (ctrl_q[d][CTRL_D-1][CW_SNAP0]) begin
           snap_vld_q[2*d] <= 1'b1;
         end
-        if (ctrl_pipe[d][CTRL_D-1][CW_SNAP1]) begin
+        if (ctrl_q[d][CTRL_D-1][CW_SNAP1]) begin
           snap_vld_q[2*d+1] <= 1'b1;
         end
       end
@@ -527,27 +538,26 @@ module mch_chest_pass (
       pass_snap_data <= snap_data_q[snap_pick];
     end
     for (d = 0; d < STREAMS; d = d + 1) begin
-      if (ctrl_pipe[d][CTRL_D-1][CW_SNAP0]) begin
-        snap_idx_q[2*d]  <= ctrl_pipe[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
+      if (ctrl_q[d][CTRL_D-1][CW_SNAP0]) begin
+        snap_idx_q[2*d]  <= ctrl_q[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
         snap_data_q[2*d] <= hs_masked[d];
       end
-      if (ctrl_pipe[d][CTRL_D-1][CW_SNAP1]) begin
-        snap_idx_q[2*d+1]  <= ctrl_pipe[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
+      if (ctrl_q[d][CTRL_D-1][CW_SNAP1]) begin
+        snap_idx_q[2*d+1]  <= ctrl_q[d][CTRL_D-1][CW_IDX+:MCH_LATTICE_W];
         snap_data_q[2*d+1] <= hs_masked[d];
       end
     end
   end
 
-  // residual power per chain
-  localparam integer POW_TAP = LAT_IN + MCH_CHEST_LANE_POW_LAT;
-  reg [POW_TAP-CTRL_D-1:0] pow_used_pipe[0:STREAMS-1];
+  // residual power per chain over the interior bins, and their count
   reg [MCH_CHEST_NVACC_W-1:0] nv_acc_q[0:MCH_CHAINS-1];
   wire [MCH_CHEST_NVACC_W-1:0] pow_ext[0:STREAMS-1][0:MCH_CHAINS-1];
+  wire [1:0] inner_now = {lane_inner[1][0], lane_inner[0][0]};
 
   generate
     for (s = 0; s < STREAMS; s = s + 1) begin : g_pow
       for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_pow_chain
-        assign pow_ext[s][ch] = pow_used_pipe[s][POW_TAP-CTRL_D-1] ?
+        assign pow_ext[s][ch] = lane_inner[s][0] ?
             {{(MCH_CHEST_NVACC_W - MCH_CHEST_POW_W) {1'b0}}, lane_pow[s][ch]} : {MCH_CHEST_NVACC_W{1'b0}};
       end
     end
@@ -555,20 +565,20 @@ module mch_chest_pass (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (d = 0; d < STREAMS; d = d + 1) begin
-        pow_used_pipe[d] <= {(POW_TAP - CTRL_D) {1'b0}};
-      end
+      pass_inner_count <= {MCH_CHEST_COUNT_W{1'b0}};
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
         nv_acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
       end
-    end else begin
-      for (d = 0; d < STREAMS; d = d + 1) begin
-        pow_used_pipe[d] <= {pow_used_pipe[d][POW_TAP-CTRL_D-2:0], ctrl_pipe[d][CTRL_D-1][CW_USED]};
-      end
+    end else if (pass_start & pass_smooth) begin
+      pass_inner_count <= {MCH_CHEST_COUNT_W{1'b0}};
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        if (pass_start) begin
-          nv_acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
-        end else if (pass_mask[c]) begin
+        nv_acc_q[c] <= {MCH_CHEST_NVACC_W{1'b0}};
+      end
+    end else if (pass_smooth) begin
+      pass_inner_count <= pass_inner_count + {{(MCH_CHEST_COUNT_W - 1) {1'b0}}, inner_now[0]} +
+          {{(MCH_CHEST_COUNT_W - 1) {1'b0}}, inner_now[1]};
+      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+        if (pass_mask[c]) begin
           nv_acc_q[c] <= nv_acc_q[c] + pow_ext[0][c] + pow_ext[1][c];
         end
       end
@@ -594,7 +604,7 @@ module mch_chest_pass (
     for (d = 0; d < STREAMS; d = d + 1) begin
       part_re[d] = {SUM4_W{1'b0}};
       part_im[d] = {SUM4_W{1'b0}};
-      if (ctrl_pipe[d][SLOPE_TAP-1][CW_PAIR]) begin
+      if (ctrl_q[d][SLOPE_TAP-1][CW_PAIR]) begin
         for (c = 0; c < MCH_CHAINS; c = c + 1) begin
           if (pass_mask[c]) begin
             part_re[d] = part_re[d] + {{2{lane_sl_re[d][c][MCH_CHEST_SLOPE_W-1]}}, lane_sl_re[d][c]};
@@ -618,10 +628,10 @@ module mch_chest_pass (
         sl_part_re_q[d] <= part_re[d];
         sl_part_im_q[d] <= part_im[d];
       end
-      if (pass_start) begin
+      if (pass_start & ~pass_smooth) begin
         pass_slope_re <= {MCH_CHEST_T_W{1'b0}};
         pass_slope_im <= {MCH_CHEST_T_W{1'b0}};
-      end else begin
+      end else if (~pass_smooth) begin
         pass_slope_re <= pass_slope_re + {{(MCH_CHEST_T_W - SUM4_W) {sl_part_re_q[0][SUM4_W-1]}}, sl_part_re_q[0]} +
             {{(MCH_CHEST_T_W - SUM4_W) {sl_part_re_q[1][SUM4_W-1]}}, sl_part_re_q[1]};
         pass_slope_im <= pass_slope_im + {{(MCH_CHEST_T_W - SUM4_W) {sl_part_im_q[0][SUM4_W-1]}}, sl_part_im_q[0]} +

@@ -52,7 +52,6 @@ module mch_core (
   parameter SYNC_ONLY = 0;
 
   `include "mch_all.vh"
-  `include "mch_track.vh"
 
   input wire clk;
   input wire rst_n;
@@ -261,8 +260,11 @@ module mch_core (
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] ioff_grid_rd_data;
 
   // channel estimator
+  // the snapshot-done notice releases tracking and the reorder buffer, so go has no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   wire chest_go_valid;
   wire [MCH_CTX_W-1:0] chest_go_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire chest_fine_valid;
   // The burst buffer takes the FULL window's record with the context of chest_res_*.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -270,10 +272,18 @@ module mch_core (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCH_SHIFT_W-1:0] chest_fine_delta;
   wire chest_snap_valid;
+  // the block base replaces the burst parity that the estimator still sends
+  /* verilator lint_off UNUSEDSIGNAL */
   wire chest_snap_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire chest_snap_odd;
   wire [MCH_LATTICE_W-1:0] chest_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] chest_snap_data;
+  wire [MCH_CHEST_BLOCK_W-1:0] chest_snap_base;
+  wire chest_sdone_valid;
+  wire [MCH_CTX_W-1:0] chest_sdone_ctx;
+  wire [MCH_SYM_W-1:0] chest_sdone_sym;
+  wire [MCH_CHEST_BLOCK_W-1:0] chest_sdone_base;
   wire chest_cy_ready;
   wire chest_out_valid;
   wire chest_out_ready;
@@ -824,6 +834,11 @@ module mch_core (
       .chest_snap_odd(chest_snap_odd),
       .chest_snap_idx(chest_snap_idx),
       .chest_snap_data(chest_snap_data),
+      .chest_snap_base(chest_snap_base),
+      .chest_sdone_valid(chest_sdone_valid),
+      .chest_sdone_ctx(chest_sdone_ctx),
+      .chest_sdone_sym(chest_sdone_sym),
+      .chest_sdone_base(chest_sdone_base),
       .chest_cy_valid(chest_cy_valid),
       .chest_cy_ready(chest_cy_ready),
       .chest_cy_data(chest_cy_data),
@@ -901,95 +916,6 @@ module mch_core (
       })
   );
 
-  // Snapshot-done pulses. The channel estimator writes the snapshots of data symbols 0 and 1
-  // before its go pulse, and those of symbol j + 2 within three cycles of taking symbol j's
-  // last bin, whatever its output does. The pulse for j + 2 is sent SNAP_LAG cycles after that
-  // take, and a go that meets it waits one cycle.
-  localparam integer SNAP_LAG = MCH_TRK_SNAP_LAG;
-  localparam integer DONE_W = 1 + MCH_CTX_W + MCH_SYM_W;
-
-  reg [DONE_W-1:0] done_line_q[0:SNAP_LAG-1];
-  reg go_pend_q;
-  reg [MCH_CTX_W-1:0] go_ctx_q;
-  reg sdone_valid_q;
-  reg [MCH_CTX_W-1:0] sdone_ctx_q;
-  reg [MCH_SYM_W-1:0] sdone_sym_q;
-  wire [DONE_W-1:0] done_entry;
-  wire done_out_valid;
-  wire go_now;
-  wire [MCH_CTX_W-1:0] go_now_ctx;
-  integer lag;
-
-  assign done_entry = {
-    chest_cy_valid & chest_cy_ready & chest_cy_last &
-        (chest_cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA) & ~chest_cy_tag[MCH_TAG_BAD_BIT],
-    chest_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W],
-    chest_cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W] + {{(MCH_SYM_W - 2) {1'b0}}, 2'd2}
-  };
-  assign done_out_valid = done_line_q[SNAP_LAG-1][DONE_W-1];
-  assign go_now = go_pend_q | chest_go_valid;
-  assign go_now_ctx = go_pend_q ? go_ctx_q : chest_go_ctx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (lag = 0; lag < SNAP_LAG; lag = lag + 1) begin
-        done_line_q[lag] <= {DONE_W{1'b0}};
-      end
-      go_pend_q <= 1'b0;
-      go_ctx_q <= {MCH_CTX_W{1'b0}};
-      sdone_valid_q <= 1'b0;
-      sdone_ctx_q <= {MCH_CTX_W{1'b0}};
-      sdone_sym_q <= {MCH_SYM_W{1'b0}};
-    end else begin
-      done_line_q[0] <= done_entry;
-      for (lag = 1; lag < SNAP_LAG; lag = lag + 1) begin
-        done_line_q[lag] <= done_line_q[lag-1];
-      end
-      go_pend_q <= go_now & done_out_valid;
-      if (chest_go_valid) begin
-        go_ctx_q <= chest_go_ctx;
-      end
-      sdone_valid_q <= done_out_valid | go_now;
-      if (done_out_valid) begin
-        sdone_ctx_q <= done_line_q[SNAP_LAG-1][MCH_SYM_W+:MCH_CTX_W];
-        sdone_sym_q <= done_line_q[SNAP_LAG-1][0+:MCH_SYM_W];
-      end else if (go_now) begin
-        sdone_ctx_q <= go_now_ctx;
-        sdone_sym_q <= {{(MCH_SYM_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
-
-  // Snapshot addresses. The channel estimator writes a burst's snapshots into the bank of its
-  // burst parity, counted over SHORT windows in the order it takes them, so the first channel-
-  // store block of a burst is 16 times that parity.
-  localparam integer BASE_STEP_W = 4;
-
-  reg burst_parity_q;
-  reg [MCH_CTX_NUM-1:0] ctx_parity_q;
-  wire [MCH_TRK_BASE_W-1:0] snap_base;
-  wire [MCH_TRK_BASE_W-1:0] sdone_base;
-  wire chest_short_start;
-
-  assign chest_short_start = fork_valid[FORK_CHEST] & chest_in_ready & fork_first[FORK_CHEST] &
-      (fork_tag[FORK_CHEST][MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
-  assign snap_base = {
-    {(MCH_TRK_BASE_W - BASE_STEP_W - 1) {1'b0}}, chest_snap_bank, {BASE_STEP_W{1'b0}}
-  };
-  assign sdone_base = {
-    {(MCH_TRK_BASE_W - BASE_STEP_W - 1) {1'b0}}, ctx_parity_q[sdone_ctx_q], {BASE_STEP_W{1'b0}}
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_parity_q <= 1'b0;
-      ctx_parity_q   <= {MCH_CTX_NUM{1'b0}};
-    end else if (chest_short_start) begin
-      burst_parity_q <= ~burst_parity_q;
-      ctx_parity_q[fork_tag[FORK_CHEST][MCH_TAG_CTX_LSB+:MCH_CTX_W]] <= burst_parity_q;
-    end
-  end
-
   // BEGIN demod-track
   mch_track u_track (
       .clk(clk),
@@ -1013,10 +939,10 @@ module mch_core (
       .track_walk_pop(track_walk_pop),
       .track_walk_data(reo_walk_data),
       .track_credit(track_credit),
-      .track_sdone_valid(sdone_valid_q),
-      .track_sdone_ctx(sdone_ctx_q),
-      .track_sdone_sym(sdone_sym_q),
-      .track_sdone_base(sdone_base),
+      .track_sdone_valid(chest_sdone_valid),
+      .track_sdone_ctx(chest_sdone_ctx),
+      .track_sdone_sym(chest_sdone_sym),
+      .track_sdone_base(chest_sdone_base),
       .track_g_valid(ioff_g_valid),
       .track_g_ctx(ioff_g_ctx),
       .track_g(ioff_g),
@@ -1027,7 +953,7 @@ module mch_core (
       .track_pat_addr(track_pat_addr),
       .track_pat_data(ctrl_pat_data),
       .track_snap_valid(chest_snap_valid),
-      .track_snap_base(snap_base),
+      .track_snap_base(chest_snap_base),
       .track_snap_odd(chest_snap_odd),
       .track_snap_idx(chest_snap_idx),
       .track_snap_data(chest_snap_data),

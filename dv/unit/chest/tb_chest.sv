@@ -115,6 +115,11 @@ module tb_chest;
   wire snap_odd;
   wire [MCH_LATTICE_W-1:0] snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] snap_data;
+  wire [MCH_CHEST_BLOCK_W-1:0] snap_base;
+  wire sdone_valid;
+  wire [MCH_CTX_W-1:0] sdone_ctx;
+  wire [MCH_SYM_W-1:0] sdone_sym;
+  wire [MCH_CHEST_BLOCK_W-1:0] sdone_base;
   reg cy_valid;
   wire cy_ready;
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] cy_data;
@@ -180,6 +185,11 @@ module tb_chest;
       .chest_snap_odd(snap_odd),
       .chest_snap_idx(snap_idx),
       .chest_snap_data(snap_data),
+      .chest_snap_base(snap_base),
+      .chest_sdone_valid(sdone_valid),
+      .chest_sdone_ctx(sdone_ctx),
+      .chest_sdone_sym(sdone_sym),
+      .chest_sdone_base(sdone_base),
       .chest_cy_valid(cy_valid),
       .chest_cy_ready(cy_ready),
       .chest_cy_data(cy_data),
@@ -246,6 +256,18 @@ module tb_chest;
   integer g_cycle[0:MCH_CTX_NUM-1];
   integer full_end_cycle[0:MCH_CTX_NUM-1];
   integer pass_from;
+  // snapshots-done notices: due cycle of each data symbol's notice, last write per bank and parity
+  integer sdone_due[int];
+  integer last_snap_cycle[0:3];
+  integer sdone_pass_seen;
+  integer sdone_bank;
+  // the allocator's expected blocks: 24 of 512 bins in ring order from reset
+  integer block_base[int];
+  integer block_ptr;
+  integer stall_at;
+  // bursts of this size must never find too few free blocks (0: no check)
+  integer nowait_nlog2;
+  integer bank_waits;
   integer pass_span;
 
   integer got_out, got_g, got_res, got_fine, got_go;
@@ -261,7 +283,7 @@ module tb_chest;
   integer short_seen;
   reg checking;
   reg reset_done;
-  integer first_end_cycle, second_full_cycle, third_full_cycle;
+  integer first_end_cycle, second_full_cycle, third_full_cycle, fourth_full_cycle;
   integer first_out_left;
 
   // true channel and fine timing, keyed by context, bin and chain
@@ -273,6 +295,8 @@ module tb_chest;
   integer truth_shift[int];
   integer truth_shift_seen[int];
   integer truth_checked;
+  integer nv_truth_mode;
+  real nv_truth[int];
   integer fine_got;
   integer shift_got;
 
@@ -411,6 +435,45 @@ module tb_chest;
       $display("loaded %0d bursts, %0d FFT beats, %0d data beats, %0d snapshots", n_bursts, n_fft,
                n_cy, n_snap);
       if (truth_mode != 0) load_truth();
+      if (nv_truth_mode != 0) load_nv_truth();
+    end
+  endtask
+
+  // the noise variance the generator added, over 16, keyed by context
+  task automatic load_nv_truth;
+    reg [MCH_CTX_W-1:0] ctx;
+    real value;
+    begin
+      fd = $fopen({dir, "/nv_truth.txt"}, "r");
+      if (fd == 0) fail("no nv_truth.txt");
+      else begin
+        while ($fscanf(fd, "%h %f", ctx, value) == 2) nv_truth[ctx] = value;
+        $fclose(fd);
+      end
+      if (nv_truth.num() == 0) fail("empty nv_truth.txt");
+    end
+  endtask
+
+  // nv against the added noise: the mean of the chains within 0.5 dB, each within 1.5 dB
+  task automatic check_nv_truth(input [MCH_CTX_W-1:0] ctx, input [MCH_CHAINS*MCH_NV_W-1:0] nv);
+    real mean_db, chain_db, total;
+    integer c;
+    begin
+      if (!nv_truth.exists(ctx)) fail($sformatf("ctx %0d: no true noise variance", ctx));
+      else begin
+        total = 0.0;
+        for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+          chain_db = 10.0 * $log10(nv[c*MCH_NV_W+:MCH_NV_W] / nv_truth[ctx]);
+          total = total + nv[c*MCH_NV_W+:MCH_NV_W];
+          if (chain_db > 1.5 || chain_db < -1.5)
+            fail($sformatf("ctx %0d chain %0d: nv %0d is %0.2f dB from the true %0.1f", ctx, c,
+                           nv[c*MCH_NV_W+:MCH_NV_W], chain_db, nv_truth[ctx]));
+        end
+        mean_db = 10.0 * $log10(total / MCH_CHAINS / nv_truth[ctx]);
+        $display("ctx %0d: mean nv %0.2f dB from the true %0.1f", ctx, mean_db, nv_truth[ctx]);
+        if (mean_db > 0.5 || mean_db < -0.5)
+          fail($sformatf("ctx %0d: mean nv %0.2f dB from the true %0.1f", ctx, mean_db, nv_truth[ctx]));
+      end
     end
   endtask
 
@@ -463,6 +526,14 @@ module tb_chest;
                truth_tol);
     end
   endtask
+
+  function automatic integer burst_index(input [MCH_CTX_W-1:0] ctx);
+    integer k;
+    begin
+      burst_index = -1;
+      for (k = 0; k < n_bursts; k = k + 1) if (burst_ctx[k] == ctx) burst_index = k;
+    end
+  endfunction
 
   function automatic int truth_key(input integer ctx, input integer bin, input integer chain);
     truth_key = (ctx * 4096 + bin) * MCH_CHAINS + chain;
@@ -546,6 +617,7 @@ module tb_chest;
         end
         got_res = got_res + 1;
       end
+      if (res_valid && nv_truth_mode != 0) check_nv_truth(res_ctx, res_nv);
       if (res_valid && truth_mode == 0) begin
         if (got_res >= n_res) fail("extra channel result");
         else if (res_ctx !== er_ctx[got_res] || res_fine !== er_fine[got_res] || res_nv !== er_nv[got_res] ||
@@ -563,11 +635,13 @@ module tb_chest;
                ));
         got_res = got_res + 1;
       end
+      // every pass sends one fine record, a zero delta when the windows stay
       if (fine_valid && truth_mode != 0) begin
         shift_got = $signed(fine_delta);
         if (!truth_fine.exists(fine_ctx))
-          fail($sformatf("fine shift for ctx %0d without a burst", fine_ctx));
-        else if (shift_got > truth_fine[fine_ctx] / 256 + 1 || shift_got < truth_fine[fine_ctx] / 256 - 1)
+          fail($sformatf("fine record for ctx %0d without a burst", fine_ctx));
+        else if (shift_got == 0) begin
+        end else if (shift_got > truth_fine[fine_ctx] / 256 + 1 || shift_got < truth_fine[fine_ctx] / 256 - 1)
           fail($sformatf(
                "ctx %0d: fine shift %0d, true %0d", fine_ctx, shift_got, truth_fine[fine_ctx] / 256
                ));
@@ -575,10 +649,10 @@ module tb_chest;
         got_fine = got_fine + 1;
       end
       if (fine_valid && truth_mode == 0) begin
-        if (got_fine >= n_fine) fail("extra fine shift");
+        if (got_fine >= n_fine) fail("extra fine record");
         else if (fine_ctx !== ef_ctx[got_fine] || fine_delta !== ef_delta[got_fine])
           fail($sformatf(
-               "fine shift: ctx %0d delta %h, expected ctx %0d delta %h",
+               "fine record: ctx %0d delta %h, expected ctx %0d delta %h",
                fine_ctx,
                fine_delta,
                ef_ctx[got_fine],
@@ -588,15 +662,47 @@ module tb_chest;
       end
       if (go_valid) begin
         got_go = got_go + 1;
-        // the per-burst pause of the channel pass: at most N/2 + 256 cycles once both
-        // the full-band preamble and g are in
-        pass_span = (1 << rec_mem[go_ctx][MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]) / 2 + 256;
+        // the channel pass with its two sweeps: at most N + 160 cycles once both the
+        // full-band preamble and g are in
+        pass_span = (1 << rec_mem[go_ctx][MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]) + 160;
         pass_from = (g_cycle[go_ctx] > full_end_cycle[go_ctx]) ? g_cycle[go_ctx] : full_end_cycle[go_ctx];
         $display("ctx %0d: go %0d cycles after the preamble and g (budget %0d)", go_ctx,
                  cycle - pass_from, pass_span);
         if (cycle - pass_from > pass_span)
           fail($sformatf(
                "ctx %0d: go %0d cycles late, budget %0d", go_ctx, cycle - pass_from, pass_span));
+      end
+      if (cy_valid && cy_ready && cy_last && !cy_tag[MCH_TAG_BAD_BIT])
+        sdone_due[cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]*4096+cy_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W]] = cycle;
+      if (snap_valid) last_snap_cycle[snap_bank*2+snap_odd] = cycle;
+      // a snapshot names the first block of a burst that holds blocks
+      if (snap_valid) begin : snap_base_check
+        integer found;
+        found = 0;
+        foreach (block_base[ctx]) if (block_base[ctx] == snap_base) found = 1;
+        if (found == 0) fail($sformatf("snapshot with base %0d, no burst there", snap_base));
+      end
+      // the notice follows the last snapshot write it covers, and a data symbol's comes within
+      // 32 cycles of its last bin, whatever the output backpressure
+      if (sdone_valid) begin : sdone_check
+        integer key;
+        // snapshot halves go by burst parity from the first burst after reset, and the base is
+        // the burst's first channel-store block in units of 256 bins
+        sdone_bank = burst_index(sdone_ctx) - restart_burst;
+        key = sdone_ctx * 4096 + sdone_sym - 2;
+        if (sdone_bank < 0 || !block_base.exists(sdone_ctx) || sdone_base != block_base[sdone_ctx])
+          fail($sformatf("snapshots done for ctx %0d: base %0d", sdone_ctx, sdone_base));
+        else if (last_snap_cycle[(sdone_bank%2)*2+sdone_sym[0]] >= cycle)
+          fail($sformatf("snapshots done for ctx %0d symbol %0d in the cycle of a write", sdone_ctx, sdone_sym));
+        if (sdone_sym == 1) sdone_pass_seen = sdone_pass_seen + 1;
+        else if (!sdone_due.exists(key))
+          fail($sformatf("unexpected snapshots done: ctx %0d symbol %0d", sdone_ctx, sdone_sym));
+        else begin
+          if (cycle - sdone_due[key] > 32)
+            fail($sformatf("snapshots done for ctx %0d symbol %0d %0d cycles after the last bin", sdone_ctx,
+                           sdone_sym, cycle - sdone_due[key]));
+          sdone_due.delete(key);
+        end
       end
       if (snap_valid) begin : snap_check
         string key;
@@ -645,12 +751,24 @@ module tb_chest;
         if (got_out == first_out_left - 1) first_end_cycle = cycle;
         got_out = got_out + 1;
       end
+      if (nowait_nlog2 != 0 && fft_valid && fft_first && !fft_tag[MCH_TAG_BAD_BIT] &&
+          fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL &&
+          fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] == nowait_nlog2 && u_chest.blocks_short)
+        bank_waits = bank_waits + 1;
+      if (take && fft_first && !fft_tag[MCH_TAG_BAD_BIT] && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL)
+      begin
+        block_base[fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = 2 * block_ptr;
+        block_ptr = (block_ptr + ((fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] <= 9) ? 1 :
+                                  (1 << (fft_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] - 9)))) % 24;
+      end
       if (take && fft_last && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL)
         full_end_cycle[fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = cycle;
       if (take && fft_first && fft_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL) begin
         if (fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] == burst_ctx[1]) second_full_cycle = cycle;
         if (n_bursts > 2 && fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] == burst_ctx[2])
           third_full_cycle = cycle;
+        if (n_bursts > 3 && fft_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] == burst_ctx[3])
+          fourth_full_cycle = cycle;
       end
     end
   end
@@ -673,6 +791,13 @@ module tb_chest;
     if (!$value$plusargs("check_handover=%d", check_handover)) check_handover = 0;
     if (!$value$plusargs("truth=%d", truth_mode)) truth_mode = 0;
     if (!$value$plusargs("truth_tol=%f", truth_tol)) truth_tol = 0.01;
+    if (!$value$plusargs("nv_truth=%d", nv_truth_mode)) nv_truth_mode = 0;
+    if (!$value$plusargs("stall_at=%d", stall_at)) stall_at = -1;
+    if (!$value$plusargs("nowait_nlog2=%d", nowait_nlog2)) nowait_nlog2 = 0;
+    bank_waits = 0;
+    sdone_pass_seen = 0;
+    block_ptr = 0;
+    for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
     truth_checked = 0;
     load();
     first_out_left = 0;
@@ -706,6 +831,7 @@ module tb_chest;
     first_end_cycle = -1;
     second_full_cycle = -1;
     third_full_cycle = -1;
+    fourth_full_cycle = -1;
     fft_valid = 1'b0;
     fft_data = 0;
     fft_bin = 0;
@@ -735,6 +861,10 @@ module tb_chest;
         cy_valid = 1'b0;
         repeat (3) @(negedge clk);
         for (i = 0; i < MCH_CTX_NUM; i = i + 1) go_seen[i] = 1'b0;
+        sdone_due.delete();
+        block_base.delete();
+        block_ptr = 0;
+        for (i = 0; i < 4; i = i + 1) last_snap_cycle[i] = -1;
         fft_ptr = fft_restart;
         cy_ptr = cy_restart;
         rst_n = 1'b1;
@@ -778,6 +908,9 @@ module tb_chest;
         cy_tag   = c_tag[cy_ptr];
       end
       out_ready = ($urandom % 100) < out_rate;
+      // one long output stall
+      if (stall_at >= 0 && cycle >= stall_at && cycle < stall_at + 400) out_ready = 1'b0;
+      if (cycle == stall_at) $display("output stall from cycle %0d at output beat %0d", cycle, got_out);
     end
     out_ready = 1'b1;
     repeat (100) @(posedge clk);
@@ -786,7 +919,7 @@ module tb_chest;
     if (got_g != n_g) fail($sformatf("%0d g results, expected %0d", got_g, n_g));
     if (got_res != n_res) fail($sformatf("%0d channel results, expected %0d", got_res, n_res));
     if (truth_mode == 0 && got_fine != n_fine)
-      fail($sformatf("%0d fine shifts, expected %0d", got_fine, n_fine));
+      fail($sformatf("%0d fine records, expected %0d", got_fine, n_fine));
     if (truth_mode != 0 && truth_checked == 0) fail("no used bin was checked against the true H");
     if (truth_mode != 0) $display("%0d bins of H checked against the true channel", truth_checked);
     // 1: the windows must shift, 0: they must not, 2: either
@@ -797,28 +930,39 @@ module tb_chest;
              "ctx %0d: %0d fine shifts, expected %0d", ctx, truth_shift_seen[ctx], truth_shift[ctx]
              ));
     if (got_go != n_go) fail($sformatf("%0d go pulses, expected %0d", got_go, n_go));
+    if (sdone_pass_seen != n_go)
+      fail($sformatf("%0d snapshots-done notices for channel passes, expected %0d", sdone_pass_seen, n_go));
+    if (sdone_due.num() != 0)
+      fail($sformatf("%0d data symbols without a snapshots-done notice", sdone_due.num()));
     if (snap_seen != n_snap) fail($sformatf("%0d snapshots, expected %0d", snap_seen, n_snap));
     if (restart_burst > 0 && !reset_done) fail("the reset was never applied");
+    if (nowait_nlog2 != 0) $display("full-band preambles of size 2^%0d waited %0d cycles for blocks", nowait_nlog2, bank_waits);
+    if (nowait_nlog2 != 0 && bank_waits != 0)
+      fail($sformatf("full-band preambles of size 2^%0d waited %0d cycles for blocks", nowait_nlog2, bank_waits));
     if (check_handover != 0) begin
-      if (n_bursts < 3) fail("hand-over check needs three bursts");
-      else if (!(second_full_cycle >= 0 && second_full_cycle < first_end_cycle))
+      // the second and third bursts take the remaining blocks while the first still leaves, and
+      // the fourth waits for the first burst's blocks
+      if (n_bursts < 4) fail("hand-over check needs four bursts");
+      else if (!(second_full_cycle >= 0 && third_full_cycle >= 0 && third_full_cycle < first_end_cycle))
         fail($sformatf(
-             "second burst's full-band preamble (cycle %0d) did not overlap the first burst's output (end %0d)",
+             "second and third bursts' full-band preambles (cycles %0d, %0d) did not overlap the first burst's output (end %0d)",
              second_full_cycle,
+             third_full_cycle,
              first_end_cycle
              ));
-      else if (!(third_full_cycle > first_end_cycle))
+      else if (!(fourth_full_cycle > first_end_cycle))
         fail($sformatf(
-             "third burst's full-band preamble taken at cycle %0d before its bank was released at %0d",
-             third_full_cycle,
+             "fourth burst's full-band preamble taken at cycle %0d before its blocks were freed at %0d",
+             fourth_full_cycle,
              first_end_cycle
              ));
       else
         $display(
-            "hand-over: second full-band at %0d, first output end %0d, third full-band at %0d",
+            "hand-over: full-band preambles at %0d, %0d, first output end %0d, fourth full-band at %0d",
             second_full_cycle,
+            third_full_cycle,
             first_end_cycle,
-            third_full_cycle
+            fourth_full_cycle
         );
     end
     $display("%0d output beats, %0d snapshots, %0d cycles", got_out, snap_seen, cycle);

@@ -84,9 +84,9 @@ described in `tools/README.rst`.
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -22.19 dB, floating-point model -22.20 dB (200 bursts) | within 0.5 dB of the model | `make targets` (EVM part) |
 | Short target runs in CI (20 bursts each) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
-| Channel pass | at most N/2 + 66 cycles | N/2 + 256 | `make test` (`chest_*`) |
+| Channel pass (two sweeps) | N + 137 cycles at every size in the unit bench (4,233 at N = 4,096) | N/2 + 256 | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
-| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
+| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps (before the channel estimator's changes); the channel estimator alone meets by 4 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
 The target runs set the back-off register to CP/2. The EVM run covered 200
 bursts of the planned 1,000. Place and route has not been run.
@@ -95,14 +95,12 @@ bursts of the planned 1,000. Place and route has not been run.
 
 These are open. Each is also described where it arises.
 
-- Continuous reception is built on the reorder buffer's side: data symbols
-  wait in a 48-block store allocated by size and tracking walks their
-  pilots out of it, so the FFT no longer waits for the channel pass or for
-  a pilot snapshot. The channel estimator's block ring (review case A3),
-  its own snapshot-done pulse and the one-write-per-two-cycles snapshot
-  store are not built yet. Until they are, the core forms the
-  snapshot-done pulses and a full-band preamble can still wait for a
-  channel-store bank after a long burst.
+- Continuous reception: data symbols wait in a 48-block reorder store
+  allocated by size, tracking walks their pilots out of it after the
+  channel estimator's snapshot-done notice, and the channel store is 24
+  blocks of 512 bins allocated by size, so the FFT no longer waits for the
+  channel pass, a channel-store bank or a pilot snapshot. The top-level
+  back-to-back tests of this have not yet passed against the merged model.
 - The reader can wait for a correction record when short bursts follow a
   long one whose output is still queued. The wait is bounded in the
   budget but not worked in full or tested.
@@ -110,14 +108,15 @@ These are open. Each is also described where it arises.
   position moves by 23 to 49 samples between table sets, so no single
   back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
   reset back-off of 8 is too small for every size (`dv/model/README.rst`).
-- The channel estimator removes the back-off but not the measured window
-  lead before smoothing, which costs about 1.5 dB of EVM, and its noise
-  variance reads about 0.23 U/N of the true value, which makes the LLR
-  scaling optimistic.
+- The channel pass now takes two sweeps (slope, then smoothing with the
+  measured ramp removed), at most N + 160 cycles against the N/2 + 256 of the
+  throughput budget. The pilot update of the output pass folds a residual
+  slope into H over long bursts with a clock offset.
 - `make synth` fails on the sync-only build: the sync-only output queue
   (8,896 bits) is a register FIFO over 4,096 bits and must move behind the
-  RAM wrapper. The tracking beat queue is now 8 entries (1,464 bits). The channel estimator misses 2,222 ps by 16 ps on
-  its slope products. Place and route (`make pnr`) is not written.
+  RAM wrapper. The tracking beat queue is now 8 entries (1,464 bits). Place
+  and route (`make pnr`) is not written. The channel store's 96 block RAMs
+  tile into 384 half-used fakeram7_256x32 macros.
 - Line and branch coverage is not measured in CI. Under Verilator the unit
   checkers' reset assertions fire at the first edge from a random initial
   state, because a reset held low from time zero gives the flops no edge.
