@@ -96,20 +96,3 @@ block, as these two lines::
 An abort, or a window tagged bad because it lost samples, disarms the
 assertion until the next reset, because the end of such a burst can
 legitimately hold a preamble window while its terminator waits.
-
-Snapshot-done pulses
---------------------
-
-Until the channel estimator sends its own snapshot-done pulse and snapshot
-base, the core forms both from the signals the estimator has today. It sends symbol index 1 for a context when the
-estimator pulses go, and index j + 2 when 32 cycles have passed since the
-estimator took the last bin of data symbol j on its corrected-bin input. The
-estimator writes the snapshots of symbol j + 2 within three cycles of that
-take, whatever its output does, so the pulse never runs ahead of the
-writes. A go that meets a pulse waits one cycle.
-
-The estimator keeps a burst in the channel-store bank of its burst parity,
-counted over the SHORT windows it takes.
-The core counts the same windows, keeps each context's parity, and gives
-tracking the base B = 16 x parity with every snapshot write and every
-pulse, so tracking's store keeps the two halves' snapshots apart.
