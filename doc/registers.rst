@@ -139,8 +139,8 @@ Word  Offset  Name          Reset
 4     0x210   THRESH        0x0000_2000
 5     0x214   FRAC_WEIGHTS  0x0040_4080
 6     0x218   FINE_THRESH   0x0000_0001
-7     0x21C   CE_FIR0       0x0040_0080
-8     0x220   CE_FIR1       0x0000_0020
+7     0x21C   CE_FIR0       0x0092_0092
+8     0x220   CE_FIR1       0x0000_0092
 9     0x224   CE_UPDATE     0x0000_0002
 10    0x228   PILOT_BOOST   0x0000_5A82
 11    0x22C   TRK_LOOP      0x0000_0604
