@@ -1,9 +1,8 @@
 """The bit-true receiver: the fixed units chained one burst at a time.
 
-Effects whose timing depends on the pipeline (a tracking frequency step, a
-slip or stuff, or a fine-timing shift reaching a window of the same burst)
-are not modelled. The result says whether the burst is short enough for
-none of them to land; only then are its expected beats exact.
+Every correction (the fine-timing shift of the FULL window, a frequency
+step, a slip or a stuff of a DATA window) acts on the window D later of the
+same burst, as the burst buffer document fixes it, so long bursts are exact.
 """
 from dataclasses import dataclass, field
 
@@ -11,9 +10,8 @@ import numpy as np
 
 from . import defs
 from .fixed import cdet, chest, cond, ctrl, dcor, derot, eqdm, fft, frac, ioff, track
-from .fixed.arith import pack_word
+from .fixed.arith import pack_word, wrap
 
-FFT_LATENCY = 4144
 
 
 @dataclass
@@ -32,6 +30,7 @@ class FixedResult:
     noise: list = field(default_factory=lambda: [0] * defs.MCH_CHAINS)
     symbols: list = field(default_factory=list)     # per data symbol: dict of data bins, y, h, llrs
     requests: list = field(default_factory=list)    # (source, kind, value) of corrections made
+    applied: list = field(default_factory=list)     # (data symbol, shift, step, start, 0 FULL or 1 DATA record)
     exact: bool = True
     decision: dict = None
     channel: np.ndarray = None                      # channel pass estimate Hs (chains, N, 2)
@@ -55,17 +54,6 @@ def v_words_as_written(tables, nlog2):
     if written < nlog2:
         raise ValueError("V words written for N=%d cannot serve N=%d" % (1 << written, 1 << nlog2))
     return [tables.v_word(index, written) for index in range((1 << nlog2) // 4)]
-
-
-def corrections_can_land(descriptor):
-    """True when a correction made during the burst could reach one of its own later windows.
-
-    The FFT moves one step per window sample (and per empty slot between
-    windows), so the full-band preamble's results, the earliest corrections,
-    cannot come back before about FFT_LATENCY / (N + CP) more windows have
-    entered. The model is exact only for bursts with no more data windows.
-    """
-    return descriptor.ndata > FFT_LATENCY // (descriptor.n + descriptor.cp)
 
 
 def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx"):
@@ -126,35 +114,56 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         result.requests.append(("full", "fine", estimate["shift"]))
     result.noise = [int(value) for value in estimate["nv"]] + [0] * (defs.MCH_CHAINS - len(estimate["nv"]))
 
-    # data symbols
+    # data symbols, each window taking the correction record of the window D before it
+    delay = track.correction_delay(nlog2)
+    records = {delay + 1: (estimate["shift"], 0, 0)}
+    start = result.timing + symbol
+    total_shift = 0
     channel = estimate["hs"]
     snapshots = [channel, channel]
     drift_history = []
     state = track.LoopState()
     bins = np.arange(n)
     for index in range(descriptor.ndata):
-        start = result.timing + (2 + index) * symbol
-        received = spectrum(start)[:, (bins + 4 * result.g) % n]
+        window_index = 2 + index
+        shift, step, source = records.pop(window_index, (0, 0, 0))
+        shift = max(shift, -cp)
+        start += symbol + shift
+        total_shift = (total_shift + shift) & 0xFFF
+        if step:
+            rotator.correct(step)
+        column = start - first_time
+        window = samples[:, column:column + n]
+        if window.shape[1] < n:
+            raise ValueError("tag %d: window at %d runs past the samples" % (descriptor.tag, start))
+        rotated, epoch = rotator.window(window, start - descriptor.start)
+        received = fft.fft_natural(rotated, nlog2)[:, (bins + 4 * result.g) % n]
+
         classes = track.lattice(nlog2, descriptor.used, descriptor.pspace, tables.pattern, descriptor.pper, index)
         drift_used = drift_history[index - 2] if index >= 2 else 0
-        slope = track.predicted_slope(drift_used, 0, nlog2)
+        relative = int(wrap(total_shift, 12))
+        slope = track.predicted_slope(drift_used, relative, nlog2)
         offset = track.lattice_offset(tables.pattern, descriptor.pper, descriptor.pspace, index)
         th, total_slope, r_m = track.pilot_estimate(received, snapshots[index], classes, tables.pilot_pn, nlog2,
                                                     descriptor.used, descriptor.chains, slope, descriptor.pspace,
                                                     offset)
         corrected = track.correct(received, th, total_slope, nlog2)
-        frequency, request = track.loop_update(state, th, r_m, drift_used, 0, 0, nlog2, cp, result.g,
-                                               shadow["TRK_LOOP"], shadow["TRK_HYST"])
+        frequency, request = track.loop_update(state, th, r_m, drift_used, epoch, total_shift, nlog2, cp, result.g,
+                                               shadow["TRK_LOOP"], shadow["TRK_HYST"], symbol=index)
         drift_history.append(state.drift)
         if frequency is not None:
             result.requests.append((index, "frequency", frequency))
         if request is not None:
             result.requests.append((index, "slip", request))
+        records[window_index + delay] = (request or 0, frequency or 0, 1)
+        if shift or step:
+            result.applied.append((index, shift, step, start, source))
+
         snapshots.append(channel)
         updated = chest.output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"],
                                     shadow["PILOT_BOOST"])
         data = np.flatnonzero(classes == 1)
-        entry = dict(bins=data, y=corrected[:, data], h=updated[:, data])
+        entry = dict(bins=data, y=corrected[:, data], h=updated[:, data], start=start)
         if build == "rx":
             entry["llrs"] = eqdm.llrs(corrected[:, data], updated[:, data], estimate["nv"], descriptor.chains,
                                       descriptor.mod, shadow["LLR_SCALE"])
@@ -163,9 +172,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
     result.nsym = descriptor.ndata
     result.slips = state.slips
     result.stuffs = state.stuffs
-    result.ends = result.timing + n + (1 + descriptor.ndata) * symbol
-    if result.requests and corrections_can_land(descriptor):
-        result.exact = False
+    result.ends = start + n
     return result
 
 

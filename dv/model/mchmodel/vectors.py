@@ -407,7 +407,9 @@ def write(built, outcomes, out, arith, build_name):
                           model_frac=result.frac / float(1 << defs.MCH_FRAC_FRAC), model_timing=result.timing,
                           model_g=result.g,
                           fine=result.fine, exact=result.exact, ctx=outcome.ctx, ctx_certain=outcome.ctx_certain,
-                          capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests]))
+                          capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests],
+                          applied=[list(map(int, a)) for a in result.applied], slips=result.slips,
+                          stuffs=result.stuffs, nsym=result.nsym))
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=1)
 

@@ -146,6 +146,7 @@ class LoopState:
     freq_epoch: int = 0
     slip_pending: bool = False
     slip_shift: int = 0
+    fine: int = 0
     slips: int = 0
     stuffs: int = 0
 
@@ -154,11 +155,20 @@ def predicted_slope(drift_used, shift, nlog2):
     return ((256 * shift - drift_used) * (1 << (16 - nlog2))) & 0xFFFFFF
 
 
-def loop_update(state, th, r_m, drift_used, epoch, shift, nlog2, cp, step, loop_word, hyst_word):
+def correction_delay(nlog2):
+    """Windows from the one a correction is derived from to the one it acts on (D of the burst buffer)."""
+    n = 1 << nlog2
+    return 1 + -(-(4736 + n // 2) // n)
+
+
+def loop_update(state, th, r_m, drift_used, epoch, shift, nlog2, cp, step, loop_word, hyst_word, symbol=None):
     """One good symbol's loop update. Returns (frequency step or None, slip request +1/-1 or None).
 
     shift is the symbol's window shift relative to the FULL window (s of the
-    document), used both for the window error and for the pair comparisons.
+    document), used for the pair comparisons. Given the data symbol index j,
+    the fine-timing shift is taken out of the window error: s of symbol D - 1
+    is the fine shift f, and the window error and the slip hold use u = s - f.
+    Without j the whole of s counts as window error.
     """
     kf = loop_word & 0xF
     kt = (loop_word >> 8) & 0xF
@@ -186,10 +196,14 @@ def loop_update(state, th, r_m, drift_used, epoch, shift, nlog2, cp, step, loop_
     state.shift_previous = shift
     state.has_previous = True
 
+    if symbol is not None and symbol == correction_delay(nlog2) - 1:
+        state.fine = shift & 0xFFF
+    tracking_shift = (shift - state.fine) & 0xFFF
+
     request = None
-    if state.slip_pending and shift != state.slip_shift:
+    if state.slip_pending and tracking_shift != state.slip_shift:
         state.slip_pending = False
-    window_error = state.drift - 256 * _signed16(wrap(shift, 12))
+    window_error = state.drift - 256 * _signed16(wrap(tracking_shift, 12))
     if not state.slip_pending:
         if window_error > 128 + hysteresis:
             request = 1
@@ -197,7 +211,7 @@ def loop_update(state, th, r_m, drift_used, epoch, shift, nlog2, cp, step, loop_
             request = -1
         if request is not None:
             state.slip_pending = True
-            state.slip_shift = shift
+            state.slip_shift = tracking_shift
             if request > 0:
                 state.slips = min(255, state.slips + 1)
             else:
