@@ -1273,6 +1273,7 @@
       "input_errors": test_input_errors();
       "same_cycle": test_same_cycle();
       "agc_preset": test_agc_preset();
+      "continuous": test_continuous();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
   endtask
