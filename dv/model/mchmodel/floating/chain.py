@@ -264,18 +264,104 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     snapshots = [channel, channel]
     bins = np.arange(n)
     boost = (shadow["PILOT_BOOST"] & 0xFFFF) / 16384.0
+    loops = Loops(nlog2, cp, step, shadow)
+    rounded = int(np.floor(estimate["fine"] + 0.5))
+    records = {loops.delay + 1: (rounded if abs(rounded) > (shadow["FINE_THRESH"] & 0xFFF) else 0, 0.0)}
+    start = timing + symbol
+    shift_total = 0
+    residual = 0.0
+    offset_phase = 0.0
+    epoch = 0
     for index in range(descriptor.ndata):
-        received = window(timing + (2 + index) * symbol)[:, (bins + 4 * step) % n]
+        shift, frequency = records.pop(2 + index, (0, 0.0))
+        shift = max(shift, -cp)
+        start += symbol + shift
+        shift_total += shift
+        rel = start - descriptor.start + np.arange(n)
+        if frequency:
+            offset_phase += frequency * rel[0]
+            residual += frequency
+            epoch += 1
+        column = start - first_time
+        rotated = derotate(samples[:, column:column + n], rel, descriptor.dopp, descriptor.ramp, frac, nlog2)
+        rotated = rotated * np.exp(-2j * np.pi * (residual * rel - offset_phase))
+        received = spectrum(8 * rotated, nlog2)[:, (bins + 4 * step) % n]
         classes = fixed_track.lattice(nlog2, descriptor.used, descriptor.pspace, tables.pattern, descriptor.pper,
                                       index)
         offset = fixed_track.lattice_offset(tables.pattern, descriptor.pper, descriptor.pspace, index)
+        predicted = (shift_total - loops.drift_used(index)) / n
         th, slope = pilot_estimate(received, snapshots[index], classes, tables.pilot_pn, nlog2, descriptor.used,
-                                   descriptor.chains, 0.0, descriptor.pspace, offset)
+                                   descriptor.chains, predicted, descriptor.pspace, offset)
         corrected = correct(received, th, slope, nlog2)
+        request, step_value = loops.update(index, th, slope - predicted, epoch, shift_total)
+        records[2 + index + loops.delay] = (request, step_value)
         snapshots.append(channel)
         updated = output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"] & 0xF, boost)
         data = np.flatnonzero(classes == 1)
         points, gain = equalize(corrected[:, data], updated[:, data], estimate["nv"], descriptor.chains)
         result["symbols"].append(dict(bins=data, points=points, gain=gain, y=corrected[:, data], h=updated[:, data]))
         channel = updated
+    result["slips"] = loops.slips
+    result["stuffs"] = loops.stuffs
     return result
+
+
+class Loops:
+    """The tracking loops of the tracking document in real numbers, with corrections at window k + D."""
+
+    def __init__(self, nlog2, cp, step, shadow):
+        self.n = 1 << nlog2
+        self.cp = cp
+        self.step = step
+        self.delay = fixed_track.correction_delay(nlog2)
+        self.kf = shadow["TRK_LOOP"] & 0xF
+        self.kt = (shadow["TRK_LOOP"] >> 8) & 0xF
+        self.threshold = 0.5 + (shadow["TRK_HYST"] & 0xFF) / 256.0
+        self.drift = 0.0
+        self.history = []
+        self.previous = None
+        self.freq_epoch = None
+        self.slip_shift = None
+        self.fine = 0
+        self.slips = 0
+        self.stuffs = 0
+
+    def drift_used(self, index):
+        return self.history[index - 2] if index >= 2 else 0.0
+
+    def update(self, index, th, slope_measured, epoch, shift):
+        """One symbol's loop update; returns the (slip, frequency step) record it sends."""
+        measured = self.drift_used(index) - slope_measured * self.n
+        self.drift += (measured - self.drift) / 2 ** self.kt
+        self.history.append(self.drift)
+
+        frequency = 0.0
+        if self.freq_epoch is not None and epoch != self.freq_epoch:
+            self.freq_epoch = None
+        if self.previous is not None and self.previous[1:] == (epoch, shift):
+            error = th - self.previous[0] - 4 * self.step * self.cp / self.n
+            error -= np.floor(error + 0.5)
+            value = error / (self.n + self.cp) / 2 ** self.kf
+            if self.freq_epoch is None and abs(value) * 2 ** 32 >= 1:
+                frequency = value
+                self.freq_epoch = epoch
+        self.previous = (th, epoch, shift)
+
+        if index == self.delay - 1:
+            self.fine = shift
+        tracking = shift - self.fine
+        if self.slip_shift is not None and tracking != self.slip_shift:
+            self.slip_shift = None
+        request = 0
+        if self.slip_shift is None:
+            error = self.drift - tracking
+            if error > self.threshold:
+                request = 1
+                self.slips += 1
+            elif error < -self.threshold:
+                request = -1
+                self.stuffs += 1
+            if request:
+                self.slip_shift = tracking
+        return request, frequency
+
