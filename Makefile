@@ -37,6 +37,8 @@ mutants:
 targets:
 	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run all --bursts 1000
 	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm --bursts 1000
+	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm_long --bursts 20 --chunk 20
+	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run back_to_back --bursts 100 --seed 5001
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -3,6 +3,7 @@
 
   targets.py case KIND BURSTS FILE                       write a scenario file
   targets.py run KIND [--bursts 1000] [--chunk 100]      generate, simulate and print the figures
+  targets.py run back_to_back --bursts 100               random bursts one CP apart, both builds
 """
 import argparse
 import json
@@ -24,7 +25,13 @@ KINDS = {
     "offset_1ch": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="gf"),
     "evm": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=6,
                 taps="3tap", ppm=20.0),
+    # 90 data symbols drift 2.07 samples at 20 ppm; kt = 3 because the reset kt = 6 lets the slope wrap
+    "evm_long": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=90,
+                     taps="3tap", ppm=20.0, registers={"TRK_LOOP": 0x0304}, in_all=False),
 }
+
+# random back-to-back bursts one CP apart, checked bit for bit by the continuous test (dv/tb/continuous.py)
+BACK_TO_BACK = "back_to_back"
 
 
 def scenario(kind, bursts, seed):
@@ -42,7 +49,9 @@ def scenario(kind, bursts, seed):
             entry["space"] = spec["space"]
         entries.append(entry)
     # the back-off centres the decided window in the CP, half a CP ahead of the detected edge midpoint
-    return dict(seed=seed, tables_seed=7, registers={"BACKOFF": spec["cp"] // 2}, bursts=entries)
+    registers = {"BACKOFF": spec["cp"] // 2}
+    registers.update(spec.get("registers", {}))
+    return dict(seed=seed, tables_seed=7, registers=registers, bursts=entries)
 
 
 def run_chunk(kind, bursts, seed, build_dir):
@@ -52,7 +61,7 @@ def run_chunk(kind, bursts, seed, build_dir):
     path = os.path.join(out, "scenario.json")
     with open(path, "w") as handle:
         json.dump(scenario(kind, bursts, seed), handle, indent=1)
-    build = "sync" if kind == "evm" else "rx"
+    build = "sync" if kind.startswith("evm") else "rx"
     prepare = [sys.executable, os.path.join(ROOT, "dv", "tb", "prepare.py"), out, path, "--float-reference",
                "--build", build]
     with open(os.path.join(out, "prepare.log"), "w") as log:
@@ -60,7 +69,8 @@ def run_chunk(kind, bursts, seed, build_dir):
             print(f"{kind} seed {seed}: vector generation failed, log {out}/prepare.log")
             return None
     sim = os.path.join(ROOT, os.environ.get("MCH_SIM", "tools/sim.sh"))
-    watchdog = 40000 * bursts + 200000
+    samples = int(re.search(r"samples=(\d+)", open(os.path.join(out, "vectors", "meta.txt")).read()).group(1))
+    watchdog = max(40000 * bursts, 3 * samples) + 200000
     command = [sim, out, f"dv/tb/tb_{build}.f", f"mch_tb_{build}", str(seed), "-f", os.path.join(out, "checkers.f"),
                "+test=vectors", f"+vectors={out}/vectors", f"+targets={KINDS[kind]['targets']}",
                f"+watchdog={watchdog}", f"+dump_out={out}/symbols.txt"]
@@ -83,7 +93,7 @@ def run_chunk(kind, bursts, seed, build_dir):
     if counts["total"] == 0:
         print(f"{kind} seed {seed}: no figures, log {out}/run.log")
         return None
-    if kind == "evm":
+    if kind.startswith("evm"):
         counts.update(evm_powers(path, os.path.join(out, "symbols.txt")))
     # a chunk's vectors take about 100 MB; keep only the logs and the scenario
     for folder in ("vectors", "float", "cache"):
@@ -197,7 +207,7 @@ def run(kind, bursts, chunk, seed, jobs, build_dir):
             met &= integer >= 0.999 * total
         elif letter == "f":
             met &= frac_n == total and rtl_rms <= 1.1 * float_rms
-    if kind == "evm":
+    if kind.startswith("evm"):
         broken = sum(r.get("evm_broken", 0) for r in results)
         reference = sum(r["reference"] for r in results)
         if broken or reference == 0:
@@ -222,7 +232,7 @@ def main():
     case.add_argument("file")
     case.add_argument("--seed", type=int, default=2001)
     go = sub.add_parser("run")
-    go.add_argument("kind", choices=sorted(KINDS) + ["all"])
+    go.add_argument("kind", choices=sorted(KINDS) + [BACK_TO_BACK, "all"])
     go.add_argument("--bursts", type=int, default=1000)
     go.add_argument("--chunk", type=int, default=100, help="bursts per simulation, which bounds the model's memory")
     go.add_argument("--jobs", type=int, default=4)
@@ -234,7 +244,13 @@ def main():
             json.dump(scenario(args.kind, args.bursts, args.seed), handle, indent=1)
             handle.write("\n")
         return
-    kinds = sorted(KINDS) if args.kind == "all" else [args.kind]
+    if args.kind == BACK_TO_BACK:
+        sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+        import continuous
+        results = [continuous.run_random(args.bursts, args.seed, args.build, build)
+                   for build in ("rx", "sync")]
+        sys.exit(0 if all(results) else 1)
+    kinds = [kind for kind in sorted(KINDS) if KINDS[kind].get("in_all", True)] if args.kind == "all" else [args.kind]
     results = [run(kind, args.bursts, args.chunk, args.seed, args.jobs, args.build) for kind in kinds]
     sys.exit(0 if all(results) else 1)
 
