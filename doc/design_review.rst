@@ -203,3 +203,118 @@ Second review
        reference, against -35 and 29 with EF alone). The same curve serves
        the threshold.
      - ``dcor_s6_silence``, ``dcor_s6_preceded``
+
+Review of the changes for continuous reception
+----------------------------------------------
+
+The changes for continuous back-to-back reception (no wait at the FFT
+output, a channel store and reorder store allocated by size, registered
+unit boundaries, and corrections that act at a fixed window) were reviewed
+from their specification text before their RTL, by a reviewer who had no
+part in them. C3 was found while the long-burst cases were built with the
+bit-true model, which follows the tracking document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The burst buffer fixes window D + 1 only once the FULL window's
+       correction record is held, but the channel estimator pulsed
+       ``chest_fine_valid`` only when the windows shift. At N = 4,096,
+       CP = 64 with eight data symbols and a fine timing within
+       ``FINE_THRESH``, window 4 (DATA 2) waits for a record that never
+       comes, the overflow check fires about 16,000 samples later, and the
+       burst ends OVERFLOW with two symbols although every sink is ready.
+     - high
+     - The FULL record is the channel estimator's result pulse, sent once
+       per channel pass, with a zero shift when the windows do not move.
+     - ``top_b2b_s3_rx``, ``top_b2b_s3_sync`` (every burst has eight data
+       symbols at N = 4,096)
+   * - C2
+     - The slip loop measured the window error against the FULL window, so
+       it counted the fine-timing shift as an error. At N = 1,024,
+       CP = 128 (D = 7) a fine shift of -3 reaches data symbol 6, and slips
+       requested at symbols 6, 13 and 20 move the windows back by data
+       symbol 27, with three slips reported and no clock offset.
+     - medium
+     - Tracking latches the shift of data symbol D - 1, which is exactly
+       the applied fine shift, and measures the window error and the slip
+       hold against the rest. The pre-rotation keeps using the whole shift.
+     - The bit-true model follows the fix, so every long-burst test
+       (``top_b2b_long_256_*``, ``top_track_*``) checks it bit for bit.
+       A dedicated case with a fine shift and no clock offset is not
+       written.
+   * - C3
+     - The drift estimate follows a clock offset with a first-order filter,
+       so it lags a drift of v per symbol by about v (2^kt + 2), and the
+       half-band phase difference wraps at a residual of N / U samples. At
+       N = 1,024, CP = 128, U = 800 and 20 ppm with the reset kt = 6 the
+       lag is 1.5 samples against 1.28: the slope wraps near data symbol
+       100 and the drift estimate then runs the wrong way. At N = 256,
+       -100 ppm the slope wraps near symbol 60 before any slip.
+     - high
+     - Open. Either a second-order loop that also tracks the drift rate,
+       or a smaller reset kt and a stated tracking range. The tests set
+       kt = 3 at 20 ppm and kt = 2 at 100 ppm, and say so.
+     - ``top_track_*`` run with the adjusted kt. No test runs a long burst
+       at the reset kt where it fails.
+   * - C4
+     - With feedback at a fixed window the reader can wait for a record,
+       which the budget's "the reader is never held" leaves out. A data
+       record arrives in time only while the output lag L of symbol j - 2
+       stays within D N - 4,286 - 2 ceil(N/Df), which is 770 cycles at
+       N = 256, and the budget's 2,000-symbol case at CP = 16 lets L reach
+       about 820 when every unit idles four cycles per symbol.
+     - low
+     - None needed for safety: the wait lets the FFT drain and the reader
+       then runs at the output rate, still below N + CP. The budget text
+       states the wait.
+     - ``top_b2b_long_256_rx``, ``top_b2b_long_256_sync``
+   * - C5
+     - The long-then-short case was worked with W = 2,048 for every burst,
+       but windows are served one at a time. B2, one CP after B1, is armed
+       only after B1's decision and opens about 1,800 samples after its
+       start, past its true position.
+     - low
+     - The short bursts of that case need W + 1.5 span + 662 <= 896, about
+       W <= 230 at the default span. The peak backlog of the case is the
+       long burst's and does not change.
+     - ``top_b2b_long_short_*`` (W = 16, ``SPAN`` = 128)
+   * - C6
+     - A channel pass and an earlier burst's output pass both write pilot
+       snapshots, against a limit of one write per two cycles. X at
+       N = 4,096 in its last output pass (0.125 writes per cycle) and Y at
+       N = 256, U = 254 in its channel pass (0.45 per cycle) need about 21
+       cycles more than the limit allows, so either Y's pass or X's
+       snapshot-done pulse misses its stated bound.
+     - low
+     - The output pass's writes go first and the channel pass stretches.
+       Its bound is restated.
+     - not yet written (a unit case of the channel estimator)
+   * - C7
+     - The budget allowed every unit after the FFT four idle cycles per
+       symbol. Four units that idle at different points of a symbol take
+       N + 16 cycles, which equals the smallest CP, so a long burst at
+       CP = 16 would never pay back its backlog.
+     - low
+     - The four cycles are the total for the chain after the FFT.
+     - ``top_b2b_long_256_*``
+   * - C8
+     - Worked without a fault: abort and overflow while the reader waits
+       for a record, records past the burst's end, context slots reused
+       after a report, an output stall during a wait, a clamped fine shift,
+       the 4-bit epoch, reset, the correction delay D = 20, 11, 7, 4 and 3,
+       the three worked cases of the budget, the queued-work bound and the
+       reorder store, the channel-store bound of 9,573 bins, snapshot entry
+       ownership across the ring's wrap, the grid store's loan, bad records
+       in walk order, and reset in mid-walk.
+     - none
+     - none needed
+     - ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*`` and
+       ``top_b2b_overflow_*`` for the abort and overflow cases
