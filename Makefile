@@ -39,6 +39,7 @@ targets:
 	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm --bursts 1000
 	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm_long --bursts 20 --chunk 20
 	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run back_to_back --bursts 100 --seed 5001
+	@MCH_SIM=$(MCH_SIM) python3 dv/run_tests.py -j 4 --suite dv/tb/continuous_long.suite --build $(BUILD_DIR)/targets/continuous
 
 clean:
 	rm -rf $(BUILD_DIR)

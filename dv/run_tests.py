@@ -14,9 +14,10 @@ PASS_LINE = "TEST PASSED"
 FAIL_WORDS = ("TEST FAILED", "Error", "ERROR", "Assertion failed", "assertion failed")
 
 
-def read_suites(selected):
+def read_suites(selected, suites=None):
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "*.tests"), recursive=True)):
+    paths = suites or sorted(glob.glob(os.path.join(ROOT, "dv", "**", "*.tests"), recursive=True))
+    for path in paths:
         for number, line in enumerate(open(path), 1):
             line = line.strip()
             if not line or line.startswith("#"):
@@ -79,10 +80,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--suite", action="append", help="a suite file outside the CI set (for example *.suite)")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
     sim = os.path.join(ROOT, os.environ.get("MCH_SIM", "tools/sim.sh"))
-    tests = read_suites(set(args.names))
+    suites = [os.path.abspath(path) for path in args.suite] if args.suite else None
+    tests = read_suites(set(args.names), suites)
     if not tests:
         sys.exit("no tests found")
     names = [test["name"] for test in tests]

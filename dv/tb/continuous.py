@@ -63,7 +63,7 @@ def case_long256():
 def case_short896():
     draw = random.Random(34)
     bursts = [four_chains(dict(nlog2=8, cp=32, used=200, pairs=1, ndata=1, mod=index % 4, gap=32,
-                               offset=round(draw.uniform(-30, 30), 3), **SHORT_WINDOW)) for index in range(75)]
+                               offset=round(draw.uniform(-30, 30), 3), **SHORT_WINDOW)) for index in range(90)]
     return dict(seed=34, tables_seed=27, registers=dict(BACKOFF=24, SPAN=128), bursts=bursts)
 
 

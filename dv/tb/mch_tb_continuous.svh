@@ -7,6 +7,8 @@
   always @(posedge clk)
     if (rst_n && m_out_tvalid === 1'b1 && m_out_tready) out_beat_time.push_back(adc.next_time);
 
+  localparam logic [15:0] REG_BUF_PEAK = 16'h0024;
+
   // context slots and queued descriptors seen in STATUS ([22:16] and [3:0])
   localparam int STATUS_SLOTS_LSB = 16;
   localparam int STATUS_SLOTS_W = 7;
@@ -100,22 +102,33 @@
         delivered = 0;
         symbols = 0;
         if (status != MCH_STATUS_LATE) begin
-          int unsigned matched;
-          matched = 0;
-          while (next_planned + matched < group_end && next_received + matched < out.received.size()
-                 && !out.received[next_received + matched].user[MCH_OUT_USER_TERMINATOR]
-                 && beat_matches(out.received[next_received + matched], planned_outputs[next_planned + matched]))
-            matched++;
-          if (next_received + matched < out.received.size()
-              && out.received[next_received + matched].user[MCH_OUT_USER_TERMINATOR]) begin
-            for (int k = 0; k < matched; k++)
-              if (out.received[next_received + k].user[MCH_OUT_USER_SYM_FIRST]) symbols++;
-            check(out.received[next_received + matched].last === 1'b1
-                  && out.received[next_received + matched].data === '0,
-                  $sformatf("burst tag 0x%0h: terminator without tlast or with data", rpt_tag(got)));
-            check(next_planned + matched < group_end && planned_outputs[next_planned + matched].user[MCH_OUT_USER_SYM_FIRST],
-                  $sformatf("burst tag 0x%0h: cut inside a symbol after %0d beats", rpt_tag(got), matched));
-            delivered = matched + 1;
+          int unsigned framed;
+          framed = 0;
+          while (next_planned + framed < group_end && next_received + framed < out.received.size()
+                 && !out.received[next_received + framed].user[MCH_OUT_USER_TERMINATOR]
+                 && out.received[next_received + framed].user === planned_outputs[next_planned + framed].user
+                 && out.received[next_received + framed].last === planned_outputs[next_planned + framed].last)
+            framed++;
+          if (next_received + framed < out.received.size()
+              && out.received[next_received + framed].user[MCH_OUT_USER_TERMINATOR]) begin
+            int unsigned differ;
+            differ = framed;
+            for (int k = 0; k < framed; k++)
+              if (differ == framed && !beat_matches(out.received[next_received + k], planned_outputs[next_planned + k]))
+                differ = k;
+            if (differ == framed) begin
+              for (int k = 0; k < framed; k++)
+                if (out.received[next_received + k].user[MCH_OUT_USER_SYM_FIRST]) symbols++;
+              check(out.received[next_received + framed].last === 1'b1
+                    && out.received[next_received + framed].data === '0,
+                    $sformatf("burst tag 0x%0h: terminator without tlast or with data", rpt_tag(got)));
+              check(next_planned + framed < group_end
+                    && planned_outputs[next_planned + framed].user[MCH_OUT_USER_SYM_FIRST],
+                    $sformatf("burst tag 0x%0h: cut inside a symbol after %0d beats", rpt_tag(got), framed));
+              delivered = framed + 1;
+            end else
+              $display("continuous: tag 0x%0h (%s): beat %0d before the next terminator differs from its plan, so those beats are judged as the next burst's",
+                       rpt_tag(got), status_name(status), differ);
           end
         end
         check(status == MCH_STATUS_LATE || got[MCH_RPT_NSYM_LSB +: MCH_SYM_W] == symbols,
@@ -249,6 +262,17 @@
     // The slot a descriptor gets depends on when earlier reports were accepted, which the model only
     // estimates; over long runs its estimate drifts, so the slot is not compared here.
     foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: 6] = '0;
+    // +framing_only keeps order, framing, status and symbol counts, for a design ahead of the model
+    if ($test$plusargs("framing_only")) begin
+      foreach (planned_outputs[i]) planned_outputs[i].mask = '0;
+      foreach (planned_reports[i]) begin
+        planned_reports[i].mask = '0;
+        planned_reports[i].mask[MCH_RPT_TAG_LSB +: 16] = '1;
+        planned_reports[i].mask[MCH_RPT_STATUS_LSB +: MCH_STATUS_W] = '1;
+        planned_reports[i].mask[MCH_RPT_NSYM_LSB +: MCH_SYM_W] = '1;
+      end
+      $display("continuous: framing, status and symbol counts only");
+    end
     out.expected.delete();
     rpt.expected.delete();
     out.checking = 0;
@@ -270,6 +294,8 @@
       check(desc_word.size() == descriptors, $sformatf("continuous: desc.txt holds %0d descriptors", desc_word.size()));
     end
 
+    // BUF_PEAK counts from here
+    write_reg(REG_BUF_PEAK, 32'h0);
     adc.next_time = first_time;
     adc.enabled = 1;
     out_beat_time.delete();
@@ -333,9 +359,7 @@
     peak_backlog(backlog_limit);
   endtask
 
-  // BUF_PEAK: the burst buffer's largest backlog and the most slots in use since reset
-  localparam logic [15:0] REG_BUF_PEAK = 16'h0024;
-
+  // BUF_PEAK: the burst buffer's largest backlog and the most slots in use since its last clear
   task automatic peak_backlog(int limit);
     logic [31:0] data;
     logic [1:0] resp;
