@@ -60,9 +60,13 @@ AGC step during the preamble                                ``bbuf_agc``, ``ctrl
                                                             yet at the top level
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
-                                                            ``top_size_4096_to_256_sync``
+                                                            ``top_size_4096_to_256_sync``,
+                                                            ``top_b2b_long_short_*``
 Sink stall until overflow in mid-burst                      ``bbuf_overflow``, ``top_stall_overflow_rx``,
-                                                            ``top_stall_overflow_sync``
+                                                            ``top_stall_overflow_sync``, ``top_b2b_overflow_*``,
+                                                            ``top_b2b_overflow_slip_*``
+Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
+Abort or overflow right after a slip                        ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*``
 Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
                                                             ``top_reset_traffic_sync``, ``ctrl_reset``,
                                                             the units' ``*_reset*`` tests
@@ -84,8 +88,23 @@ The same at -3 dB, one chain, five preambles                           994 of 1,
 Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain      1,000 of 1,000                               ``make targets``
 Fractional RMS error within 10 % of the floating-point model           0.0250 against 0.0250 spacings               ``make targets``
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM          -22.19 against -22.20 dB (200 bursts only)   ``make targets``
-Back-to-back bursts of differing numerology at 450 Msps                ``top_b2b_numerology_rx`` (short runs only)  ``make test``
+Back-to-back bursts of differing numerology at 450 Msps                not met, see below                           ``make targets``
 =====================================================================  ===========================================  ================
+
+The back-to-back target is checked by ``top_b2b_numerology_rx`` and
+``top_b2b_random10_*`` in CI and by
+100 random bursts one CP apart in both builds in ``make targets``
+(``targets.py run back_to_back``), every burst bit-exact with the model and
+with a good report in descriptor order. The cases the budget works
+(``top_b2b_s3_*``, ``top_b2b_long_short_*``, ``top_b2b_long_256_*``) and
+the long tracking bursts (``top_track_*``) run in CI for the full build and
+in ``make targets`` (``dv/tb/continuous_long.suite``) for the rest. They
+are listed in ``dv/known_failures.txt`` with their reasons until the
+no-wait FFT output, the channel-store blocks, the 32 slots, the
+``BUF_PEAK`` register and the corrections at a fixed window are in the RTL.
+The long-burst EVM run (``targets.py run evm_long``: 20 bursts of 90 data
+symbols, 256-QAM, 30 dB, three taps, 20 ppm) compares the RTL's EVM with
+the floating twin's, which runs the same tracking loops.
 
 Formal proofs and planted faults
 --------------------------------

@@ -120,6 +120,17 @@ These are open. Each is also described where it arises.
 - The context records are 880-bit flop arrays read by ten ports (the
   controller is about 223,000 cells), and the FFT's ready is the AND of four
   units' combinational readies.
-- Not yet tested: an AGC step during a preamble at the top level, a
-  descriptor push in the detection cycle, and the 1,000-burst back-to-back
-  run.
+- Not yet tested: an AGC step during a preamble at the top level and a
+  descriptor push in the detection cycle. The back-to-back run in
+  `make targets` has 100 bursts, not 1,000.
+- The continuous-reception tests (`dv/tb/continuous.tests` and
+  `dv/tb/continuous_long.suite`) fail on this RTL for the reasons listed in
+  `dv/known_failures.txt`: long N = 256 bursts and the long-then-short
+  pattern overflow with every sink ready, sixteen slots run out during a
+  stall the buffer absorbs, corrections do not act at a fixed window, and
+  there is no `BUF_PEAK` register.
+- With its reset gain the drift loop cannot follow 20 ppm at N = 1,024 or
+  100 ppm at N = 256 for more than about 100 symbols (design review C3).
+  Over a three-tap channel at 20 ppm the EVM of a long burst falls steadily
+  in the bit-true and the floating model alike while the pilot update is on
+  (`dv/model/README.rst`, open point 3).
