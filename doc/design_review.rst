@@ -306,6 +306,20 @@ bit-true model, which follows the tracking document.
      - The four cycles are the total for the chain after the FFT.
      - ``top_b2b_long_256_*``
    * - C8
+     - Under a long output stall the reorder store takes every data symbol,
+       so the FFT keeps running and the reader keeps up, while no report
+       can leave. At N = 256, CP = 32, one pair and one data symbol every
+       896 samples, a stall of 40,000 cycles takes all 32 slots after about
+       27 bursts with 32 of the 48 store blocks in use. Later windows are
+       not armed and are reported LATE, no burst gets an OVERFLOW report,
+       and bursts are lost to the slot count while the buffer is nearly
+       empty, which the slot count was chosen to avoid.
+     - medium
+     - Open. Either more slots than the store holds symbols, or the
+       interface text says that a long stall loses short bursts as LATE.
+     - ``top_b2b_overflow_rx``, ``top_b2b_overflow_sync`` (accept OVERFLOW
+       or LATE for the lost bursts)
+   * - C9
      - Worked without a fault: abort and overflow while the reader waits
        for a record, records past the burst's end, context slots reused
        after a report, an output stall during a wait, a clamped fine shift,
