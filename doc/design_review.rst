@@ -272,9 +272,11 @@ bit-true model, which follows the tracking document.
        N = 256, and the budget's 2,000-symbol case at CP = 16 lets L reach
        about 820 when every unit idles four cycles per symbol.
      - low
-     - None needed for safety: the wait lets the FFT drain and the reader
-       then runs at the output rate, still below N + CP. The budget text
-       states the wait.
+     - The idle budget is two cycles per symbol for the whole chain, which
+       keeps that burst's lag at 662 cycles. The budget states when the
+       reader can wait and bounds the wait. A wait is safe in any case,
+       because the FFT drains meanwhile and the reader then runs at the
+       output rate, still below N + CP.
      - ``top_b2b_long_256_rx``, ``top_b2b_long_256_sync``
    * - C5
      - The long-then-short case was worked with W = 2,048 for every burst,
@@ -294,16 +296,17 @@ bit-true model, which follows the tracking document.
        cycles more than the limit allows, so either Y's pass or X's
        snapshot-done pulse misses its stated bound.
      - low
-     - The output pass's writes go first and the channel pass stretches.
-       Its bound is restated.
-     - not yet written (a unit case of the channel estimator)
+     - The output pass's writes go first and the channel pass waits, so
+       P <= N + 160 + N/8, which the budget uses.
+     - ``chest_*`` (the channel estimator's bench)
    * - C7
      - The budget allowed every unit after the FFT four idle cycles per
        symbol. Four units that idle at different points of a symbol take
        N + 16 cycles, which equals the smallest CP, so a long burst at
        CP = 16 would never pay back its backlog.
      - low
-     - The four cycles are the total for the chain after the FFT.
+     - Two idle cycles per symbol for the whole chain after the FFT. The
+       channel-store bound is 9,299 bins in the budget and here.
      - ``top_b2b_long_256_*``
    * - C8
      - Under a long output stall the reorder store takes every data symbol,
@@ -315,8 +318,10 @@ bit-true model, which follows the tracking document.
        and bursts are lost to the slot count while the buffer is nearly
        empty, which the slot count was chosen to avoid.
      - medium
-     - Open. Either more slots than the store holds symbols, or the
-       interface text says that a long stall loses short bursts as LATE.
+     - The controller document says so: the 32 slots cover the buffer, the
+       FFT and three reorder symbols, and with the 48-block store the slots
+       run out first in a long stall, so later windows open late or get
+       LATE reports. Covering the store would need about 80 slots.
      - ``top_b2b_overflow_rx``, ``top_b2b_overflow_sync`` (accept OVERFLOW
        or LATE for the lost bursts)
    * - C9
