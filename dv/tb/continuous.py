@@ -32,7 +32,8 @@ USED = {8: 200, 9: 400, 10: 800, 11: 1600, 12: 3200}
 
 def cp_low(nlog2):
     """The smallest legal CP of a size: the descriptor include's L(N) where it has one."""
-    return defs.DEFS.get("MCH_CP_LOW_%d" % (1 << nlog2), defs.MCH_CP_MIN)
+    n = 1 << nlog2
+    return defs.DEFS.get("MCH_DESC_CP_LOW_%d" % n, defs.DEFS.get("MCH_CP_LOW_%d" % n, defs.MCH_CP_MIN))
 
 
 def four_chains(entry):
