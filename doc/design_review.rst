@@ -228,8 +228,8 @@ bit-true model, which follows the tracking document.
        correction record is held, but the channel estimator pulsed
        ``chest_fine_valid`` only when the windows shift. At N = 4,096,
        CP = 64 with eight data symbols and a fine timing within
-       ``FINE_THRESH``, window 4 (DATA 2) waits for a record that never
-       comes, the overflow check fires about 16,000 samples later, and the
+       ``FINE_THRESH``, window D + 1 (DATA D - 1) waits for a record that
+       never comes, the overflow check fires about 16,000 samples later, and the
        burst ends OVERFLOW with two symbols although every sink is ready.
      - high
      - The FULL record is the channel estimator's result pulse, sent once
@@ -328,7 +328,9 @@ bit-true model, which follows the tracking document.
      - Worked without a fault: abort and overflow while the reader waits
        for a record, records past the burst's end, context slots reused
        after a report, an output stall during a wait, a clamped fine shift,
-       the 4-bit epoch, reset, the correction delay D = 20, 11, 7, 4 and 3,
+       the 4-bit epoch, reset, the correction delay D = 20, 11, 7, 4 and 3
+       (later raised to 5 and 4 at N = 2,048 and 4,096 for the longer
+       channel pass),
        the three worked cases of the budget, the queued-work bound and the
        reorder store, the channel-store bound of 9,573 bins, snapshot entry
        ownership across the ring's wrap, the grid store's loan, bad records

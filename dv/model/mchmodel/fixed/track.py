@@ -3,6 +3,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .. import defs
 from .arith import saturate, wrap
 
 TABLE = np.floor(32767 * np.sin(2 * np.pi * np.arange(257) / 1024) + 0.5).astype(np.int64)
@@ -156,9 +157,12 @@ def predicted_slope(drift_used, shift, nlog2):
 
 
 def correction_delay(nlog2):
-    """Windows from the one a correction is derived from to the one it acts on (D of the burst buffer)."""
+    """Windows from the one a correction is derived from to the one it acts on (D of the burst buffer).
+
+    The include's MCH_FB_DELAY_<N> where it exists, else the burst buffer document's 2 + ceil(4,424 / N).
+    """
     n = 1 << nlog2
-    return 1 + -(-(4736 + n // 2) // n)
+    return defs.DEFS.get("MCH_FB_DELAY_%d" % n, 2 + -(-4424 // n))
 
 
 def loop_update(state, th, r_m, drift_used, epoch, shift, nlog2, cp, step, loop_word, hyst_word, symbol=None):
