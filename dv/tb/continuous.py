@@ -103,7 +103,8 @@ CASES = {
     "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4, loop=0x0204),
     # a second burst follows, so that records the first one leaves behind would show in its data
     "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204),
-    "track_cut_overflow": lambda: tracking_case(46, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=60000),
+    # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
+    "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000),
                                                 loop=0x0204),
 }
 

@@ -371,4 +371,6 @@
                                                data[21:16], slots_peak));
     if (limit > 0)
       check(data[14:0] <= limit, $sformatf("continuous: peak backlog %0d above the budget's %0d", data[14:0], limit));
+    // a window is read only once it is written, so any burst read leaves a backlog of at least one sample
+    if (out.received.size() > 0) check(data[14:0] > 0, "continuous: BUF_PEAK shows no backlog although bursts were read");
   endtask
