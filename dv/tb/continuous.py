@@ -21,12 +21,14 @@ from mchmodel import defs  # noqa: E402
 from mchmodel.fixed import track  # noqa: E402
 
 # A window of 16 with a span of 64 lets a short burst's window be armed one CP after the previous burst.
-# The span then cuts both edge searches, so the decision lands on the peak, within a sample of the true
-# position, less the back-off, whatever the table set. BACKOFF 0x2000_0004 reads as four samples where
-# the back-off is BACKOFF[15:0], and as CP/2 plus 4 N / 2^16 where it is cN N + cCP CP (cCP = 0.5), so
-# the decision falls inside the CP either way.
+# With edge fractions of 0.25 and 0.15 the span then cuts both edge searches, so the decision lands on
+# the peak, within a sample of the true position, less the back-off, whatever the table set. BACKOFF
+# 0x2000_0004 reads as four samples where the back-off is BACKOFF[15:0], and as CP/2 plus 4 N / 2^16
+# where it is cN N + cCP CP (cCP = 0.5), so the decision falls inside the CP either way.
 SHORT_WINDOW = dict(win=16, early=8)
-CUT_SPAN = dict(SPAN=64, BACKOFF=0x20000004)
+CUT_SPAN = dict(SPAN=64, BACKOFF=0x20000004, EDGE_X=0x4000, EDGE_Y=0x2666)
+FULL_SPAN = dict(SPAN=0, BACKOFF=defs.MCH_SHD_RESET_BACKOFF, EDGE_X=defs.MCH_SHD_RESET_EDGE_X,
+                 EDGE_Y=defs.MCH_SHD_RESET_EDGE_Y)
 USED = {8: 200, 9: 400, 10: 800, 11: 1600, 12: 3200}
 
 
@@ -147,12 +149,12 @@ def random_scenario(bursts, seed):
         items.insert(draw.randint(1, len(items)), group)
     entries = [entry for item in items for entry in item]
 
-    # a window of 2,048 searches the full span with the reset back-off, the others the cut span; the
-    # registers are written between the captures
+    # a window of 2,048 searches the full span with the reset edges and back-off, the others the cut
+    # span; the registers are written between the captures
     registers = None
     for index, entry in enumerate(entries):
         entry["gap"] = entry["cp"]
-        wanted = dict(SPAN=0, BACKOFF=defs.MCH_SHD_RESET_BACKOFF) if entry["win"] > 1024 else dict(CUT_SPAN)
+        wanted = dict(FULL_SPAN) if entry["win"] > 1024 else dict(CUT_SPAN)
         if not index:
             first = wanted
         elif wanted != registers:
