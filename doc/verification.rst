@@ -89,6 +89,7 @@ Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain      1,000 of 
 Fractional RMS error within 10 % of the floating-point model           0.0250 against 0.0250 spacings               ``make targets``
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM          -22.19 against -22.20 dB (200 bursts only)   ``make targets``
 Back-to-back bursts of differing numerology at 450 Msps                not met, see below                           ``make targets``
+EVM of long bursts (90 symbols, 2.07 samples of drift) within 0.5 dB   -11.37 against -10.17 dB (20 bursts)         ``make targets``
 =====================================================================  ===========================================  ================
 
 The back-to-back target is checked by ``top_b2b_numerology_rx`` and
@@ -102,9 +103,15 @@ in ``make targets`` (``dv/tb/continuous_long.suite``) for the rest. They
 are listed in ``dv/known_failures.txt`` with their reasons until the
 no-wait FFT output, the channel-store blocks, the 32 slots, the
 ``BUF_PEAK`` register and the corrections at a fixed window are in the RTL.
+The 100-burst run has not passed on any RTL yet, so no peak backlog or
+slot figure is given for it here.
 The long-burst EVM run (``targets.py run evm_long``: 20 bursts of 90 data
-symbols, 256-QAM, 30 dB, three taps, 20 ppm) compares the RTL's EVM with
-the floating twin's, which runs the same tracking loops.
+symbols, 256-QAM, 30 dB, three taps, 20 ppm, ``TRK_LOOP`` kt = 3) compares
+the RTL's EVM with the floating twin's, which runs the same tracking loops.
+The target is met, but both figures are far from the -22 dB of short
+bursts: with the pilot update on, the estimate degrades through a long
+burst at 20 ppm in both models (``dv/model/README.rst``, open point 3). The
+run was made on RTL whose corrections act when their records arrive.
 
 Formal proofs and planted faults
 --------------------------------
