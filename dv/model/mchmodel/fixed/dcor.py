@@ -25,6 +25,13 @@ def frac(fraction, value):
     return fraction * (value >> 16) + ((fraction * (value & 0xFFFF)) >> 16)
 
 
+def backoff_samples(word, nlog2, cp):
+    """Back-off z of one burst from the BACKOFF word: round(cN N + cCP CP), half up."""
+    bo_n = int(wrap(word & 0xFFFF, 16))
+    bo_cp = int(wrap((word >> 16) & 0xFFFF, 16))
+    return ((bo_n << nlog2) + 4 * bo_cp * cp + (1 << 15)) >> 16
+
+
 def geometry(open_time, nlog2, cp, win, pairs, space, span):
     pairs = min(max(pairs, 1), 5)
     delta = space * ((1 << nlog2) + cp)
@@ -40,7 +47,8 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
 
     metric: int (T,) beats from the first beat of the configuration, whose
     position is first_time; lags: int (T, 3, 2) normalised lags of the same
-    beats. Register words are raw (EDGE_X, EDGE_Y, BACKOFF, THRESH); span is
+    beats. Register words are raw (EDGE_X, EDGE_Y, BACKOFF, THRESH), and the back-off
+    comes from the BACKOFF word, N and CP; span is
     the effective span. Returns a dict with found, timing, peak, lags (3, 2),
     flags and, for checking, the curve, ip, left, right and hold index.
     """
@@ -66,7 +74,7 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
 
     x = edge_x & 0xFFFF
     y = edge_y & 0xFFFF
-    z = int(wrap(backoff & 0xFFFF, 16))
+    z = backoff_samples(backoff, nlog2, cp)
     thr = threshold & 0x3FFFF
     thr_det = thr * pairs * (cp // 2)
     flags = 1 if late else 0

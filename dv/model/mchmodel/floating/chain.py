@@ -124,12 +124,13 @@ def used_mask(nlog2, used):
     return (signed != 0) & (np.abs(signed) <= used // 2)
 
 
-def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, backoff):
-    """LS, combination, smoothing with the ramp removed, noise and fine timing in real numbers."""
+def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps):
+    """LS, combination, smoothing with the measured ramp removed, noise and fine timing in real numbers."""
     n = 1 << nlog2
     quarter = n // 4
     bins = np.arange(n)
     is_used = used_mask(nlog2, used)
+    enabled = np.array([(chain_mask >> chain) & 1 for chain in range(full.shape[0])], dtype=bool)
     f = full[:, (bins + 4 * step) % n] * np.conj(qpsk_point(tables.x2[bins]))
     grid = bins[bins % 4 == 0]
     theta = 2 * np.pi * 4 * step * cp / n
@@ -139,34 +140,37 @@ def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, b
     used_grid = is_used[grid]
     hc[:, grid[used_grid]] = (f[:, grid[used_grid]] + sh[:, used_grid]) / 2
 
+    quarter_of = bins >> (nlog2 - 2)
+    previous = bins - 1
+    pairs_ok = is_used & (previous >= 0) & is_used[np.maximum(previous, 0)] & \
+        (quarter_of[np.maximum(previous, 0)] == quarter_of)
+    total_product = np.sum(f[enabled][:, pairs_ok] * np.conj(f[enabled][:, previous[pairs_ok]]))
+    tau = -np.angle(total_product) / (2 * np.pi) * n
+
     centre = 1024 - 2 * sum(taps)
     signed = np.where(bins < n // 2, bins, bins - n)
-    ramp = np.exp(-2j * np.pi * signed * backoff / n)
+    ramp = np.exp(-2j * np.pi * signed * tau / n)
     flat = hc * np.conj(ramp)
-    quarter_of = bins >> (nlog2 - 2)
-    hs = np.zeros_like(hc)
     weight = np.full(n, float(centre))
+    interior = is_used.copy()
     total = np.zeros_like(hc)
     for index, tap in enumerate(taps, start=1):
         for other in (bins + index, bins - index):
             inside = (other >= 0) & (other < n)
             clipped = np.clip(other, 0, n - 1)
             counts = inside & is_used[clipped] & (quarter_of[clipped] == quarter_of)
+            interior &= counts
             total += np.where(counts[None, :], tap * flat[:, clipped], 0)
             weight += np.where(counts, 0, tap)
     total += weight[None, :] * flat
     hs = np.where(is_used[None, :], total / 1024.0 * ramp, 0)
-    enabled = np.array([(chain_mask >> chain) & 1 for chain in range(hc.shape[0])], dtype=bool)
     hs[~enabled] = 0
-    noise = np.where(enabled, np.maximum(1.0, np.sum(np.abs(hc - hs) ** 2 * is_used[None, :], axis=1) / (16.0 * n)),
-                     0)
 
-    previous = bins - 1
-    pairs_ok = is_used & (previous >= 0) & is_used[np.maximum(previous, 0)] & \
-        (quarter_of[np.maximum(previous, 0)] == quarter_of)
-    total_product = np.sum(f[enabled][:, pairs_ok] * np.conj(f[enabled][:, previous[pairs_ok]]))
-    tau = -np.angle(total_product) / (2 * np.pi) * n
-    return dict(hs=hs, nv=noise, fine=tau - backoff)
+    # the residual keeps the LS noise less its smoothed share; 53/64 is the mean LS noise with the grid bins
+    share = (4 * sum(taps) ** 2 + 2 * sum(tap * tap for tap in taps)) / 2.0 ** 20
+    residual = np.sum(np.abs(hc - hs) ** 2 * interior[None, :], axis=1)
+    noise = np.where(enabled, residual / (interior.sum() * share * 53 / 64.0) / 16.0, 0)
+    return dict(hs=hs, nv=noise, fine=tau - cp / 2.0, tau=tau)
 
 
 def pilot_estimate(received, snapshot, classes, pilot_pn, nlog2, used, chain_mask, predicted_slope, pspace, offset):
@@ -228,7 +232,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     _late, open_time, _nothing = ctrl.opening(arm_time, descriptor)
     begin = arm_time - first_time
     metric, lags = metric_and_lags(samples[:, begin:], nlog2, descriptor.chains)
-    backoff = int(np.int16(shadow["BACKOFF"] & 0xFFFF))
+    backoff = fixed_dcor.backoff_samples(shadow["BACKOFF"], nlog2, cp)
     decision = decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs, descriptor.space, span,
                       (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
                       (shadow["THRESH"] & 0x3FFFF) / 65536.0)
@@ -256,8 +260,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     fir0 = shadow["CE_FIR0"]
     taps = [int(np.int16(((fir0 & 0xFFF) << 4) & 0xFFFF)) >> 4, int(np.int16((((fir0 >> 16) & 0xFFF) << 4) & 0xFFFF)) >> 4,
             int(np.int16(((shadow["CE_FIR1"] & 0xFFF) << 4) & 0xFFFF)) >> 4]
-    estimate = channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, step, taps,
-                            backoff)
+    estimate = channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, step, taps)
     result.update(status=defs.MCH_STATUS_OK, timing=timing, frac=frac, g=step, fine=estimate["fine"],
                   nv=estimate["nv"], symbols=[])
     channel = estimate["hs"]
