@@ -7,7 +7,11 @@ from mchmodel.floating import chain as float_chain
 from mchmodel.registers import Registers
 
 
-def _scene(nlog2, cp, offset, mod, snr_db, seed, backoff, chains=1, taps=None):
+EDGE_Y = 0xF333
+BACKOFF = 0x1900E1C0
+
+
+def _scene(nlog2, cp, offset, mod, snr_db, seed, chains=1, taps=None):
     n = 1 << nlog2
     rng = np.random.default_rng(seed)
     table = tables.random_tables(seed, 8)
@@ -24,7 +28,8 @@ def _scene(nlog2, cp, offset, mod, snr_db, seed, backoff, chains=1, taps=None):
     scene.add_burst(signal, arrival, channel.Path(offset_spacings=offset, level=256.0,
                                                   taps=taps or [(0, 1.0)]), descriptor.start, mask)
     registers = Registers()
-    registers.shadow["BACKOFF"] = backoff
+    registers.shadow["EDGE_Y"] = EDGE_Y
+    registers.shadow["BACKOFF"] = BACKOFF
     for index in range(4):
         registers.cond[index]["CTRL"] = 0x4008
     real, imag = scene.digitize()
@@ -33,11 +38,10 @@ def _scene(nlog2, cp, offset, mod, snr_db, seed, backoff, chains=1, taps=None):
 
 
 def check_noiseless_float_timing_and_offset():
-    cases = [(8, 32, 0.0, 24), (8, 32, 1.999, 24), (8, 32, -33.2, 24), (8, 64, 13.4, 28), (10, 128, -7.7, 100),
-             (10, 64, 5.25, 70), (9, 64, 21.1, 48)]
-    for seed, (nlog2, cp, offset, backoff) in enumerate(cases):
-        signal, arrival, descriptor, registers, table, samples = _scene(nlog2, cp, offset, 0, None, 40 + seed,
-                                                                        backoff)
+    cases = [(8, 32, 0.0), (8, 32, 1.999), (8, 32, -33.2), (8, 64, 13.4), (10, 128, -7.7), (10, 64, 5.25),
+             (9, 64, 21.1), (8, 16, -2.0), (10, 24, 34.0), (11, 32, -34.0), (12, 56, 2.0)]
+    for seed, (nlog2, cp, offset) in enumerate(cases):
+        signal, arrival, descriptor, registers, table, samples = _scene(nlog2, cp, offset, 0, None, 40 + seed)
         result = float_chain.receive(samples[..., 0] + 1j * samples[..., 1], 0, descriptor, registers, table, 0)
         truth = arrival + signal.last_short_window()
         assert result["status"] == 0, (nlog2, cp, offset)
@@ -48,7 +52,7 @@ def check_noiseless_float_timing_and_offset():
 
 def check_noiseless_fixed_matches_float_acquisition():
     for seed, (nlog2, cp, offset) in enumerate([(8, 32, 4.3), (8, 16, -11.6), (10, 128, 30.2)]):
-        signal, arrival, descriptor, registers, table, samples = _scene(nlog2, cp, offset, 1, None, 60 + seed, 8)
+        signal, arrival, descriptor, registers, table, samples = _scene(nlog2, cp, offset, 1, None, 60 + seed)
         fixed = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
         floating = float_chain.receive(samples[..., 0] + 1j * samples[..., 1], 0, descriptor, registers, table, 0)
         assert fixed.status == 0 and floating["status"] == 0
@@ -59,12 +63,9 @@ def check_noiseless_fixed_matches_float_acquisition():
 
 
 def check_llr_signs_match_bits_at_high_snr():
-    # smoothing off (unit centre tap), so the check does not depend on the smoother's timing ramp
     for seed, (mod, chains) in enumerate([(0, 1), (1, 2), (2, 4), (3, 1), (3, 4)]):
-        signal, arrival, descriptor, registers, table, samples = _scene(8, 32, 2.6 - seed, mod, 45.0, 80 + seed, 24,
+        signal, arrival, descriptor, registers, table, samples = _scene(8, 32, 2.6 - seed, mod, 45.0, 80 + seed,
                                                                         chains)
-        registers.shadow["CE_FIR0"] = 0
-        registers.shadow["CE_FIR1"] = 0
         result = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
         assert result.status == 0
         for index, entry in enumerate(result.symbols):
@@ -77,7 +78,7 @@ def check_llr_signs_match_bits_at_high_snr():
 
 
 def check_single_chain_ignores_other_chains():
-    signal, arrival, descriptor, registers, table, samples = _scene(8, 32, 1.1, 1, None, 90, 24)
+    signal, arrival, descriptor, registers, table, samples = _scene(8, 32, 1.1, 1, None, 90)
     noisy = samples.copy()
     noisy[1:] = np.random.default_rng(1).integers(-900, 900, noisy[1:].shape)
     first = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)

@@ -7,9 +7,6 @@ from mchmodel.fixed import chest
 from mchmodel.registers import Registers
 from mchmodel.tables import qpsk_point
 
-EDGE_07 = 0xB333
-
-
 def _receive(nlog2, cp, seed, step, backoff, gains):
     n = 1 << nlog2
     rng = np.random.default_rng(seed)
@@ -28,8 +25,7 @@ def _receive(nlog2, cp, seed, step, backoff, gains):
 
     registers = Registers()
     registers.shadow["BACKOFF"] = backoff
-    registers.shadow["EDGE_X"] = EDGE_07
-    registers.shadow["EDGE_Y"] = EDGE_07
+    registers.shadow["EDGE_Y"] = 0xF333
     for chain in range(4):
         registers.cond[chain]["CTRL"] = 0x4008
     real, imag = scene.digitize()
@@ -39,17 +35,18 @@ def _receive(nlog2, cp, seed, step, backoff, gains):
 
 
 def check_channel_pass_follows_window_lead():
-    # Scenes are picked so that the decided window leads by exactly z. The smoother removes z only,
-    # and at N = 256 a lead two samples off already bends H by 1.7 %.
-    cases = [(8, 32, 301, -1, 16, [0.8 * np.exp(0.6j), 0.5 * np.exp(-2.1j)]),
-             (10, 128, 308, 2, 64, [0.8 * np.exp(0.6j)])]
-    for nlog2, cp, seed, step, backoff, gains in cases:
+    # the smoother removes the ramp that the full-band preamble measures, so H follows any lead in the CP
+    cases = [(8, 32, 301, -1, 0x1900E1C0, [0.8 * np.exp(0.6j), 0.5 * np.exp(-2.1j)], (1, 31)),
+             (8, 32, 302, 3, 0x2000E000, [0.7 * np.exp(-1.3j)], (1, 31)),
+             (10, 128, 308, 2, 0x1900E1C0, [0.8 * np.exp(0.6j)], (1, 127)),
+             (10, 64, 309, -2, 0x1000E400, [0.6 * np.exp(2.2j), 0.9, 0.4j, -0.7], (1, 63))]
+    for nlog2, cp, seed, step, backoff, gains, (low, high) in cases:
         n = 1 << nlog2
         result, numerology, descriptor, truth = _receive(nlog2, cp, seed, step, backoff, gains)
         name = "N=%d CP=%d" % (n, cp)
         assert result.status == 0 and result.g == step, (name, result.status, result.g)
         lead = truth - result.timing
-        assert lead == backoff, (name, "scene no longer leads by z", lead)
+        assert low <= lead <= high, (name, "scene no longer leads inside the CP", lead)
 
         # expected H: chain gain, front-end and FFT gains, the FULL window's carrier phase and the timing ramp
         scale = 256.0 * 8 * n / np.sqrt(numerology.used) / 2 ** ((nlog2 + 1) // 2)
@@ -65,15 +62,15 @@ def check_channel_pass_follows_window_lead():
             assert error.max() < 0.01, (name, chain, float(error.max()), int(np.argmax(error)))
             assert not estimate[~used].any(), (name, chain)
 
-            # nv in 16 LSB^2 per bin over N, against -40 dB of the channel power per used bin
-            residual = 16.0 * result.noise[chain] * n / numerology.used
-            assert residual <= 1e-4 * abs(gain * scale) ** 2, (name, chain, result.noise[chain])
+            # nv in 16 LSB^2 per bin, against -40 dB of the channel power per used bin
+            assert 16.0 * result.noise[chain] <= 1e-4 * abs(gain * scale) ** 2, (name, chain, result.noise[chain])
 
-        fine_true = 256 * (lead - backoff)
+        # the fine timing is the lead less half a CP
+        fine_true = 256 * lead - 128 * cp
         assert abs(result.fine - fine_true) <= 256, (name, result.fine, fine_true)
 
 
-def check_backoff_is_sixteen_bit_signed():
+def check_channel_pass_ignores_backoff():
     nlog2 = 10
     n = 1 << nlog2
     used = n * 25 // 32 // 2 * 2
@@ -85,19 +82,21 @@ def check_backoff_is_sixteen_bit_signed():
     def quantized(values):
         return np.stack([np.round(values.real), np.round(values.imag)], axis=-1).astype(np.int64)[None]
 
-    # bits above 15 are ignored, and -2,100 is outside a 12-bit field
-    for lead, words, fine in ((-16, (0x0000FFF0, 0x7A5AFFF0), 0), (-2100, (0x0000F7CC, 0x1234F7CC), 32767)):
+    # a lead of -16 is a window 16 samples late, and 2,100 aliases to 2,100 - 2N
+    for lead, fine in ((-16, 256 * -16 - 128 * 128), (40, 256 * 40 - 128 * 128), (2100, 256 * 52 - 128 * 128)):
         truth = 1800 * np.exp(0.6j) * np.exp(-2j * np.pi * bins * lead / n)
         full = np.where(used_bins, truth * qpsk_point(table.x2[bins]), 0)
         short = np.where(grid, 2 * truth * qpsk_point(table.x1[(bins // 4) % len(table.x1)]), 0)
         results = []
-        for word in words:
+        for word in (0x00000008, 0x1900E1C0, 0x7A5AFFF0):
             registers = dict(Registers().shadow, BACKOFF=word)
-            results.append(chest.channel_pass(quantized(short), quantized(full), table, nlog2, n // 8, used, 1, 0,
+            results.append(chest.channel_pass(quantized(short), quantized(full), table, nlog2, 128, used, 1, 0,
                                               registers))
-        first, second = results
-        assert np.array_equal(first["hs"], second["hs"]) and first["fine"] == second["fine"], lead
+        first = results[0]
+        for other in results[1:]:
+            assert np.array_equal(first["hs"], other["hs"]) and first["fine"] == other["fine"], lead
+            assert np.array_equal(first["nv"], other["nv"]), lead
         estimate = first["hs"][0, :, 0] + 1j * first["hs"][0, :, 1]
         error = np.abs(estimate[used_bins] / truth[used_bins] - 1)
         assert error.max() < 0.01, (lead, float(error.max()))
-        assert abs(first["fine"] - fine) <= 256, (lead, first["fine"])
+        assert abs(first["fine"] - fine) <= 256, (lead, first["fine"], fine)

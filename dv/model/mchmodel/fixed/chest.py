@@ -67,7 +67,8 @@ def channel_pass(short_spectra, full_spectra, tables, nlog2, cp, used, chain_mas
     short_spectra, full_spectra: int (chains, N, 2) FFT outputs at received
     natural bins. tables: TableSet; registers: shadow words by name.
     Returns dict: hs (chains, N, 2) smoothed estimate at transmitted bins,
-    hc, f, nv (chains,), fine (16-bit), shift (r when applied, else 0), flag.
+    hc, f, nv (chains,), angle (the slope, 2^-16 cycles per bin), fine (16-bit),
+    shift (r when applied, else 0), flag.
     """
     n = 1 << nlog2
     quarter = n // 4
@@ -93,41 +94,10 @@ def channel_pass(short_spectra, full_spectra, tables, nlog2, cp, used, chain_mas
     if not short_dropped:
         hc[:, grid[used_grid]] = rnd(f[:, grid[used_grid]] + sh[:, used_grid], 1)
 
-    z = int(wrap(registers["BACKOFF"] & 0xFFFF, 16))
-    fir0 = registers["CE_FIR0"]
-    taps = [int(wrap(fir0 & 0xFFF, 12)), int(wrap((fir0 >> 16) & 0xFFF, 12)),
-            int(wrap(registers["CE_FIR1"] & 0xFFF, 12))]
-    centre = 1024 - 2 * sum(taps)
-    rotated = []
-    for index, tap in enumerate(taps, start=1):
-        c, s = cos_sin((-index * z * (1 << (12 - nlog2))) % 4096)
-        rotated.append((int(rnd(tap * c, 16)), int(rnd(tap * s, 16))))
-    bin_quarter = bins >> (nlog2 - 2)
-    weight = np.full(n, centre, dtype=np.int64)
-    acc = np.zeros((chains, n, 2), dtype=np.int64)
-    for index, (a, b) in enumerate(rotated, start=1):
-        plus = bins + index
-        minus = bins - index
-        plus_ok = (plus < n) & used_bins[np.minimum(plus, n - 1)] & (bin_quarter[np.minimum(plus, n - 1)] == bin_quarter)
-        minus_ok = (minus >= 0) & used_bins[np.maximum(minus, 0)] & (bin_quarter[np.maximum(minus, 0)] == bin_quarter)
-        weight += np.where(plus_ok, 0, taps[index - 1]) + np.where(minus_ok, 0, taps[index - 1])
-        hp = np.where(plus_ok[None, :, None], hc[:, np.minimum(plus, n - 1)], 0)
-        hm = np.where(minus_ok[None, :, None], hc[:, np.maximum(minus, 0)], 0)
-        total = hp + hm
-        difference = hp - hm
-        acc[..., 0] += a * total[..., 0] + b * difference[..., 1]
-        acc[..., 1] += a * total[..., 1] - b * difference[..., 0]
-    acc += weight[None, :, None] * hc
-    hs = np.where(used_bins[None, :, None], saturate(rnd(acc, 10), 16), 0)
     enabled = np.array([(chain_mask >> chain) & 1 for chain in range(chains)], dtype=bool)
-    hs[~enabled] = 0
+    bin_quarter = bins >> (nlog2 - 2)
 
-    error = saturate(hc - hs, 16)
-    power = (error[..., 0] ** 2 + error[..., 1] ** 2) >> 8
-    power = np.where(used_bins[None, :], power, 0)
-    noise = np.minimum(65535, np.maximum(1, power.sum(axis=1) >> (nlog2 - 4)))
-    noise = np.where(enabled, noise, 0)
-
+    # slope sweep: the measured ramp of the full-band preamble
     previous = bins - 1
     pair_ok = used_bins & (previous >= 0) & used_bins[np.maximum(previous, 0)] & \
         (bin_quarter[np.maximum(previous, 0)] == bin_quarter)
@@ -140,14 +110,56 @@ def channel_pass(short_spectra, full_spectra, tables, nlog2, cp, used, chain_mas
         total_im += int(np.sum((current[:, 1] * before[:, 0] - current[:, 0] * before[:, 1]) >> 12))
     total_re = int(wrap(total_re, 40))
     total_im = int(wrap(total_im, 40))
-    # a falling phase is a window that starts early, and -angle can reach +32,768
     angle = cordic16(total_re, total_im)
+
+    # a falling phase is a window that starts early, and -angle can reach +32,768
     tau = -angle * (1 << (nlog2 - 8))
-    fine = int(saturate(tau - 256 * z, 16))
+    fine = int(saturate(tau - 128 * cp, 16))
     rounded = (fine + 128) >> 8
     threshold = registers["FINE_THRESH"] & 0xFFF
     shift = rounded if abs(rounded) > threshold else 0
-    return dict(hs=hs, hc=hc, f=f, nv=noise, fine=fine, shift=shift, fine_shift=abs(rounded) > threshold)
+
+    # smoothing sweep with the taps turned by the measured ramp
+    fir0 = registers["CE_FIR0"]
+    taps = [int(wrap(fir0 & 0xFFF, 12)), int(wrap((fir0 >> 16) & 0xFFF, 12)),
+            int(wrap(registers["CE_FIR1"] & 0xFFF, 12))]
+    centre = 1024 - 2 * sum(taps)
+    rotated = []
+    for index, tap in enumerate(taps, start=1):
+        c, s = cos_sin(((index * angle + 8) >> 4) % 4096)
+        rotated.append((int(rnd(tap * c, 16)), int(rnd(tap * s, 16))))
+    weight = np.full(n, centre, dtype=np.int64)
+    interior = used_bins.copy()
+    acc = np.zeros((chains, n, 2), dtype=np.int64)
+    for index, (a, b) in enumerate(rotated, start=1):
+        plus = bins + index
+        minus = bins - index
+        plus_ok = (plus < n) & used_bins[np.minimum(plus, n - 1)] & (bin_quarter[np.minimum(plus, n - 1)] == bin_quarter)
+        minus_ok = (minus >= 0) & used_bins[np.maximum(minus, 0)] & (bin_quarter[np.maximum(minus, 0)] == bin_quarter)
+        interior &= plus_ok & minus_ok
+        weight += np.where(plus_ok, 0, taps[index - 1]) + np.where(minus_ok, 0, taps[index - 1])
+        hp = np.where(plus_ok[None, :, None], hc[:, np.minimum(plus, n - 1)], 0)
+        hm = np.where(minus_ok[None, :, None], hc[:, np.maximum(minus, 0)], 0)
+        total = hp + hm
+        difference = hp - hm
+        acc[..., 0] += a * total[..., 0] + b * difference[..., 1]
+        acc[..., 1] += a * total[..., 1] - b * difference[..., 0]
+    acc += weight[None, :, None] * hc
+    hs = np.where(used_bins[None, :, None], saturate(rnd(acc, 10), 16), 0)
+    hs[~enabled] = 0
+
+    # noise over the interior bins, scaled for the smoother's share and the grid bins
+    error = saturate(hc - hs, 16)
+    power = (error[..., 0] ** 2 + error[..., 1] ** 2 + 128) >> 8
+    sums = np.where(interior[None, :], power, 0).sum(axis=1)
+    share = 4 * sum(taps) ** 2 + 2 * sum(tap * tap for tap in taps)
+    denominator = (64 if short_dropped else 53) * (share >> 8) * int(interior.sum())
+    if denominator == 0:
+        noise = np.full(chains, 65535, dtype=np.int64)
+    else:
+        noise = np.minimum(65535, np.maximum(1, (sums << 22) // denominator))
+    noise = np.where(enabled, noise, 0)
+    return dict(hs=hs, hc=hc, f=f, nv=noise, angle=angle, fine=fine, shift=shift, fine_shift=abs(rounded) > threshold)
 
 
 def pilot_reciprocal(boost):
