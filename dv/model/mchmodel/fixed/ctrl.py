@@ -19,6 +19,11 @@ def backlog(descriptor, span):
     return n + descriptor.cp + descriptor.win + span + span // 2 + 192 + n // 2 + 256
 
 
+def cp_low(n):
+    """L(N), the smallest legal CP of an FFT size (MCH_CP_LOW_<N>, else the fixed lower bound)."""
+    return defs.DEFS.get("MCH_CP_LOW_%d" % n, defs.MCH_CP_MIN)
+
+
 def invalid_reasons(descriptor, span_register=0):
     """Every descriptor rule of the controller document broken, as short names; empty when legal.
 
@@ -34,7 +39,7 @@ def invalid_reasons(descriptor, span_register=0):
     if not 1 <= descriptor.pairs <= defs.MCH_PAIRS_MAX:
         reasons.append("pairs")
     cp = descriptor.cp
-    if cp % 8 or cp < defs.MCH_CP_MIN or cp > n // 4:
+    if cp % 8 or cp < cp_low(n) or cp > n // 4:
         reasons.append("cp")
     if not 1 <= descriptor.win <= defs.MCH_WIN_MAX:
         reasons.append("win")
