@@ -1,0 +1,199 @@
+"""Noiseless timing over random table sets, the back-off coefficients and the CP lower bound L(N).
+
+Usage: python3 -m mchmodel.timing_sweep [--tables 300] [--jobs 3] [--sizes 8,9,10,11,12]
+           [--before X,Y] [--after X,Y] [--backoff WORD] [--margin 4] [--fit] [--out FILE] [--load FILE]
+
+Every burst is noiseless on one chain after silence, with its own random
+table set, data and carrier offset, and the double correlator decides with a
+back-off of zero. t is then the decided window start less the start s of the
+short preamble's CP. With a back-off z the burst is inside its CP, in
+(s, s + CP], exactly when t - CP <= z <= t - 1. The margin asked of L(N) on
+both sides is max(--margin, N/256) samples, because the spread between table
+sets grows with N.
+"""
+import argparse
+import json
+import sys
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+from . import burst, channel, tables
+from .desc import Descriptor
+from .fixed import cdet, ctrl, dcor
+
+RESET_THRESH = 0x2000
+WINDOW = 256
+EARLY = 128
+
+
+def cps(nlog2):
+    """Every CP up to 64 and a few larger ones, N/8 and N/4 among them."""
+    n = 1 << nlog2
+    values = set(range(16, min(64, n // 4) + 1, 8))
+    values |= {value for value in (96, 128, 192, 256, 512) if value <= n // 4}
+    values |= {n // 8, n // 4}
+    return sorted(values)
+
+
+def edges(curve, ip, span, edge_x, edge_y):
+    """(left, right) by the double correlator's rules on one stored curve."""
+    peak = int(curve[ip])
+    right_limit = dcor.frac(edge_y, peak)
+    right = ip + span
+    stop = min(ip + span, len(curve) - 1)
+    below = np.flatnonzero(curve[ip + 1:stop + 1] < right_limit)
+    if len(below):
+        right = ip + 1 + int(below[0])
+    left_limit = dcor.frac(edge_x, peak)
+    left = ip - span
+    low = max(ip - span, 0)
+    below = np.flatnonzero(curve[low:ip] < left_limit)
+    if len(below):
+        left = low + int(below[-1])
+    return left, right
+
+
+def one(nlog2, cp, table_seed, offset, settings):
+    """t of one noiseless burst for each (EDGE_X, EDGE_Y) word pair of settings."""
+    n = 1 << nlog2
+    table = tables.random_tables(table_seed, 8)
+    numerology = burst.Numerology(nlog2=nlog2, cp=cp, used=n * 25 // 32 // 2 * 2, ndata=1, mod=0)
+    signal = burst.generate(numerology, table, np.random.default_rng(table_seed))
+    span = n // 2 + cp
+    arrival = 2 * n + 2 * cp + 600
+    position = arrival + signal.window_position()
+    descriptor = Descriptor(nlog2=nlog2, cp=cp, used=numerology.used, ndata=1, mod=0, win=WINDOW,
+                            start=position - EARLY, chains=1)
+    scene = channel.Scene(arrival + signal.length + span + 2 * n, 0, 1, 0.0, table_seed)
+    scene.add_burst(signal, arrival, channel.Path(offset_spacings=offset, level=256.0), descriptor.start, 1)
+    real, imag = scene.digitize()
+    metric, lags, _sums = cdet.correlations(np.stack([real, imag], axis=-1), nlog2, 1)
+    _late, open_time, _nothing = ctrl.opening(0, descriptor)
+    first_x, first_y = settings[0]
+    reference = dcor.decide(metric, lags, 0, open_time, nlog2, cp, WINDOW, 1, 0, span, first_x, first_y, 0,
+                            RESET_THRESH)
+    if not reference["found"]:
+        raise RuntimeError("no detection: N=%d CP=%d tables %d" % (n, cp, table_seed))
+    result = []
+    for edge_x, edge_y in settings:
+        left, right = edges(reference["curve"], reference["ip"], span, edge_x, edge_y)
+        result.append(reference["base"] + ((left + right) >> 1) - (n - 1) - arrival)
+    # the search above must be the double correlator's own
+    if result[0] != reference["timing"] - arrival:
+        raise RuntimeError("edge search differs from the double correlator model")
+    return result
+
+
+def _task(arguments):
+    nlog2, cp, table_seed, offset, settings = arguments
+    return nlog2, cp, one(nlog2, cp, table_seed, offset, settings)
+
+
+def sweep(sizes, count, jobs, settings, seed=1):
+    """{(nlog2, cp): array (count, settings)} of t."""
+    draw = np.random.default_rng(seed)
+    tasks = []
+    for index in range(count):
+        # offsets cover the whole range, and every tenth set sits at the fractional wrap of +-2 spacings
+        offset = float(draw.uniform(-34.0, 34.0))
+        if index % 10 == 0:
+            offset = float(draw.choice([-2.0, 2.0, -1.999, 1.999]))
+        for nlog2 in sizes:
+            for cp in cps(nlog2):
+                tasks.append((nlog2, cp, 10000 + index, offset, settings))
+    rows = {}
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        for nlog2, cp, values in pool.map(_task, tasks, chunksize=8):
+            rows.setdefault((nlog2, cp), []).append(values)
+    return {key: np.array(value) for key, value in rows.items()}
+
+
+def margins(low, high, cp, z):
+    """Samples to spare on the early and the late side of the CP for t in [low, high]."""
+    return z - (high - cp), (low - 1) - z
+
+
+def margin_of(nlog2, margin):
+    return max(margin, (1 << nlog2) // 256)
+
+
+def lower_bounds(rows, column, word, margin):
+    """L(N): the smallest swept CP from which every swept CP keeps its margin on both sides."""
+    result = {}
+    for nlog2 in sorted({key[0] for key in rows}):
+        swept = sorted(cp for (size, cp) in rows if size == nlog2)
+        bound = None
+        for cp in reversed(swept):
+            series = rows[(nlog2, cp)][:, column]
+            z = dcor.backoff_samples(word, nlog2, cp)
+            if min(margins(series.min(), series.max(), cp, z)) < margin_of(nlog2, margin):
+                break
+            bound = cp
+        result[nlog2] = bound
+    return result
+
+
+def fit(rows, column, margin):
+    """The BACKOFF word whose smallest L(N) over the sizes is best, then whose worst margin is largest."""
+    best = None
+    for bo_cp in range(0, 1 << 14, 1 << 7):
+        for bo_n in range(-(1 << 14), 0, 1 << 6):
+            word = ((bo_cp & 0xFFFF) << 16) | (bo_n & 0xFFFF)
+            bounds = lower_bounds(rows, column, word, margin)
+            if any(value is None for value in bounds.values()):
+                continue
+            worst = min(min(margins(rows[key][:, column].min(), rows[key][:, column].max(), key[1],
+                                    dcor.backoff_samples(word, *key))) - margin_of(key[0], margin)
+                        for key in rows if key[1] >= bounds[key[0]])
+            score = (sum(bounds.values()), -worst)
+            if best is None or score < best[0]:
+                best = (score, word)
+    return best[1]
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m mchmodel.timing_sweep")
+    parser.add_argument("--tables", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--sizes", default="8,9,10,11,12")
+    parser.add_argument("--before", default="0x4000,0x2666", help="EDGE_X,EDGE_Y words to compare against")
+    parser.add_argument("--after", default="0x4000,0xF333", help="EDGE_X,EDGE_Y words that L(N) is set for")
+    parser.add_argument("--backoff", default="0x1600E200", help="BACKOFF word")
+    parser.add_argument("--margin", type=int, default=4, help="samples to spare on both sides of the CP")
+    parser.add_argument("--fit", action="store_true", help="choose the BACKOFF word from the sweep")
+    parser.add_argument("--out", default=None, help="JSON file with every t")
+    parser.add_argument("--load", default=None, help="take t from a JSON file of --out instead of sweeping")
+    args = parser.parse_args(argv)
+    sizes = [int(value) for value in args.sizes.split(",")]
+    settings = [tuple(int(value, 0) for value in args.before.split(",")),
+                tuple(int(value, 0) for value in args.after.split(","))]
+    if args.load:
+        with open(args.load) as handle:
+            rows = {tuple(int(value) for value in key.split(",")): np.array(series)
+                    for key, series in json.load(handle).items()}
+    else:
+        rows = sweep(sizes, args.tables, args.jobs, settings)
+    word = fit(rows, 1, args.margin) if args.fit else int(args.backoff, 0)
+    bounds = lower_bounds(rows, 1, word, args.margin)
+
+    count = len(next(iter(rows.values())))
+    print("%d table sets per size, edges before %s and after %s, BACKOFF 0x%08X, margin max(%d, N/256)"
+          % (count, args.before, args.after, word & 0xFFFFFFFF, args.margin))
+    print("%6s %5s  %-13s %6s  %-13s %6s  %5s  %9s" % ("N", "CP", "t before", "spread", "t after", "spread",
+                                                     "z", "margins"))
+    for (nlog2, cp), series in sorted(rows.items()):
+        z = dcor.backoff_samples(word, nlog2, cp)
+        early, late = margins(series[:, 1].min(), series[:, 1].max(), cp, z)
+        print("%6d %5d  %-13s %6d  %-13s %6d  %5d  %4d %4d" % (
+            1 << nlog2, cp, "%d..%d" % (series[:, 0].min(), series[:, 0].max()), np.ptp(series[:, 0]),
+            "%d..%d" % (series[:, 1].min(), series[:, 1].max()), np.ptp(series[:, 1]), z, early, late))
+    print("L(N): " + ", ".join("N=%d: %s" % (1 << nlog2, bound) for nlog2, bound in sorted(bounds.items())))
+    if args.out:
+        with open(args.out, "w") as handle:
+            json.dump({"%d,%d" % key: value.tolist() for key, value in rows.items()}, handle)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
