@@ -41,8 +41,8 @@ def scenario(kind, bursts, seed):
         if "space" in spec:
             entry["space"] = spec["space"]
         entries.append(entry)
-    # the back-off centres the decided window in the CP, half a CP ahead of the detected edge midpoint
-    return dict(seed=seed, tables_seed=7, registers={"BACKOFF": spec["cp"] // 2}, bursts=entries)
+    # every register keeps its reset value
+    return dict(seed=seed, tables_seed=7, bursts=entries)
 
 
 def run_chunk(kind, bursts, seed, build_dir):
