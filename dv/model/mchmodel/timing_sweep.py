@@ -21,6 +21,7 @@ import numpy as np
 from . import burst, channel, tables
 from .desc import Descriptor
 from .fixed import cdet, ctrl, dcor
+from .registers import Registers
 
 RESET_THRESH = 0x2000
 WINDOW = 256
@@ -107,6 +108,19 @@ def sweep(sizes, count, jobs, settings, seed=1):
         for nlog2, cp, values in pool.map(_task, tasks, chunksize=8):
             rows.setdefault((nlog2, cp), []).append(values)
     return {key: np.array(value) for key, value in rows.items()}
+
+
+def _reset_task(arguments):
+    nlog2, cp, table_seed, offset = arguments
+    shadow = Registers().shadow
+    t = one(nlog2, cp, table_seed, offset, [(shadow["EDGE_X"], shadow["EDGE_Y"])])[0]
+    return nlog2, cp, table_seed, offset, t - dcor.backoff_samples(shadow["BACKOFF"], nlog2, cp)
+
+
+def reset_positions(tasks, jobs=3):
+    """Decided start less the CP start with the reset registers, for (nlog2, cp, table seed, offset) tasks."""
+    with ProcessPoolExecutor(max_workers=jobs) as pool:
+        return list(pool.map(_reset_task, tasks, chunksize=4))
 
 
 def margins(low, high, cp, z):
