@@ -78,9 +78,11 @@ class Scene:
     def digitize(self):
         """Return (chains, length) int64 I and Q arrays of the 12-bit ADC samples."""
         signal = self.analog.copy()
-        if self.noise_rms > 0:
+        # one noise RMS for every chain, or one per chain
+        rms = np.broadcast_to(np.asarray(self.noise_rms, dtype=float), (self.chains,))
+        if np.any(rms > 0):
             noise = self.rng.standard_normal((2, self.chains, self.length))
-            signal += self.noise_rms / np.sqrt(2) * (noise[0] + 1j * noise[1])
+            signal += rms[:, None] / np.sqrt(2) * (noise[0] + 1j * noise[1])
         times = self.times()
         for time, gain_db in self.gain_steps:
             signal[:, times >= time] *= 10 ** (gain_db / 20)

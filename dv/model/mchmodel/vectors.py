@@ -47,6 +47,7 @@ def build(scenario):
     """Place every burst, draw the tables and samples, and return the inputs and ground truth."""
     rng = np.random.default_rng(scenario.get("seed", 1))
     built = Built()
+    built.scenario = scenario
     built.first_time = int(scenario.get("first_time", 1000))
     built.registers = Registers()
     for name, value in scenario.get("registers", {}).items():
@@ -106,7 +107,10 @@ def build(scenario):
         noise_rms = weakest["spec"]["level"] / 10 ** (weakest["spec"]["snr_db"] / 20)
         for placement in noisy:
             placement["path"].level = noise_rms * 10 ** (placement["spec"]["snr_db"] / 20)
-    scene = channel.Scene(built.length, built.first_time, defs.MCH_CHAINS, noise_rms, scenario.get("seed", 1))
+    # chain_noise_db raises each chain's noise above the floor, so the chains see different SNRs
+    raised = np.asarray(scenario.get("chain_noise_db", [0.0] * defs.MCH_CHAINS), dtype=float)
+    built.noise_rms = noise_rms * 10 ** (raised / 20)
+    scene = channel.Scene(built.length, built.first_time, defs.MCH_CHAINS, built.noise_rms, scenario.get("seed", 1))
     for placement in placements:
         if placement["spec"]["present"]:
             scene.add_burst(placement["burst"], placement["arrival"], placement["path"],
@@ -411,11 +415,39 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=1)
 
+    if built.scenario.get("nv_check"):
+        write_noise_check(built, outcomes, out)
+
     last_time = built.first_time + built.length
     with open(os.path.join(out, "meta.txt"), "w") as handle:
         handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
                      % (built.first_time, built.length, len(outcomes), build_name, int(exact),
                         max([o.accepted for o in outcomes] + [last_time])))
+
+
+NOISE_BOUND_DB = 0.5
+
+
+def write_noise_check(built, outcomes, out):
+    """Bounds on each chain's mean reported nv over the received bursts: the true noise variance +-0.5 dB.
+
+    nv is in units of 16 LSB^2 of the FFT output, whose noise at a bin is
+    (rms^2 + 1/6) 64 N / 2^(2 ceil(n/2)) for an ADC noise RMS of rms, the
+    1/6 being the ADC's rounding.
+    """
+    sizes = {outcome.placement["descriptor"].nlog2 for outcome in outcomes}
+    if len(sizes) != 1:
+        raise ValueError("nv_check needs one FFT size for every burst")
+    nlog2 = sizes.pop()
+    scale = 64.0 * (1 << nlog2) / 2.0 ** (2 * ((nlog2 + 1) // 2)) / 16.0
+    with open(os.path.join(out, "nv_check.txt"), "w") as handle:
+        handle.write("# chain nv_lo nv_hi truth\n")
+        for chain in range(defs.MCH_CHAINS):
+            if not any((outcome.placement["descriptor"].chains >> chain) & 1 for outcome in outcomes):
+                continue
+            truth = (built.noise_rms[chain] ** 2 + 1 / 6.0) * scale
+            handle.write("%d %.3f %.3f %.3f\n" % (chain, truth * 10 ** (-NOISE_BOUND_DB / 10),
+                                                   truth * 10 ** (NOISE_BOUND_DB / 10), truth))
 
 
 def main(argv=None):
