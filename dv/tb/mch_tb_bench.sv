@@ -253,6 +253,7 @@ module mch_tb_bench #(
   endfunction
 
   `include "mch_tb_tests.svh"
+  `include "mch_tb_estimation.svh"
 
   // watchdog
   longint unsigned watchdog_cycles = 200000;

@@ -1101,6 +1101,7 @@
     else if (abort_after >= 0) check_cut(planned_outputs, planned_reports, exact, MCH_STATUS_ABORT);
     else if ($value$plusargs("targets=%s", targets)) measure_targets(directory, targets);
     else check_bounds(bounds);
+    if ($test$plusargs("nv_check")) check_noise_truth(directory);
   endtask
 
   // One enabled chain outside the first burst's mask misses a slot inside its window. The burst's data is

@@ -1,0 +1,38 @@
+// Estimation checks against the scene's truth, included in the bench module after the tests
+
+  // mean reported noise variance of every listed chain over the bursts received, within nv_check.txt's bounds
+  function automatic void check_noise_truth(string directory);
+    int fd, lines;
+    string line;
+    fd = open_vector(directory, "nv_check.txt");
+    if (fd == 0) return;
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      int chain, count;
+      real low, high, truth, total, mean;
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%d %f %f %f", chain, low, high, truth) != 4 || chain < 0 || chain >= MCH_CHAINS) begin
+        fail($sformatf("vectors: unparsed line in nv_check.txt: %s", line));
+        continue;
+      end
+      lines++;
+      count = 0;
+      total = 0.0;
+      foreach (rpt.received[i]) begin
+        logic [255:0] r;
+        r = rpt.received[i].data;
+        if (rpt_status(r) != MCH_STATUS_OK) continue;
+        total += $itor(r[MCH_RPT_NV_LSB + MCH_NV_W * chain +: MCH_NV_W]);
+        count++;
+      end
+      check(count > 0, $sformatf("noise: no received burst for chain %0d", chain));
+      if (count == 0) continue;
+      mean = total / count;
+      $display("figure: chain %0d mean noise variance %0.1f over %0d bursts, truth %0.1f (%0.2f dB)", chain, mean,
+               count, truth, 10.0 * $log10(mean / truth));
+      check(mean >= low && mean <= high,
+            $sformatf("noise: chain %0d mean noise variance %0.1f outside [%0.1f, %0.1f]", chain, mean, low, high));
+    end
+    $fclose(fd);
+    check(lines > 0, "vectors: nv_check.txt lists no chain");
+  endfunction
