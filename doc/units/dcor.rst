@@ -244,3 +244,75 @@ EH collapses, after the end of a burst, and there it bounds the metric.
 
 A preceding burst that is stronger than the current one still raises EF
 over part of the left flank and moves the left edge towards the peak.
+
+Back-off and CP lower bound over table sets
+-------------------------------------------
+
+The reset edges and back-off coefficients were chosen from a sweep of the
+bit-true model over random table sets. Each burst is noiseless on one chain
+after silence, with its own table set, data and carrier offset (uniform over
+±34 spacings, and every tenth burst at the ±2 wrap), and is decided with a
+back-off of zero. We call t the decided window start less the start of the
+short preamble's CP. With a back-off z the burst is inside its CP exactly
+when t - CP <= z <= t - 1, so over many table sets the usable z lies between
+the largest t less CP and the smallest t less one.
+
+At x = 0.25, y = 0.15 the left edge hardly moves between table sets, but the
+right edge moves by up to 90 samples at N = 1,024, because the right flank of
+the curve carries the products of the short preamble with the full-band
+preamble. A right edge close to the peak sees less of that flank, so the
+reset edges are x = 0.25 and y = 0.95 (``EDGE_Y`` = 0xF333). This cuts the
+spread of t by a factor of two to five, depending on the size and CP.
+
+The reset ``BACKOFF`` word 0x1900_E1C0 (cN = -0.1182, cCP = 0.3906) is the
+one with the smallest CP lower bounds and then the widest margins. The
+margin asked on both sides of the CP is max(4, N/256) samples, because the
+spread grows with N. The table gives 300 table sets per size (early and
+late are the samples to spare at the start and the end of the CP):
+
+=====  =====  ============  ======  ============  ======  ====  =====  ====
+N      CP     t, old edges  Spread  t, new edges  Spread  z     Early  Late
+=====  =====  ============  ======  ============  ======  ====  =====  ====
+256    16     17 to 39      22      -19 to -12    7       -24   4      4
+256    32     34 to 53      19      -6 to 2       8       -18   12     11
+256    64     62 to 88      26      19 to 32      13      -5    27     23
+512    16     20 to 55      35      -49 to -42    7       -54   4      4
+512    64     72 to 104     32      -10 to 2      12      -35   27     24
+512    128    130 to 164    34      41 to 58      17      -10   60     50
+1,024  16     41 to 88      47      -111 to -102  9       -115  3      3
+1,024  24     50 to 94      44      -103 to -92   11      -112  4      8
+1,024  64     85 to 139     54      -68 to -55    13      -96   23     27
+1,024  128    147 to 194    47      -15 to 3      18      -71   54     55
+1,024  256    272 to 323    51      87 to 110     23      -21   125    107
+2,048  16     71 to 147     76      -235 to -220  15      -236  0      0
+2,048  32     79 to 159     80      -220 to -205  15      -229  8      8
+2,048  64     116 to 205    89      -190 to -175  15      -217  22     26
+2,048  256    304 to 373    69      -26 to -3     23      -142  117    115
+2,048  512    558 to 633    75      178 to 216    38      -42   254    219
+4,096  16     146 to 239    93      -483 to -459  24      -478  -3     -6
+4,096  56     195 to 277    82      -445 to -422  23      -462  16     16
+4,096  64     198 to 291    93      -436 to -413  23      -459  18     22
+4,096  512    633 to 728    95      -49 to -1     48      -284  229    234
+4,096  1,024  1123 to 1226  103     373 to 420    47      -84   520    456
+=====  =====  ============  ======  ============  ======  ====  =====  ====
+
+Note that z is negative, so the decision moves later than the edge
+midpoint. The smallest CP that keeps every swept CP from there up inside
+its margin is the descriptor's lower bound L(N), which the controller
+enforces (a shorter CP gets an invalid report). L(N) is below N/8 at every
+size:
+
+======  ===  ===  =====  =====  =====
+N       256  512  1,024  2,048  4,096
+L(N)    16   16   24     32     56
+======  ===  ===  =====  =====  =====
+
+The sweep is ``mchmodel.timing_sweep`` in the reference model. From
+``dv/model``::
+
+    PYTHONPATH=. python3 -m mchmodel.timing_sweep --tables 300 --fit
+
+prints this table for every swept CP (every multiple of 8 up to 64, then
+96, 128, 192, 256, 512, N/8 and N/4) and L(N). ``--backoff WORD`` evaluates
+a given word instead of fitting one, and ``--before`` and ``--after`` name the
+edge words compared. It takes about five minutes on three processes.

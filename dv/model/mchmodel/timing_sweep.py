@@ -173,7 +173,7 @@ def main(argv=None):
     parser.add_argument("--sizes", default="8,9,10,11,12")
     parser.add_argument("--before", default="0x4000,0x2666", help="EDGE_X,EDGE_Y words to compare against")
     parser.add_argument("--after", default="0x4000,0xF333", help="EDGE_X,EDGE_Y words that L(N) is set for")
-    parser.add_argument("--backoff", default="0x1600E200", help="BACKOFF word")
+    parser.add_argument("--backoff", default="0x1900E1C0", help="BACKOFF word")
     parser.add_argument("--margin", type=int, default=4, help="samples to spare on both sides of the CP")
     parser.add_argument("--fit", action="store_true", help="choose the BACKOFF word from the sweep")
     parser.add_argument("--out", default=None, help="JSON file with every t")
