@@ -71,3 +71,30 @@ def check_twin_evm_within_1db_of_known_channel():
         if twin - known > 1.0:
             failures.append("%d chains: %.2f dB" % (chains, twin - known))
     assert not failures, "twin EVM more than 1 dB above the known-channel EVM: " + ", ".join(failures)
+
+
+def check_combining_weights_follow_noise():
+    # the estimated noise variances must weight the chains as the true ones would, and far better than equal weights
+    import os
+    from mchmodel import metrics, vectors
+    from mchmodel.fixed import eqdm
+
+    path = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "est_noise_4ch.json")
+    built = vectors.build(vectors.load_scenario(path))
+    truth = [min(65535, int(round(estimation.bin_noise(rms, 10) / 16.0))) for rms in built.noise_rms]
+    points = {"reported": [], "true": [], "equal": []}
+    references = []
+    for outcome in vectors.run_model(built, "fixed", "rx"):
+        result = outcome.result
+        assert result.status == 0, result.tag
+        signal = outcome.placement["burst"]
+        for index, entry in enumerate(result.symbols):
+            for name, noise in (("reported", result.noise), ("true", truth), ("equal", [truth[0]] * 4)):
+                equalized, _gain, _limit = eqdm.equalize(entry["y"], entry["h"], noise, 15)
+                points[name].append((equalized[:, 0] + 1j * equalized[:, 1]) / 8192.0)
+            references.append(signal.spectra[signal.numerology.first_data_symbol() + index, signal.data_bins[index]])
+    evm = {name: metrics.evm_db(values, references) for name, values in points.items()}
+    print("      EVM with reported nv %.2f dB, true nv %.2f dB, equal weights %.2f dB"
+          % (evm["reported"], evm["true"], evm["equal"]))
+    assert abs(evm["reported"] - evm["true"]) <= 0.2, evm
+    assert evm["equal"] - evm["reported"] >= 3.0, evm
