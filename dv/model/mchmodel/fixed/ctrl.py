@@ -20,8 +20,8 @@ def backlog(descriptor, span):
 
 
 def cp_low(n):
-    """L(N), the smallest legal CP of an FFT size (MCH_CP_LOW_<N>, else the fixed lower bound)."""
-    return defs.DEFS.get("MCH_CP_LOW_%d" % n, defs.MCH_CP_MIN)
+    """L(N), the smallest legal CP of an FFT size (MCH_DESC_CP_LOW_<N>, else the fixed lower bound)."""
+    return defs.DEFS.get("MCH_DESC_CP_LOW_%d" % n, defs.MCH_CP_MIN)
 
 
 def invalid_reasons(descriptor, span_register=0):
