@@ -74,7 +74,10 @@ Targets
 The targets are measured in simulation of the RTL on bursts from the
 generator, against the floating-point model on the same bursts. Short
 versions of 20 bursts run in CI (``dv/tb/targets.tests``). The 1,000-burst
-runs are ``make targets``. The runs set the back-off register to CP/2.
+runs are ``make targets``. The runs keep every register at its reset value.
+The rows below, apart from the EVM row, were measured before the back-off
+per burst, with ``BACKOFF`` set to CP/2 in its old format, and have not been
+rerun with the reset values.
 
 =====================================================================  ===========================================  ================
 Target                                                                 Result                                       Measured by
@@ -86,6 +89,48 @@ Fractional RMS error within 10 % of the floating-point model           0.0250 ag
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM          -22.19 against -22.20 dB (200 bursts only)   ``make targets``
 Back-to-back bursts of differing numerology at 450 Msps                ``top_b2b_numerology_rx`` (short runs only)  ``make test``
 =====================================================================  ===========================================  ================
+
+Estimation bounds
+-----------------
+
+The specification sets its own bounds on acquisition and estimation, below
+the targets. The reference model checks them (``dv/model/tests``), and
+``dv/tb/estimation.tests`` checks the RTL against the model and the truth
+with reset registers.
+
+=============================================================  ================================================  ==========================================
+Bound                                                          Result                                            Measured by
+=============================================================  ================================================  ==========================================
+Noiseless timing inside the CP for every table set, every      300 table sets per size, margin max(4, N/256)     ``mchmodel.timing_sweep`` (double
+size, CP from L(N)                                             samples, L(N) = 16, 16, 24, 32, 56                correlator document)
+The same with the reset registers at L(N) and N/4, offsets     24 fresh sets per size, all inside                model check
+±34 and ±2
+The same in the RTL, every size, two table sets each           8 of 8 bursts per size inside, bit-exact (1)      ``est_noiseless_n*``
+CP = L(N) - 8 refused                                          invalid report at every size                      ``est_noiseless_n*``
+Twin EVM within 1 dB of the known-channel EVM, 30 dB,          one chain 0.66 dB, four chains 0.82 dB            ``mchmodel.estimation evm`` (30 bursts)
+N = 1,024, 3-tap, taps (146, 146, 146)
+The same with the reset taps (128, 64, 32)                     one chain 1.22 dB, four chains 1.59 dB (missed)    ``mchmodel.estimation evm --reset-taps``
+Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.04, +0.03, +0.03 dB at 30, 20, 10 dB;           ``mchmodel.estimation noise`` (200 bursts
+                                                               -6.02 dB at 0 dB and -9.02 dB at -3 dB             per point)
+                                                               (missed, the word saturates)  
+Four chains at 30, 22, 15 and 10 dB: mean reported noise       +0.18, -0.12, +0.10, -0.10 dB over six bursts     ``est_noise_4ch_rx``, ``est_noise_4ch_sync``
+variance within ±0.5 dB of the truth
+Combining weights follow the noise variances                   EVM -27.45 dB with the reported ones, -27.46      model check on the ``est_noise_4ch``
+                                                               with the true ones, -19.82 with equal weights     scenario
+=============================================================  ================================================  ==========================================
+
+(1) Except ``est_noiseless_n4096_cp1024_rx``, whose fine-timing shifts can
+reach their own data windows, so the model vouches only for the reports'
+status, timing and offsets there.
+
+The known-channel equalizer takes the twin's own timing and offsets and
+divides the noiseless received symbol by the transmitted one, so it also
+removes the inter-carrier interference of a clock offset. The EVM bound is
+therefore checked without one. The noise variance is a 16-bit word in units
+of 16 LSB^2 at the FFT output, which saturates once the noise at the ADC
+exceeds about 128 LSB RMS (about 6 dB SNR at the nominal level of 256 LSB),
+so the two lowest points miss the bound although the floating-point twin's
+estimate is unbiased there.
 
 Formal proofs and planted faults
 --------------------------------
