@@ -88,7 +88,7 @@ described in `tools/README.rst`.
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
 | Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
-The target runs set the back-off register to CP/2. The EVM run covered 200
+The target runs keep every register at its reset value. The EVM run covered 200
 bursts of the planned 1,000. Place and route has not been run.
 
 ## Known issues
@@ -100,14 +100,15 @@ These are open. Each is also described where it arises.
   channel pass, because tracking reduces their pilots against snapshots
   that the pass builds. Long runs of back-to-back bursts at N = 4,096 with a
   short CP can therefore still overflow the buffer. No test shows it yet.
-- Noiseless timing is not inside the CP for every numerology. The decided
-  position moves by 23 to 49 samples between table sets, so no single
-  back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
-  reset back-off of 8 is too small for every size (`dv/model/README.rst`).
-- The channel estimator removes the back-off but not the measured window
-  lead before smoothing, which costs about 1.5 dB of EVM, and its noise
-  variance reads about 0.23 U/N of the true value, which makes the LLR
-  scaling optimistic.
+- The noise-variance word (16 bits in units of 16 LSB^2 at the FFT output)
+  saturates once the noise at the ADC exceeds about 128 LSB RMS, so below
+  about 6 dB SNR at the nominal level its mean reads low (-6 dB at 0 dB SNR,
+  -9 dB at -3 dB) and misses the specification's ±0.5 dB bound
+  (`doc/verification.rst`, Estimation bounds).
+- With the reset smoother taps (128, 64, 32) the floating-point model's EVM
+  lies 1.2 dB (one chain) and 1.6 dB (four chains) above the known-channel
+  EVM, against the specification's 1 dB, which equal taps (146, 146, 146)
+  meet.
 - `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
   (the tracking beat queue and the sync-only output queue) and must move
   behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
