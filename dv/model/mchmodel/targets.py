@@ -1,9 +1,10 @@
 """Target measurements of the model: the bit-true chain and its floating twin on the same bursts.
 
-Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm [--bursts N] [--seed S] [--backoff Z]
+Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm [--bursts N] [--seed S] [--backoff WORD] [--jobs J]
 """
 import argparse
 import sys
+from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
@@ -50,7 +51,8 @@ def one_burst(kind, rng, seed, registers, nlog2=10):
         path.chain_taps = {chain: channel.three_tap(rng) for chain in range(1, 4)}
     scene.add_burst(signal, arrival, path, descriptor.start, mask)
     real, imag = scene.digitize()
-    samples = receiver_fixed.conditioned(real, imag, registers)
+    # chains outside the mask carry no burst and are not read
+    samples = receiver_fixed.conditioned(real[:setting["chains"]], imag[:setting["chains"]], registers)
     fixed = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
     floating = float_chain.receive(samples[..., 0] + 1j * samples[..., 1], 0, descriptor, registers, table, 0)
     truth = dict(window=arrival + signal.last_short_window(), offset=offset, cp=cp, signal=signal,
@@ -58,16 +60,25 @@ def one_burst(kind, rng, seed, registers, nlog2=10):
     return fixed, floating, truth
 
 
-def run(kind, bursts, seed, backoff=None):
+def _burst(arguments):
+    kind, seed, index, backoff = arguments
     registers = Registers()
     for chain in range(4):
         registers.cond[chain]["CTRL"] = 0x4008
     if backoff is not None:
         registers.shadow["BACKOFF"] = backoff
-    rng = np.random.default_rng(seed)
-    rows = []
-    for index in range(bursts):
-        rows.append(one_burst(kind, rng, seed * 100000 + index, registers))
+    draw = seed * 100000 + index
+    return one_burst(kind, np.random.default_rng(draw), draw, registers)
+
+
+def run(kind, bursts, seed, backoff=None, jobs=1):
+    """Every burst draws from its own generator, so the figures do not depend on jobs."""
+    tasks = [(kind, seed, index, backoff) for index in range(bursts)]
+    if jobs > 1:
+        with ProcessPoolExecutor(max_workers=jobs) as pool:
+            rows = list(pool.map(_burst, tasks, chunksize=4))
+    else:
+        rows = [_burst(task) for task in tasks]
     return summarize(kind, rows)
 
 
@@ -111,9 +122,10 @@ def main(argv=None):
     parser.add_argument("kind", choices=sorted(KINDS))
     parser.add_argument("--bursts", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--backoff", type=int, default=None)
+    parser.add_argument("--backoff", type=lambda text: int(text, 0), default=None, help="BACKOFF word")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args(argv)
-    figures = run(args.kind, args.bursts, args.seed, args.backoff)
+    figures = run(args.kind, args.bursts, args.seed, args.backoff, args.jobs)
     for key, value in figures.items():
         print("%s=%s" % (key, value))
     return 0
