@@ -85,7 +85,7 @@ def twin_and_known(case, registers):
                                        result["frac"], nlog2)
         return float_chain.spectrum(8 * rotated, nlog2)[:, (bins + 4 * result["g"]) % n]
 
-    noise = np.full(4, bin_noise(case["noise_rms"], nlog2) / 16.0)
+    noise = np.full(4, bin_noise(case["noise_rms"], nlog2) / 256.0)
     twin, known, references = [], [], []
     for index, entry in enumerate(result["symbols"]):
         start = result["timing"] + (2 + index) * (n + cp)
@@ -116,7 +116,7 @@ def evm_figures(chains, bursts, ppm=0.0, seed=1, snr_db=30.0, extra=EQUAL_TAPS):
 
 
 def noise_ratios(snr_db, bursts, seed=1, chains=1):
-    """nv / true per burst and chain of the bit-true chain (nv in 16 LSB^2, true from the scene)."""
+    """nv / true per burst and chain of the bit-true chain (nv in 256 LSB^2, true from the scene)."""
     registers = registers_for()
     ratios = []
     for index in range(bursts):
@@ -126,7 +126,7 @@ def noise_ratios(snr_db, bursts, seed=1, chains=1):
         result = receiver_fixed.receive(samples, 0, case["descriptor"], registers, case["table"], 0)
         if result.status != 0:
             raise RuntimeError("burst %d at %g dB was not received" % (index, snr_db))
-        truth = bin_noise(case["noise_rms"], case["descriptor"].nlog2) / 16.0
+        truth = bin_noise(case["noise_rms"], case["descriptor"].nlog2) / 256.0
         ratios += [result.noise[chain] / truth for chain in range(chains)]
     return np.array(ratios)
 

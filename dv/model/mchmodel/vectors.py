@@ -431,7 +431,7 @@ NOISE_BOUND_DB = 0.5
 def write_noise_check(built, outcomes, out):
     """Bounds on each chain's mean reported nv over the received bursts: the true noise variance +-0.5 dB.
 
-    nv is in units of 16 LSB^2 of the FFT output, whose noise at a bin is
+    nv is in units of 256 LSB^2 of the FFT output, whose noise at a bin is
     (rms^2 + 1/6) 64 N / 2^(2 ceil(n/2)) for an ADC noise RMS of rms, the
     1/6 being the ADC's rounding.
     """
@@ -439,7 +439,7 @@ def write_noise_check(built, outcomes, out):
     if len(sizes) != 1:
         raise ValueError("nv_check needs one FFT size for every burst")
     nlog2 = sizes.pop()
-    scale = 64.0 * (1 << nlog2) / 2.0 ** (2 * ((nlog2 + 1) // 2)) / 16.0
+    scale = 64.0 * (1 << nlog2) / 2.0 ** (2 * ((nlog2 + 1) // 2)) / 256.0
     with open(os.path.join(out, "nv_check.txt"), "w") as handle:
         handle.write("# chain nv_lo nv_hi truth\n")
         for chain in range(defs.MCH_CHAINS):

@@ -15,7 +15,7 @@ def _case(rng, mod, chains, snr_db, bins=2000):
     sigma2 = amplitude ** 2 / 10 ** (snr_db / 10)
     noise = np.sqrt(sigma2 / 2) * (rng.standard_normal((chains, bins)) + 1j * rng.standard_normal((chains, bins)))
     y = h * points + noise
-    nv = np.full(chains, int(round(sigma2 / 16)))
+    nv = np.full(chains, int(round(sigma2 / 256)))
     to_pair = lambda v: np.stack([np.round(v.real), np.round(v.imag)], axis=-1).astype(np.int64)
     return bits, to_pair(y), to_pair(h), nv
 
@@ -30,9 +30,9 @@ def check_mapping_example_64qam():
 def check_documented_qpsk_example():
     y = np.array([[[4096, 0]]])
     h = np.array([[[8192, 0]]])
-    points, gs, lmax = fixed_eqdm.equalize(y, h, [64], 1)
+    points, gs, lmax = fixed_eqdm.equalize(y, h, [4], 1)
     assert abs(points[0, 0] - 4096) <= 2 and points[0, 1] == 0
-    assert abs(gs[0] / 2 ** (19 - lmax) - 65536) < 16, gs[0] / 2 ** (19 - lmax)
+    assert abs(gs[0] / 2 ** (23 - lmax) - 65536) < 16, gs[0] / 2 ** (23 - lmax)
     assert list(fixed_eqdm.demap(points, gs, 0, 0x100, lmax)[0]) == [31, 0, 0, 0, 0, 0, 0, 0]
 
 
@@ -48,7 +48,7 @@ def check_fixed_llrs_follow_floating():
         for chains, snr in ((1, 3.0 + 6 * mod), (4, 6 * mod)):
             bits, y, h, nv = _case(rng, mod, chains, snr)
             fixed = fixed_eqdm.llrs(y, h, nv, (1 << chains) - 1, mod, 0x100)
-            points, gain = float_eqdm.equalize(y[..., 0] + 1j * y[..., 1], h[..., 0] + 1j * h[..., 1], 16.0 * nv)
+            points, gain = float_eqdm.equalize(y[..., 0] + 1j * y[..., 1], h[..., 0] + 1j * h[..., 1], 256.0 * nv)
             floating = np.clip(float_eqdm.llrs_linear(points, gain, mod), -31, 31)
             width = constellation.BITS_PER_SYMBOL[mod]
             difference = np.abs(fixed[:, :width] - floating)

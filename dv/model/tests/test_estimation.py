@@ -81,7 +81,7 @@ def check_combining_weights_follow_noise():
 
     path = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "est_noise_4ch.json")
     built = vectors.build(vectors.load_scenario(path))
-    truth = [min(65535, int(round(estimation.bin_noise(rms, 10) / 16.0))) for rms in built.noise_rms]
+    truth = [min(65535, int(round(estimation.bin_noise(rms, 10) / 256.0))) for rms in built.noise_rms]
     points = {"reported": [], "true": [], "equal": []}
     references = []
     for outcome in vectors.run_model(built, "fixed", "rx"):

@@ -62,8 +62,8 @@ def check_channel_pass_follows_window_lead():
             assert error.max() < 0.01, (name, chain, float(error.max()), int(np.argmax(error)))
             assert not estimate[~used].any(), (name, chain)
 
-            # nv in 16 LSB^2 per bin, against -40 dB of the channel power per used bin
-            assert 16.0 * result.noise[chain] <= 1e-4 * abs(gain * scale) ** 2, (name, chain, result.noise[chain])
+            # nv in 256 LSB^2 per bin, against -40 dB of the channel power per used bin or its floor of one
+            assert result.noise[chain] <= max(1.0, 1e-4 * abs(gain * scale) ** 2 / 256.0), (name, chain, result.noise[chain])
 
         # the fine timing is the lead less half a CP
         fine_true = 256 * lead - 128 * cp

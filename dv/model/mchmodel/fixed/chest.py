@@ -154,10 +154,12 @@ def channel_pass(short_spectra, full_spectra, tables, nlog2, cp, used, chain_mas
     sums = np.where(interior[None, :], power, 0).sum(axis=1)
     share = 4 * sum(taps) ** 2 + 2 * sum(tap * tap for tap in taps)
     denominator = (64 if short_dropped else 53) * (share >> 8) * int(interior.sum())
+    # nv is in units of 256 LSB^2, rounded from a quotient with one more bit
     if denominator == 0:
         noise = np.full(chains, 65535, dtype=np.int64)
     else:
-        noise = np.minimum(65535, np.maximum(1, (sums << 22) // denominator))
+        quotient = (sums << 19) // denominator
+        noise = np.where(sums * 4 >= denominator, 65535, np.minimum(65535, np.maximum(1, (quotient + 1) >> 1)))
     noise = np.where(enabled, noise, 0)
     return dict(hs=hs, hc=hc, f=f, nv=noise, angle=angle, fine=fine, shift=shift, fine_shift=abs(rounded) > threshold)
 

@@ -20,8 +20,14 @@ def backlog(descriptor, span):
 
 
 def cp_low(n):
-    """L(N), the smallest legal CP of an FFT size (MCH_DESC_CP_LOW_<N>, else the fixed lower bound)."""
-    return defs.DEFS.get("MCH_DESC_CP_LOW_%d" % n, defs.MCH_CP_MIN)
+    """L(N), the smallest legal CP of an FFT size: MCH_CP_LOW_<N>, or the fixed bound where no size has one."""
+    name = "MCH_CP_LOW_%d" % n
+    if name in defs.DEFS:
+        return defs.DEFS[name]
+    # a table under another name must not fall back to the fixed bound unnoticed
+    if any("CP_LOW" in key for key in defs.DEFS):
+        raise KeyError("%s is missing from the include files" % name)
+    return defs.MCH_CP_MIN
 
 
 def invalid_reasons(descriptor, span_register=0):

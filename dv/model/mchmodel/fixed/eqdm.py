@@ -60,7 +60,7 @@ def equalize(spectra, estimates, noise_variances, chain_mask):
         nr += hwi * yi + hwq * yq
         ni += hwi * yq - hwq * yi
         gs += hwi * estimates[chain, :, 0] + hwq * estimates[chain, :, 1]
-    dt = gs + (1 << (19 - lmax))
+    dt = gs + (1 << (23 - lmax))
     q = bitlen(dt) - 1
     d2 = _scale_shift(dt, q - 15)
     y2 = recip(d2)
@@ -96,7 +96,7 @@ def demap(points, gs, mod, llr_scale, lmax):
     w2 = g2 * INV_K[mod]
     e2 = np.maximum(0, bitlen(w2) - 17)
     g3 = w2 >> e2
-    sh = 49 - (eg + e1 + e2) - lmax
+    sh = 53 - (eg + e1 + e2) - lmax
     metrics = np.concatenate([bit_metrics(points[:, 0], mod), bit_metrics(points[:, 1], mod)], axis=-1)
     product = metrics * g3[:, None]
     shift = sh[:, None]

@@ -169,7 +169,7 @@ def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps):
     # the residual keeps the LS noise less its smoothed share; 53/64 is the mean LS noise with the grid bins
     share = (4 * sum(taps) ** 2 + 2 * sum(tap * tap for tap in taps)) / 2.0 ** 20
     residual = np.sum(np.abs(hc - hs) ** 2 * interior[None, :], axis=1)
-    noise = np.where(enabled, residual / (interior.sum() * share * 53 / 64.0) / 16.0, 0)
+    noise = np.where(enabled, residual / (interior.sum() * share * 53 / 64.0) / 256.0, 0)
     return dict(hs=hs, nv=noise, fine=tau - cp / 2.0, tau=tau)
 
 
@@ -215,7 +215,7 @@ def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boo
 
 def equalize(spectra, estimates, noise, chain_mask):
     enabled = [chain for chain in range(spectra.shape[0]) if (chain_mask >> chain) & 1]
-    sigma = 16.0 * np.maximum(np.asarray(noise, dtype=float)[enabled], 1e-9)[:, None]
+    sigma = 256.0 * np.maximum(np.asarray(noise, dtype=float)[enabled], 1e-9)[:, None]
     numerator = np.sum(np.conj(estimates[enabled]) * spectra[enabled] / sigma, axis=0)
     gain = np.sum(np.abs(estimates[enabled]) ** 2 / sigma, axis=0)
     return numerator / (gain + 1), gain
