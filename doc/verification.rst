@@ -110,9 +110,8 @@ CP = L(N) - 8 refused                                          invalid report at
 Twin EVM within 1 dB of the known-channel EVM, 30 dB,          one chain 0.66 dB, four chains 0.82 dB            ``mchmodel.estimation evm`` (30 bursts)
 N = 1,024, 3-tap, taps (146, 146, 146)
 The same with the reset taps (128, 64, 32)                     one chain 1.22 dB, four chains 1.59 dB (missed)    ``mchmodel.estimation evm --reset-taps``
-Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.04, +0.03, +0.03 dB at 30, 20, 10 dB;           ``mchmodel.estimation noise`` (200 bursts
-                                                               -6.02 dB at 0 dB and -9.02 dB at -3 dB             per point)
-                                                               (missed, the word saturates)  
+Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.03 dB at -3, 0, 10 and 20 dB, +0.06 dB at      ``mchmodel.estimation noise`` (200 bursts
+                                                               30 dB                                             per point)
 Four chains at 30, 22, 15 and 10 dB: mean reported noise       +0.18, -0.12, +0.10, -0.10 dB over six bursts     ``est_noise_4ch_rx``, ``est_noise_4ch_sync``
 variance within ±0.5 dB of the truth
 Combining weights follow the noise variances                   EVM -27.45 dB with the reported ones, -27.46      model check on the ``est_noise_4ch``
@@ -127,10 +126,9 @@ The known-channel equalizer takes the twin's own timing and offsets and
 divides the noiseless received symbol by the transmitted one, so it also
 removes the inter-carrier interference of a clock offset. The EVM bound is
 therefore checked without one. The noise variance is a 16-bit word in units
-of 16 LSB^2 at the FFT output, which saturates once the noise at the ADC
-exceeds about 128 LSB RMS (about 6 dB SNR at the nominal level of 256 LSB),
-so the two lowest points miss the bound although the floating-point twin's
-estimate is unbiased there.
+of 256 LSB^2 at the FFT output. In units of 16 LSB^2 it saturated once the
+noise at the ADC exceeded about 128 LSB RMS, and read -6 dB at 0 dB SNR and
+-9 dB at -3 dB.
 
 Formal proofs and planted faults
 --------------------------------

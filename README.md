@@ -100,11 +100,6 @@ These are open. Each is also described where it arises.
   channel pass, because tracking reduces their pilots against snapshots
   that the pass builds. Long runs of back-to-back bursts at N = 4,096 with a
   short CP can therefore still overflow the buffer. No test shows it yet.
-- The noise-variance word (16 bits in units of 16 LSB^2 at the FFT output)
-  saturates once the noise at the ADC exceeds about 128 LSB RMS, so below
-  about 6 dB SNR at the nominal level its mean reads low (-6 dB at 0 dB SNR,
-  -9 dB at -3 dB) and misses the specification's ±0.5 dB bound
-  (`doc/verification.rst`, Estimation bounds).
 - With the reset smoother taps (128, 64, 32) the floating-point model's EVM
   lies 1.2 dB (one chain) and 1.6 dB (four chains) above the known-channel
   EVM, against the specification's 1 dB, which equal taps (146, 146, 146)
