@@ -48,10 +48,8 @@ def scenario(kind, bursts, seed):
         if "space" in spec:
             entry["space"] = spec["space"]
         entries.append(entry)
-    # the back-off centres the decided window in the CP, half a CP ahead of the detected edge midpoint
-    registers = {"BACKOFF": spec["cp"] // 2}
-    registers.update(spec.get("registers", {}))
-    return dict(seed=seed, tables_seed=7, registers=registers, bursts=entries)
+    # every acquisition register keeps its reset value; a kind may set others (the tracking loop)
+    return dict(seed=seed, tables_seed=7, registers=dict(spec.get("registers", {})), bursts=entries)
 
 
 def run_chunk(kind, bursts, seed, build_dir):
