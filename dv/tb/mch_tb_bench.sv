@@ -253,6 +253,7 @@ module mch_tb_bench #(
   endfunction
 
   `include "mch_tb_tests.svh"
+  `include "mch_tb_cond.svh"
 
   // watchdog
   longint unsigned watchdog_cycles = 200000;
@@ -312,7 +313,11 @@ module mch_tb_bench #(
     adc.enabled = 0;
     reset_block(10);
     adc.enabled = 1;
-    run_test(name);
+    begin
+      bit found;
+      cond_run_test(name, found);
+      if (!found) run_test(name);
+    end
     finish_test();
   end
 

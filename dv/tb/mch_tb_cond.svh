@@ -1,0 +1,492 @@
+// Conditioner and controller corner cases at the top level, included in the bench module
+
+  // --------------------------------------------------------------------------
+  // shared vector loading
+
+  typedef struct {
+    string directory;
+    longint unsigned first_time;
+    longint unsigned samples;
+    int descriptors;
+    bit exact;
+  } cond_run_t;
+
+  longint unsigned cond_desc_time[$];
+  logic [255:0] cond_desc_word[$];
+  beat_list_t cond_planned_outputs;
+  beat_list_t cond_planned_reports;
+
+  // registers, expected beats, samples and descriptors of one vector directory; the expected beats are
+  // kept aside in the planned lists when the test judges the streams itself
+  task automatic cond_load(output cond_run_t run, input bit keep_aside, input bit with_tables = 1);
+    int fd, outputs, reports;
+    string line;
+    run.descriptors = -1;
+    if (!$value$plusargs("vectors=%s", run.directory)) begin
+      fail("no +vectors=DIR given");
+      return;
+    end
+    read_meta(run.directory, run.first_time, run.samples, run.descriptors, run.exact);
+    if (run.descriptors < 0) return;
+    $display("vectors: %s, first sample %0d, %0d samples, %0d descriptors, %s", run.directory, run.first_time,
+             run.samples, run.descriptors, run.exact ? "bit-exact" : "approximate");
+    adc.enabled = 0;
+    if (with_tables) apply_register_file(run.directory);
+    else cond_apply_registers_only(run.directory);
+    outputs = load_expected_outputs(run.directory, run.exact);
+    reports = load_expected_reports(run.directory);
+    if (reports != run.descriptors) fail($sformatf("vectors: %0d reports for %0d descriptors", reports, run.descriptors));
+    if (keep_aside) begin
+      cond_planned_outputs = out.expected;
+      cond_planned_reports = rpt.expected;
+      out.expected.delete();
+      rpt.expected.delete();
+      out.checking = 0;
+      rpt.checking = 0;
+    end
+    if (adc.load({run.directory, "/adc.txt"}) <= 0) begin
+      run.descriptors = -1;
+      return;
+    end
+    cond_desc_time.delete();
+    cond_desc_word.delete();
+    fd = open_vector(run.directory, "desc.txt");
+    if (fd == 0) begin
+      run.descriptors = -1;
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      longint unsigned t;
+      logic [255:0] w;
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%d %h", t, w) != 2) fail($sformatf("vectors: unparsed line in desc.txt: %s", line));
+      else begin
+        cond_desc_time.push_back(t);
+        cond_desc_word.push_back(w);
+      end
+    end
+    $fclose(fd);
+    check(cond_desc_word.size() == run.descriptors,
+          $sformatf("vectors: desc.txt holds %0d descriptors", cond_desc_word.size()));
+  endtask
+
+  // the register writes of regs.txt below the table sets
+  task automatic cond_apply_registers_only(string directory);
+    int fd, count;
+    string line;
+    logic [31:0] address, data;
+    fd = open_vector(directory, "regs.txt");
+    if (fd == 0) return;
+    count = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%h %h", address, data) != 2) begin
+        fail($sformatf("vectors: unparsed line in regs.txt: %s", line));
+        continue;
+      end
+      if (address[15:0] >= MCH_REG_TSET_BASE) continue;
+      write_reg(address[15:0], data);
+      count++;
+    end
+    $fclose(fd);
+    $display("vectors: %0d register writes, tables left as loaded", count);
+  endtask
+
+  function automatic bit cond_field_full(logic [255:0] mask, int lsb, int width);
+    for (int k = 0; k < width; k++) if (mask[lsb + k] !== 1'b1) return 0;
+    return 1;
+  endfunction
+
+  // planned output beats of burst index b (counted by burst_first), data compared only for exact bursts
+  function automatic void cond_burst_beats(int b, ref beat_t beats[$]);
+    int burst;
+    burst = -1;
+    beats.delete();
+    foreach (cond_planned_outputs[i]) begin
+      if (cond_planned_outputs[i].user[MCH_OUT_USER_BURST_FIRST]) burst++;
+      if (burst == b) beats.push_back(cond_planned_outputs[i]);
+    end
+  endfunction
+
+  function automatic int cond_burst_index(int descriptor);
+    // bursts with output beats, in order; a descriptor without beats has none
+    int burst;
+    burst = -1;
+    for (int i = 0; i <= descriptor && i < cond_planned_reports.size(); i++)
+      if (rpt_status(cond_planned_reports[i].data) == MCH_STATUS_OK) burst++;
+    return burst;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // An output stall that outlasts the buffer cuts the first burst while the next window is armed. The
+  // first burst ends at a symbol boundary with a terminator and an OVERFLOW report, and the next burst
+  // is received in full, beat for beat as planned.
+
+  task automatic test_overflow_next();
+    cond_run_t run;
+    int stall_after, stall_cycles, delivered, symbols, terminator;
+    beat_t first_beats[$], next_beats[$];
+    bit first_exact, next_exact;
+    logic [255:0] r, mask;
+
+    if (!$value$plusargs("stall_after=%d", stall_after)) stall_after = 500;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 16000;
+    cond_load(run, 1);
+    if (run.descriptors < 0) return;
+    check(run.descriptors == 2 && cond_planned_reports.size() == 2, "overflow_next: two bursts expected");
+    if (cond_planned_reports.size() != 2) return;
+    cond_burst_beats(0, first_beats);
+    cond_burst_beats(1, next_beats);
+    first_exact = cond_field_full(cond_planned_reports[0].mask, MCH_RPT_TIMING_LSB, 64);
+    next_exact = cond_field_full(cond_planned_reports[1].mask, MCH_RPT_TIMING_LSB, 64);
+
+    adc.next_time = run.first_time;
+    adc.enabled = 1;
+    @(posedge clk);
+    fork
+      foreach (cond_desc_word[i]) begin
+        while (adc.next_time <= cond_desc_time[i]) @(posedge clk);
+        desc.send(cond_desc_word[i]);
+      end
+      begin
+        logic [31:0] status;
+        while (out.accepted < stall_after) @(posedge clk);
+        out.stall(stall_cycles);
+        read_reg(MCH_REG_STATUS, status);
+        $display("overflow_next: %s sink stalled for %0d cycles after %0d beats at sample %0d, STATUS 0x%08h",
+                 OUT_NAME, stall_cycles, stall_after, now_time(), status);
+        check(status[8] === 1'b1 && status[22:16] == 2,
+              $sformatf("overflow_next: STATUS 0x%08h at the stall, expected the next window open and two slots", status));
+      end
+    join
+    wait_reports(2, int'(run.samples) * 3 + 40000);
+    begin
+      bit arrived;
+      out.wait_beats(1, 20000, arrived);
+    end
+    repeat (200) @(posedge clk);
+
+    // first burst: planned beats up to a symbol boundary, then one terminator
+    terminator = -1;
+    foreach (out.received[i])
+      if (terminator < 0 && out.received[i].user[MCH_OUT_USER_TERMINATOR]) terminator = i;
+    check(terminator >= 1, "overflow_next: no terminator beat after the first burst's beats");
+    if (terminator < 1) return;
+    check(terminator < first_beats.size(),
+          $sformatf("overflow_next: terminator after %0d beats, the first burst plans %0d", terminator, first_beats.size()));
+    symbols = 0;
+    for (int i = 0; i < terminator && i < first_beats.size(); i++) begin
+      check(out.received[i].user === first_beats[i].user && out.received[i].last === first_beats[i].last,
+            $sformatf("overflow_next: beat %0d framing %0d/0x%0h, planned %0d/0x%0h", i, out.received[i].last,
+                      out.received[i].user, first_beats[i].last, first_beats[i].user));
+      if (first_exact) check(out.received[i].data === first_beats[i].data, $sformatf("overflow_next: beat %0d data", i));
+      if (out.received[i].user[MCH_OUT_USER_SYM_FIRST]) symbols++;
+    end
+    if (terminator < first_beats.size())
+      check(first_beats[terminator].user[MCH_OUT_USER_SYM_FIRST] === 1'b1,
+            $sformatf("overflow_next: stream cut inside a symbol at beat %0d", terminator));
+    check(out.received[terminator].last === 1'b1 && out.received[terminator].data === '0,
+          "overflow_next: terminator without tlast or with data");
+
+    // next burst: every planned beat after the terminator
+    delivered = out.received.size() - terminator - 1;
+    check(delivered == next_beats.size(),
+          $sformatf("overflow_next: %0d beats of the next burst, planned %0d", delivered, next_beats.size()));
+    for (int i = 0; i < delivered && i < next_beats.size(); i++) begin
+      beat_t got;
+      got = out.received[terminator + 1 + i];
+      check(got.user === next_beats[i].user && got.last === next_beats[i].last,
+            $sformatf("overflow_next: next burst beat %0d framing %0d/0x%0h, planned %0d/0x%0h", i, got.last, got.user,
+                      next_beats[i].last, next_beats[i].user));
+      if (next_exact) check(got.data === next_beats[i].data, $sformatf("overflow_next: next burst beat %0d data", i));
+    end
+
+    // reports: OVERFLOW with the delivered symbols, then the planned report of the next burst
+    check(rpt.received.size() == 2, $sformatf("overflow_next: %0d reports", rpt.received.size()));
+    if (rpt.received.size() < 2) return;
+    r = rpt.received[0].data;
+    mask = cond_planned_reports[0].mask;
+    check(rpt_status(r) == MCH_STATUS_OVERFLOW,
+          $sformatf("overflow_next: first report %s, expected OVERFLOW", status_name(rpt_status(r))));
+    check(r[MCH_RPT_NSYM_LSB +: MCH_SYM_W] == symbols,
+          $sformatf("overflow_next: report nsym %0d, %0d symbols delivered", r[MCH_RPT_NSYM_LSB +: MCH_SYM_W], symbols));
+    // status and nsym are checked above; slips and stuffs count requests of symbols that were never read
+    mask[MCH_RPT_STATUS_LSB +: MCH_STATUS_W] = '0;
+    mask[MCH_RPT_NSYM_LSB +: MCH_SYM_W] = '0;
+    mask[MCH_RPT_SLIPS_LSB +: 8] = '0;
+    mask[MCH_RPT_STUFFS_LSB +: 8] = '0;
+    check((r & mask) === (cond_planned_reports[0].data & mask),
+          $sformatf("overflow_next: first report%s", rpt_diff(cond_planned_reports[0].data, r, mask)));
+    r = rpt.received[1].data;
+    mask = cond_planned_reports[1].mask;
+    check((r & mask) === (cond_planned_reports[1].data & mask),
+          $sformatf("overflow_next: next report%s", rpt_diff(cond_planned_reports[1].data, r, mask)));
+    $display("overflow_next: %0d symbols before the terminator, next burst %0d beats", symbols, delivered);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset with every stream busy: samples arriving, a descriptor offered against a full queue, register
+  // writes and reads in flight, a report held by its sink and the output in mid-burst. In the first cycle
+  // after the reset a descriptor, a register write and a read are accepted and an ADC slot that misses
+  // chain 3 is counted; a slot that misses chain 2 in the last reset cycle is not. The tables are not
+  // reset, so only the registers are written again, and the bursts still ahead are received as planned.
+
+  task automatic cond_background_descriptors();
+    while (traffic_on && rst_n) desc.send(desc_pack(desc_late(16'h0A00 + 16'($urandom_range(255)))), 1_000_000);
+  endtask
+
+  task automatic cond_background_registers();
+    logic [31:0] data;
+    logic [1:0] resp;
+    while (traffic_on && rst_n) begin
+      if ($urandom_range(1)) axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, $urandom(), resp);
+      else axil.read(MCH_REG_COND_BASE + 4 * $urandom_range(12), data, resp);
+    end
+  endtask
+
+  task automatic test_reset_streams();
+    cond_run_t run;
+    int reset_after, first, kept_beats;
+    longint unsigned first_cycle;
+    logic [1:0] wresp, rresp;
+    logic [31:0] data;
+    bit accepted;
+    desc_t late_before, late_after;
+
+    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 800;
+    cond_load(run, 1);
+    if (run.descriptors < 0) return;
+
+    // a LATE report ahead of the bursts, held by its sink until the reset
+    rpt.ready_percent = 0;
+    out.ready_percent = 70;
+    late_before = desc_late(16'h0A00);
+    adc.next_time = run.first_time;
+    adc.enabled = 1;
+    @(posedge clk);
+    desc.send(desc_pack(late_before));
+    fork
+      foreach (cond_desc_word[i]) begin
+        while (adc.next_time <= cond_desc_time[i]) @(posedge clk);
+        desc.send(cond_desc_word[i]);
+      end
+    join
+    while (out.accepted < reset_after / 2) @(posedge clk);
+    traffic_on = 1;
+    fork
+      cond_background_registers();
+      cond_background_descriptors();
+    join_none
+    while (out.accepted < reset_after) @(posedge clk);
+    check(m_rpt_tvalid === 1'b1, "reset_streams: no report waiting at the reset");
+    check(s_desc_tvalid === 1'b1 && s_desc_tready === 1'b0, "reset_streams: no descriptor waiting on a full queue");
+    $display("reset_streams: reset after %0d %s beats at sample %0d, report waiting %0d, descriptor waiting %0d",
+             out.accepted, OUT_NAME, now_time(), m_rpt_tvalid, s_desc_tvalid);
+
+    // reset; chain 2 misses the slot of the last reset cycle and chain 3 the slot of the first cycle after it
+    #3;
+    rst_n = 1'b0;
+    axil.abandon();
+    desc.abandon();
+    traffic_on = 0;
+    repeat ($urandom_range(2, 8)) @(posedge clk);
+    #3;
+    rst_n = 1'b1;
+    adc.drop_next = 4'b0100;
+    @(posedge clk);
+    #1;
+    adc.drop_next = 4'b1000;
+    @(posedge clk);
+    first_cycle = edge_cycle + 1;
+    out.clear();
+    rpt.clear();
+    out.checking = 1;
+    rpt.checking = 1;
+    rpt.ready_percent = 100;
+    out.ready_percent = 100;
+
+    late_after = desc_late(16'h0B00);
+    rpt.expect_beat(rpt_short(late_after.tag, MCH_STATUS_LATE));
+    fork
+      desc.try_send(desc_pack(late_after), 20, accepted);
+      axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'h5EED_0001, wresp);
+      axil.read(MCH_REG_ID, data, rresp);
+    join
+    check(accepted && desc.accepted_cycle == first_cycle,
+          $sformatf("reset_streams: descriptor accepted at cycle %0d, expected %0d", desc.accepted_cycle, first_cycle));
+    check(axil.write_cycle == first_cycle && axil.read_cycle == first_cycle,
+          $sformatf("reset_streams: write and read accepted at cycles %0d and %0d, expected %0d", axil.write_cycle,
+                    axil.read_cycle, first_cycle));
+    check(wresp === OKAY && rresp === OKAY && data === MCH_ID_VALUE,
+          $sformatf("reset_streams: responses %0d/%0d, ID 0x%08h", wresp, rresp, data));
+    expect_reg(MCH_REG_CHAIN_ERR, 32'h0000_0008, "only the slot of the first cycle after reset counted");
+    expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'h5EED_0001, "written in the first cycle after reset");
+    write_reg(MCH_REG_CHAIN_ERR, 32'hFFFF_FFFF);
+    write_reg(MCH_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // registers again, then every window that is still ahead
+    cond_apply_registers_only(run.directory);
+    first = -1;
+    foreach (cond_desc_word[i])
+      if (first < 0 && cond_desc_word[i][MCH_DESC_START_LSB +: 64] > now_time() + 2000) first = i;
+    check(first > 0, "reset_streams: no window left after the reset");
+    if (first <= 0) return;
+    $display("reset_streams: bursts from tag %0d on are received after the reset", cond_desc_word[first][15:0]);
+    kept_beats = 0;
+    for (int i = first; i < cond_planned_reports.size(); i++) begin
+      beat_t beats[$];
+      logic [255:0] mask;
+      // slots restart from zero after the reset, which the model's allocation does not know
+      mask = cond_planned_reports[i].mask;
+      mask[MCH_RPT_CTX_LSB +: 6] = '0;
+      rpt.expect_beat(cond_planned_reports[i].data, 0, 0, mask);
+      if (rpt_status(cond_planned_reports[i].data) != MCH_STATUS_OK) continue;
+      cond_burst_beats(cond_burst_index(i), beats);
+      // data of a burst that the model vouches for (its measured report fields unmasked) must match
+      foreach (beats[k])
+        out.expect_beat(beats[k].data, beats[k].last, beats[k].user,
+                        cond_field_full(mask, MCH_RPT_TIMING_LSB, 64) ? '1 : '0);
+      kept_beats += beats.size();
+    end
+    for (int i = first; i < cond_desc_word.size(); i++) desc.send(cond_desc_word[i]);
+    wait_reports(1 + cond_desc_word.size() - first, 400000);
+    if (kept_beats > 0) begin
+      bit arrived;
+      out.wait_beats(kept_beats, 20000, arrived);
+    end
+    repeat (200) @(posedge clk);
+    check(out.accepted == kept_beats, $sformatf("reset_streams: %0d %s beats after the reset, planned %0d", out.accepted,
+                                                OUT_NAME, kept_beats));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Shadow writes and descriptor pushes around the detection cycle. Every window has the same numerology,
+  // offset and place relative to its start, so its decision comes a fixed number of cycles after its start.
+  // The first window measures that distance from STATUS (window open drops in the cycle after the
+  // decision). Each later window's BACKOFF write and descriptor push are then accepted together at one
+  // offset from -4 to +4 cycles around the previous window's decision. The push is never earlier than the
+  // write, so the new window must see the new BACKOFF and the decided one never does: both are compared
+  // with the model, which gives every window its own BACKOFF.
+
+  task automatic test_detect_cycle();
+    cond_run_t run;
+    int fd;
+    string line;
+    longint unsigned write_address[$], write_data[$];
+    longint signed decision_lag, time_minus_cycle, fall_cycle;
+    int offsets[$];
+    int covered;
+
+    cond_load(run, 0);
+    if (run.descriptors < 0) return;
+    fd = open_vector(run.directory, "regs_timed.txt");
+    if (fd == 0) return;
+    while ($fgets(line, fd) > 0) begin
+      longint unsigned t;
+      logic [31:0] a, d;
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%d %h %h", t, a, d) != 3) fail($sformatf("unparsed line in regs_timed.txt: %s", line));
+      else begin
+        write_address.push_back(a);
+        write_data.push_back(d);
+      end
+    end
+    $fclose(fd);
+    offsets = '{-4, -3, -2, -1, 0, 1, 2, 3, 4};
+    check(write_address.size() == run.descriptors - 1 && run.descriptors == offsets.size() + 3,
+          $sformatf("detect_cycle: %0d windows with %0d writes, expected %0d and one write each after the first",
+                    run.descriptors, write_address.size(), offsets.size() + 3));
+    if (write_address.size() != run.descriptors - 1 || run.descriptors != offsets.size() + 3) return;
+
+    adc.next_time = run.first_time;
+    adc.enabled = 1;
+    @(posedge clk);
+    #1;
+    time_minus_cycle = longint'(now_time()) - longint'(cycle);
+
+    // window 0 alone, its decision found by polling STATUS
+    desc.send(cond_desc_word[0]);
+    begin
+      logic [31:0] status;
+      longint unsigned start;
+      start = cond_desc_word[0][MCH_DESC_START_LSB +: 64];
+      while (now_time() < start) @(posedge clk);
+      fall_cycle = -1;
+      while (fall_cycle < 0) begin
+        read_reg(MCH_REG_STATUS, status);
+        if (status[8] === 1'b0) fall_cycle = axil.read_cycle;
+      end
+      // the read that sees the window closed was accepted at most two cycles after the one that closed it
+      decision_lag = fall_cycle - 1 - (longint'(start) - time_minus_cycle);
+      $display("detect_cycle: window 0 closed by cycle %0d, decision %0d to %0d cycles after its start", fall_cycle,
+               decision_lag - 1, decision_lag);
+    end
+
+    // window 1 after the decision, then each later one at its offset
+    write_reg(write_address[0][15:0], write_data[0]);
+    desc.send(cond_desc_word[1]);
+    covered = 0;
+    for (int j = 2; j < run.descriptors; j++) begin
+      longint signed previous_decision, at;
+      int k;
+      logic [1:0] resp;
+      bit accepted;
+      k = j - 2 < offsets.size() ? offsets[j - 2] : 8;
+      previous_decision = longint'(cond_desc_word[j - 1][MCH_DESC_START_LSB +: 64]) - time_minus_cycle + decision_lag;
+      at = previous_decision + k;
+      // tasks drive at the coming falling edge, and the handshake completes at the rising edge after it
+      // the last window checks that its predecessor decided where the first window said
+      if (j == run.descriptors - 1) begin
+        logic [31:0] status;
+        while (longint'(cycle) < previous_decision - 6) begin
+          @(posedge clk);
+          #1;
+        end
+        fall_cycle = -1;
+        while (fall_cycle < 0 && longint'(cycle) < previous_decision + 6) begin
+          read_reg(MCH_REG_STATUS, status);
+          if (status[8] === 1'b0) fall_cycle = axil.read_cycle;
+        end
+        $display("detect_cycle: window %0d closed by cycle %0d, decision predicted at %0d", j - 1, fall_cycle,
+                 previous_decision);
+        check(fall_cycle >= previous_decision && fall_cycle <= previous_decision + 2,
+              $sformatf("detect_cycle: window %0d closed by cycle %0d, predicted decision %0d", j - 1, fall_cycle,
+                        previous_decision));
+      end
+      while (longint'(cycle) < at) begin
+        @(posedge clk);
+        #1;
+      end
+      fork
+        axil.write(write_address[j - 1][15:0], write_data[j - 1], resp);
+        desc.try_send(cond_desc_word[j], 100, accepted);
+      join
+      check(resp === OKAY && accepted, $sformatf("detect_cycle: window %0d write or push refused", j));
+      check(axil.write_cycle == desc.accepted_cycle,
+            $sformatf("detect_cycle: window %0d write at cycle %0d, push at %0d", j, axil.write_cycle, desc.accepted_cycle));
+      $display("detect_cycle: window %0d BACKOFF %0d written and pushed %0d cycles after the decision of window %0d",
+               j, write_data[j - 1], longint'(axil.write_cycle) - previous_decision, j - 1);
+      if (longint'(axil.write_cycle) - previous_decision >= -1 && longint'(axil.write_cycle) - previous_decision <= 0)
+        covered++;
+    end
+    check(covered >= 2, $sformatf("detect_cycle: only %0d writes within a cycle of a decision", covered));
+    wait_reports(run.descriptors, int'(run.samples) * 3 + 20000);
+    begin
+      bit arrived;
+      out.wait_beats(out.accepted + out.expected.size(), 20000, arrived);
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // dispatch; returns 0 for a name that is not one of these tests
+
+  task automatic cond_run_test(string name, output bit found);
+    found = 1;
+    case (name)
+      "overflow_next": test_overflow_next();
+      "reset_streams": test_reset_streams();
+      "detect_cycle": test_detect_cycle();
+      default: found = 0;
+    endcase
+  endtask
