@@ -40,13 +40,16 @@ module mch_tb_adc #(
   bit enabled = 1;
   longint unsigned slots = 0;
 
-  // front end: a gain word takes effect agc_latency cycles after it appears and settles
-  // linearly in dB over agc_settle cycles; at the reference word the samples pass unchanged
+  // Front end: the word on agc_gain in cycle c reaches the sample of cycle c + agc_latency. The Q14 factor
+  // then moves from its value at that sample to the word's table entry over agc_settle samples,
+  // f_j = new + (old - new) * max(agc_settle - 1 - j, 0) / agc_settle (truncated), and a sample becomes
+  // sat((x * f + 8192) >>> 14). The reference model's front end is the same, so a loaded table keeps
+  // both bit-exact.
   int unsigned agc_latency = 64;
   int unsigned agc_settle = 0;
-  real agc_step_db = 0.5;
   int unsigned agc_reference = 'h40;
   bit agc_model_on = 1;
+  longint gain_factor[256];
   int unsigned gain_steps[CHAINS];
   wire steps_counted;
   int unsigned cycles_in_reset_release = 0;
@@ -60,28 +63,68 @@ module mch_tb_adc #(
   int unsigned hold_violations = 0;
   logic [GAIN_W-1:0] gain_history[CHAINS][HISTORY];
   int unsigned history_index = 0;
-  real applied_db[CHAINS];
-  real from_db[CHAINS];
-  real to_db[CHAINS];
-  int unsigned settle_count[CHAINS];
+  longint factor[CHAINS];
+  longint factor_from[CHAINS];
+  longint factor_to[CHAINS];
+  int unsigned settle_position[CHAINS];
   logic [GAIN_W-1:0] target_word[CHAINS];
   bit target_known[CHAINS];
+  logic [GAIN_W-1:0] previous_word[CHAINS];
+
+  // first cycle of the file's samples, for monitors that follow the model's cycle count
+  longint unsigned cycle = 0;
+  longint unsigned first_file_cycle = 0;
+  bit file_started = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
     tdata = '0;
     tvalid = '0;
     sample_time = '0;
+    for (int w = 0; w < 256; w++)
+      gain_factor[w] = longint'($floor(16384.0 * 10.0 ** ($itor(w - int'(agc_reference)) * 0.5 / 20.0) + 0.5));
     for (int c = 0; c < CHAINS; c++) begin
       gain_steps[c] = 0;
-      applied_db[c] = 0.0;
-      from_db[c] = 0.0;
-      to_db[c] = 0.0;
-      settle_count[c] = 0;
+      factor[c] = 16384;
+      factor_from[c] = 16384;
+      factor_to[c] = 16384;
+      settle_position[c] = 0;
       target_known[c] = 1;
       target_word[c] = GAIN_W'(agc_reference);
+      previous_word[c] = GAIN_W'(agc_reference);
       for (int h = 0; h < HISTORY; h++) gain_history[c][h] = GAIN_W'(agc_reference);
     end
   end
+
+  // frontend.txt of the model: "latency settle" then "word factor" lines
+  function automatic int load_frontend(string path);
+    int fd, count, word;
+    longint value;
+    int unsigned latency, settle;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("ADC: cannot open front-end file %s", path));
+      return -1;
+    end
+    count = -1;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if (count < 0) begin
+        if ($sscanf(line, "%d %d", latency, settle) != 2) fail($sformatf("ADC: unparsed front-end line %s", line));
+        agc_latency = latency;
+        agc_settle = settle;
+        count = 0;
+      end else if ($sscanf(line, "%d %d", word, value) == 2 && word >= 0 && word < 256) begin
+        gain_factor[word] = value;
+        count++;
+      end else fail($sformatf("ADC: unparsed front-end line %s", line));
+    end
+    $fclose(fd);
+    if (count != 256) fail($sformatf("ADC: %0d gain factors in %s, expected 256", count, path));
+    return count;
+  endfunction
 
   // model vector file: "time valid c0_i c0_q ... c3_i c3_q", decimal, one line a sample slot
   function automatic int load(string path);
@@ -123,13 +166,19 @@ module mch_tb_adc #(
     return rounded;
   endfunction
 
+  function automatic int scale(int value, longint f);
+    longint product;
+    product = (longint'(value) * f + 8192) >>> 14;
+    if (product > MAXV) return MAXV;
+    if (product < -MAXV - 1) return -MAXV - 1;
+    return int'(product);
+  endfunction
+
   function automatic logic [SW-1:0] apply_gain(int chain, logic [SW-1:0] sample);
-    real factor;
     int i_part, q_part;
-    if (!agc_model_on || applied_db[chain] == 0.0) return sample;
-    factor = 10.0 ** (applied_db[chain] / 20.0);
-    i_part = saturate($itor($signed(sample[ADC_W-1:0])) * factor);
-    q_part = saturate($itor($signed(sample[SW-1:ADC_W])) * factor);
+    if (!agc_model_on || factor[chain] == 16384) return sample;
+    i_part = scale($signed(sample[ADC_W-1:0]), factor[chain]);
+    q_part = scale($signed(sample[SW-1:ADC_W]), factor[chain]);
     return {q_part[ADC_W-1:0], i_part[ADC_W-1:0]};
   endfunction
 
@@ -142,28 +191,34 @@ module mch_tb_adc #(
     return word;
   endfunction
 
-  // gain stage, one step a clock
-  always @(posedge clk) begin
-    history_index <= (history_index + 1) % HISTORY;
+  // gain stage, one step a clock; called from the slot process so that a sample always sees this edge's factor
+  function automatic void gain_stage();
+    int unsigned slot;
+    slot = history_index;
+    history_index = (history_index + 1) % HISTORY;
     for (int c = 0; c < CHAINS; c++) begin
       logic [GAIN_W-1:0] delayed;
-      gain_history[c][history_index] <= agc_gain[c*GAIN_W +: GAIN_W];
-      delayed = gain_history[c][(history_index + HISTORY - agc_latency) % HISTORY];
+      gain_history[c][slot] = agc_gain[c*GAIN_W +: GAIN_W];
+      delayed = gain_history[c][(slot + HISTORY - (agc_latency > 0 ? agc_latency - 1 : 0)) % HISTORY];
       if (!$isunknown(delayed) && (!target_known[c] || delayed != target_word[c])) begin
         // words from before reset are taken without counting a step
         if (target_known[c] && rst_n === 1'b1 && steps_counted) gain_steps[c]++;
         target_known[c] = 1;
         target_word[c] = delayed;
-        from_db[c] = applied_db[c];
-        to_db[c] = ($itor(delayed) - $itor(agc_reference)) * agc_step_db;
-        settle_count[c] = agc_settle;
-        if (agc_settle == 0) applied_db[c] = to_db[c];
-      end else if (settle_count[c] > 0) begin
-        settle_count[c]--;
-        applied_db[c] = to_db[c] + (from_db[c] - to_db[c]) * $itor(settle_count[c]) / $itor(agc_settle);
+        factor_from[c] = factor[c];
+        factor_to[c] = gain_factor[delayed];
+        settle_position[c] = 0;
       end
+      if (agc_settle == 0 || settle_position[c] + 1 >= agc_settle) factor[c] = factor_to[c];
+      else begin
+        longint product;
+        product = (factor_from[c] - factor_to[c]) * longint'(agc_settle - 1 - settle_position[c]);
+        // truncated toward zero, as the model's
+        factor[c] = factor_to[c] + (product >= 0 ? product / agc_settle : -((-product) / agc_settle));
+      end
+      if (settle_position[c] < agc_settle) settle_position[c]++;
     end
-  end
+  endfunction
 
   // the gain word stays put while hold is asserted, except for one move to the armed window's preset
   logic [CHAINS-1:0] hold_before = '0;
@@ -182,7 +237,8 @@ module mch_tb_adc #(
       for (int c = 0; c < CHAINS; c++) begin
         logic [GAIN_W-1:0] word, previous;
         word = agc_gain[c*GAIN_W +: GAIN_W];
-        previous = gain_history[c][(history_index + HISTORY - 1) % HISTORY];
+        previous = previous_word[c];
+        previous_word[c] = word;
         if (agc_hold[c] !== 1'b1) preset_taken[c] = 0;
         else if (hold_before[c] === 1'b1 && word !== previous) begin
           if (!preset_taken[c] && preset_word[c] >= 0 && word == GAIN_W'(preset_word[c])) preset_taken[c] = 1;
@@ -197,10 +253,15 @@ module mch_tb_adc #(
 
   // sample slots
   always @(posedge clk) begin
+    gain_stage();
     if (enabled && (valid_percent >= 100 || $urandom_range(99) < valid_percent)) begin
       slot_t slot;
       if (slots_left.size() > 0) begin
         slot = slots_left.pop_front();
+        if (!file_started) begin
+          file_started = 1;
+          first_file_cycle = cycle + 1;
+        end
         next_time = slot.stamp;
       end else begin
         next_time = next_time + jump_next;

@@ -479,6 +479,103 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // The model's vectors with the front end and the AGC ports as the model has them: the front end
+  // applies the gain words with the model's table, latency and settle, and agc_gain and agc_hold are
+  // compared in every cycle of the scenario with the model's (agc.txt), except where it marks a chain's
+  // hold as free because it only estimates that time.
+
+  typedef struct {
+    longint unsigned at;
+    int chain;
+    int kind;
+    int value;
+  } agc_event_t;
+
+  agc_event_t agc_events[$];
+  longint unsigned agc_cycles = 0;
+  int unsigned agc_mismatches = 0;
+  int unsigned agc_compared = 0;
+
+  function automatic bit load_agc(string directory);
+    int fd;
+    string line, kind;
+    agc_event_t e;
+    agc_events.delete();
+    fd = open_vector(directory, "agc.txt");
+    if (fd == 0) return 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() > 0 && line[0] == "#") begin
+        void'($sscanf(line, "# cycle chain kind value (samples %d)", agc_cycles));
+        continue;
+      end
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%d %d %s %d", e.at, e.chain, kind, e.value) != 4) begin
+        fail($sformatf("vectors: unparsed line in agc.txt: %s", line));
+        continue;
+      end
+      e.kind = kind == "gain" ? 0 : kind == "hold" ? 1 : kind == "free" ? 2 : -1;
+      if (e.kind < 0) fail($sformatf("vectors: unknown kind in agc.txt: %s", line));
+      else agc_events.push_back(e);
+    end
+    $fclose(fd);
+    check(agc_cycles > 0, "vectors: agc.txt names no sample count");
+    return agc_cycles > 0;
+  endfunction
+
+  task automatic agc_monitor();
+    logic [7:0] gain[MCH_CHAINS];
+    bit hold[MCH_CHAINS];
+    longint unsigned free_until[MCH_CHAINS];
+    int next;
+    for (int c = 0; c < MCH_CHAINS; c++) begin
+      gain[c] = MCH_COND_RESET_CTRL[MCH_COND_CTRL_GAIN_LSB +: 8];
+      hold[c] = 0;
+      free_until[c] = 0;
+    end
+    next = 0;
+    wait (adc.file_started);
+    for (longint unsigned k = 0; k < agc_cycles; k++) begin
+      while (adc.cycle < adc.first_file_cycle + k) @(negedge clk);
+      while (next < agc_events.size() && agc_events[next].at <= k) begin
+        case (agc_events[next].kind)
+          0: gain[agc_events[next].chain] = agc_events[next].value;
+          1: hold[agc_events[next].chain] = agc_events[next].value != 0;
+          default: free_until[agc_events[next].chain] = k + agc_events[next].value;
+        endcase
+        next++;
+      end
+      for (int c = 0; c < MCH_CHAINS; c++) begin
+        agc_compared++;
+        if (agc_gain[8*c +: 8] !== gain[c] || (k >= free_until[c] && agc_hold[c] !== hold[c])) begin
+          agc_mismatches++;
+          if (agc_mismatches <= 8)
+            fail($sformatf("agc: cycle %0d of the scenario, chain %0d: agc_gain %0d hold %b, the model has %0d hold %b%s",
+                           k, c, agc_gain[8*c +: 8], agc_hold[c], gain[c], hold[c], k < free_until[c] ? " (free)" : ""));
+          else error_count++;
+        end
+      end
+    end
+    $display("agc: %0d cycles of agc_gain and agc_hold compared, %0d mismatches", agc_cycles, agc_mismatches);
+  endtask
+
+  task automatic test_cond_vectors();
+    string directory;
+    if (!$value$plusargs("vectors=%s", directory)) begin
+      fail("no +vectors=DIR given");
+      return;
+    end
+    if (adc.load_frontend({directory, "/frontend.txt"}) != 256) return;
+    if (!load_agc(directory)) return;
+    $display("vectors: front end latency %0d, settle %0d", adc.agc_latency, adc.agc_settle);
+    fork
+      agc_monitor();
+    join_none
+    test_vectors();
+    check(agc_compared >= agc_cycles, $sformatf("agc: only %0d of %0d cycles compared", agc_compared / MCH_CHAINS,
+                                                agc_cycles));
+  endtask
+
+  // --------------------------------------------------------------------------
   // dispatch; returns 0 for a name that is not one of these tests
 
   task automatic cond_run_test(string name, output bit found);
@@ -487,6 +584,7 @@
       "overflow_next": test_overflow_next();
       "reset_streams": test_reset_streams();
       "detect_cycle": test_detect_cycle();
+      "cond_vectors": test_cond_vectors();
       default: found = 0;
     endcase
   endtask

@@ -49,6 +49,9 @@ class Scene:
         self.rng = np.random.default_rng(seed)
         self.analog = np.zeros((chains, length), dtype=complex)
         self.gain_steps = []   # (time, dB) applied from that time on
+        self.dc_offset = np.zeros(chains, dtype=complex)     # LSB, added after the IQ imbalance
+        self.iq_gain = np.ones(chains)                       # Q branch gain against I
+        self.iq_phase = np.zeros(chains)                     # Q branch phase error in radians
 
     def times(self):
         return self.start_time + np.arange(self.length)
@@ -75,6 +78,12 @@ class Scene:
     def add_gain_step(self, time, gain_db):
         self.gain_steps.append((time, gain_db))
 
+    def set_impairments(self, chain, dc_offset=0j, iq_gain_db=0.0, iq_phase_deg=0.0):
+        """DC offset and IQ imbalance of one chain's demodulator."""
+        self.dc_offset[chain] = dc_offset
+        self.iq_gain[chain] = 10 ** (iq_gain_db / 20)
+        self.iq_phase[chain] = np.deg2rad(iq_phase_deg)
+
     def digitize(self):
         """Return (chains, length) int64 I and Q arrays of the 12-bit ADC samples."""
         signal = self.analog.copy()
@@ -84,6 +93,21 @@ class Scene:
         times = self.times()
         for time, gain_db in self.gain_steps:
             signal[:, times >= time] *= 10 ** (gain_db / 20)
+        signal = imbalance(signal, self.iq_gain[:, None], self.iq_phase[:, None]) + self.dc_offset[:, None]
         real = np.clip(np.floor(signal.real + 0.5), -ADC_MAX - 1, ADC_MAX).astype(np.int64)
         imag = np.clip(np.floor(signal.imag + 0.5), -ADC_MAX - 1, ADC_MAX).astype(np.int64)
         return real, imag
+
+
+def imbalance(signal, gain, phase):
+    """The Q branch sees g (Q cos(phi) - I sin(phi)); I passes unchanged."""
+    return signal.real + 1j * gain * (signal.imag * np.cos(phase) - signal.real * np.sin(phase))
+
+
+def iq_correction(gain_db, phase_deg):
+    """IQ_A and IQ_B words (Q2.14) that undo imbalance(): i = i', q = (q' + g sin(phi) i') / (g cos(phi))."""
+    gain = 10 ** (gain_db / 20)
+    phase = np.deg2rad(phase_deg)
+    a21 = int(np.floor(16384 * np.tan(phase) + 0.5))
+    a22 = int(np.floor(16384 / (gain * np.cos(phase)) + 0.5))
+    return 0x4000, ((a22 & 0xFFFF) << 16) | (a21 & 0xFFFF)

@@ -68,8 +68,11 @@ def corrections_can_land(descriptor):
     return descriptor.ndata > FFT_LATENCY // (descriptor.n + descriptor.cp)
 
 
-def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx"):
-    """Receive one legal descriptor's window from conditioned samples (chains, T, 2)."""
+def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx", blank=None):
+    """Receive one legal descriptor's window from conditioned samples (chains, T, 2).
+
+    blank: bool (chains, T) settle-blanking flags of the samples, or None.
+    """
     shadow = registers.shadow
     n = descriptor.n
     nlog2 = descriptor.nlog2
@@ -84,7 +87,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
 
     # acquisition
     begin = arm_time - first_time
-    metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains)
+    metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains,
+                                            None if blank is None else blank[:, begin:])
     decision = dcor.decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs,
                            descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
                            shadow["THRESH"], late)
@@ -110,15 +114,25 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         rotated, _epoch = rotator.window(window, start - descriptor.start)
         return fft.fft_natural(rotated, nlog2)
 
+    steps = cond.step_times(blank, first_time, descriptor.chains) if blank is not None else np.zeros(0, np.int64)
+
+    def stepped(start):
+        return bool(np.any((steps >= start) & (steps < start + n)))
+
     short = spectrum(result.timing)
     full = spectrum(result.timing + symbol)
+    short_dropped = stepped(result.timing)
+    if short_dropped:
+        result.flags |= (1 << defs.MCH_FLAG_AGC_STEP) | (1 << defs.MCH_FLAG_AGC_SHORT_DROP)
+    if stepped(result.timing + symbol):
+        result.flags |= (1 << defs.MCH_FLAG_AGC_STEP) | (1 << defs.MCH_FLAG_AGC_FULL_INVALID)
     words = v_words_as_written(tables, nlog2)
     b_values = ioff.b_metric(short, full, words, nlog2, descriptor.chains)
     result.g = ioff.decide(b_values)
     result.flags |= ioff.flags(result.g, result.frac)
 
     estimate = chest.channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, result.g,
-                                  shadow)
+                                  shadow, short_dropped)
     result.fine = estimate["fine"]
     result.channel = estimate["hs"]
     if estimate["fine_shift"]:
@@ -134,6 +148,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
     bins = np.arange(n)
     for index in range(descriptor.ndata):
         start = result.timing + (2 + index) * symbol
+        if stepped(start):
+            result.flags |= 1 << defs.MCH_FLAG_AGC_STEP
         received = spectrum(start)[:, (bins + 4 * result.g) % n]
         classes = track.lattice(nlog2, descriptor.used, descriptor.pspace, tables.pattern, descriptor.pper, index)
         drift_used = drift_history[index - 2] if index >= 2 else 0

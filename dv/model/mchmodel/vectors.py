@@ -13,7 +13,7 @@ import numpy as np
 from . import burst as burst_module
 from . import channel, defs, receiver_fixed, tables as tables_module
 from .desc import Descriptor, Report, to_hex
-from .fixed import ctrl, dcor
+from .fixed import cond, ctrl, dcor
 from .floating import chain as float_chain, eqdm as float_eqdm
 from .registers import Registers
 from .tablewrites import table_writes
@@ -43,6 +43,19 @@ def _taps(spec, rng):
             for delay, gain in spec]
 
 
+COND_CTRL_DEFAULT = 0x4008
+
+
+def impairments_of(spec):
+    """Per chain (DC offset, IQ gain in dB, IQ phase in degrees); each key a value or a list of four."""
+    def per_chain(key, default):
+        value = spec.get(key, default)
+        return list(value) if isinstance(value, list) and len(value) == defs.MCH_CHAINS and \
+            not (key == "dc" and isinstance(value[0], (int, float))) else [value] * defs.MCH_CHAINS
+    dc = [complex(value[0], value[1]) for value in per_chain("dc", [0.0, 0.0])]
+    return list(zip(dc, per_chain("iq_gain_db", 0.0), per_chain("iq_phase_deg", 0.0)))
+
+
 def build(scenario):
     """Place every burst, draw the tables and samples, and return the inputs and ground truth."""
     rng = np.random.default_rng(scenario.get("seed", 1))
@@ -53,7 +66,18 @@ def build(scenario):
         built.registers.shadow[name] = int(value)
     built.registers.ctrl = int(scenario.get("ctrl", defs.MCH_CTRL_RESET))
     for chain in range(defs.MCH_CHAINS):
-        built.registers.cond[chain]["CTRL"] = int(scenario.get("cond_ctrl", 0x4008))
+        built.registers.cond[chain]["CTRL"] = int(scenario.get("cond_ctrl", COND_CTRL_DEFAULT))
+        for name, value in scenario.get("cond", {}).items():
+            built.registers.cond[chain][name] = int(value)
+    frontend = scenario.get("frontend", {})
+    built.frontend = cond.FrontEnd(int(frontend.get("latency", 64)), int(frontend.get("settle", 0)))
+    built.impairments = impairments_of(scenario.get("impairments", {}))
+    for chain, (dc, gain_db, phase_deg) in enumerate(built.impairments):
+        if scenario.get("impairments", {}).get("iq_correct", False):
+            iq_a, iq_b = channel.iq_correction(gain_db, phase_deg)
+            built.registers.cond[chain]["IQ_A"] = iq_a
+            built.registers.cond[chain]["IQ_B"] = iq_b
+            built.registers.cond[chain]["CTRL"] |= 2
 
     pattern_max = int(scenario.get("pattern_max", 8))
     largest = [8, 8]
@@ -107,6 +131,8 @@ def build(scenario):
         for placement in noisy:
             placement["path"].level = noise_rms * 10 ** (placement["spec"]["snr_db"] / 20)
     scene = channel.Scene(built.length, built.first_time, defs.MCH_CHAINS, noise_rms, scenario.get("seed", 1))
+    for chain, (dc, gain_db, phase_deg) in enumerate(built.impairments):
+        scene.set_impairments(chain, dc, gain_db, phase_deg)
     for placement in placements:
         if placement["spec"]["present"]:
             scene.add_burst(placement["burst"], placement["arrival"], placement["path"],
@@ -149,7 +175,17 @@ class Outcome:
 def run_model(built, arith, build_name="rx"):
     """Receive every descriptor in order, the way the controller serves them."""
     registers = copy.deepcopy(built.registers)
-    samples = receiver_fixed.conditioned(built.adc_i, built.adc_q, registers)
+    adc = np.stack([built.adc_i, built.adc_q], axis=-1)
+    built.holds = []
+    built.hold_free = []
+    built.presets = []
+
+    def condition():
+        built.scene = cond.condition_scene(adc, built.registers, hold_levels(built.holds, adc.shape[1]),
+                                           built.presets, built.frontend)
+        return built.scene["out"], built.scene["blank"]
+
+    samples, blank = condition()
     complex_samples = samples[..., 0] + 1j * samples[..., 1]
     outcomes = []
     capture = built.first_time
@@ -188,7 +224,42 @@ def run_model(built, arith, build_name="rx"):
                              % (descriptor.tag, descriptor.start, arm))
         if arith == "fixed":
             result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                            build_name)
+                                            build_name, blank)
+            crossing = result.decision["hold_index"] if result.decision else None
+            matter = holds_matter(built.registers, descriptor.chains)
+            if crossing is not None:
+                # the burst's own hold changes its samples from the crossing on, and its end time its fall
+                shape = result.decision
+                beat = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + crossing - built.first_time
+                if cond.HOLD_RISE_AFTER_BEAT is None:
+                    if matter:
+                        raise NotImplementedError("the hold's rise after a crossing is not specified")
+                    hold = None
+                else:
+                    hold = [descriptor.chains, beat + cond.HOLD_RISE_AFTER_BEAT, None]
+                    built.holds.append(hold)
+                if matter:
+                    samples, blank = condition()
+                    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                    arm, build_name, blank)
+                if result.status == defs.MCH_STATUS_OK:
+                    fall = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
+                else:
+                    # held until the decision, whose cycle the model only estimates
+                    fall = decision_time(descriptor, registers, open_time) - built.first_time
+                    built.hold_free.append((descriptor.chains, fall - HOLD_FREE_MARGIN, None, 2 * HOLD_FREE_MARGIN))
+                    if matter:
+                        result.exact = False
+                if hold is None:
+                    # without the crossing latency the rise is only known to follow the beat, within a bound
+                    hold = [descriptor.chains, beat + RISE_BOUND, fall]
+                    built.holds.append(hold)
+                    built.hold_free.append((descriptor.chains, beat, None, RISE_BOUND))
+                else:
+                    hold[2] = fall
+                if matter:
+                    samples, blank = condition()
+                    complex_samples = samples[..., 0] + 1j * samples[..., 1]
         else:
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
@@ -203,7 +274,26 @@ def run_model(built, arith, build_name="rx"):
     return outcomes
 
 
+def hold_levels(holds, count):
+    """agc_hold per chain in each input cycle (sample index), from (chain mask, rise, fall) intervals."""
+    levels = np.zeros((defs.MCH_CHAINS, count + cond.LATENCY), dtype=bool)
+    for mask, rise, fall in holds:
+        for chain in range(defs.MCH_CHAINS):
+            if (mask >> chain) & 1:
+                levels[chain, max(rise, 0):(count + cond.LATENCY if fall is None else max(fall, 0))] = True
+    return levels
+
+
+def holds_matter(registers, chain_mask):
+    """A hold changes the samples only through DC removal or the AGC loop of a chain in the mask."""
+    enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    return any((chain_mask >> chain) & (enabled >> chain) & 1 and registers.cond[chain]["CTRL"] & 0x5
+               for chain in range(defs.MCH_CHAINS))
+
+
 SAFE_ARMING = 64
+HOLD_FREE_MARGIN = 64
+RISE_BOUND = 256
 TIMED_WRITE_DELAY = 256
 
 
@@ -411,11 +501,52 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=1)
 
+    write_frontend(built, out)
+    write_agc(built, out)
+
     last_time = built.first_time + built.length
     with open(os.path.join(out, "meta.txt"), "w") as handle:
         handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
                      % (built.first_time, built.length, len(outcomes), build_name, int(exact),
                         max([o.accepted for o in outcomes] + [last_time])))
+
+
+def write_frontend(built, out):
+    with open(os.path.join(out, "frontend.txt"), "w") as handle:
+        handle.write("# latency settle, then word factor (Q14)\n")
+        handle.write("%d %d\n" % (built.frontend.latency, built.frontend.settle))
+        for word, factor in enumerate(built.frontend.table):
+            handle.write("%d %d\n" % (word, factor))
+
+
+def write_agc(built, out):
+    """agc_gain and agc_hold per chain, as changes in cycles from the one that presents the first sample.
+
+    ``gain`` and ``hold`` give the new value from that cycle on. ``free`` leaves a chain's hold
+    unchecked for that many cycles from there, where the model only estimates the time.
+    """
+    scene = getattr(built, "scene", None)
+    if scene is None:
+        return
+    count = scene["gain"].shape[1]
+    levels = hold_levels([hold for hold in built.holds if hold[1] is not None], count)
+    events = []
+    for chain in range(defs.MCH_CHAINS):
+        gains = scene["gain"][chain]
+        for t in np.flatnonzero(np.diff(np.concatenate([[cond.GAIN_RESET], gains]))):
+            events.append((int(t) + cond.LATENCY, chain, "gain", int(gains[t])))
+        changes = np.flatnonzero(np.diff(np.concatenate([[False], levels[chain]]).astype(np.int8)))
+        for t in changes:
+            events.append((int(t), chain, "hold", int(levels[chain, t])))
+    for mask, rise, _unused, width in getattr(built, "hold_free", []):
+        for chain in range(defs.MCH_CHAINS):
+            if (mask >> chain) & 1:
+                events.append((int(rise), chain, "free", int(width)))
+    events.sort()
+    with open(os.path.join(out, "agc.txt"), "w") as handle:
+        handle.write("# cycle chain kind value (samples %d)\n" % count)
+        for event in events:
+            handle.write("%d %d %s %d\n" % event)
 
 
 def main(argv=None):

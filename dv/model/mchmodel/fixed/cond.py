@@ -1,7 +1,22 @@
-"""Input conditioner datapath, bit-true to the conditioner document (AGC loop not modelled)."""
+"""Input conditioner, bit-true to the conditioner document, and the front end's gain stage."""
 import numpy as np
 
 from .arith import saturate, wrap
+
+LATENCY = 5
+
+# agc_hold at the ports, in input cycles with one sample per cycle (burst controller document, AGC hold,
+# At the ports): it rises HOLD_RISE_AFTER_BEAT cycles after the cycle in which the sample of the crossing's
+# metric beat is presented, and falls HOLD_FALL_AFTER_END cycles after the cycle of the sample at the
+# burst's end time. The rise is X + 7 with X the double correlator's crossing latency.
+CROSSING_LATENCY = None
+HOLD_RISE_AFTER_BEAT = None if CROSSING_LATENCY is None else CROSSING_LATENCY + 7
+HOLD_FALL_AFTER_END = 9
+UPDATE_SLOT = 16
+PERIOD_MIN = 32
+SINCE_MAX = (1 << 18) - 1
+GAIN_MAX = 255
+GAIN_RESET = 0x40
 
 
 def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
@@ -13,27 +28,48 @@ def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
     samples = np.asarray(samples, dtype=np.int64)
     count = samples.shape[0]
     if ctrl_word & 1:
-        shift = dc_word & 0xF
-        out = np.zeros_like(samples)
-        accumulator = [0, 0]
         hold = np.zeros(count, dtype=bool) if hold is None else np.asarray(hold, dtype=bool)
-        for index in range(count):
-            for part in range(2):
-                y = int(samples[index, part]) - (accumulator[part] >> shift)
-                out[index, part] = y
-                if not hold[index]:
-                    accumulator[part] = int(wrap(accumulator[part] + y, 28))
+        out, _state = dc_removal(samples, dc_word & 0xF, hold, (0, 0))
     else:
         out = samples.copy()
-    if ctrl_word & 2:
-        a11 = int(wrap(iq_a & 0xFFFF, 16))
-        a12 = int(wrap(iq_a >> 16, 16))
-        a21 = int(wrap(iq_b & 0xFFFF, 16))
-        a22 = int(wrap(iq_b >> 16, 16))
-        i_out = saturate((a11 * out[:, 0] + a12 * out[:, 1] + 8192) >> 14, 12)
-        q_out = saturate((a21 * out[:, 0] + a22 * out[:, 1] + 8192) >> 14, 12)
-        return np.stack([i_out, q_out], axis=-1)
-    return saturate(out, 12)
+    return iq_correction(out, ctrl_word, iq_a, iq_b)
+
+
+def dc_removal(samples, shift, hold, state):
+    """y = x - (acc >>> k), acc += y unless held; returns (y (T, 2), acc after the last sample)."""
+    accumulators = list(state)
+    out = np.zeros((len(samples), 2), dtype=np.int64)
+    limit = 1 << 27
+    for part in range(2):
+        accumulator = accumulators[part]
+        values = samples[:, part].tolist()
+        frozen = hold.tolist()
+        result = [0] * len(values)
+        for index, x in enumerate(values):
+            y = x - (accumulator >> shift)
+            result[index] = y
+            if not frozen[index]:
+                accumulator += y
+                if accumulator >= limit or accumulator < -limit:
+                    accumulator = ((accumulator + limit) & ((1 << 28) - 1)) - limit
+        out[:, part] = result
+        accumulators[part] = accumulator
+    return out, tuple(accumulators)
+
+
+def iq_coefficients(ctrl_word, iq_a, iq_b):
+    if not ctrl_word & 2:
+        return 16384, 0, 0, 16384
+    return (int(wrap(iq_a & 0xFFFF, 16)), int(wrap(iq_a >> 16, 16)), int(wrap(iq_b & 0xFFFF, 16)),
+            int(wrap(iq_b >> 16, 16)))
+
+
+def iq_correction(y, ctrl_word, iq_a, iq_b):
+    a11, a12, a21, a22 = iq_coefficients(ctrl_word, iq_a, iq_b)
+    y = np.asarray(y, dtype=np.int64)
+    i_out = saturate((a11 * y[:, 0] + a12 * y[:, 1] + 8192) >> 14, 12)
+    q_out = saturate((a21 * y[:, 0] + a22 * y[:, 1] + 8192) >> 14, 12)
+    return np.stack([i_out, q_out], axis=-1)
 
 
 def condition(samples, registers, chain, hold=None):
@@ -63,3 +99,234 @@ def agc_step(power_sum, count, target_word):
         return 0
     step = (6 * error + (error >> 6) + 128) >> 8
     return max(-max_step, min(max_step, step))
+
+
+class FrontEnd:
+    """The RF front end's gain stage as the testbench models it, in integers.
+
+    A gain word on agc_gain in cycle c reaches the sample of cycle
+    c + latency. The factor (Q14, word 64 is one) then moves from its value
+    at that sample to the new word's table entry over settle samples:
+    f_j = new + trunc((old - new) * max(settle - 1 - j, 0) / settle) for the
+    j-th sample from there. A sample becomes sat12((x f + 8192) >>> 14).
+    """
+
+    def __init__(self, latency=64, settle=0, table=None):
+        self.latency = int(latency)
+        self.settle = int(settle)
+        self.table = list(table) if table is not None else gain_table()
+
+    @staticmethod
+    def settling(old, new, position, settle):
+        if settle <= 0:
+            return new
+        remaining = max(settle - 1 - position, 0)
+        product = (old - new) * remaining
+        quotient = abs(product) // settle
+        return new + (quotient if product >= 0 else -quotient)
+
+    @staticmethod
+    def apply(value, factor):
+        result = (value * factor + 8192) >> 14
+        return max(-2048, min(2047, result))
+
+
+def gain_table():
+    """Q14 factor of every gain word: 0.5 dB a code, word 64 at one."""
+    return [int(np.floor(16384 * 10 ** ((word - GAIN_RESET) * 0.5 / 20) + 0.5)) for word in range(256)]
+
+
+class ChainState:
+    def __init__(self, words):
+        self.ctrl = words["CTRL"]
+        self.shift = words["DC"] & 0xF
+        self.coefficients = iq_coefficients(words["CTRL"], words["IQ_A"], words["IQ_B"])
+        self.target = words["AGC_TARGET"]
+        self.period = max(words["AGC_TIMING"] & 0xFFFF, PERIOD_MIN)
+        self.latency = (words["AGC_TIMING"] >> 16) & 0xFFFF
+        self.settle = words["AGC_SETTLE"] & 0xFFFF
+        self.manual = (words["CTRL"] >> 8) & 0xFF
+        self.accumulator = [0, 0]
+        self.gain = GAIN_RESET
+        self.count = 0
+        self.since = SINCE_MAX
+        self.decision_valid = False
+        self.decision_step = 0
+        self.power_sum = 0
+        self.power_count = 0
+        # front end
+        self.factor = 16384
+        self.factor_from = 16384
+        self.factor_to = 16384
+        self.settle_position = 0
+        self.pending = []
+
+
+def condition_scene(adc, registers, hold=None, presets=(), frontend=None):
+    """Every chain of a scene through the conditioner, one input slot per cycle from index 0.
+
+    adc: int (chains, T, 2) samples before the front end's gain stage.
+    hold: bool (chains, T + LATENCY) level of cond_hold in each input cycle
+    (the cycle in which sample t is presented is t), or None.
+    presets: (cycle, chain mask, word) pulses of cond_preset_valid.
+    frontend: FrontEnd applying the gain words, or None for none.
+    Returns dict: out (chains, T, 2) after blanking, blank (chains, T), gain
+    (chains, T) the word after each slot, which shows on agc_gain from cycle
+    t + LATENCY, steps [(chain, t, word)] and applied (chains, T, 2), the
+    samples after the front end.
+    """
+    adc = np.asarray(adc, dtype=np.int64)
+    chains, count = adc.shape[0], adc.shape[1]
+    enabled = (registers.ctrl >> 4) & 0xF
+    if hold is None:
+        hold = np.zeros((chains, count + LATENCY), dtype=bool)
+    hold = np.asarray(hold, dtype=bool)
+    out = np.zeros_like(adc)
+    blank = np.zeros((chains, count), dtype=bool)
+    gains = np.full((chains, count), GAIN_RESET, dtype=np.int64)
+    applied = adc.copy()
+    steps = []
+
+    for chain in range(chains):
+        if not (enabled >> chain) & 1:
+            continue
+        state = ChainState(registers.cond[chain])
+        agc_on = bool(state.ctrl & 4)
+        if not agc_on and state.manual == GAIN_RESET:
+            # no gain word can move: the datapath alone
+            y = adc[chain]
+            if state.ctrl & 1:
+                y, _ = dc_removal(y, state.shift, hold[chain, 1:count + 1], (0, 0))
+            out[chain] = iq_correction(y, state.ctrl, *registers_iq(registers, chain))
+            continue
+        chain_presets = sorted((cycle, word) for cycle, mask, word in presets if (mask >> chain) & 1)
+        result = _chain_loop(adc[chain], state, hold[chain], chain_presets, frontend)
+        out[chain], blank[chain], gains[chain], applied[chain], chain_steps = result
+        steps += [(chain, t, word) for t, word in chain_steps]
+    return dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied)
+
+
+def registers_iq(registers, chain):
+    words = registers.cond[chain]
+    return words["IQ_A"], words["IQ_B"]
+
+
+def _chain_loop(samples, state, hold, presets, frontend):
+    count = samples.shape[0]
+    out = np.zeros((count, 2), dtype=np.int64)
+    blank = np.zeros(count, dtype=bool)
+    gains = np.zeros(count, dtype=np.int64)
+    applied = np.zeros((count, 2), dtype=np.int64)
+    steps = []
+    a11, a12, a21, a22 = state.coefficients
+    dc_on = bool(state.ctrl & 1)
+    agc_on = bool(state.ctrl & 4)
+    limit = 1 << 27
+    preset_index = 0
+    pending_preset = None
+    values = samples.tolist()
+    for t in range(count):
+        # front end: a word reaches the sample frontend.latency cycles after it shows
+        x_i, x_q = values[t]
+        if frontend is not None:
+            while state.pending and state.pending[0][0] <= t:
+                _, word = state.pending.pop(0)
+                state.factor_from = state.factor
+                state.factor_to = frontend.table[word]
+                state.settle_position = 0
+            state.factor = FrontEnd.settling(state.factor_from, state.factor_to, state.settle_position,
+                                             frontend.settle)
+            state.settle_position += 1
+            x_i = FrontEnd.apply(x_i, state.factor)
+            x_q = FrontEnd.apply(x_q, state.factor)
+        applied[t] = (x_i, x_q)
+
+        # DC removal, hold sampled at the DC stage (cycle t + 1)
+        if dc_on:
+            y_i = x_i - (state.accumulator[0] >> state.shift)
+            y_q = x_q - (state.accumulator[1] >> state.shift)
+            if not hold[t + 1]:
+                for part, y in ((0, y_i), (1, y_q)):
+                    value = state.accumulator[part] + y
+                    if value >= limit or value < -limit:
+                        value = ((value + limit) & ((1 << 28) - 1)) - limit
+                    state.accumulator[part] = value
+        else:
+            y_i, y_q = x_i, x_q
+        i_out = max(-2048, min(2047, (a11 * y_i + a12 * y_q + 8192) >> 14))
+        q_out = max(-2048, min(2047, (a21 * y_i + a22 * y_q + 8192) >> 14))
+
+        # presets pulsed two or more cycles before this slot's beat (cycle t + LATENCY)
+        while preset_index < len(presets) and presets[preset_index][0] <= t + LATENCY - 2:
+            pending_preset = presets[preset_index][1]
+            preset_index += 1
+
+        # AGC events of this output slot
+        period_end = state.count == state.period - 1
+        update_slot = state.count == UPDATE_SLOT
+        total = state.gain + state.decision_step
+        update_gain = 0 if total < 0 else (GAIN_MAX if total > GAIN_MAX else total)
+        held = bool(hold[t + LATENCY - 1])
+        preset_go = pending_preset is not None and agc_on
+        manual_go = (not agc_on) and state.manual != state.gain
+        update_go = agc_on and update_slot and state.decision_valid and not held and update_gain != state.gain
+        if preset_go:
+            new_gain = pending_preset
+        elif manual_go:
+            new_gain = state.manual
+        else:
+            new_gain = update_gain
+        step = (preset_go and pending_preset != state.gain) or manual_go or (not preset_go and update_go)
+        since = 0 if step else min(state.since + 1, SINCE_MAX)
+        blanked = state.latency <= since < state.latency + state.settle
+        counted = state.count >= UPDATE_SLOT and since >= state.latency + state.settle
+        state.count = 0 if (not agc_on or period_end) else state.count + 1
+        state.since = since
+        if preset_go or manual_go or update_go:
+            state.gain = new_gain
+        if preset_go or not agc_on:
+            pending_preset = None
+        if step:
+            steps.append((t, state.gain))
+            if frontend is not None:
+                state.pending.append((t + LATENCY + frontend.latency, state.gain))
+        gains[t] = state.gain
+
+        power = i_out * i_out + q_out * q_out
+        if blanked:
+            blank[t] = True
+        else:
+            out[t] = (i_out, q_out)
+        if agc_on:
+            if counted:
+                state.power_sum += power
+                state.power_count += 1
+            if update_slot:
+                state.decision_valid = False
+            if period_end:
+                state.decision_step = agc_step(state.power_sum, state.power_count, state.target)
+                state.decision_valid = True
+                state.power_sum = 0
+                state.power_count = 0
+        else:
+            state.power_sum = 0
+            state.power_count = 0
+            state.decision_valid = False
+    return out, blank, gains, applied, steps
+
+
+def step_times(blank, first_time, chain_mask):
+    """Absolute times of the gain steps that the burst buffer sees on the chains of a mask.
+
+    A step is a blanked sample whose predecessor on the same chain was not
+    blanked (the first sample counts as following a clear one).
+    """
+    times = []
+    blank = np.asarray(blank, dtype=bool)
+    for chain in range(blank.shape[0]):
+        if not (chain_mask >> chain) & 1:
+            continue
+        flags = blank[chain]
+        rising = flags & ~np.concatenate([[False], flags[:-1]])
+        times.append(np.flatnonzero(rising) + first_time)
+    return np.sort(np.concatenate(times)) if times else np.zeros(0, dtype=np.int64)
