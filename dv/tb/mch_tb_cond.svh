@@ -576,6 +576,156 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // Table words read back over the register port: every table of both sets while free, the bits a
+  // table does not hold read as zero, a V low half that shows only with its pair, SLVERR and zero for
+  // gaps inside a set's range and for a set in use, and a read that meets a write on one word.
+
+  typedef struct {
+    logic [15:0] offset;
+    int words;
+    logic [31:0] held;
+  } table_region_t;
+
+  logic [31:0] table_image[2][logic [15:0]];
+
+  function automatic void table_regions(ref table_region_t regions[$]);
+    table_region_t r;
+    regions.delete();
+    r.offset = MCH_TBL_X1_OFS; r.words = 64; r.held = '1; regions.push_back(r);
+    r.offset = MCH_TBL_X2_OFS; r.words = 256; r.held = '1; regions.push_back(r);
+    r.offset = MCH_TBL_PN_OFS; r.words = 128; r.held = '1; regions.push_back(r);
+    r.offset = MCH_TBL_PAT_OFS; r.words = 16; r.held = 32'h0000_001F; regions.push_back(r);
+    r.offset = MCH_TBL_V_OFS; r.words = 2048; r.held = '1; regions.push_back(r);
+  endfunction
+
+  function automatic logic [15:0] set_base(bit set);
+    return MCH_REG_TSET_BASE + (set ? MCH_REG_TSET_STRIDE : 16'h0);
+  endfunction
+
+  // word indices of a region to exercise: both ends and a few between
+  function automatic void table_words(int words, ref int picks[$]);
+    picks = '{0, 1, words - 2, words - 1};
+    for (int k = 0; k < 6; k++) picks.push_back(2 * $urandom_range(words / 2 - 1));
+  endfunction
+
+  task automatic table_load(bit set, ref table_region_t regions[$]);
+    foreach (regions[i]) begin
+      int picks[$];
+      bit pairs;
+      // V words go in pairs, so its picks are entries
+      pairs = regions[i].offset == MCH_TBL_V_OFS;
+      table_words(pairs ? regions[i].words / 2 : regions[i].words, picks);
+      foreach (picks[k]) begin
+        logic [15:0] address;
+        logic [31:0] data;
+        address = set_base(set) + regions[i].offset + 16'((pairs ? 8 : 4) * picks[k]);
+        data = $urandom();
+        write_reg(address, data);
+        if (pairs) begin
+          // the pair: the odd word completes the entry and holds six bits
+          logic [31:0] high;
+          high = $urandom();
+          write_reg(address + 4, high);
+          table_image[set][address] = data;
+          table_image[set][address + 4] = high & 32'h3F;
+        end else table_image[set][address] = data & regions[i].held;
+      end
+    end
+  endtask
+
+  task automatic table_compare(bit set, string what);
+    foreach (table_image[set][address]) expect_reg(address, table_image[set][address], what);
+  endtask
+
+  task automatic test_table_readback();
+    table_region_t regions[$];
+    logic [15:0] gaps[$];
+    logic [31:0] data;
+    logic [15:0] v_entry;
+    desc_t d;
+
+    table_regions(regions);
+    table_load(0, regions);
+    table_load(1, regions);
+    table_compare(0, "set 0 read back");
+    table_compare(1, "set 1 read back");
+
+    // a V low half alone stays in the staging register
+    v_entry = set_base(1) + MCH_TBL_V_OFS + 16'(8 * 77);
+    write_reg(v_entry, 32'h1111_2222);
+    write_reg(v_entry + 4, 32'h0000_0015);
+    expect_reg(v_entry, 32'h1111_2222, "V entry after its pair");
+    write_reg(v_entry, 32'h3333_4444);
+    expect_reg(v_entry, 32'h1111_2222, "V low half written without its high half");
+    write_reg(v_entry + 4, 32'hFFFF_FFEA);
+    expect_reg(v_entry, 32'h3333_4444, "V low half once its pair is complete");
+    expect_reg(v_entry + 4, 32'h0000_002A, "V high half holds six bits");
+    table_image[1][v_entry] = 32'h3333_4444;
+    table_image[1][v_entry + 4] = 32'h0000_002A;
+
+    // gaps inside a set's range: SLVERR, zero, nothing written
+    gaps = '{16'h0100, 16'h0200, 16'h03FC, 16'h0A40, 16'h0A44, 16'h1000, 16'h1FFC};
+    for (int set = 0; set < 2; set++)
+      foreach (gaps[i]) begin
+        write_reg(set_base(set) + gaps[i], $urandom(), SLVERR);
+        read_reg(set_base(set) + gaps[i], data, SLVERR);
+        check(data === 32'h0, $sformatf("gap 0x%04h read 0x%08h", set_base(set) + gaps[i], data));
+      end
+    table_compare(0, "set 0 after gap writes");
+    table_compare(1, "set 1 after gap writes");
+
+    // a set in use: its report held back keeps it in use
+    rpt.ready_percent = 0;
+    repeat (3) @(posedge clk);
+    d = desc_late(16'h0C00);
+    d.tset = 1;
+    rpt.expect_beat(rpt_short(d.tag, MCH_STATUS_LATE));
+    desc.send(desc_pack(d));
+    repeat (30) @(posedge clk);
+    expect_reg(MCH_REG_TABLE_BUSY, 32'h2, "set 1 held by a waiting report");
+    foreach (table_image[1][address]) begin
+      read_reg(address, data, SLVERR);
+      check(data === 32'h0, $sformatf("read of set 1 in use at 0x%04h gave 0x%08h", address, data));
+    end
+    foreach (gaps[i]) read_reg(set_base(1) + gaps[i], data, SLVERR);
+    table_compare(0, "set 0 while set 1 in use");
+    rpt.ready_percent = 100;
+    wait_reports(1, 200);
+    repeat (3) @(posedge clk);
+    table_compare(1, "set 1 after its report");
+
+    // a read that meets a write on one table word sees the word after the write
+    for (int k = 0; k < 12; k++) begin
+      logic [15:0] address;
+      logic [31:0] old_value, new_value;
+      logic [1:0] wresp, rresp;
+      address = set_base(k % 2) + MCH_TBL_X2_OFS + 16'(4 * $urandom_range(255));
+      old_value = $urandom();
+      new_value = ~old_value;
+      write_reg(address, old_value);
+      fork
+        axil.write(address, new_value, wresp);
+        begin
+          repeat (k % 3) @(posedge clk);
+          axil.read(address, data, rresp);
+        end
+      join
+      check(wresp === OKAY && rresp === OKAY, "table write and read together: responses");
+      check(axil.read_cycle != axil.write_cycle, $sformatf("table read accepted in the cycle of a write (%0d)",
+                                                            axil.write_cycle));
+      if (axil.read_cycle < axil.write_cycle)
+        check(data === old_value, $sformatf("table read %0d cycles before the write returned 0x%08h, old 0x%08h",
+                                            axil.write_cycle - axil.read_cycle, data, old_value));
+      else
+        check(data === new_value, $sformatf("table read %0d cycles after the write returned 0x%08h, new 0x%08h",
+                                            axil.read_cycle - axil.write_cycle, data, new_value));
+      table_image[k % 2][address] = new_value;
+    end
+    table_compare(0, "set 0 at the end");
+    table_compare(1, "set 1 at the end");
+  endtask
+
+  // --------------------------------------------------------------------------
   // dispatch; returns 0 for a name that is not one of these tests
 
   task automatic cond_run_test(string name, output bit found);
@@ -585,6 +735,7 @@
       "reset_streams": test_reset_streams();
       "detect_cycle": test_detect_cycle();
       "cond_vectors": test_cond_vectors();
+      "table_readback": test_table_readback();
       default: found = 0;
     endcase
   endtask
