@@ -634,7 +634,9 @@
   endtask
 
   task automatic table_compare(bit set, string what);
-    foreach (table_image[set][address]) expect_reg(address, table_image[set][address], what);
+    logic [31:0] image[logic [15:0]];
+    image = table_image[set];
+    foreach (image[address]) expect_reg(address, image[address], what);
   endtask
 
   task automatic test_table_readback();
@@ -642,6 +644,7 @@
     logic [15:0] gaps[$];
     logic [31:0] data;
     logic [15:0] v_entry;
+    logic [31:0] image[logic [15:0]];
     desc_t d;
 
     table_regions(regions);
@@ -683,7 +686,8 @@
     desc.send(desc_pack(d));
     repeat (30) @(posedge clk);
     expect_reg(MCH_REG_TABLE_BUSY, 32'h2, "set 1 held by a waiting report");
-    foreach (table_image[1][address]) begin
+    image = table_image[1];
+    foreach (image[address]) begin
       read_reg(address, data, SLVERR);
       check(data === 32'h0, $sformatf("read of set 1 in use at 0x%04h gave 0x%08h", address, data));
     end
@@ -726,6 +730,68 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // A preset window on chains 0 and 1 with the loop running: its hold rises first and the preset word
+  // lands two cycles later, while that hold is high. Chains 2 and 3 are neither held nor preset. A window
+  // abort acted on in cycle a (the cycle after the write's acceptance) drops the hold in cycle a + 2.
+
+  task automatic test_preset_hold();
+    desc_t d;
+    longint unsigned rise[MCH_CHAINS], landed[MCH_CHAINS], fall[MCH_CHAINS];
+    logic [7:0] initial_word[MCH_CHAINS];
+    longint unsigned abort_cycle;
+    bit watching;
+
+    enable_agc(4'hF);
+    repeat (6000) @(posedge clk);
+    d = desc_default(16'h0D00, now_time() + 30000);
+    d.preset = 1;
+    d.gain = 8'h50;
+    d.chains = 4'b0011;
+    d.window = 16;
+    for (int c = 0; c < MCH_CHAINS; c++) begin
+      rise[c] = 0;
+      landed[c] = 0;
+      fall[c] = 0;
+      initial_word[c] = agc_gain[8*c +: 8];
+      if (c < 2) adc.preset_word[c] = d.gain;
+    end
+    check(initial_word[0] != d.gain && initial_word[1] != d.gain, "preset_hold: the loop already sits at the preset word");
+    rpt.expect_beat(rpt_short(d.tag, MCH_STATUS_ABORT));
+    watching = 1;
+    fork
+      // ports sampled at the falling edge, in the adc's cycle count
+      while (watching) begin
+        @(negedge clk);
+        for (int c = 0; c < MCH_CHAINS; c++) begin
+          if (agc_hold[c] === 1'b1 && rise[c] == 0) rise[c] = adc.cycle;
+          if (agc_gain[8*c +: 8] === d.gain && landed[c] == 0) landed[c] = adc.cycle;
+          if (rise[c] != 0 && fall[c] == 0 && agc_hold[c] === 1'b0) fall[c] = adc.cycle;
+        end
+      end
+      begin
+        desc.send(desc_pack(d));
+        repeat (3000) @(posedge clk);
+        write_reg(MCH_REG_ABORT, 32'h1);
+        abort_cycle = axil.write_cycle;
+        wait_reports(1, 1000);
+        repeat (20) @(posedge clk);
+        watching = 0;
+      end
+    join
+    for (int c = 0; c < 2; c++) begin
+      $display("preset_hold: chain %0d hold from cycle %0d, preset word from %0d, hold low from %0d, abort written in %0d",
+               c, rise[c], landed[c], fall[c], abort_cycle);
+      check(rise[c] != 0 && landed[c] == rise[c] + 2,
+            $sformatf("preset_hold: chain %0d preset word in cycle %0d, hold rose in %0d", c, landed[c], rise[c]));
+      check(fall[c] == abort_cycle + 3,
+            $sformatf("preset_hold: chain %0d hold fell in cycle %0d, abort accepted in %0d", c, fall[c], abort_cycle));
+    end
+    for (int c = 2; c < MCH_CHAINS; c++)
+      check(rise[c] == 0 && landed[c] == 0, $sformatf("preset_hold: chain %0d outside the mask held or preset", c));
+    check(adc.hold_violations == 0, "preset_hold: gain changed under hold");
+  endtask
+
+  // --------------------------------------------------------------------------
   // dispatch; returns 0 for a name that is not one of these tests
 
   task automatic cond_run_test(string name, output bit found);
@@ -736,6 +802,7 @@
       "detect_cycle": test_detect_cycle();
       "cond_vectors": test_cond_vectors();
       "table_readback": test_table_readback();
+      "preset_hold": test_preset_hold();
       default: found = 0;
     endcase
   endtask
