@@ -51,21 +51,42 @@ Corner cases
 ==========================================================  =============================================
 Case                                                        Test
 ==========================================================  =============================================
-Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``
+Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``,
+                                                            ``top_frac_wrap_4ch_rx``,
+                                                            ``top_frac_wrap_4ch_sync``,
+                                                            ``top_frac_wrap_1ch_rx``,
+                                                            ``top_frac_wrap_1ch_sync`` (both sides of the
+                                                            wrap at ±2, ±6, -30 and +34, four chains and
+                                                            one)
 Register write in the arming and detection cycles           ``top_shadow_rx`` (swept around the capture
-                                                            cycle), ``top_shadow_in_burst_rx``,
-                                                            ``ctrl_shadow``
-Descriptor push in the detection cycle                      not yet written
+                                                            cycle), ``top_detect_cycle_rx``,
+                                                            ``top_detect_cycle_sync`` (swept from four
+                                                            cycles before to four after each detection),
+                                                            ``top_shadow_in_burst_rx``, ``ctrl_shadow``
+Descriptor push in the detection cycle                      ``top_detect_cycle_rx``,
+                                                            ``top_detect_cycle_sync``
 AGC step during the preamble                                ``bbuf_agc``, ``ctrl_hold`` (units only); not
                                                             yet at the top level
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``
 Sink stall until overflow in mid-burst                      ``bbuf_overflow``, ``top_stall_overflow_rx``,
-                                                            ``top_stall_overflow_sync``
+                                                            ``top_stall_overflow_sync``,
+                                                            ``top_overflow_next_rx``,
+                                                            ``top_overflow_next_sync`` (the next window
+                                                            armed during the stall, its burst received)
 Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
-                                                            ``top_reset_traffic_sync``, ``ctrl_reset``,
-                                                            the units' ``*_reset*`` tests
+                                                            ``top_reset_traffic_sync``,
+                                                            ``top_reset_streams_rx``,
+                                                            ``top_reset_streams_sync`` (every stream busy
+                                                            at the reset, an ADC slot counted in the
+                                                            first cycle after it), ``ctrl_reset``, the
+                                                            units' ``*_reset*`` tests
+DC offset and IQ imbalance on the input                     ``top_impairments_rx``,
+                                                            ``top_impairments_sync``
+Preset while the window's own hold is high                  ``top_preset_hold_rx``, ``top_preset_hold_sync``
+Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
+                                                            ``top_table_readback_sync`` (listed as failing)
 ==========================================================  =============================================
 
 Targets

@@ -1,0 +1,93 @@
+"""Conditioner checks: the scene conditioner against the unit bench's cycle-by-cycle rules."""
+import importlib.util
+import os
+import random
+
+import numpy as np
+
+from mchmodel import registers as registers_module
+from mchmodel.fixed import cond
+
+UNIT_GENERATOR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "unit", "cond", "gen_cond.py")
+
+
+def _unit_rules():
+    spec = importlib.util.spec_from_file_location("gen_cond", UNIT_GENERATOR)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def _stimulus(rng, count, chains):
+    """One slot per cycle on every chain, with holds on chain 0 and presets on chains 0 and 1."""
+    cycles = []
+    amplitude = 300
+    for cycle in range(count):
+        if cycle % 1500 == 0:
+            amplitude = rng.randint(20, 1500)
+        data = 0
+        for chain in range(4):
+            i_part = max(-2048, min(2047, rng.randint(-amplitude, amplitude) + 40 * chain - 50))
+            q_part = max(-2048, min(2047, rng.randint(-amplitude, amplitude) + 17 - 30 * chain))
+            data |= ((i_part & 0xFFF) | ((q_part & 0xFFF) << 12)) << (24 * chain)
+        hold = (0b0001 if (cycle // 1300) % 3 == 1 else 0) | (0b0010 if (cycle // 37) % 2 else 0)
+        preset = 0b0011 if rng.random() < 0.001 else 0
+        preset_gain = rng.getrandbits(8) if preset else 0
+        cycles.append((chains, data, cycle, hold, preset, preset_gain, 0x40))
+    return cycles
+
+
+def check_scene_follows_unit_rules():
+    rules = _unit_rules()
+    rng = random.Random(3)
+    count = 12000
+    chain_mask = rules.CHAIN_EN
+    words = rules.config("agc")
+    words[3][0] = (words[3][0] & ~0xFF00) | 0x4000   # fixed manual gain on the chain without AGC
+    cycles = _stimulus(rng, count, chain_mask)
+    expected, _chains = rules.expected(words, cycles)
+
+    registers = registers_module.Registers()
+    registers.ctrl = (registers.ctrl & ~0xF0) | (chain_mask << 4)
+    names = registers_module.COND_NAMES
+    for chain in range(4):
+        for index, name in enumerate(names):
+            registers.cond[chain][name] = words[chain][index]
+    adc = np.zeros((4, count, 2), dtype=np.int64)
+    hold = np.zeros((4, count + cond.LATENCY), dtype=bool)
+    presets = []
+    for t, (_valid, data, _time, hold_bits, preset, preset_gain, _manual) in enumerate(cycles):
+        for chain in range(4):
+            word = (data >> (24 * chain)) & 0xFFFFFF
+            adc[chain, t] = ((word & 0xFFF) - ((word & 0x800) << 1), (word >> 12) - ((word & 0x800000) >> 11))
+            hold[chain, t] = bool((hold_bits >> chain) & 1)
+        if preset:
+            presets.append((t, preset, preset_gain))
+    scene = cond.condition_scene(adc, registers, hold, presets, None)
+
+    checked = 0
+    for t in range(count - cond.LATENCY):
+        record = expected[t + cond.LATENCY]
+        assert record["valid"] == 1, t
+        for chain in range(4):
+            if not (chain_mask >> chain) & 1:
+                continue
+            word = (record["data"] >> (24 * chain)) & 0xFFFFFF
+            i_part = (word & 0xFFF) - ((word & 0x800) << 1)
+            q_part = (word >> 12) - ((word & 0x800000) >> 11)
+            assert (i_part, q_part) == tuple(scene["out"][chain, t]), (t, chain)
+            assert bool((record["blank"] >> chain) & 1) == bool(scene["blank"][chain, t]), (t, chain)
+            assert (record["gain"] >> (8 * chain)) & 0xFF == scene["gain"][chain, t], (t, chain)
+            checked += 1
+    assert checked > 30000
+    assert len(scene["steps"]) > 10, scene["steps"]
+
+
+def check_front_end_settles_in_integers():
+    front = cond.FrontEnd(latency=8, settle=4)
+    old, new = front.table[64], front.table[60]
+    factors = [cond.FrontEnd.settling(old, new, j, 4) for j in range(6)]
+    assert factors[0] == new + (old - new) * 3 // 4 and factors[3:] == [new] * 3, factors
+    assert cond.FrontEnd.apply(1000, front.table[64]) == 1000
+    assert cond.FrontEnd.apply(2047, front.table[76]) == 2047
+    assert cond.FrontEnd.apply(-2048, front.table[76]) == -2048
