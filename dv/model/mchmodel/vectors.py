@@ -44,6 +44,9 @@ def _taps(spec, rng):
 
 
 COND_CTRL_DEFAULT = 0x4008
+# a demodulator's DC offset and IQ imbalance per chain, for every scenario that gives none
+IMPAIRMENTS_DEFAULT = dict(dc=[[23.0, -17.0], [-12.0, 29.0], [8.0, 14.0], [-31.0, -6.0]],
+                           iq_gain_db=[0.3, -0.2, 0.25, -0.35], iq_phase_deg=[1.5, -2.0, 2.5, -1.0])
 
 
 def impairments_of(spec):
@@ -71,7 +74,9 @@ def build(scenario):
             built.registers.cond[chain][name] = int(value)
     frontend = scenario.get("frontend", {})
     built.frontend = cond.FrontEnd(int(frontend.get("latency", 64)), int(frontend.get("settle", 0)))
-    built.impairments = impairments_of(scenario.get("impairments", {}))
+    # without DC removal a DC offset correlates with itself at every lag and looks like a preamble
+    dc_on = all(built.registers.cond[chain]["CTRL"] & 1 for chain in range(defs.MCH_CHAINS))
+    built.impairments = impairments_of(scenario.get("impairments", IMPAIRMENTS_DEFAULT if dc_on else {}))
     for chain, (dc, gain_db, phase_deg) in enumerate(built.impairments):
         if scenario.get("impairments", {}).get("iq_correct", False):
             iq_a, iq_b = channel.iq_correction(gain_db, phase_deg)
