@@ -82,8 +82,14 @@ module mch_tb_adc #(
     tdata = '0;
     tvalid = '0;
     sample_time = '0;
-    for (int w = 0; w < 256; w++)
-      gain_factor[w] = longint'($floor(16384.0 * 10.0 ** ($itor(w - int'(agc_reference)) * 0.5 / 20.0) + 0.5));
+    for (int w = 0; w < 256; w++) begin
+      real db, value;
+      int offset;
+      offset = w - agc_reference;
+      db = 0.5 * offset;
+      value = 16384.0 * 10.0 ** (db / 20.0);
+      gain_factor[w] = $rtoi(value + 0.5);
+    end
     for (int c = 0; c < CHAINS; c++) begin
       gain_steps[c] = 0;
       factor[c] = 16384;

@@ -558,8 +558,58 @@
     $display("agc: %0d cycles of agc_gain and agc_hold compared, %0d mismatches", agc_cycles, agc_mismatches);
   endtask
 
+  // Report context slots by the interface document's rule (Reports): two bursts whose report and output
+  // beats overlap, that is, a later burst's output beat before an earlier burst's report is accepted,
+  // carry different ctx values, and every value is below MCH_CTX_NUM.
+  longint unsigned report_cycles[$];
+  longint unsigned first_beat_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && m_rpt_tvalid === 1'b1 && m_rpt_tready === 1'b1) report_cycles.push_back(cycle);
+    if (rst_n === 1'b1 && m_out_tvalid === 1'b1 && m_out_tready === 1'b1 && m_out_tuser[MCH_OUT_USER_BURST_FIRST])
+      first_beat_cycles.push_back(cycle);
+  end
+
+  function automatic void check_ctx_rule();
+    int burst_of[$];
+    int bursts, pairs;
+    bursts = 0;
+    foreach (rpt.received[i]) begin
+      int unsigned status;
+      status = rpt_status(rpt.received[i].data);
+      if (status == MCH_STATUS_OVERFLOW || status == MCH_STATUS_ABORT) begin
+        $display("ctx rule: not applied, a burst was cut and may have sent no beat");
+        return;
+      end
+      if (status == MCH_STATUS_OK) begin
+        burst_of.push_back(bursts);
+        bursts++;
+      end else burst_of.push_back(-1);
+    end
+    check(bursts == first_beat_cycles.size() && report_cycles.size() == rpt.received.size(),
+          $sformatf("ctx rule: %0d detected bursts, %0d first beats, %0d reports", bursts, first_beat_cycles.size(),
+                    report_cycles.size()));
+    if (bursts != first_beat_cycles.size() || report_cycles.size() != rpt.received.size()) return;
+    pairs = 0;
+    foreach (rpt.received[j]) begin
+      int unsigned ctx_j;
+      if (burst_of[j] < 0) continue;
+      ctx_j = rpt.received[j].data[MCH_RPT_CTX_LSB +: 6];
+      check(ctx_j < MCH_CTX_NUM, $sformatf("ctx rule: report %0d names slot %0d", j, ctx_j));
+      for (int i = 0; i < j; i++) begin
+        if (burst_of[i] < 0 || first_beat_cycles[burst_of[j]] >= report_cycles[i]) continue;
+        pairs++;
+        check(rpt.received[i].data[MCH_RPT_CTX_LSB +: 6] != ctx_j,
+              $sformatf("ctx rule: reports %0d and %0d were in flight together and both name slot %0d", i, j, ctx_j));
+      end
+    end
+    $display("ctx rule: %0d pairs of bursts in flight together, slots compared (reports at %p, first beats at %p)", pairs,
+             report_cycles, first_beat_cycles);
+  endfunction
+
   task automatic test_cond_vectors();
     string directory;
+    int hold_cycles;
     if (!$value$plusargs("vectors=%s", directory)) begin
       fail("no +vectors=DIR given");
       return;
@@ -569,8 +619,15 @@
     $display("vectors: front end latency %0d, settle %0d", adc.agc_latency, adc.agc_settle);
     fork
       agc_monitor();
+      // a report sink held from the first output beat lets later bursts' beats pass the first report
+      if ($value$plusargs("rpt_hold=%d", hold_cycles)) begin
+        wait (first_beat_cycles.size() > 0);
+        rpt.stall(hold_cycles);
+        $display("vectors: report sink held for %0d cycles from the first output beat", hold_cycles);
+      end
     join_none
     test_vectors();
+    check_ctx_rule();
     check(agc_compared >= agc_cycles, $sformatf("agc: only %0d of %0d cycles compared", agc_compared / MCH_CHAINS,
                                                 agc_cycles));
   endtask
