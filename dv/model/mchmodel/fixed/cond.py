@@ -6,11 +6,11 @@ from .arith import saturate, wrap
 LATENCY = 5
 
 # agc_hold at the ports, in input cycles with one sample per cycle (burst controller document, AGC hold,
-# At the ports): it rises HOLD_RISE_AFTER_BEAT cycles after the cycle in which the sample of the crossing's
-# metric beat is presented, and falls HOLD_FALL_AFTER_END cycles after the cycle of the sample at the
-# burst's end time. The rise is X + 7 with X the double correlator's crossing latency.
-CROSSING_LATENCY = None
-HOLD_RISE_AFTER_BEAT = None if CROSSING_LATENCY is None else CROSSING_LATENCY + 7
+# At the ports): it rises X + 7 cycles after the cycle that presents the sample of the crossing's metric
+# beat, with X = 38 from the double correlator document (Last pass), and falls 9 cycles after the cycle
+# that presents the sample at the burst's end time.
+CROSSING_LATENCY = 38
+HOLD_RISE_AFTER_BEAT = CROSSING_LATENCY + 7
 HOLD_FALL_AFTER_END = 9
 UPDATE_SLOT = 16
 PERIOD_MIN = 32
