@@ -43,7 +43,7 @@ def _taps(spec, rng):
             for delay, gain in spec]
 
 
-COND_CTRL_DEFAULT = 0x4008
+COND_CTRL_DEFAULT = 0x4009
 # a demodulator's DC offset and IQ imbalance per chain, for every scenario that gives none
 IMPAIRMENTS_DEFAULT = dict(dc=[[23.0, -17.0], [-12.0, 29.0], [8.0, 14.0], [-31.0, -6.0]],
                            iq_gain_db=[0.3, -0.2, 0.25, -0.35], iq_phase_deg=[1.5, -2.0, 2.5, -1.0])
