@@ -18,6 +18,14 @@ compared in order with the model's expected files, and a missing or extra
 beat fails the test. Each test has a cycle watchdog and starts from a random
 initial register state drawn from its seed.
 
+The model scenarios run with the conditioner in its reset configuration
+(DC removal on) and with a DC offset and IQ imbalance on every chain. The
+front end applies each gain word after its latency and over its settle
+time, in the same integer arithmetic as the model's, so the AGC loop is
+closed through the testbench and still exact. The plain scenarios also
+compare ``agc_gain`` and ``agc_hold`` with the model in every cycle and
+check the reports' context slots by the interface document's rule.
+
 The hardest units have testbenches of their own: the FFT and reorder
 buffer, the double correlator (with the coarse detector and fractional
 estimator around it), the equalizer and demapper, the burst buffer and the
@@ -65,8 +73,12 @@ Register write in the arming and detection cycles           ``top_shadow_rx`` (s
                                                             ``top_shadow_in_burst_rx``, ``ctrl_shadow``
 Descriptor push in the detection cycle                      ``top_detect_cycle_rx``,
                                                             ``top_detect_cycle_sync``
-AGC step during the preamble                                ``bbuf_agc``, ``ctrl_hold`` (units only); not
-                                                            yet at the top level
+AGC step during the preamble                                ``top_agc_preamble_rx``,
+                                                            ``top_agc_preamble_sync`` (the loop's step
+                                                            inside the short preamble with the front
+                                                            end's settle time, hold and gain words
+                                                            compared in every cycle), ``bbuf_agc``,
+                                                            ``ctrl_hold``
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``
@@ -85,6 +97,7 @@ Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_
 DC offset and IQ imbalance on the input                     ``top_impairments_rx``,
                                                             ``top_impairments_sync``
 Preset while the window's own hold is high                  ``top_preset_hold_rx``, ``top_preset_hold_sync``
+Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``
 Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
                                                             ``top_table_readback_sync`` (listed as failing)
 ==========================================================  =============================================

@@ -120,6 +120,6 @@ These are open. Each is also described where it arises.
 - The context records are 880-bit flop arrays read by ten ports (the
   controller is about 223,000 cells), and the FFT's ready is the AND of four
   units' combinational readies.
-- Not yet tested: an AGC step during a preamble at the top level, a
-  descriptor push in the detection cycle, and the 1,000-burst back-to-back
-  run.
+- Not yet tested: the 1,000-burst back-to-back run.
+- Table words do not read back over the register port yet
+  (`top_table_readback_rx`, `top_table_readback_sync` fail and are listed).
