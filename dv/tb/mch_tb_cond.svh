@@ -18,7 +18,7 @@
 
   // registers, expected beats, samples and descriptors of one vector directory; the expected beats are
   // kept aside in the planned lists when the test judges the streams itself
-  task automatic cond_load(output cond_run_t run, input bit keep_aside, input bit with_tables = 1);
+  task automatic cond_load(output cond_run_t run, input bit keep_aside);
     int fd, outputs, reports;
     string line;
     run.descriptors = -1;
@@ -31,8 +31,7 @@
     $display("vectors: %s, first sample %0d, %0d samples, %0d descriptors, %s", run.directory, run.first_time,
              run.samples, run.descriptors, run.exact ? "bit-exact" : "approximate");
     adc.enabled = 0;
-    if (with_tables) apply_register_file(run.directory);
-    else cond_apply_registers_only(run.directory);
+    apply_register_file(run.directory);
     outputs = load_expected_outputs(run.directory, run.exact);
     reports = load_expected_reports(run.directory);
     if (reports != run.descriptors) fail($sformatf("vectors: %0d reports for %0d descriptors", reports, run.descriptors));
