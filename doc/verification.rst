@@ -96,7 +96,11 @@ Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_
                                                             units' ``*_reset*`` tests
 DC offset and IQ imbalance on the input                     ``top_impairments_rx``,
                                                             ``top_impairments_sync``
-Preset while the window's own hold is high                  ``top_preset_hold_rx``, ``top_preset_hold_sync``
+Preset while the window's own hold is high                  ``top_preset_hold_rx``, ``top_preset_hold_sync``,
+                                                            ``top_preset_held_rx``,
+                                                            ``top_preset_held_sync`` (armed while an
+                                                            earlier burst holds the chains, exact against
+                                                            the model)
 Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``
 Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
                                                             ``top_table_readback_sync`` (listed as failing)

@@ -615,6 +615,20 @@
     end
     if (adc.load_frontend({directory, "/frontend.txt"}) != 256) return;
     if (!load_agc(directory)) return;
+    // the front end's hold check lets a held chain move once, to its window's preset word
+    begin
+      int fd;
+      string line;
+      longint unsigned t;
+      logic [255:0] w;
+      fd = open_vector(directory, "desc.txt");
+      if (fd == 0) return;
+      while ($fgets(line, fd) > 0)
+        if (data_line(line) && $sscanf(line, "%d %h", t, w) == 2 && w[MCH_DESC_PRESET_EN_BIT])
+          for (int c = 0; c < MCH_CHAINS; c++)
+            if (w[MCH_DESC_CHAINS_LSB + c]) adc.preset_word[c] = w[MCH_DESC_PRESET_LSB +: 8];
+      $fclose(fd);
+    end
     $display("vectors: front end latency %0d, settle %0d", adc.agc_latency, adc.agc_settle);
     fork
       agc_monitor();

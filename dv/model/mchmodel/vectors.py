@@ -228,40 +228,34 @@ def run_model(built, arith, build_name="rx"):
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
         if arith == "fixed":
+            own_hold = None
+            if descriptor.preset:
+                own_hold = preset_window(built, descriptor, arm - built.first_time)
+                samples, blank = condition()
             result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
                                             build_name, blank)
             crossing = result.decision["hold_index"] if result.decision else None
             matter = holds_matter(built.registers, descriptor.chains)
-            if crossing is not None:
+            if crossing is not None or own_hold is not None:
                 # the burst's own hold changes its samples from the crossing on, and its end time its fall
-                shape = result.decision
-                beat = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + crossing - built.first_time
-                if cond.HOLD_RISE_AFTER_BEAT is None:
+                if own_hold is None:
+                    shape = result.decision
+                    beat = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + crossing - built.first_time
+                    own_hold = [descriptor.chains, beat + cond.HOLD_RISE_AFTER_BEAT, None]
+                    built.holds.append(own_hold)
                     if matter:
-                        raise NotImplementedError("the hold's rise after a crossing is not specified")
-                    hold = None
-                else:
-                    hold = [descriptor.chains, beat + cond.HOLD_RISE_AFTER_BEAT, None]
-                    built.holds.append(hold)
-                if matter:
-                    samples, blank = condition()
-                    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank)
+                        samples, blank = condition()
+                        result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                        arm, build_name, blank)
                 if result.status == defs.MCH_STATUS_OK:
-                    fall = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
+                    own_hold[2] = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
                 else:
                     # held until the decision, whose cycle the model only estimates
-                    fall = decision_time(descriptor, registers, open_time) - built.first_time
-                    built.hold_free.append((descriptor.chains, fall - HOLD_FREE_MARGIN, None, 2 * HOLD_FREE_MARGIN))
+                    own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
+                    built.hold_free.append((descriptor.chains, own_hold[2] - HOLD_FREE_MARGIN, None,
+                                            2 * HOLD_FREE_MARGIN))
                     if matter:
                         result.exact = False
-                if hold is None:
-                    # without the crossing latency the rise is only known to follow the beat, within a bound
-                    hold = [descriptor.chains, beat + RISE_BOUND, fall]
-                    built.holds.append(hold)
-                    built.hold_free.append((descriptor.chains, beat, None, RISE_BOUND))
-                else:
-                    hold[2] = fall
                 if matter:
                     samples, blank = condition()
                     complex_samples = samples[..., 0] + 1j * samples[..., 1]
@@ -289,6 +283,29 @@ def hold_levels(holds, count):
     return levels
 
 
+def preset_window(built, descriptor, commit):
+    """A preset window armed while earlier bursts hold every chain of its mask.
+
+    The controller sends the preset of a chain in the cycle in which the other
+    holds of that chain fall at the ports, which the model knows, rather than
+    two cycles after the commit, which it only estimates. The window's own
+    hold starts at its commit, under the earlier holds, and is returned.
+    """
+    count = built.adc_i.shape[1]
+    levels = hold_levels(built.holds, count)
+    for chain in range(defs.MCH_CHAINS):
+        if not (descriptor.chains >> chain) & 1:
+            continue
+        if commit - PRESET_MARGIN < 0 or not levels[chain, commit - PRESET_MARGIN:commit + PRESET_MARGIN].all():
+            raise ValueError("tag %d: a preset window must be armed while earlier bursts hold its chains"
+                             % descriptor.tag)
+        fall = commit + int(np.argmin(levels[chain, commit:]))
+        built.presets.append((fall, 1 << chain, descriptor.gain))
+    hold = [descriptor.chains, commit, None]
+    built.holds.append(hold)
+    return hold
+
+
 def holds_matter(registers, chain_mask):
     """A hold changes the samples only through DC removal or the AGC loop of a chain in the mask."""
     enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
@@ -298,7 +315,7 @@ def holds_matter(registers, chain_mask):
 
 SAFE_ARMING = 64
 HOLD_FREE_MARGIN = 64
-RISE_BOUND = 256
+PRESET_MARGIN = 256
 TIMED_WRITE_DELAY = 256
 
 
