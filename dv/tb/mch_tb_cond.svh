@@ -245,16 +245,32 @@
 
   task automatic test_reset_streams();
     cond_run_t run;
-    int reset_after, first, kept_beats;
+    int first, kept_beats, reset_cycles;
+    longint unsigned release_time;
     longint unsigned first_cycle;
     logic [1:0] wresp, rresp;
     logic [31:0] data;
     bit accepted;
     desc_t late_before, late_after;
 
-    if (!$value$plusargs("reset_after=%d", reset_after)) reset_after = 800;
     cond_load(run, 1);
     if (run.descriptors < 0) return;
+    // the model restarts the conditioner at the scenario's first slot after the reset
+    begin
+      int fd;
+      string line;
+      release_time = 0;
+      reset_cycles = 0;
+      fd = open_vector(run.directory, "meta.txt");
+      if (fd == 0) return;
+      while ($fgets(line, fd) > 0) begin
+        void'($sscanf(line, "reset_release=%d", release_time));
+        void'($sscanf(line, "reset_cycles=%d", reset_cycles));
+      end
+      $fclose(fd);
+      check(release_time > 0 && reset_cycles > 0, "reset_streams: meta.txt names no reset");
+      if (release_time == 0 || reset_cycles == 0) return;
+    end
 
     // a LATE report ahead of the bursts, held by its sink until the reset
     rpt.ready_percent = 0;
@@ -270,25 +286,30 @@
         desc.send(cond_desc_word[i]);
       end
     join
-    while (out.accepted < reset_after / 2) @(posedge clk);
+    while (out.accepted < 400) @(posedge clk);
     traffic_on = 1;
     fork
       cond_background_registers();
       cond_background_descriptors();
     join_none
-    while (out.accepted < reset_after) @(posedge clk);
+    // the slot of the cycle in which rst_n falls, so that the first slot after it is release_time
+    do begin
+      @(posedge clk);
+      #1;
+    end while (adc.next_time < release_time - reset_cycles - 1);
+    check(adc.next_time == release_time - reset_cycles - 1, "reset_streams: the reset's sample has passed");
     check(m_rpt_tvalid === 1'b1, "reset_streams: no report waiting at the reset");
     check(s_desc_tvalid === 1'b1 && s_desc_tready === 1'b0, "reset_streams: no descriptor waiting on a full queue");
     $display("reset_streams: reset after %0d %s beats at sample %0d, report waiting %0d, descriptor waiting %0d",
              out.accepted, OUT_NAME, now_time(), m_rpt_tvalid, s_desc_tvalid);
 
     // reset; chain 2 misses the slot of the last reset cycle and chain 3 the slot of the first cycle after it
-    #3;
+    #2;
     rst_n = 1'b0;
     axil.abandon();
     desc.abandon();
     traffic_on = 0;
-    repeat ($urandom_range(2, 8)) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     #3;
     rst_n = 1'b1;
     adc.drop_next = 4'b0100;
@@ -297,6 +318,9 @@
     adc.drop_next = 4'b1000;
     @(posedge clk);
     first_cycle = edge_cycle + 1;
+    #1;
+    check(adc.next_time == release_time + 1, $sformatf("reset_streams: first slot after the reset at sample %0d, planned %0d",
+                                                       adc.next_time - 1, release_time));
     out.clear();
     rpt.clear();
     out.checking = 1;

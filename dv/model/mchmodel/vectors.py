@@ -76,6 +76,12 @@ def build(scenario):
     built.frontend = cond.FrontEnd(int(frontend.get("latency", 64)), int(frontend.get("settle", 0)))
     # without DC removal a DC offset correlates with itself at every lag and looks like a preamble
     dc_on = all(built.registers.cond[chain]["CTRL"] & 1 for chain in range(defs.MCH_CHAINS))
+    # reset: the first slot after it (absolute time) and the cycles rst_n is low
+    built.reset = None
+    if "reset" in scenario:
+        release = int(scenario["reset"]["release"]) - built.first_time
+        cycles = int(scenario["reset"]["cycles"])
+        built.reset = {"release": release, "cycles": cycles, "assert": release - cycles - 2}
     built.impairments = impairments_of(scenario.get("impairments", IMPAIRMENTS_DEFAULT if dc_on else {}))
     for chain, (dc, gain_db, phase_deg) in enumerate(built.impairments):
         if scenario.get("impairments", {}).get("iq_correct", False):
@@ -186,8 +192,20 @@ def run_model(built, arith, build_name="rx"):
     built.presets = []
 
     def condition():
-        built.scene = cond.condition_scene(adc, built.registers, hold_levels(built.holds, adc.shape[1]),
-                                           built.presets, built.frontend)
+        levels = hold_levels(built.holds, adc.shape[1], built.reset)
+        if built.reset is None:
+            built.scene = cond.condition_scene(adc, built.registers, levels, built.presets, built.frontend)
+        else:
+            # a reset clears every conditioner state, so the scene restarts at the first slot after it
+            release = built.reset["release"]
+            parts = [cond.condition_scene(adc[:, :release], built.registers, levels[:, :release + cond.LATENCY],
+                                          [p for p in built.presets if p[0] < release], built.frontend),
+                     cond.condition_scene(adc[:, release:], built.registers, levels[:, release:],
+                                          [(p[0] - release, p[1], p[2]) for p in built.presets if p[0] >= release],
+                                          built.frontend)]
+            built.scene = {key: np.concatenate([part[key] for part in parts], axis=1)
+                           for key in ("out", "blank", "gain", "applied")}
+            built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
         return built.scene["out"], built.scene["blank"]
 
     samples, blank = condition()
@@ -273,13 +291,22 @@ def run_model(built, arith, build_name="rx"):
     return outcomes
 
 
-def hold_levels(holds, count):
-    """agc_hold per chain in each input cycle (sample index), from (chain mask, rise, fall) intervals."""
+def hold_levels(holds, count, reset=None):
+    """agc_hold per chain in each input cycle (sample index), from (chain mask, rise, fall) intervals.
+
+    A reset drops agc_hold from the cycle in which it is asserted, and a hold that would rise while
+    the block is in reset never does.
+    """
     levels = np.zeros((defs.MCH_CHAINS, count + cond.LATENCY), dtype=bool)
     for mask, rise, fall in holds:
+        end = count + cond.LATENCY if fall is None else max(fall, 0)
+        if reset is not None and rise < reset["release"]:
+            if rise >= reset["assert"]:
+                continue
+            end = min(end, reset["assert"])
         for chain in range(defs.MCH_CHAINS):
             if (mask >> chain) & 1:
-                levels[chain, max(rise, 0):(count + cond.LATENCY if fall is None else max(fall, 0))] = True
+                levels[chain, max(rise, 0):end] = True
     return levels
 
 
@@ -292,7 +319,7 @@ def preset_window(built, descriptor, commit):
     hold starts at its commit, under the earlier holds, and is returned.
     """
     count = built.adc_i.shape[1]
-    levels = hold_levels(built.holds, count)
+    levels = hold_levels(built.holds, count, built.reset)
     for chain in range(defs.MCH_CHAINS):
         if not (descriptor.chains >> chain) & 1:
             continue
@@ -531,6 +558,9 @@ def write(built, outcomes, out, arith, build_name):
         handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
                      % (built.first_time, built.length, len(outcomes), build_name, int(exact),
                         max([o.accepted for o in outcomes] + [last_time])))
+        if built.reset is not None:
+            handle.write("reset_release=%d\nreset_cycles=%d\n" % (built.first_time + built.reset["release"],
+                                                                  built.reset["cycles"]))
 
 
 def write_frontend(built, out):
@@ -551,7 +581,7 @@ def write_agc(built, out):
     if scene is None:
         return
     count = scene["gain"].shape[1]
-    levels = hold_levels([hold for hold in built.holds if hold[1] is not None], count)
+    levels = hold_levels(built.holds, count, built.reset)
     events = []
     for chain in range(defs.MCH_CHAINS):
         gains = scene["gain"][chain]
