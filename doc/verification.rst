@@ -77,8 +77,10 @@ AGC step during the preamble                                ``top_agc_preamble_r
                                                             ``top_agc_preamble_sync`` (the loop's step
                                                             inside the short preamble with the front
                                                             end's settle time, hold and gain words
-                                                            compared in every cycle), ``bbuf_agc``,
-                                                            ``ctrl_hold``
+                                                            compared in every cycle),
+                                                            ``top_agc_full_rx``, ``top_agc_full_sync``
+                                                            (a step inside the full-band preamble's
+                                                            window as well), ``bbuf_agc``, ``ctrl_hold``
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``
