@@ -63,9 +63,9 @@ Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``,
                                                             ``top_frac_wrap_4ch_rx``,
                                                             ``top_frac_wrap_4ch_sync``,
                                                             ``top_frac_wrap_1ch_rx``,
-                                                            ``top_frac_wrap_1ch_sync`` (both sides of the
-                                                            wrap at ±2, ±6, -30 and +34, four chains and
-                                                            one)
+                                                            ``top_frac_wrap_1ch_sync`` (either side of
+                                                            the wrap at ±2, +6 and -30, and at 33.99 and
+                                                            -34, four chains and one)
 Register write in the arming and detection cycles           ``top_shadow_rx`` (swept around the capture
                                                             cycle), ``top_detect_cycle_rx``,
                                                             ``top_detect_cycle_sync`` (swept from four
