@@ -97,13 +97,14 @@ def evm_powers(scenario_path, dump_path):
     """Error and reference powers of the bench's equalized symbols and of the floating twin's, same bursts."""
     sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
     import numpy as np
-    from mchmodel import receiver_fixed, vectors
+    from mchmodel import vectors
     from mchmodel.fixed import eqdm
     from mchmodel.floating import chain as float_chain
 
     built = vectors.build(vectors.load_scenario(scenario_path))
     outcomes = vectors.run_model(built, "fixed", "sync")
-    samples = receiver_fixed.conditioned(built.adc_i, built.adc_q, built.registers)
+    # the conditioner's output with the holds the model placed, as the bench's bursts saw it
+    samples = built.scene["out"]
     complex_samples = samples[..., 0] + 1j * samples[..., 1]
     float_symbols, references = [], []
     for outcome in outcomes:

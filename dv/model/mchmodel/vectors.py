@@ -245,39 +245,39 @@ def run_model(built, arith, build_name="rx"):
         if late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
-        if arith == "fixed":
-            own_hold = None
-            if descriptor.preset:
-                own_hold = preset_window(built, descriptor, arm - built.first_time)
-                samples, blank = condition()
-            result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                            build_name, blank)
-            crossing = result.decision["hold_index"] if result.decision else None
-            matter = holds_matter(built.registers, descriptor.chains)
-            if crossing is not None or own_hold is not None:
-                # the burst's own hold changes its samples from the crossing on, and its end time its fall
-                if own_hold is None:
-                    shape = result.decision
-                    beat = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + crossing - built.first_time
-                    own_hold = [descriptor.chains, beat + cond.HOLD_RISE_AFTER_BEAT, None]
-                    built.holds.append(own_hold)
-                    if matter:
-                        samples, blank = condition()
-                        result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                        arm, build_name, blank)
-                if result.status == defs.MCH_STATUS_OK:
-                    own_hold[2] = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
-                else:
-                    # held until the decision, whose cycle the model only estimates
-                    own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
-                    built.hold_free.append((descriptor.chains, own_hold[2] - HOLD_FREE_MARGIN, None,
-                                            2 * HOLD_FREE_MARGIN))
-                    if matter:
-                        result.exact = False
+        # the bit-true chain places the holds, which the floating twin's samples carry as well
+        own_hold = None
+        if descriptor.preset:
+            own_hold = preset_window(built, descriptor, arm - built.first_time)
+            samples, blank = condition()
+        result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
+                                        build_name, blank)
+        crossing = result.decision["hold_index"] if result.decision else None
+        matter = holds_matter(built.registers, descriptor.chains)
+        if crossing is not None or own_hold is not None:
+            # the burst's own hold changes its samples from the crossing on, and its end time its fall
+            if own_hold is None:
+                shape = result.decision
+                beat = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + crossing - built.first_time
+                own_hold = [descriptor.chains, beat + cond.HOLD_RISE_AFTER_BEAT, None]
+                built.holds.append(own_hold)
                 if matter:
                     samples, blank = condition()
-                    complex_samples = samples[..., 0] + 1j * samples[..., 1]
-        else:
+                    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                    arm, build_name, blank)
+            if result.status == defs.MCH_STATUS_OK:
+                own_hold[2] = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
+            else:
+                # held until the decision, whose cycle the model only estimates
+                own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
+                built.hold_free.append((descriptor.chains, own_hold[2] - HOLD_FREE_MARGIN, None,
+                                        2 * HOLD_FREE_MARGIN))
+                if matter:
+                    result.exact = False
+            if matter:
+                samples, blank = condition()
+                complex_samples = samples[..., 0] + 1j * samples[..., 1]
+        if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
         decided = decision_time(descriptor, registers, open_time)
