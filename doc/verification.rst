@@ -18,6 +18,14 @@ compared in order with the model's expected files, and a missing or extra
 beat fails the test. Each test has a cycle watchdog and starts from a random
 initial register state drawn from its seed.
 
+The model scenarios run with the conditioner in its reset configuration
+(DC removal on) and with a DC offset and IQ imbalance on every chain. The
+front end applies each gain word after its latency and over its settle
+time, in the same integer arithmetic as the model's, so the AGC loop is
+closed through the testbench and still exact. The plain scenarios also
+compare ``agc_gain`` and ``agc_hold`` with the model in every cycle and
+check the reports' context slots by the interface document's rule.
+
 The hardest units have testbenches of their own: the FFT and reorder
 buffer, the double correlator (with the coarse detector and fractional
 estimator around it), the equalizer and demapper, the burst buffer and the
@@ -51,25 +59,58 @@ Corner cases
 ==========================================================  =============================================
 Case                                                        Test
 ==========================================================  =============================================
-Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``
+Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``,
+                                                            ``top_frac_wrap_4ch_rx``,
+                                                            ``top_frac_wrap_4ch_sync``,
+                                                            ``top_frac_wrap_1ch_rx``,
+                                                            ``top_frac_wrap_1ch_sync`` (either side of
+                                                            the wrap at ±2, +6 and -30, and at 33.99 and
+                                                            -34, four chains and one)
 Register write in the arming and detection cycles           ``top_shadow_rx`` (swept around the capture
-                                                            cycle), ``top_shadow_in_burst_rx``,
-                                                            ``ctrl_shadow``
-Descriptor push in the detection cycle                      not yet written
-AGC step during the preamble                                ``bbuf_agc``, ``ctrl_hold`` (units only); not
-                                                            yet at the top level
+                                                            cycle), ``top_detect_cycle_rx``,
+                                                            ``top_detect_cycle_sync`` (swept from four
+                                                            cycles before to four after each detection),
+                                                            ``top_shadow_in_burst_rx``, ``ctrl_shadow``
+Descriptor push in the detection cycle                      ``top_detect_cycle_rx``,
+                                                            ``top_detect_cycle_sync``
+AGC step during the preamble                                ``top_agc_preamble_rx``,
+                                                            ``top_agc_preamble_sync`` (the loop's step
+                                                            inside the short preamble with the front
+                                                            end's settle time, hold and gain words
+                                                            compared in every cycle),
+                                                            ``top_agc_full_rx``, ``top_agc_full_sync``
+                                                            (a step inside the full-band preamble's
+                                                            window as well), ``bbuf_agc``, ``ctrl_hold``
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``,
                                                             ``top_b2b_long_short_*``
 Sink stall until overflow in mid-burst                      ``bbuf_overflow``, ``top_stall_overflow_rx``,
-                                                            ``top_stall_overflow_sync``, ``top_b2b_overflow_*``,
+                                                            ``top_stall_overflow_sync``,
+                                                            ``top_overflow_next_rx``,
+                                                            ``top_overflow_next_sync`` (the next window
+                                                            armed during the stall, its burst received),
+                                                            ``top_b2b_overflow_*``,
                                                             ``top_b2b_overflow_slip_*``
 Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
 Abort or overflow right after a slip                        ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*``
 Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
-                                                            ``top_reset_traffic_sync``, ``ctrl_reset``,
-                                                            the units' ``*_reset*`` tests
+                                                            ``top_reset_traffic_sync``,
+                                                            ``top_reset_streams_rx``,
+                                                            ``top_reset_streams_sync`` (every stream busy
+                                                            at the reset, an ADC slot counted in the
+                                                            first cycle after it), ``ctrl_reset``, the
+                                                            units' ``*_reset*`` tests
+DC offset and IQ imbalance on the input                     ``top_impairments_rx``,
+                                                            ``top_impairments_sync``
+Preset while the window's own hold is high                  ``top_preset_hold_rx``, ``top_preset_hold_sync``,
+                                                            ``top_preset_held_rx``,
+                                                            ``top_preset_held_sync`` (armed while an
+                                                            earlier burst holds the chains, exact against
+                                                            the model)
+Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``
+Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
+                                                            ``top_table_readback_sync`` (listed as failing)
 ==========================================================  =============================================
 
 Targets

@@ -88,7 +88,7 @@ described in `tools/README.rst`.
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
 | Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
-The target runs keep every register at its reset value. The EVM run covered 200
+The target runs set the back-off register to CP/2. The EVM run covered 200
 bursts of the planned 1,000. Place and route has not been run.
 
 ## Known issues
@@ -100,10 +100,14 @@ These are open. Each is also described where it arises.
   channel pass, because tracking reduces their pilots against snapshots
   that the pass builds. Long runs of back-to-back bursts at N = 4,096 with a
   short CP can therefore still overflow the buffer. No test shows it yet.
-- With the reset smoother taps (128, 64, 32) the floating-point model's EVM
-  lies 1.2 dB (one chain) and 1.6 dB (four chains) above the known-channel
-  EVM, against the specification's 1 dB, which equal taps (146, 146, 146)
-  meet.
+- Noiseless timing is not inside the CP for every numerology. The decided
+  position moves by 23 to 49 samples between table sets, so no single
+  back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
+  reset back-off of 8 is too small for every size (`dv/model/README.rst`).
+- The channel estimator removes the back-off but not the measured window
+  lead before smoothing, which costs about 1.5 dB of EVM, and its noise
+  variance reads about 0.23 U/N of the true value, which makes the LLR
+  scaling optimistic.
 - `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
   (the tracking beat queue and the sync-only output queue) and must move
   behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
@@ -116,17 +120,6 @@ These are open. Each is also described where it arises.
 - The context records are 880-bit flop arrays read by ten ports (the
   controller is about 223,000 cells), and the FFT's ready is the AND of four
   units' combinational readies.
-- Not yet tested: an AGC step during a preamble at the top level and a
-  descriptor push in the detection cycle. The back-to-back run in
-  `make targets` has 100 bursts, not 1,000.
-- The continuous-reception tests (`dv/tb/continuous.tests` and
-  `dv/tb/continuous_long.suite`) fail on this RTL for the reasons listed in
-  `dv/known_failures.txt`: long N = 256 bursts and the long-then-short
-  pattern overflow with every sink ready, sixteen slots run out during a
-  stall the buffer absorbs, corrections do not act at a fixed window, and
-  there is no `BUF_PEAK` register.
-- With its reset gain the drift loop cannot follow 20 ppm at N = 1,024 or
-  100 ppm at N = 256 for more than about 100 symbols (design review C3).
-  Over a three-tap channel at 20 ppm the EVM of a long burst falls steadily
-  in the bit-true and the floating model alike while the pilot update is on
-  (`dv/model/README.rst`, open point 3).
+- Not yet tested: the 1,000-burst back-to-back run.
+- Table words do not read back over the register port yet
+  (`top_table_readback_rx`, `top_table_readback_sync` fail and are listed).
