@@ -18,6 +18,14 @@ compared in order with the model's expected files, and a missing or extra
 beat fails the test. Each test has a cycle watchdog and starts from a random
 initial register state drawn from its seed.
 
+The model scenarios run with the conditioner in its reset configuration
+(DC removal on) and with a DC offset and IQ imbalance on every chain. The
+front end applies each gain word after its latency and over its settle
+time, in the same integer arithmetic as the model's, so the AGC loop is
+closed through the testbench and still exact. The plain scenarios also
+compare ``agc_gain`` and ``agc_hold`` with the model in every cycle and
+check the reports' context slots by the interface document's rule.
+
 The hardest units have testbenches of their own: the FFT and reorder
 buffer, the double correlator (with the coarse detector and fractional
 estimator around it), the equalizer and demapper, the burst buffer and the
@@ -57,21 +65,58 @@ Corner cases
 ==========================================================  =============================================
 Case                                                        Test
 ==========================================================  =============================================
-Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``
+Carrier offset at the fractional wrap of ±2 spacings        ``top_offsets_rx``, ``top_offsets_sync``,
+                                                            ``top_frac_wrap_4ch_rx``,
+                                                            ``top_frac_wrap_4ch_sync``,
+                                                            ``top_frac_wrap_1ch_rx``,
+                                                            ``top_frac_wrap_1ch_sync`` (either side of
+                                                            the wrap at ±2, +6 and -30, and at 33.99 and
+                                                            -34, four chains and one)
 Register write in the arming and detection cycles           ``top_shadow_rx`` (swept around the capture
-                                                            cycle), ``top_shadow_in_burst_rx``,
-                                                            ``ctrl_shadow``
-Descriptor push in the detection cycle                      not yet written
-AGC step during the preamble                                ``bbuf_agc``, ``ctrl_hold`` (units only); not
-                                                            yet at the top level
+                                                            cycle), ``top_detect_cycle_rx``,
+                                                            ``top_detect_cycle_sync`` (swept from four
+                                                            cycles before to four after each detection),
+                                                            ``top_shadow_in_burst_rx``, ``ctrl_shadow``
+Descriptor push in the detection cycle                      ``top_detect_cycle_rx``,
+                                                            ``top_detect_cycle_sync``
+AGC step during the preamble                                ``top_agc_preamble_rx``,
+                                                            ``top_agc_preamble_sync`` (the loop's step
+                                                            inside the short preamble with the front
+                                                            end's settle time, hold and gain words
+                                                            compared in every cycle),
+                                                            ``top_agc_full_rx``, ``top_agc_full_sync``
+                                                            (a step inside the full-band preamble's
+                                                            window as well), ``bbuf_agc``, ``ctrl_hold``
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
-                                                            ``top_size_4096_to_256_sync``
+                                                            ``top_size_4096_to_256_sync``,
+                                                            ``top_b2b_long_short_*``
 Sink stall until overflow in mid-burst                      ``bbuf_overflow``, ``top_stall_overflow_rx``,
-                                                            ``top_stall_overflow_sync``
+                                                            ``top_stall_overflow_sync``,
+                                                            ``top_overflow_next_rx``,
+                                                            ``top_overflow_next_sync`` (the next window
+                                                            armed during the stall, its burst received),
+                                                            ``top_b2b_overflow_*``,
+                                                            ``top_b2b_overflow_slip_*``
+Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
+Abort or overflow right after a slip                        ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*``
 Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
-                                                            ``top_reset_traffic_sync``, ``ctrl_reset``,
-                                                            the units' ``*_reset*`` tests
+                                                            ``top_reset_traffic_sync``,
+                                                            ``top_reset_streams_rx``,
+                                                            ``top_reset_streams_sync`` (every stream busy
+                                                            at the reset, an ADC slot counted in the
+                                                            first cycle after it), ``ctrl_reset``, the
+                                                            units' ``*_reset*`` tests
+DC offset and IQ imbalance on the input                     ``top_impairments_rx``,
+                                                            ``top_impairments_sync``
+Preset while the window's own hold is high                  ``top_preset_hold_rx``, ``top_preset_hold_sync``,
+                                                            ``top_preset_held_rx``,
+                                                            ``top_preset_held_sync`` (armed while an
+                                                            earlier burst holds the chains, exact against
+                                                            the model)
+Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``
+Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
+                                                            ``top_table_readback_sync`` (listed as failing)
 ==========================================================  =============================================
 
 Targets
@@ -80,7 +125,10 @@ Targets
 The targets are measured in simulation of the RTL on bursts from the
 generator, against the floating-point model on the same bursts. Short
 versions of 20 bursts run in CI (``dv/tb/targets.tests``). The 1,000-burst
-runs are ``make targets``. The runs set the back-off register to CP/2.
+runs are ``make targets``. The runs keep every register at its reset value.
+The rows below, apart from the EVM row, were measured before the back-off
+per burst, with ``BACKOFF`` set to CP/2 in its old format, and have not been
+rerun with the reset values.
 
 =====================================================================  ===========================================  ================
 Target                                                                 Result                                       Measured by
@@ -90,8 +138,70 @@ The same at -3 dB, one chain, five preambles                           994 of 1,
 Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain      1,000 of 1,000                               ``make targets``
 Fractional RMS error within 10 % of the floating-point model           0.0250 against 0.0250 spacings               ``make targets``
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM          -22.19 against -22.20 dB (200 bursts only)   ``make targets``
-Back-to-back bursts of differing numerology at 450 Msps                ``top_b2b_numerology_rx`` (short runs only)  ``make test``
+Back-to-back bursts of differing numerology at 450 Msps                not met, see below                           ``make targets``
+EVM of long bursts (90 symbols, 2.07 samples of drift) within 0.5 dB   -11.37 against -10.17 dB (20 bursts)         ``make targets``
 =====================================================================  ===========================================  ================
+
+The back-to-back target is checked by ``top_b2b_numerology_rx`` and
+``top_b2b_random10_*`` in CI and by
+100 random bursts one CP apart in both builds in ``make targets``
+(``targets.py run back_to_back``), every burst bit-exact with the model and
+with a good report in descriptor order. The cases the budget works
+(``top_b2b_s3_*``, ``top_b2b_long_short_*``, ``top_b2b_long_256_*``) and
+the long tracking bursts (``top_track_*``) run in CI for the full build and
+in ``make targets`` (``dv/tb/continuous_long.suite``) for the rest. They
+are listed in ``dv/known_failures.txt`` with their reasons until the
+no-wait FFT output, the channel-store blocks, the 32 slots, the
+``BUF_PEAK`` register and the corrections at a fixed window are in the RTL.
+The 100-burst run has not passed on any RTL yet, so no peak backlog or
+slot figure is given for it here.
+The long-burst EVM run (``targets.py run evm_long``: 20 bursts of 90 data
+symbols, 256-QAM, 30 dB, three taps, 20 ppm, ``TRK_LOOP`` kt = 3) compares
+the RTL's EVM with the floating twin's, which runs the same tracking loops.
+The target is met, but both figures are far from the -22 dB of short
+bursts: with the pilot update on, the estimate degrades through a long
+burst at 20 ppm in both models (``dv/model/README.rst``, Open points). The
+run was made on RTL whose corrections act when their records arrive.
+
+Estimation bounds
+-----------------
+
+The specification sets its own bounds on acquisition and estimation, below
+the targets. The reference model checks them (``dv/model/tests``), and
+``dv/tb/estimation.tests`` checks the RTL against the model and the truth
+with reset registers.
+
+=============================================================  ================================================  ==========================================
+Bound                                                          Result                                            Measured by
+=============================================================  ================================================  ==========================================
+Noiseless timing inside the CP for every table set, every      300 table sets per size, margin max(4, N/256)     ``mchmodel.timing_sweep`` (double
+size, CP from L(N)                                             samples, L(N) = 16, 16, 24, 32, 56                correlator document)
+The same with the reset registers at L(N) and N/4, offsets     24 fresh sets per size, all inside                model check
+±34 and ±2
+The same in the RTL, every size, two table sets each           8 of 8 bursts per size inside, bit-exact (1)      ``est_noiseless_n*``
+CP = L(N) - 8 refused                                          invalid report at every size                      ``est_noiseless_n*``
+Twin EVM within 1 dB of the known-channel EVM, 30 dB,          one chain 0.66 dB, four chains 0.82 dB            ``mchmodel.estimation evm`` (30 bursts)
+N = 1,024, 3-tap, taps (146, 146, 146)
+The same with the reset taps (128, 64, 32)                     one chain 1.22 dB, four chains 1.59 dB (missed)    ``mchmodel.estimation evm --reset-taps``
+Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.03 dB at -3, 0, 10 and 20 dB, +0.06 dB at      ``mchmodel.estimation noise`` (200 bursts
+                                                               30 dB                                             per point)
+Four chains at 30, 22, 15 and 10 dB: mean reported noise       +0.15, -0.12, +0.11, -0.10 dB over six bursts     ``est_noise_4ch_rx``, ``est_noise_4ch_sync``
+variance within ±0.5 dB of the truth
+Combining weights follow the noise variances                   EVM -27.45 dB with the reported ones, -27.46      model check on the ``est_noise_4ch``
+                                                               with the true ones, -19.82 with equal weights     scenario
+=============================================================  ================================================  ==========================================
+
+(1) Except ``est_noiseless_n4096_cp1024_rx``, whose fine-timing shifts can
+reach their own data windows, so the model vouches only for the reports'
+status, timing and offsets there.
+
+The known-channel equalizer takes the twin's own timing and offsets and
+divides the noiseless received symbol by the transmitted one, so it also
+removes the inter-carrier interference of a clock offset. The EVM bound is
+therefore checked without one. The noise variance is a 16-bit word in units
+of 256 LSB^2 at the FFT output. In units of 16 LSB^2 it saturated once the
+noise at the ADC exceeded about 128 LSB RMS, and read -6 dB at 0 dB SNR and
+-9 dB at -3 dB.
 
 Formal proofs and planted faults
 --------------------------------

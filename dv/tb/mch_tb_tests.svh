@@ -1106,6 +1106,7 @@
     else if (abort_after >= 0) check_cut(planned_outputs, planned_reports, exact, MCH_STATUS_ABORT);
     else if ($value$plusargs("targets=%s", targets)) measure_targets(directory, targets);
     else check_bounds(bounds);
+    if ($test$plusargs("nv_check")) check_noise_truth(directory);
   endtask
 
   // One enabled chain outside the first burst's mask misses a slot inside its window. The burst's data is
@@ -1278,6 +1279,7 @@
       "input_errors": test_input_errors();
       "same_cycle": test_same_cycle();
       "agc_preset": test_agc_preset();
+      "continuous": test_continuous();
       default: fail($sformatf("unknown test '%s'", name));
     endcase
   endtask

@@ -13,7 +13,7 @@ import numpy as np
 from . import burst as burst_module
 from . import channel, defs, receiver_fixed, tables as tables_module
 from .desc import Descriptor, Report, to_hex
-from .fixed import ctrl, dcor
+from .fixed import cond, ctrl, dcor
 from .floating import chain as float_chain, eqdm as float_eqdm
 from .registers import Registers
 from .tablewrites import table_writes
@@ -43,17 +43,53 @@ def _taps(spec, rng):
             for delay, gain in spec]
 
 
+COND_CTRL_DEFAULT = 0x4009
+# a demodulator's DC offset and IQ imbalance per chain, for every scenario that gives none
+IMPAIRMENTS_DEFAULT = dict(dc=[[23.0, -17.0], [-12.0, 29.0], [8.0, 14.0], [-31.0, -6.0]],
+                           iq_gain_db=[0.3, -0.2, 0.25, -0.35], iq_phase_deg=[1.5, -2.0, 2.5, -1.0])
+
+
+def impairments_of(spec):
+    """Per chain (DC offset, IQ gain in dB, IQ phase in degrees); each key a value or a list of four."""
+    def per_chain(key, default):
+        value = spec.get(key, default)
+        return list(value) if isinstance(value, list) and len(value) == defs.MCH_CHAINS and \
+            not (key == "dc" and isinstance(value[0], (int, float))) else [value] * defs.MCH_CHAINS
+    dc = [complex(value[0], value[1]) for value in per_chain("dc", [0.0, 0.0])]
+    return list(zip(dc, per_chain("iq_gain_db", 0.0), per_chain("iq_phase_deg", 0.0)))
+
+
 def build(scenario):
     """Place every burst, draw the tables and samples, and return the inputs and ground truth."""
     rng = np.random.default_rng(scenario.get("seed", 1))
     built = Built()
+    built.scenario = scenario
     built.first_time = int(scenario.get("first_time", 1000))
     built.registers = Registers()
     for name, value in scenario.get("registers", {}).items():
         built.registers.shadow[name] = int(value)
     built.registers.ctrl = int(scenario.get("ctrl", defs.MCH_CTRL_RESET))
     for chain in range(defs.MCH_CHAINS):
-        built.registers.cond[chain]["CTRL"] = int(scenario.get("cond_ctrl", 0x4008))
+        built.registers.cond[chain]["CTRL"] = int(scenario.get("cond_ctrl", COND_CTRL_DEFAULT))
+        for name, value in scenario.get("cond", {}).items():
+            built.registers.cond[chain][name] = int(value)
+    frontend = scenario.get("frontend", {})
+    built.frontend = cond.FrontEnd(int(frontend.get("latency", 64)), int(frontend.get("settle", 0)))
+    # without DC removal a DC offset correlates with itself at every lag and looks like a preamble
+    dc_on = all(built.registers.cond[chain]["CTRL"] & 1 for chain in range(defs.MCH_CHAINS))
+    # reset: the first slot after it (absolute time) and the cycles rst_n is low
+    built.reset = None
+    if "reset" in scenario:
+        release = int(scenario["reset"]["release"]) - built.first_time
+        cycles = int(scenario["reset"]["cycles"])
+        built.reset = {"release": release, "cycles": cycles, "assert": release - cycles - 2}
+    built.impairments = impairments_of(scenario.get("impairments", IMPAIRMENTS_DEFAULT if dc_on else {}))
+    for chain, (dc, gain_db, phase_deg) in enumerate(built.impairments):
+        if scenario.get("impairments", {}).get("iq_correct", False):
+            iq_a, iq_b = channel.iq_correction(gain_db, phase_deg)
+            built.registers.cond[chain]["IQ_A"] = iq_a
+            built.registers.cond[chain]["IQ_B"] = iq_b
+            built.registers.cond[chain]["CTRL"] |= 2
 
     pattern_max = int(scenario.get("pattern_max", 8))
     largest = [8, 8]
@@ -106,7 +142,12 @@ def build(scenario):
         noise_rms = weakest["spec"]["level"] / 10 ** (weakest["spec"]["snr_db"] / 20)
         for placement in noisy:
             placement["path"].level = noise_rms * 10 ** (placement["spec"]["snr_db"] / 20)
-    scene = channel.Scene(built.length, built.first_time, defs.MCH_CHAINS, noise_rms, scenario.get("seed", 1))
+    # chain_noise_db raises each chain's noise above the floor, so the chains see different SNRs
+    raised = np.asarray(scenario.get("chain_noise_db", [0.0] * defs.MCH_CHAINS), dtype=float)
+    built.noise_rms = noise_rms * 10 ** (raised / 20)
+    scene = channel.Scene(built.length, built.first_time, defs.MCH_CHAINS, built.noise_rms, scenario.get("seed", 1))
+    for chain, (dc, gain_db, phase_deg) in enumerate(built.impairments):
+        scene.set_impairments(chain, dc, gain_db, phase_deg)
     for placement in placements:
         if placement["spec"]["present"]:
             scene.add_burst(placement["burst"], placement["arrival"], placement["path"],
@@ -149,7 +190,29 @@ class Outcome:
 def run_model(built, arith, build_name="rx"):
     """Receive every descriptor in order, the way the controller serves them."""
     registers = copy.deepcopy(built.registers)
-    samples = receiver_fixed.conditioned(built.adc_i, built.adc_q, registers)
+    adc = np.stack([built.adc_i, built.adc_q], axis=-1)
+    built.holds = []
+    built.hold_free = []
+    built.presets = []
+
+    def condition():
+        levels = hold_levels(built.holds, adc.shape[1], built.reset)
+        if built.reset is None:
+            built.scene = cond.condition_scene(adc, built.registers, levels, built.presets, built.frontend)
+        else:
+            # a reset clears every conditioner state, so the scene restarts at the first slot after it
+            release = built.reset["release"]
+            parts = [cond.condition_scene(adc[:, :release], built.registers, levels[:, :release + cond.LATENCY],
+                                          [p for p in built.presets if p[0] < release], built.frontend),
+                     cond.condition_scene(adc[:, release:], built.registers, levels[:, release:],
+                                          [(p[0] - release, p[1], p[2]) for p in built.presets if p[0] >= release],
+                                          built.frontend)]
+            built.scene = {key: np.concatenate([part[key] for part in parts], axis=1)
+                           for key in ("out", "blank", "gain", "applied")}
+            built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
+        return built.scene["out"], built.scene["blank"]
+
+    samples, blank = condition()
     complex_samples = samples[..., 0] + 1j * samples[..., 1]
     outcomes = []
     capture = built.first_time
@@ -186,10 +249,39 @@ def run_model(built, arith, build_name="rx"):
         if late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
-        if arith == "fixed":
-            result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                            build_name)
-        else:
+        # the bit-true chain places the holds, which the floating twin's samples carry as well
+        own_hold = None
+        if descriptor.preset:
+            own_hold = preset_window(built, descriptor, arm - built.first_time)
+            samples, blank = condition()
+        result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
+                                        build_name, blank)
+        crossing = result.decision["hold_index"] if result.decision else None
+        matter = holds_matter(built.registers, descriptor.chains)
+        if crossing is not None or own_hold is not None:
+            # the burst's own hold changes its samples from the crossing on, and its end time its fall
+            if own_hold is None:
+                shape = result.decision
+                beat = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + crossing - built.first_time
+                own_hold = [descriptor.chains, beat + cond.HOLD_RISE_AFTER_BEAT, None]
+                built.holds.append(own_hold)
+                if matter:
+                    samples, blank = condition()
+                    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                    arm, build_name, blank)
+            if result.status == defs.MCH_STATUS_OK:
+                own_hold[2] = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
+            else:
+                # held until the decision, whose cycle the model only estimates
+                own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
+                built.hold_free.append((descriptor.chains, own_hold[2] - HOLD_FREE_MARGIN, None,
+                                        2 * HOLD_FREE_MARGIN))
+                if matter:
+                    result.exact = False
+            if matter:
+                samples, blank = condition()
+                complex_samples = samples[..., 0] + 1j * samples[..., 1]
+        if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
         decided = decision_time(descriptor, registers, open_time)
@@ -203,7 +295,58 @@ def run_model(built, arith, build_name="rx"):
     return outcomes
 
 
+def hold_levels(holds, count, reset=None):
+    """agc_hold per chain in each input cycle (sample index), from (chain mask, rise, fall) intervals.
+
+    A reset drops agc_hold from the cycle in which it is asserted, and a hold that would rise while
+    the block is in reset never does.
+    """
+    levels = np.zeros((defs.MCH_CHAINS, count + cond.LATENCY), dtype=bool)
+    for mask, rise, fall in holds:
+        end = count + cond.LATENCY if fall is None else max(fall, 0)
+        if reset is not None and rise < reset["release"]:
+            if rise >= reset["assert"]:
+                continue
+            end = min(end, reset["assert"])
+        for chain in range(defs.MCH_CHAINS):
+            if (mask >> chain) & 1:
+                levels[chain, max(rise, 0):end] = True
+    return levels
+
+
+def preset_window(built, descriptor, commit):
+    """A preset window armed while earlier bursts hold every chain of its mask.
+
+    The controller sends the preset of a chain in the cycle in which the other
+    holds of that chain fall at the ports, which the model knows, rather than
+    two cycles after the commit, which it only estimates. The window's own
+    hold starts at its commit, under the earlier holds, and is returned.
+    """
+    count = built.adc_i.shape[1]
+    levels = hold_levels(built.holds, count, built.reset)
+    for chain in range(defs.MCH_CHAINS):
+        if not (descriptor.chains >> chain) & 1:
+            continue
+        if commit - PRESET_MARGIN < 0 or not levels[chain, commit - PRESET_MARGIN:commit + PRESET_MARGIN].all():
+            raise ValueError("tag %d: a preset window must be armed while earlier bursts hold its chains"
+                             % descriptor.tag)
+        fall = commit + int(np.argmin(levels[chain, commit:]))
+        built.presets.append((fall, 1 << chain, descriptor.gain))
+    hold = [descriptor.chains, commit, None]
+    built.holds.append(hold)
+    return hold
+
+
+def holds_matter(registers, chain_mask):
+    """A hold changes the samples only through DC removal or the AGC loop of a chain in the mask."""
+    enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    return any((chain_mask >> chain) & (enabled >> chain) & 1 and registers.cond[chain]["CTRL"] & 0x5
+               for chain in range(defs.MCH_CHAINS))
+
+
 SAFE_ARMING = 64
+HOLD_FREE_MARGIN = 64
+PRESET_MARGIN = 256
 TIMED_WRITE_DELAY = 256
 
 
@@ -407,15 +550,88 @@ def write(built, outcomes, out, arith, build_name):
                           model_frac=result.frac / float(1 << defs.MCH_FRAC_FRAC), model_timing=result.timing,
                           model_g=result.g,
                           fine=result.fine, exact=result.exact, ctx=outcome.ctx, ctx_certain=outcome.ctx_certain,
-                          capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests]))
+                          capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests],
+                          applied=[list(map(int, a)) for a in result.applied], slips=result.slips,
+                          stuffs=result.stuffs, nsym=result.nsym))
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=1)
+
+    if built.scenario.get("nv_check"):
+        write_noise_check(built, outcomes, out)
+    write_frontend(built, out)
+    write_agc(built, out)
 
     last_time = built.first_time + built.length
     with open(os.path.join(out, "meta.txt"), "w") as handle:
         handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
                      % (built.first_time, built.length, len(outcomes), build_name, int(exact),
                         max([o.accepted for o in outcomes] + [last_time])))
+        if built.reset is not None:
+            handle.write("reset_release=%d\nreset_cycles=%d\n" % (built.first_time + built.reset["release"],
+                                                                  built.reset["cycles"]))
+
+
+def write_frontend(built, out):
+    with open(os.path.join(out, "frontend.txt"), "w") as handle:
+        handle.write("# latency settle, then word factor (Q14)\n")
+        handle.write("%d %d\n" % (built.frontend.latency, built.frontend.settle))
+        for word, factor in enumerate(built.frontend.table):
+            handle.write("%d %d\n" % (word, factor))
+
+
+def write_agc(built, out):
+    """agc_gain and agc_hold per chain, as changes in cycles from the one that presents the first sample.
+
+    ``gain`` and ``hold`` give the new value from that cycle on. ``free`` leaves a chain's hold
+    unchecked for that many cycles from there, where the model only estimates the time.
+    """
+    scene = getattr(built, "scene", None)
+    if scene is None:
+        return
+    count = scene["gain"].shape[1]
+    levels = hold_levels(built.holds, count, built.reset)
+    events = []
+    for chain in range(defs.MCH_CHAINS):
+        gains = scene["gain"][chain]
+        for t in np.flatnonzero(np.diff(np.concatenate([[cond.GAIN_RESET], gains]))):
+            events.append((int(t) + cond.LATENCY, chain, "gain", int(gains[t])))
+        changes = np.flatnonzero(np.diff(np.concatenate([[False], levels[chain]]).astype(np.int8)))
+        for t in changes:
+            events.append((int(t), chain, "hold", int(levels[chain, t])))
+    for mask, rise, _unused, width in getattr(built, "hold_free", []):
+        for chain in range(defs.MCH_CHAINS):
+            if (mask >> chain) & 1:
+                events.append((int(rise), chain, "free", int(width)))
+    events.sort()
+    with open(os.path.join(out, "agc.txt"), "w") as handle:
+        handle.write("# cycle chain kind value (samples %d)\n" % count)
+        for event in events:
+            handle.write("%d %d %s %d\n" % event)
+
+
+NOISE_BOUND_DB = 0.5
+
+
+def write_noise_check(built, outcomes, out):
+    """Bounds on each chain's mean reported nv over the received bursts: the true noise variance +-0.5 dB.
+
+    nv is in units of 256 LSB^2 of the FFT output, whose noise at a bin is
+    (rms^2 + 1/6) 64 N / 2^(2 ceil(n/2)) for an ADC noise RMS of rms, the
+    1/6 being the ADC's rounding.
+    """
+    sizes = {outcome.placement["descriptor"].nlog2 for outcome in outcomes}
+    if len(sizes) != 1:
+        raise ValueError("nv_check needs one FFT size for every burst")
+    nlog2 = sizes.pop()
+    scale = 64.0 * (1 << nlog2) / 2.0 ** (2 * ((nlog2 + 1) // 2)) / 256.0
+    with open(os.path.join(out, "nv_check.txt"), "w") as handle:
+        handle.write("# chain nv_lo nv_hi truth\n")
+        for chain in range(defs.MCH_CHAINS):
+            if not any((outcome.placement["descriptor"].chains >> chain) & 1 for outcome in outcomes):
+                continue
+            truth = (built.noise_rms[chain] ** 2 + 1 / 6.0) * scale
+            handle.write("%d %.3f %.3f %.3f\n" % (chain, truth * 10 ** (-NOISE_BOUND_DB / 10),
+                                                   truth * 10 ** (NOISE_BOUND_DB / 10), truth))
 
 
 def main(argv=None):

@@ -124,12 +124,13 @@ def used_mask(nlog2, used):
     return (signed != 0) & (np.abs(signed) <= used // 2)
 
 
-def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, backoff):
-    """LS, combination, smoothing with the ramp removed, noise and fine timing in real numbers."""
+def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps):
+    """LS, combination, smoothing with the measured ramp removed, noise and fine timing in real numbers."""
     n = 1 << nlog2
     quarter = n // 4
     bins = np.arange(n)
     is_used = used_mask(nlog2, used)
+    enabled = np.array([(chain_mask >> chain) & 1 for chain in range(full.shape[0])], dtype=bool)
     f = full[:, (bins + 4 * step) % n] * np.conj(qpsk_point(tables.x2[bins]))
     grid = bins[bins % 4 == 0]
     theta = 2 * np.pi * 4 * step * cp / n
@@ -139,34 +140,37 @@ def channel_pass(short, full, tables, nlog2, cp, used, chain_mask, step, taps, b
     used_grid = is_used[grid]
     hc[:, grid[used_grid]] = (f[:, grid[used_grid]] + sh[:, used_grid]) / 2
 
+    quarter_of = bins >> (nlog2 - 2)
+    previous = bins - 1
+    pairs_ok = is_used & (previous >= 0) & is_used[np.maximum(previous, 0)] & \
+        (quarter_of[np.maximum(previous, 0)] == quarter_of)
+    total_product = np.sum(f[enabled][:, pairs_ok] * np.conj(f[enabled][:, previous[pairs_ok]]))
+    tau = -np.angle(total_product) / (2 * np.pi) * n
+
     centre = 1024 - 2 * sum(taps)
     signed = np.where(bins < n // 2, bins, bins - n)
-    ramp = np.exp(-2j * np.pi * signed * backoff / n)
+    ramp = np.exp(-2j * np.pi * signed * tau / n)
     flat = hc * np.conj(ramp)
-    quarter_of = bins >> (nlog2 - 2)
-    hs = np.zeros_like(hc)
     weight = np.full(n, float(centre))
+    interior = is_used.copy()
     total = np.zeros_like(hc)
     for index, tap in enumerate(taps, start=1):
         for other in (bins + index, bins - index):
             inside = (other >= 0) & (other < n)
             clipped = np.clip(other, 0, n - 1)
             counts = inside & is_used[clipped] & (quarter_of[clipped] == quarter_of)
+            interior &= counts
             total += np.where(counts[None, :], tap * flat[:, clipped], 0)
             weight += np.where(counts, 0, tap)
     total += weight[None, :] * flat
     hs = np.where(is_used[None, :], total / 1024.0 * ramp, 0)
-    enabled = np.array([(chain_mask >> chain) & 1 for chain in range(hc.shape[0])], dtype=bool)
     hs[~enabled] = 0
-    noise = np.where(enabled, np.maximum(1.0, np.sum(np.abs(hc - hs) ** 2 * is_used[None, :], axis=1) / (16.0 * n)),
-                     0)
 
-    previous = bins - 1
-    pairs_ok = is_used & (previous >= 0) & is_used[np.maximum(previous, 0)] & \
-        (quarter_of[np.maximum(previous, 0)] == quarter_of)
-    total_product = np.sum(f[enabled][:, pairs_ok] * np.conj(f[enabled][:, previous[pairs_ok]]))
-    tau = -np.angle(total_product) / (2 * np.pi) * n
-    return dict(hs=hs, nv=noise, fine=tau - backoff)
+    # the residual keeps the LS noise less its smoothed share; 53/64 is the mean LS noise with the grid bins
+    share = (4 * sum(taps) ** 2 + 2 * sum(tap * tap for tap in taps)) / 2.0 ** 20
+    residual = np.sum(np.abs(hc - hs) ** 2 * interior[None, :], axis=1)
+    noise = np.where(enabled, residual / (interior.sum() * share * 53 / 64.0) / 256.0, 0)
+    return dict(hs=hs, nv=noise, fine=tau - cp / 2.0, tau=tau)
 
 
 def pilot_estimate(received, snapshot, classes, pilot_pn, nlog2, used, chain_mask, predicted_slope, pspace, offset):
@@ -211,7 +215,7 @@ def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boo
 
 def equalize(spectra, estimates, noise, chain_mask):
     enabled = [chain for chain in range(spectra.shape[0]) if (chain_mask >> chain) & 1]
-    sigma = 16.0 * np.maximum(np.asarray(noise, dtype=float)[enabled], 1e-9)[:, None]
+    sigma = 256.0 * np.maximum(np.asarray(noise, dtype=float)[enabled], 1e-9)[:, None]
     numerator = np.sum(np.conj(estimates[enabled]) * spectra[enabled] / sigma, axis=0)
     gain = np.sum(np.abs(estimates[enabled]) ** 2 / sigma, axis=0)
     return numerator / (gain + 1), gain
@@ -228,7 +232,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     _late, open_time, _nothing = ctrl.opening(arm_time, descriptor)
     begin = arm_time - first_time
     metric, lags = metric_and_lags(samples[:, begin:], nlog2, descriptor.chains)
-    backoff = int(np.int16(shadow["BACKOFF"] & 0xFFFF))
+    backoff = fixed_dcor.backoff_samples(shadow["BACKOFF"], nlog2, cp)
     decision = decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs, descriptor.space, span,
                       (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
                       (shadow["THRESH"] & 0x3FFFF) / 65536.0)
@@ -256,26 +260,111 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     fir0 = shadow["CE_FIR0"]
     taps = [int(np.int16(((fir0 & 0xFFF) << 4) & 0xFFFF)) >> 4, int(np.int16((((fir0 >> 16) & 0xFFF) << 4) & 0xFFFF)) >> 4,
             int(np.int16(((shadow["CE_FIR1"] & 0xFFF) << 4) & 0xFFFF)) >> 4]
-    estimate = channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, step, taps,
-                            backoff)
+    estimate = channel_pass(short, full, tables, nlog2, cp, descriptor.used, descriptor.chains, step, taps)
     result.update(status=defs.MCH_STATUS_OK, timing=timing, frac=frac, g=step, fine=estimate["fine"],
                   nv=estimate["nv"], symbols=[])
     channel = estimate["hs"]
     snapshots = [channel, channel]
     bins = np.arange(n)
     boost = (shadow["PILOT_BOOST"] & 0xFFFF) / 16384.0
+    loops = Loops(nlog2, cp, step, shadow)
+    rounded = int(np.floor(estimate["fine"] + 0.5))
+    records = {loops.delay + 1: (rounded if abs(rounded) > (shadow["FINE_THRESH"] & 0xFFF) else 0, 0.0)}
+    start = timing + symbol
+    shift_total = 0
+    residual = 0.0
+    offset_phase = 0.0
+    epoch = 0
     for index in range(descriptor.ndata):
-        received = window(timing + (2 + index) * symbol)[:, (bins + 4 * step) % n]
+        shift, frequency = records.pop(2 + index, (0, 0.0))
+        shift = max(shift, -cp)
+        start += symbol + shift
+        shift_total += shift
+        rel = start - descriptor.start + np.arange(n)
+        if frequency:
+            offset_phase += frequency * rel[0]
+            residual += frequency
+            epoch += 1
+        column = start - first_time
+        rotated = derotate(samples[:, column:column + n], rel, descriptor.dopp, descriptor.ramp, frac, nlog2)
+        rotated = rotated * np.exp(-2j * np.pi * (residual * rel - offset_phase))
+        received = spectrum(8 * rotated, nlog2)[:, (bins + 4 * step) % n]
         classes = fixed_track.lattice(nlog2, descriptor.used, descriptor.pspace, tables.pattern, descriptor.pper,
                                       index)
         offset = fixed_track.lattice_offset(tables.pattern, descriptor.pper, descriptor.pspace, index)
+        predicted = (shift_total - loops.drift_used(index)) / n
         th, slope = pilot_estimate(received, snapshots[index], classes, tables.pilot_pn, nlog2, descriptor.used,
-                                   descriptor.chains, 0.0, descriptor.pspace, offset)
+                                   descriptor.chains, predicted, descriptor.pspace, offset)
         corrected = correct(received, th, slope, nlog2)
+        request, step_value = loops.update(index, th, slope - predicted, epoch, shift_total)
+        records[2 + index + loops.delay] = (request, step_value)
         snapshots.append(channel)
         updated = output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"] & 0xF, boost)
         data = np.flatnonzero(classes == 1)
         points, gain = equalize(corrected[:, data], updated[:, data], estimate["nv"], descriptor.chains)
         result["symbols"].append(dict(bins=data, points=points, gain=gain, y=corrected[:, data], h=updated[:, data]))
         channel = updated
+    result["slips"] = loops.slips
+    result["stuffs"] = loops.stuffs
     return result
+
+
+class Loops:
+    """The tracking loops of the tracking document in real numbers, with corrections at window k + D."""
+
+    def __init__(self, nlog2, cp, step, shadow):
+        self.n = 1 << nlog2
+        self.cp = cp
+        self.step = step
+        self.delay = fixed_track.correction_delay(nlog2)
+        self.kf = shadow["TRK_LOOP"] & 0xF
+        self.kt = (shadow["TRK_LOOP"] >> 8) & 0xF
+        self.threshold = 0.5 + (shadow["TRK_HYST"] & 0xFF) / 256.0
+        self.drift = 0.0
+        self.history = []
+        self.previous = None
+        self.freq_epoch = None
+        self.slip_shift = None
+        self.fine = 0
+        self.slips = 0
+        self.stuffs = 0
+
+    def drift_used(self, index):
+        return self.history[index - 2] if index >= 2 else 0.0
+
+    def update(self, index, th, slope_measured, epoch, shift):
+        """One symbol's loop update; returns the (slip, frequency step) record it sends."""
+        measured = self.drift_used(index) - slope_measured * self.n
+        self.drift += (measured - self.drift) / 2 ** self.kt
+        self.history.append(self.drift)
+
+        frequency = 0.0
+        if self.freq_epoch is not None and epoch != self.freq_epoch:
+            self.freq_epoch = None
+        if self.previous is not None and self.previous[1:] == (epoch, shift):
+            error = th - self.previous[0] - 4 * self.step * self.cp / self.n
+            error -= np.floor(error + 0.5)
+            value = error / (self.n + self.cp) / 2 ** self.kf
+            if self.freq_epoch is None and abs(value) * 2 ** 32 >= 1:
+                frequency = value
+                self.freq_epoch = epoch
+        self.previous = (th, epoch, shift)
+
+        if index == self.delay - 1:
+            self.fine = shift
+        tracking = shift - self.fine
+        if self.slip_shift is not None and tracking != self.slip_shift:
+            self.slip_shift = None
+        request = 0
+        if self.slip_shift is None:
+            error = self.drift - tracking
+            if error > self.threshold:
+                request = 1
+                self.slips += 1
+            elif error < -self.threshold:
+                request = -1
+                self.stuffs += 1
+            if request:
+                self.slip_shift = tracking
+        return request, frequency
+
