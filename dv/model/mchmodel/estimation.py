@@ -1,7 +1,7 @@
 """Channel estimate and noise variance against the truth: the twin's EVM beside a known-channel equalizer.
 
 Usage: python3 -m mchmodel.estimation evm [--chains 1] [--bursts 30] [--ppm 0] [--seed 1]
-       python3 -m mchmodel.estimation noise [--bursts 200] [--snr -3,0,10,20,30] [--seed 1]
+       python3 -m mchmodel.estimation noise [--bursts 200] [--snr=-3,0,10,20,30] [--seed 1]
 
 The known-channel equalizer takes the twin's own timing, fractional and
 integer offsets, and divides the noiseless received symbol by the
