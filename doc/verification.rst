@@ -77,11 +77,11 @@ versions of 20 bursts run in CI (``dv/tb/targets.tests``). The 1,000-burst
 runs are ``make targets``. The runs keep every register at its reset value.
 The rows below, apart from the EVM row, were measured before the back-off
 per burst, with ``BACKOFF`` set to CP/2 in its old format, and have not been
-rerun with the reset values. The EVM run of the RTL covered 200 bursts (two
-chunks of ``dv/tb/targets.py run evm --bursts 200 --jobs 2``, about 50
-minutes each on a shared machine), and the bit-true model with its twin
-covered 1,000 (``python3 -m mchmodel.targets evm --bursts 1000 --jobs 3``),
-both with every register at reset and the smoother taps 128, 64, 32.
+rerun with the reset values. The EVM run of the RTL covered 200 bursts
+(``dv/tb/targets.py run evm --bursts 200 --jobs 2``, two chunks of 100), and
+the bit-true model with its twin covered 1,000
+(``python3 -m mchmodel.targets evm --bursts 1000 --jobs 3``), both with
+every register at reset and the smoother taps 128, 64, 32.
 
 ====================================================================  ==============================================  ===========================
 Target                                                                Result                                          Measured by
