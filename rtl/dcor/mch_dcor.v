@@ -653,8 +653,9 @@ module mch_dcor (
       lag_idx_q <= lag_pos_q[MCH_ACQ_LAG_AW:0];
       clamp_q   <= 1'b0;
     end
+    // The carry out of the low word is bit 32 alone, so the offset's sign must not reach it.
     timing_low_q <= {1'b0, timing_base_q[31:0]} +
-                    {{(33 - IdxW - 2) {decided_q[IdxW+1]}}, decided_q};
+                    {1'b0, {(32 - IdxW - 2) {decided_q[IdxW+1]}}, decided_q};
     timing_q <= {
       timing_base_q[MCH_TIME_W-1:32] + {32{decided_q[IdxW+1]}} + {31'd0, timing_low_q[32]},
       timing_low_q[31:0]
