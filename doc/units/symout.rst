@@ -55,6 +55,11 @@ Throughput
 One data beat per clock. The header costs one cycle at the start of each
 burst, and a burst that ends at a data beat costs one more cycle, in which
 ``sym_in_ready`` is low. The beat reaches the head of the output queue three
-cycles after it is taken (hold-back aside). The queue and its credit are
-those of the equalizer and demapper, so ``m_sym_tready`` reaches no input
-ready combinationally.
+cycles after it is taken (hold-back aside). The queue works as the
+equalizer's does, with a credit count, so ``m_sym_tready`` reaches no input
+ready combinationally. Because the formatter has no arithmetic pipeline, its
+queue holds only 8 items, and a bin is taken only while fewer than 7 items
+are in the queue. At 278 bits an item, the queue stays in flops below the
+4,096-bit limit for register arrays. With the output ready the formatter
+still moves one bin per clock, and a longer stall backs up into the burst
+buffer as any other output stall does.

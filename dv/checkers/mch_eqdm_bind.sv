@@ -1,6 +1,8 @@
 // Last-stage checker bindings, one per build
 bind mch_eqdm mch_eqdm_chk #(
-    .DATA_W(MCH_LLR_NUM * MCH_LLR_W)
+    .DATA_W(MCH_LLR_NUM * MCH_LLR_W),
+    .QUEUE_DEPTH(MCH_EQ_OUTQ_DEPTH),
+    .QUEUE_AW(MCH_EQ_OUTQ_AW)
 ) u_eqdm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -15,14 +17,16 @@ bind mch_eqdm mch_eqdm_chk #(
     .held_valid(u_frame.held_valid),
     .flush_valid(u_frame.flush_valid),
     .credit(u_outq.oq_credit),
-    .flight_count(u_outq.flight_count),
+    .flight_count(u_outq.flight_count_q),
     .queue_count(u_outq.queue_count),
     .queue_push(u_outq.oq_push),
     .queue_pop(u_outq.pop)
 );
 
 bind mch_symout mch_eqdm_chk #(
-    .DATA_W(MCH_CHAINS * 2 * MCH_CPLX_W)
+    .DATA_W(MCH_CHAINS * 2 * MCH_CPLX_W),
+    .QUEUE_DEPTH(MCH_SYM_OUTQ_DEPTH),
+    .QUEUE_AW(MCH_SYM_OUTQ_AW)
 ) u_symout_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -37,7 +41,7 @@ bind mch_symout mch_eqdm_chk #(
     .held_valid(u_frame.held_valid),
     .flush_valid(u_frame.flush_valid),
     .credit(u_outq.oq_credit),
-    .flight_count(u_outq.flight_count),
+    .flight_count(u_outq.flight_count_q),
     .queue_count(u_outq.queue_count),
     .queue_push(u_outq.oq_push),
     .queue_pop(u_outq.pop)

@@ -21,6 +21,8 @@ module mch_eqdm_chk (
 );
 
   parameter integer DATA_W = 48;
+  parameter integer QUEUE_DEPTH = 32;
+  parameter integer QUEUE_AW = 5;
 
   `include "mch_all.vh"
   `include "mch_eqdm.vh"
@@ -38,8 +40,8 @@ module mch_eqdm_chk (
   input wire held_valid;
   input wire flush_valid;
   input wire credit;
-  input wire [MCH_EQ_OUTQ_AW:0] flight_count;
-  input wire [MCH_EQ_OUTQ_AW:0] queue_count;
+  input wire [QUEUE_AW:0] flight_count;
+  input wire [QUEUE_AW:0] queue_count;
   input wire queue_push;
   input wire queue_pop;
 
@@ -72,11 +74,11 @@ module mch_eqdm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> credit);
 
   flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= MCH_EQ_OUTQ_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= QUEUE_DEPTH);
 
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(queue_push && !queue_pop && queue_count == MCH_EQ_OUTQ_DEPTH));
+      !(queue_push && !queue_pop && queue_count == QUEUE_DEPTH));
 
   queue_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= flight_count);

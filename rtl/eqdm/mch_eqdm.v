@@ -686,7 +686,9 @@ module mch_eqdm (
   assign {meta_valid, meta_kind, meta_user, meta_last, meta_done, meta_ctx, meta_nsym} = meta_out;
 
   mch_eqdm_outq #(
-      .DATA_W(MCH_LLR_NUM * MCH_LLR_W)
+      .DATA_W(MCH_LLR_NUM * MCH_LLR_W),
+      .DEPTH(MCH_EQ_OUTQ_DEPTH),
+      .AW(MCH_EQ_OUTQ_AW)
   ) u_outq (
       .clk(clk),
       .rst_n(rst_n),

@@ -26,6 +26,8 @@ module mch_eqdm_outq (
 );
 
   parameter integer DATA_W = 48;
+  parameter integer DEPTH = 32;
+  parameter integer AW = 5;
 
   `include "mch_all.vh"
   `include "mch_eqdm.vh"
@@ -52,10 +54,10 @@ module mch_eqdm_outq (
   output reg [MCH_SYM_W-1:0] done_nsym;
 
   localparam integer ENTRY_W = MCH_EQ_ITEM_W + DATA_W + MCH_EQ_USER_W + 2 + MCH_CTX_W + MCH_SYM_W;
-  localparam integer CREDIT_ITEMS = MCH_EQ_OUTQ_DEPTH - 2;
-  localparam [MCH_EQ_OUTQ_AW:0] CREDIT_LIMIT = CREDIT_ITEMS[MCH_EQ_OUTQ_AW:0];
+  localparam integer CREDIT_ITEMS = DEPTH - 2;
+  localparam [AW:0] CREDIT_LIMIT = CREDIT_ITEMS[AW:0];
 
-  reg [MCH_EQ_OUTQ_AW:0] flight_count;
+  reg [AW:0] flight_count_q;
   wire [ENTRY_W-1:0] head;
   wire head_empty;
   wire pop;
@@ -68,13 +70,13 @@ module mch_eqdm_outq (
   wire [MCH_SYM_W-1:0] head_nsym;
   // the queue holds every item in flight, so its own count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCH_EQ_OUTQ_AW:0] queue_count;
+  wire [AW:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mch_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(MCH_EQ_OUTQ_DEPTH),
-      .AW(MCH_EQ_OUTQ_AW)
+      .DEPTH(DEPTH),
+      .AW(AW)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -91,14 +93,14 @@ module mch_eqdm_outq (
   // items in the pipeline or the queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_count <= {(MCH_EQ_OUTQ_AW + 1) {1'b0}};
+      flight_count_q <= {(AW + 1) {1'b0}};
     end else begin
-      flight_count <= flight_count + {{MCH_EQ_OUTQ_AW{1'b0}}, oq_enter} -
-          {{MCH_EQ_OUTQ_AW{1'b0}}, pop};
+      flight_count_q <= flight_count_q + {{AW{1'b0}}, oq_enter} -
+          {{AW{1'b0}}, pop};
     end
   end
 
-  assign oq_credit = (flight_count <= CREDIT_LIMIT);
+  assign oq_credit = (flight_count_q <= CREDIT_LIMIT);
 
   // a silent item leaves at once, a beat when it is taken
   assign m_tvalid = ~head_empty & (head_kind != MCH_EQ_ITEM_SILENT);

@@ -121,7 +121,9 @@ module mch_symout (
 
   // output queue
   mch_eqdm_outq #(
-      .DATA_W(OUT_W)
+      .DATA_W(OUT_W),
+      .DEPTH(MCH_SYM_OUTQ_DEPTH),
+      .AW(MCH_SYM_OUTQ_AW)
   ) u_outq (
       .clk(clk),
       .rst_n(rst_n),

@@ -40,3 +40,8 @@ localparam integer MCH_EQ_USER_W = 2;
 // output queue: holds every item in flight through the pipeline
 localparam integer MCH_EQ_OUTQ_DEPTH = 32;
 localparam integer MCH_EQ_OUTQ_AW = 5;
+
+// sync-only output queue: the formatter has no arithmetic pipeline, so 8 items of 278 bits cover
+// its credit loop and keep the queue in flops under the 4,096-bit limit for register arrays
+localparam integer MCH_SYM_OUTQ_DEPTH = 8;
+localparam integer MCH_SYM_OUTQ_AW = 3;
