@@ -95,8 +95,7 @@ module mch_eqdm_outq (
     if (!rst_n) begin
       flight_count_q <= {(AW + 1) {1'b0}};
     end else begin
-      flight_count_q <= flight_count_q + {{AW{1'b0}}, oq_enter} -
-          {{AW{1'b0}}, pop};
+      flight_count_q <= flight_count_q + {{AW{1'b0}}, oq_enter} - {{AW{1'b0}}, pop};
     end
   end
 
