@@ -403,7 +403,9 @@ def draw(count, seed, rows):
     per_class = {"control": 0, "datapath": 0}
     for row in rows:
         per_class[row["class"]] += 1
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    # ids of rows that left the table are never given again
+    used = [row["id"] for row in rows] + [entry["id"] for entry in table.read_left()]
+    next_id = max([int(name[1:]) for name in used] + [0]) + 1
     added = []
     for _ in range(count):
         cls = "control" if per_class["control"] <= per_class["datapath"] else "datapath"
@@ -429,6 +431,43 @@ def draw(count, seed, rows):
         else:
             sys.exit("no line left for operator '%s' in %s logic" % (name, cls))
     return added
+
+
+def line_of(row):
+    """The line that holds the row's old text now: its own, the one line it moved to, or None."""
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return None
+    lines = [text.strip() for text in open(path).read().split("\n")]
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == row["old"]:
+        return index + 1
+    found = [number for number, text in enumerate(lines, 1) if text == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
+def retire(rows):
+    """Take out the rows whose line is gone or whose mutant does not build; return the rows kept.
+
+    A row whose line only moved within its file is followed instead, as --relocate does.
+    """
+    kept = []
+    left = table.read_left()
+    for row in rows:
+        number = line_of(row)
+        if row["status"] == "does not build":
+            reason = "Does not build (%s:%s)." % (row["file"], row["line"])
+        elif number is None:
+            reason = "Line gone (%s:%s was rewritten)." % (row["file"], row["line"])
+        else:
+            if str(number) != row["line"]:
+                print("%s %s: line %s moved to %d" % (row["id"], row["file"], row["line"], number))
+                row["line"] = str(number)
+            kept.append(row)
+            continue
+        print("%s leaves the table: %s" % (row["id"], reason))
+        left.append(dict(id=row["id"], reason=reason))
+    return kept, left
 
 
 def relocate(rows):
@@ -458,10 +497,19 @@ def main():
     parser.add_argument("--add", action="store_true", help="append rows to an existing table")
     parser.add_argument("--relocate", action="store_true",
                         help="follow rows whose line moved within its file, and draw nothing")
+    parser.add_argument("--retire", action="store_true",
+                        help="take out the rows whose line is gone or whose mutant does not build, and draw "
+                             "nothing")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
     rows = table.read()
+    if args.retire:
+        kept, left = retire(rows)
+        if not args.dry_run:
+            table.write(kept)
+            table.write_left(left)
+        return
     if args.relocate:
         rows = relocate(rows)
         if not args.dry_run:

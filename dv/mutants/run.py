@@ -84,7 +84,11 @@ def prepare(folder, row=None):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone (line %s no longer reads as the table's old text)" % row["line"]
+        moved = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        if len(moved) == 1:
+            return "line gone (the old text moved to line %d: draw.py --relocate follows it)" % moved[0]
+        return ("line gone (line %s no longer reads as the table's old text: draw.py --retire takes the row "
+                "out)" % row["line"])
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
