@@ -45,8 +45,16 @@ module mch_cdet_chk (
     end
   end
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cdet_met_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !cdet_met_valid);
 
   a_beat_has_sample :
   assert property (@(posedge clk) disable iff (!rst_n) cdet_met_valid |-> $past(

@@ -119,9 +119,17 @@ module mch_chest_chk (
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> (!chest_in_ready && !chest_cy_ready &&
+  assert property (@(posedge clk) !rst_n && reset_applied |-> (!chest_in_ready && !chest_cy_ready &&
       !chest_out_valid && !chest_go_valid && !chest_res_valid && !chest_snap_valid));
 
 endmodule

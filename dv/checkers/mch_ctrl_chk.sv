@@ -85,11 +85,19 @@ module mch_ctrl_chk (
       ctrl_job_start
   ));
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing is accepted or offered in reset
   assert property (@(posedge clk)
-      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_desc_tready);
+      !rst_n && reset_applied |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_desc_tready);
   assert property (@(posedge clk)
-      !rst_n |-> !s_axil_bvalid && !s_axil_rvalid && !m_rpt_tvalid && !ctrl_job_valid && !ctrl_arm_valid);
+      !rst_n && reset_applied |-> !s_axil_bvalid && !s_axil_rvalid && !m_rpt_tvalid && !ctrl_job_valid && !ctrl_arm_valid);
 
   // a slot is taken only when free, and armed only from its check state
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> !slot_used[free_idx]);

@@ -59,8 +59,16 @@ module mch_dcor_chk (
     end
   end
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !dcor_dec_valid && !dcor_hold_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !dcor_dec_valid && !dcor_hold_valid);
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n) state_q <= StFinish);

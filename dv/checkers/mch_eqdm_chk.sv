@@ -48,10 +48,18 @@ module mch_eqdm_chk (
   int tlast_seen;
   int done_seen;
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing moves in reset
   reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !out_tvalid && !(in_valid && in_ready) && !done_valid);
+      !rst_n && reset_applied |-> !out_tvalid && !(in_valid && in_ready) && !done_valid);
 
   // a beat is held until taken
   out_stable :

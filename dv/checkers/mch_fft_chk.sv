@@ -80,9 +80,17 @@ module mch_fft_chk (
     end
   end
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing offered or accepted in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !fft_in_ready && !fft_out_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !fft_in_ready && !fft_out_valid);
 
   // output handshake
   a_out_hold :

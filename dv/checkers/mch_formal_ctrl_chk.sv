@@ -122,9 +122,17 @@ module mch_formal_ctrl_chk #(
       ctrl_rdone_valid |-> !readq_empty && ctrl_rdone_ctx == readq_head);
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_odone_valid |-> odone_owed_q[ctrl_odone_ctx]);
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing accepted or offered in reset
   assert property (@(posedge clk)
-      !rst_n |-> !s_desc_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready && !m_rpt_tvalid
+      !rst_n && reset_applied |-> !s_desc_tready && !s_axil_awready && !s_axil_wready && !s_axil_arready && !m_rpt_tvalid
       && !ctrl_job_valid && !ctrl_arm_valid && !ctrl_abort_valid && !s_axil_bvalid && !s_axil_rvalid);
 
   // nothing lost or duplicated, reports in descriptor order

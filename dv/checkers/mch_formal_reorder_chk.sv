@@ -96,8 +96,16 @@ module mch_formal_reorder_chk #(
     end
   end
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // reset
-  assert property (@(posedge clk) !rst_n |-> !reo_out_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !reo_out_valid);
 
   // bank ownership: written only while WRITING, read only when FULL
   for (genvar b = 0; b < BANKS; b++) begin : g_bank

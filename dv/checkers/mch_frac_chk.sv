@@ -20,8 +20,16 @@ module mch_frac_chk (
   input wire [MCH_FRAC_W-1:0] frac_dec_frac;
   input wire busy_q;
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !frac_dec_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !frac_dec_valid);
 
   a_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) frac_in_valid |-> !busy_q);

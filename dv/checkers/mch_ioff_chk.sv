@@ -52,8 +52,16 @@ module mch_ioff_chk (
   a_g_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ioff_g_valid |=> !ioff_g_valid);
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> (!ioff_g_valid && !ioff_in_take));
+  assert property (@(posedge clk) !rst_n && reset_applied |-> (!ioff_g_valid && !ioff_in_take));
 
 endmodule

@@ -60,8 +60,16 @@ module mch_track_chk (
   input wire rec_empty;
   input wire [MCH_TRK_EST_AW+1:0] outstanding;
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(track_nat_valid && track_nat_ready) &&
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !(track_nat_valid && track_nat_ready) &&
       !track_cy_valid && !track_freq_valid && !track_slip_valid && !track_res_valid);
 
   cy_stable :
