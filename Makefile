@@ -5,11 +5,11 @@ BUILD_DIR ?= build
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint test elab formal mutants targets clean
+.PHONY: all lint test elab formal mutants coverage targets clean
 
 MUTANT_JOBS ?= $(shell nproc)
 
-all: lint test elab formal mutants
+all: lint test elab formal mutants coverage
 
 lint:
 	@for top in $(BUILDS); do \
@@ -32,6 +32,12 @@ formal:
 
 mutants:
 	@MCH_SIM=$(MCH_SIM) python3 dv/mutants/run.py -j $(MUTANT_JOBS) --build $(BUILD_DIR)/mutants
+
+# line, branch and cover-point coverage of every suite, in Verilator
+COVERAGE_JOBS ?= 4
+
+coverage:
+	@python3 dv/coverage/run.py -j $(COVERAGE_JOBS) --build $(BUILD_DIR)/coverage
 
 # 1,000-burst target measurements, outside CI
 targets:
