@@ -47,7 +47,9 @@ module mch_formal_ctrl_chk #(
     input logic [CTX_NUM-1:0] slot_bound,
     input logic [CTX_NUM-1:0] slot_done,
     input logic [CTX_NUM-1:0] rdone_q,
-    input logic [CTX_NUM-1:0] odone_q
+    input logic [CTX_NUM-1:0] odone_q,
+    input logic orderq_empty,
+    input logic [CTX_W-1:0] order_head
 );
 
   localparam integer COUNT_W = 7;
@@ -163,5 +165,9 @@ module mch_formal_ctrl_chk #(
       && slot_window[win_slot_q] && !slot_armed[win_slot_q]);
   assert property (@(posedge clk) disable iff (!rst_n) dec_hit |=> !win_active_q);
   assert property (@(posedge clk) disable iff (!rst_n) accept_d[1] && ready_d && arm_ready |-> capture);
+
+  // the oldest slot's report is accepted in the cycle after it is DONE, if the sink stays ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !orderq_empty && slot_done[order_head] && m_rpt_tready ##1 m_rpt_tready |-> rpt_accept);
 
 endmodule

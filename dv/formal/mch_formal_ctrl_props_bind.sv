@@ -47,7 +47,9 @@ bind mch_ctrl mch_formal_ctrl_props #(
     .slot_bound(slot_bound),
     .slot_done(slot_done),
     .rdone_q(rdone_q),
-    .odone_q(odone_q)
+    .odone_q(odone_q),
+    .orderq_empty(u_report.orderq_empty),
+    .order_head(u_report.order_head)
 );
 
 bind mch_ctrl_fifo mch_formal_ctrl_fifo_use #(

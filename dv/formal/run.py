@@ -12,24 +12,27 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 
-# Reduced include sets: name -> localparam values that differ from rtl/include.
+# Reduced include sets: name -> include file -> localparam values that differ from rtl/include.
 SMALL_CONFIGS = {
-    "include_ctx2": {"MCH_CTX_NUM": 2, "MCH_CTX_W": 1},
-    "include_ctx4": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2},
-    "include_ctx4_n4": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2, "MCH_NLOG2_MIN": 2, "MCH_NLOG2_MAX": 3},
+    "include_ctx2": {"mch_defs.vh": {"MCH_CTX_NUM": 2, "MCH_CTX_W": 1}},
+    "include_ctx4": {"mch_defs.vh": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2}},
+    "include_ctx4_n4": {"mch_defs.vh": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2, "MCH_NLOG2_MIN": 2, "MCH_NLOG2_MAX": 3}},
+    "include_symq4": {"mch_eqdm.vh": {"MCH_SYM_OUTQ_DEPTH": 4, "MCH_SYM_OUTQ_AW": 2}},
 }
 
-# sby file and its tasks, in the order they run. The unbounded controller and reorder proofs
-# do not converge in reasonable time, so they run only when named.
+# sby file and its tasks, in the order they run. The unbounded controller, reorder and last-stage
+# proofs do not converge in reasonable time, so they run only when named.
 PROOFS = [
     ("ctrl_fifo.sby", ["depth3", "depth4", "depth8"]),
     ("fifo.sby", ["depth4", "depth8"]),
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
     ("reorder.sby", ["bmc"]),
+    ("symout.sby", ["bmc"]),
 ]
 NAMED_ONLY = [
     ("ctrl.sby", ["prove"]),
     ("reorder.sby", ["prove"]),
+    ("symout.sby", ["prove"]),
 ]
 
 
@@ -38,13 +41,14 @@ def write_small_includes(build):
         target = os.path.join(build, name)
         shutil.rmtree(target, ignore_errors=True)
         shutil.copytree(os.path.join(ROOT, "rtl", "include"), target)
-        defs = os.path.join(target, "mch_defs.vh")
-        text = open(defs).read()
-        for key, value in values.items():
-            text, count = re.subn(rf"(localparam integer {key} = )\d+;", rf"\g<1>{value};", text)
-            if count != 1:
-                sys.exit(f"{key} not found once in mch_defs.vh")
-        open(defs, "w").write(text)
+        for include, changes in values.items():
+            path = os.path.join(target, include)
+            text = open(path).read()
+            for key, value in changes.items():
+                text, count = re.subn(rf"(localparam integer {key} = )\d+;", rf"\g<1>{value};", text)
+                if count != 1:
+                    sys.exit(f"{key} not found once in {include}")
+            open(path, "w").write(text)
 
 
 def main():

@@ -7,3 +7,5 @@ rtl/eqdm/mch_symout.v
 dv/unit/symout/tb_symout.sv
 dv/checkers/mch_eqdm_chk.sv
 dv/checkers/mch_eqdm_bind.sv
+dv/checkers/mch_formal_symout_chk.sv
+dv/checkers/mch_formal_symout_bind.sv
