@@ -91,7 +91,105 @@ Formal proofs and planted faults
 --------------------------------
 
 ``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``:
-the FIFOs are proved without a bound, the controller and the reorder buffer
-to a bounded depth. ``make mutants`` applies each row of
-``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test. Line and
-branch coverage is not measured yet.
+the FIFOs are proved without a bound, the controller, the reorder buffer and
+the sync-only last stage to a bounded depth. ``make mutants`` applies each
+row of ``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test.
+
+Coverage
+--------
+
+``make coverage`` runs the suites in Verilator with line and branch
+coverage and the checkers' cover properties, merges the results of the
+tests that passed, and reports them per unit. Verilator counts a line point
+for every block of statements and a branch point for every arm of an
+``if``, ``case`` or ``?:``, so the figures below count points. Only points in
+``rtl/`` are counted. The target fails when either figure is below 90 %,
+when a cover point is not hit, or when a test fails under Verilator (a test
+listed in ``dv/known_failures.txt`` is reported but does not fail it). A
+line can be left out of the figures only through
+``dv/coverage/exclusions.txt``, one line each with its reason. No line is
+left out at present. The uncovered points are written to
+``build/coverage/missed.txt``.
+
+One model is built per file list and testbench, so the unit benches and the
+two top-level benches are compiled once each. ``python3 dv/coverage/run.py
+--suites unit`` or ``--suites top`` runs one half, ``--merge FOLDER...``
+reports the passed tests of earlier runs together, and test names select
+single tests.
+
+The plan's cover points are cover properties in ``mch_cover_chk``, bound to
+both tops and seen at the block's ports, together with the cover
+properties of the unit checkers:
+
+=============================  =================================================================
+Cover point                    Hit when
+=============================  =================================================================
+``cover_ok``                   a report with status OK is accepted
+``cover_timeout``, ...         a report with status TIMEOUT, INVALID, LATE, ABORT or OVERFLOW
+``cover_late_open``            an OK report has the late-open flag
+``cover_agc_step``             an OK report has the AGC-step flag
+``cover_fine_shift``           an OK report has the fine-timing shift flag
+``cover_slip``                 an OK report counts at least one slip
+``cover_stuff``                an OK report counts at least one stuff
+``cover_size_256`` ...         an OK report for N = 256, 512, 1,024, 2,048 and 4,096
+``cover_size_4096_to_256``     an OK report for N = 256 follows one for N = 4,096
+``cover_chains_1`` ...         an OK report for one, two, three and four enabled chains
+``cover_pairs_5``              an OK report for five preamble pairs
+``cover_mod_qpsk`` ...         an OK report for QPSK, 16-, 64- and 256-QAM (full build only)
+``cover_desc_queue_full``      a descriptor waits on a full queue
+``cover_report_stall``         a report waits on the sink
+``cover_output_stall``         an output beat waits on the sink
+``c_bad_mid_window``,          the FFT checker: a bad window raised in mid-window, a size
+``c_size_change``              change between adjacent windows
+``c_all_banks_full``,          the reorder checker: all banks full, a window held when it
+``c_held_at_open``             opens
+=============================  =================================================================
+
+The same checker asserts that every accepted report carries the tag of the
+oldest accepted descriptor that has no report yet, which is the top-level
+form of the controller's order proof.
+
+Results
+~~~~~~~
+
+=========================================  =======================  =======================
+Run                                        Line points              Branch points
+=========================================  =======================  =======================
+Unit suites                                3,042 of 3,061 (99.4 %)  1,476 of 1,488 (99.2 %)
+Unit suites without the constant tables    921 of 936 (98.4 %)      1,476 of 1,488 (99.2 %)
+=========================================  =======================  =======================
+
+These figures come from ``python3 dv/coverage/run.py --suites unit``, the
+script behind ``make coverage``, run on the suites of the unit benches only.
+Five constant tables written as ``case`` statements (``mch_derot_sin``,
+``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
+``mch_eqdm_seed``) hold 2,125 of the line points, so the second row leaves
+them out to show the logic alone. One unit test fails under Verilator, so
+its coverage is not counted: ``ram_macro``, whose scoreboard reports
+mismatches between values that it prints as equal. The tracking bench calls a
+task from a function, which Verilator accepts only with ``FUNCTIMECTL``
+waived, as the coverage build does.
+
+The top-level half (``--suites top``) has not been measured yet. Its two
+models, compiled at ``-O1``, had not finished compiling after 80 minutes on
+an 8-core machine that other work loaded to a load average of about 65, and
+an earlier build at the default ``-Os`` was stopped after 50 minutes with a
+third of it compiled. Until that half runs, the figures above leave out the
+core and top files (``rtl/core``, ``rtl/top``), which only the top-level
+benches compile, and none of the cover points of ``mch_cover_chk`` has been
+measured, so ``make coverage`` cannot pass. The unit half took 25 minutes on
+the same machine (24 minutes of it compiling), which is already most of the
+half hour that CI aims at.
+
+Misses, which fail the target:
+
+* ``c_bad_mid_window`` is not hit by the unit suites under Verilator,
+  although ``fft_bad_mid_window`` was written for it. Its stalls come from
+  the simulator's random numbers, which differ between the two simulators,
+  and the simulator does not report cover properties, so whether it is hit
+  there is not known.
+* ``cover_slip`` and ``cover_stuff`` are expected to be missed, because
+  they need bursts long enough for the sample-clock drift to move a window,
+  and the top-level suites have none yet. The tracking unit tests
+  (``track_drift_stuff``, ``track_exact_shift_slip``) reach slips and stuffs,
+  but these cover points are counted at the block's ports.

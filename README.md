@@ -64,8 +64,9 @@ make lint test elab formal mutants
 | `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` and inline, each with its reason |
 | `test` | every simulation suite (`dv/**/*.tests`): unit testbenches and the top-level testbench of both builds against the reference model |
 | `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
-| `formal` | SymbiYosys proofs of the controller, reorder buffer and FIFOs (`dv/formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the controller, reorder buffer, sync-only last stage and FIFOs (`dv/formal/README.rst`) |
 | `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
+| `coverage` | line, branch and cover-point coverage of the suites in Verilator (`doc/verification.rst`) |
 | `targets` | the 1,000-burst target measurements (outside CI) |
 | `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
 
@@ -108,15 +109,21 @@ These are open. Each is also described where it arises.
   lead before smoothing, which costs about 1.5 dB of EVM, and its noise
   variance reads about 0.23 U/N of the true value, which makes the LLR
   scaling optimistic.
-- `make synth` fails on both builds: two register FIFOs exceed 4,096 bits
-  (the tracking beat queue and the sync-only output queue) and must move
-  behind the RAM wrapper. The channel estimator misses 2,222 ps by 16 ps on
+- `make synth` fails on both builds: the tracking beat queue is a register
+  FIFO of 5,856 bits, over the 4,096-bit limit, and must move behind the RAM
+  wrapper. The channel estimator misses 2,222 ps by 16 ps on
   its slope products. Place and route (`make pnr`) is not written.
-- Line and branch coverage is not measured in CI. Under Verilator the unit
-  checkers' reset assertions fire at the first edge from a random initial
-  state, because a reset held low from time zero gives the flops no edge.
-- The controller and reorder proofs are bounded (24 to 30 cycles); their
-  unbounded runs did not finish in ten minutes.
+- `make coverage` fails. The unit suites reach 99.4 % of line points and
+  99.2 % of branch points, but the top-level half was not measured, so the
+  core and top files and the port-level cover points are unmeasured; the
+  FFT's `c_bad_mid_window` is not hit, and slip and stuff need long bursts
+  that no top-level test has; `ram_macro` fails under Verilator only; and
+  the unit half alone took 25 minutes (`doc/verification.rst`).
+- Planted faults M09 and M16 survive (`dv/mutants/known_survivors.txt`):
+  both drop a reset value that legal inputs never read, and neither a
+  killing test nor an equivalence proof exists yet.
+- The controller, reorder and last-stage proofs are bounded (12 to 30
+  cycles); their unbounded runs did not finish in ten minutes.
 - The context records are 880-bit flop arrays read by ten ports (the
   controller is about 223,000 cells), and the FFT's ready is the AND of four
   units' combinational readies.
