@@ -87,7 +87,7 @@ described in `tools/README.rst`.
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass | at most N/2 + 66 cycles | N/2 + 256 | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
-| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
+| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps (tracking queue in flops); the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
 The target runs set the back-off register to CP/2. The EVM run covered 200
 bursts of the planned 1,000. Place and route has not been run.
