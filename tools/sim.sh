@@ -4,5 +4,16 @@ set -euo pipefail
 out=$1 filelist=$2 top=$3 seed=$4
 shift 4
 mkdir -p "$out"
-exec poppy sim -f "$filelist" --top "$top" --seed "$seed" -initreg "random:$seed" \
-  --cache "$out/cache" "$@"
+
+# +xstart starts every register unknown instead of from random values
+start=(-initreg "random:$seed")
+args=()
+for arg in "$@"; do
+  if [[ $arg == +xstart ]]; then
+    start=()
+  else
+    args+=("$arg")
+  fi
+done
+exec poppy sim -f "$filelist" --top "$top" --seed "$seed" "${start[@]}" \
+  --cache "$out/cache" "${args[@]}"
