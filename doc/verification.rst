@@ -45,6 +45,11 @@ checked there:
 * every stream holds valid and data while stalled, and nothing transfers
   during reset.
 
+Runs from an unknown register state (the ``xstart`` suite, ``+xstart``)
+check that reset leaves the latched burst configuration of the channel
+estimator and the integer offset unit known (``mch_reset_known_chk``), so
+no such register relies on its initial value.
+
 Corner cases
 ------------
 

@@ -119,9 +119,9 @@ These are open. Each is also described where it arises.
   FFT's `c_bad_mid_window` is not hit, and slip and stuff need long bursts
   that no top-level test has; `ram_macro` fails under Verilator only; and
   the unit half alone took 25 minutes (`doc/verification.rst`).
-- Planted faults M09 and M16 survive (`dv/mutants/known_survivors.txt`):
-  both drop a reset value that legal inputs never read, and neither a
-  killing test nor an equivalence proof exists yet.
+- Planted fault M09 survives (`dv/mutants/known_survivors.txt`): it changes
+  a reset value that legal inputs never read, and neither a killing test
+  nor an equivalence proof exists yet.
 - The controller, reorder and last-stage proofs are bounded (12 to 30
   cycles); their unbounded runs did not finish in ten minutes.
 - The context records are 880-bit flop arrays read by ten ports (the
