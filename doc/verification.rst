@@ -176,10 +176,10 @@ task from a function, which Verilator accepts only with ``FUNCTIMECTL``
 waived, as the coverage build does.
 
 The top-level half (``--suites top``) has not been measured yet. Its two
-models, compiled at ``-O1``, had not finished compiling after 80 minutes on
-an 8-core machine that other work loaded to a load average of about 65, and
-an earlier build at the default ``-Os`` was stopped after 50 minutes with a
-third of it compiled. Until that half runs, the figures above leave out the
+models were built side by side on an 8-core machine that other work loaded
+to a load average of 55 to 75. At the default ``-Os`` each had compiled 11
+of its 36 C++ files after 52 minutes, and at ``-O1`` (as ``run.py`` now
+builds) the same 11 after 39 minutes, when both builds were stopped. Until that half runs, the figures above leave out the
 core and top files (``rtl/core``, ``rtl/top``), which only the top-level
 benches compile, and none of the cover points of ``mch_cover_chk`` has been
 measured, so ``make coverage`` cannot pass. The unit half took 25 minutes on
