@@ -165,7 +165,9 @@ Unit suites without the constant tables    921 of 936 (98.4 %)      1,476 of 1,4
 =========================================  =======================  =======================
 
 These figures come from ``python3 dv/coverage/run.py --suites unit``, the
-script behind ``make coverage``, run on the suites of the unit benches only.
+script behind ``make coverage``, run on the suites of the unit benches only,
+with the tracking bench's tests run again once its build was fixed and the
+two runs merged with ``--merge``.
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
 ``mch_eqdm_seed``) hold 2,125 of the line points, so the second row leaves
@@ -179,20 +181,20 @@ The top-level half (``--suites top``) has not been measured yet. Its two
 models were built side by side on an 8-core machine that other work loaded
 to a load average of 55 to 75. At the default ``-Os`` each had compiled 11
 of its 36 C++ files after 52 minutes, and at ``-O1`` (as ``run.py`` now
-builds) the same 11 after 39 minutes, when both builds were stopped. Until that half runs, the figures above leave out the
-core and top files (``rtl/core``, ``rtl/top``), which only the top-level
-benches compile, and none of the cover points of ``mch_cover_chk`` has been
-measured, so ``make coverage`` cannot pass. The unit half took 25 minutes on
+builds) the same 11 after 39 minutes, when both builds were stopped. Until
+that half runs, the figures above leave out the core and top files
+(``rtl/core``, ``rtl/top``), which only the top-level benches compile, and
+none of the cover points of ``mch_cover_chk`` has been measured, so ``make
+coverage`` cannot pass. The unit half took 25 minutes on
 the same machine (24 minutes of it compiling), which is already most of the
 half hour that CI aims at.
 
 Misses, which fail the target:
 
 * ``c_bad_mid_window`` is not hit by the unit suites under Verilator,
-  although ``fft_bad_mid_window`` was written for it. Its stalls come from
-  the simulator's random numbers, which differ between the two simulators,
-  and the simulator does not report cover properties, so whether it is hit
-  there is not known.
+  although ``fft_bad_mid_window`` was written for it. Why was not looked
+  into, and because the simulator does not report cover properties, whether
+  that test hits it there is not known.
 * ``cover_slip`` and ``cover_stuff`` are expected to be missed, because
   they need bursts long enough for the sample-clock drift to move a window,
   and the top-level suites have none yet. The tracking unit tests
