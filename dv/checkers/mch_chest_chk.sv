@@ -138,9 +138,17 @@ module mch_chest_chk (
     (chest_cy_valid && chest_cy_ready && chest_cy_last && !chest_cy_tag[MCH_TAG_BAD_BIT]) |-> ##4
       chest_sdone_valid);
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing is taken and nothing leaves while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> (!chest_in_ready && !chest_cy_ready &&
+  assert property (@(posedge clk) !rst_n && reset_applied |-> (!chest_in_ready && !chest_cy_ready &&
       !chest_out_valid && !chest_go_valid && !chest_res_valid && !chest_snap_valid && !chest_sdone_valid));
 
 endmodule

@@ -21,6 +21,8 @@ module mch_eqdm_chk (
 );
 
   parameter integer DATA_W = 48;
+  parameter integer QUEUE_DEPTH = 32;
+  parameter integer QUEUE_AW = 5;
 
   `include "mch_all.vh"
   `include "mch_eqdm.vh"
@@ -38,18 +40,26 @@ module mch_eqdm_chk (
   input wire held_valid;
   input wire flush_valid;
   input wire credit;
-  input wire [MCH_EQ_OUTQ_AW:0] flight_count;
-  input wire [MCH_EQ_OUTQ_AW:0] queue_count;
+  input wire [QUEUE_AW:0] flight_count;
+  input wire [QUEUE_AW:0] queue_count;
   input wire queue_push;
   input wire queue_pop;
 
   int tlast_seen;
   int done_seen;
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset checks start there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing moves in reset
   reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !out_tvalid && !(in_valid && in_ready) && !done_valid);
+      !rst_n && reset_applied |-> !out_tvalid && !(in_valid && in_ready) && !done_valid);
 
   // a beat is held until taken
   out_stable :
@@ -72,11 +82,11 @@ module mch_eqdm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> credit);
 
   flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= MCH_EQ_OUTQ_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= QUEUE_DEPTH);
 
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(queue_push && !queue_pop && queue_count == MCH_EQ_OUTQ_DEPTH));
+      !(queue_push && !queue_pop && queue_count == QUEUE_DEPTH));
 
   queue_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= flight_count);
