@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize one build or unit at the slow corner: synth.sh TOP OUTDIR [THREADS [EFFORT [MEMORY_BITS]]]
+# Synthesize one build or unit at the slow corner: synth.sh TOP OUTDIR [THREADS [EFFORT [MEMORY_BITS [STAGES]]]]
 set -euo pipefail
 
 top=$1
@@ -7,6 +7,7 @@ out_dir=$2
 threads=${3:-$(nproc)}
 effort=${4:-high}
 memory_bits=${5:-4096}
+stages_dir=${6:-}
 sdc=syn/mch_ofdm.sdc
 
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}"
@@ -25,7 +26,7 @@ mkdir -p "$out_dir"
 log=$out_dir/synth.log
 
 status=0
-gatesyn tools/synth.tcl "$top" "$filelist" "$sdc" "$out_dir" "$threads" "$effort" "$memory_bits" >"$log" 2>&1 || status=$?
+gatesyn tools/synth.tcl "$top" "$filelist" "$sdc" "$out_dir" "$threads" "$effort" "$memory_bits" "$stages_dir" >"$log" 2>&1 || status=$?
 if [[ $status -ne 0 ]]; then
   grep -E '^ERROR' "$log" | head -20 || true
   echo "synth $top: synthesis failed (exit $status), see $log"

@@ -1,8 +1,8 @@
 # Synthesis of one build or unit at the ASAP7 slow corner
-# gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS EFFORT MEMORY_BITS
-lassign $argv top filelist sdc_file out_dir threads effort memory_bits
+# gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS EFFORT MEMORY_BITS [STAGES]
+lassign $argv top filelist sdc_file out_dir threads effort memory_bits stages_dir
 if {$memory_bits eq ""} {
-  error "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS EFFORT MEMORY_BITS"
+  error "usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS EFFORT MEMORY_BITS \[STAGES\]"
 }
 if {![info exists env(FLOW_HOME)]} {
   error "FLOW_HOME is not set"
@@ -74,7 +74,13 @@ foreach dir $includes {
 read_rtl {*}$read_options $sources
 
 read_sdc $sdc_file
-synthesize -effort $effort
+
+# The stages guide the equivalence check and leave the netlist as it is.
+if {$stages_dir ne ""} {
+  synthesize -effort $effort -stages $stages_dir
+} else {
+  synthesize -effort $effort
+}
 
 # reports
 file mkdir $out_dir
