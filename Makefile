@@ -2,8 +2,13 @@
 BUILDS := mch_ofdm_rx mch_ofdm_sync
 BUILD_DIR ?= build
 
+# units laid out one by one, because each build is far above 40,000 cells
+PNR_UNITS ?= mch_cond mch_bbuf mch_cdet mch_dcor mch_frac mch_derot mch_fft mch_reorder \
+             mch_ioff mch_chest mch_track mch_eqdm mch_symout mch_ctrl
+
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 .PHONY: all lint test elab formal mutants targets clean
 

@@ -14,4 +14,8 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 
 # The reset has port delays like every input, but no path from it is timed,
 # because it is asserted asynchronously and released through the synchronizer.
-set_false_path -from [get_ports rst_n]
+# A unit laid out alone may have no reset port.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}
