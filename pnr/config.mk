@@ -28,4 +28,5 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
