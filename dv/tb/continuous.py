@@ -50,7 +50,8 @@ def case_s3():
         bursts.append(four_chains(dict(nlog2=12, cp=64, used=3200, pspace=16, pairs=1, ndata=8, mod=index % 4,
                                        win=2048, early=1024, offset=round(draw.uniform(-30, 30), 3),
                                        gap=64)))
-    return dict(seed=31, tables_seed=21, lead=12000, bursts=bursts)
+    # a long tail, because shifts of the last burst can move its windows past the default one
+    return dict(seed=31, tables_seed=21, lead=12000, tail=20000, bursts=bursts)
 
 
 def case_a3():
@@ -160,7 +161,7 @@ def random_scenario(bursts, seed):
         elif wanted != registers:
             entry["registers"] = wanted
         registers = wanted
-    return dict(seed=seed, tables_seed=seed % 97 + 3, lead=12000, registers=first, bursts=entries)
+    return dict(seed=seed, tables_seed=seed % 97 + 3, lead=12000, tail=20000, registers=first, bursts=entries)
 
 
 # ----------------------------------------------------------------------------
