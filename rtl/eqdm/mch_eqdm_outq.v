@@ -105,13 +105,15 @@ module mch_eqdm_outq (
   assign m_tvalid = ~head_empty & (head_kind != MCH_EQ_ITEM_SILENT);
   assign pop = ~head_empty & ((head_kind == MCH_EQ_ITEM_SILENT) | m_tready);
   assign m_tdata = head_data;
-  assign m_tlast = head_last;
+
+  // The queue's storage is not reset, so the sideband is gated to keep it known while empty.
+  assign m_tlast = head_last & m_tvalid;
   assign m_tuser = {
     {(MCH_OUT_USER_W - 4) {1'b0}},
-    head_kind == MCH_EQ_ITEM_HEADER,
-    head_kind == MCH_EQ_ITEM_TERM,
-    head_user[1],
-    head_user[0]
+    (head_kind == MCH_EQ_ITEM_HEADER) & m_tvalid,
+    (head_kind == MCH_EQ_ITEM_TERM) & m_tvalid,
+    head_user[1] & m_tvalid,
+    head_user[0] & m_tvalid
   };
 
   always @(posedge clk or negedge rst_n) begin
