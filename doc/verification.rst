@@ -77,23 +77,25 @@ versions of 20 bursts run in CI (``dv/tb/targets.tests``). The 1,000-burst
 runs are ``make targets``. The runs keep every register at its reset value.
 The rows below, apart from the EVM row, were measured before the back-off
 per burst, with ``BACKOFF`` set to CP/2 in its old format, and have not been
-rerun with the reset values. The EVM run of the RTL covered 200 bursts
-(``dv/tb/targets.py run evm --bursts 200 --jobs 2``, two chunks of 100), and
-the bit-true model with its twin covered 1,000
+rerun with the reset values. The EVM runs of the RTL covered 600 of the
+1,000 bursts, as ``dv/tb/targets.py run evm --bursts 200 --jobs 2`` and
+``--bursts 400 --seed 3003 --jobs 4`` (chunks of 100 with seeds 3001 to
+3006), and the bit-true model with its twin covered 1,000
 (``python3 -m mchmodel.targets evm --bursts 1000 --jobs 3``), both with
 every register at reset and the smoother taps 128, 64, 32.
 
-====================================================================  ==============================================  ===========================
-Target                                                                Result                                          Measured by
-====================================================================  ==============================================  ===========================
-Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                  ``make targets``
-The same at -3 dB, one chain, five preambles                          994 of 1,000                                    ``make targets``
-Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                  ``make targets``
-Fractional RMS error within 10 % of the floating-point model          0.0250 against 0.0250 spacings                  ``make targets``
-EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -23.18 against -23.15 dB (200 bursts, RTL)      ``make targets`` (EVM part)
-                                                                      -23.05 against -23.03 dB (1,000 bursts, model)  ``mchmodel.targets evm``
-Back-to-back bursts of differing numerology at 450 Msps               ``top_b2b_numerology_rx`` (short runs only)     ``make test``
-====================================================================  ==============================================  ===========================
+====================================================================  ===============================================  ===========================
+Target                                                                Result                                           Measured by
+====================================================================  ===============================================  ===========================
+Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                   ``make targets``
+The same at -3 dB, one chain, five preambles                          994 of 1,000                                     ``make targets``
+Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                   ``make targets``
+Fractional RMS error within 10 % of the floating-point model          0.0250 against 0.0250 spacings                   ``make targets``
+EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -23.18 against -23.15 dB (RTL, 200 bursts)       ``make targets`` (EVM part)
+                                                                      -22.80 against -22.77 dB (RTL, 400 more bursts)  ``make targets`` (EVM part)
+                                                                      -23.05 against -23.03 dB (model, 1,000 bursts)   ``mchmodel.targets evm``
+Back-to-back bursts of differing numerology at 450 Msps               ``top_b2b_numerology_rx`` (short runs only)      ``make test``
+====================================================================  ===============================================  ===========================
 
 Estimation bounds
 -----------------

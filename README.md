@@ -81,15 +81,15 @@ described in `tools/README.rst`.
 | Timing inside the CP, -3 dB, one chain, five preambles | 994 of 1,000 | 99 % | `make targets` |
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct | 999 of 1,000 | `make targets` |
 | Fractional RMS error, same bursts | 0.0250 spacings, floating-point model 0.0250 | within 10 % of the model | `make targets` |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -23.18 dB, floating-point model -23.15 dB (200 bursts); bit-true model -23.05 dB against -23.03 dB (1,000 bursts) | within 0.5 dB of the model | `make targets` (EVM part), `mchmodel.targets evm` |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -23.18 dB, floating-point model -23.15 dB (200 bursts), -22.80 dB against -22.77 dB (400 more); bit-true model -23.05 dB against -23.03 dB (1,000 bursts) | within 0.5 dB of the model | `make targets` (EVM part), `mchmodel.targets evm` |
 | Short target runs in CI (20 bursts each) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass | at most N/2 + 66 cycles | N/2 + 256 | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
 | Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps; the channel estimator alone misses by 16 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
 
-The target runs keep every register at its reset value. The EVM run of the
-RTL covered 200 bursts of the planned 1,000, and the model's 1,000
+The target runs keep every register at its reset value. The EVM runs of the
+RTL covered 600 bursts of the planned 1,000, and the model's 1,000
 (`doc/verification.rst`). Place and route has not been run.
 
 ## Known issues
