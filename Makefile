@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 MUTANT_JOBS ?= $(shell nproc)
 
-all: lint test elab formal mutants coverage
+all: lint test elab formal mutants
 
 lint:
 	@for top in $(BUILDS); do \
