@@ -234,12 +234,8 @@ burst up to CP samples earlier than the check at the window's own first
 sample would.
 
 The backlog that the check uses, ``W - r``, leaves on ``bbuf_backlog`` two
-cycles after the positions it was formed from. It is counted only while a
-window is being read, from the third cycle after the window was placed,
-because before that the read position still belongs to the previous window
-or burst. It is zero otherwise and saturates at 32,767. A wait between
-windows (for samples or for a correction record) shows up when reading
-resumes. The controller keeps its peak for
+cycles after the positions it was formed from. It is zero while no burst is
+being read and saturates at 32,767. The controller keeps its peak for
 software.
 
 Abort

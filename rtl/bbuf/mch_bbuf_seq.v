@@ -542,9 +542,7 @@ module mch_bbuf_seq (
       next_nom_q  <= win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
       next_rel_q  <= win_rel_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
       lost_diff_q <= seq_wr_index - pos_q;
-      // Count only while a window is read: outside it, and for two cycles after a window is
-      // placed, the read position still belongs to the previous window or burst.
-      if (!in_read || !setup_age_q[1] || lost_diff_q[MCH_BBUF_IDX_W-1]) begin
+      if (!active || lost_diff_q[MCH_BBUF_IDX_W-1]) begin
         backlog_q <= {(MCH_BUF_AW + 1) {1'b0}};
       end else if (|lost_diff_q[MCH_BBUF_IDX_W-2:MCH_BUF_AW+1]) begin
         backlog_q <= {(MCH_BUF_AW + 1) {1'b1}};
