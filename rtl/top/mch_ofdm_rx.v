@@ -40,7 +40,7 @@ module mch_ofdm_rx (
     irq
 );
 
-`include "mch_all.vh"
+  `include "mch_all.vh"
 
   input wire clk;
   input wire rst_n;
