@@ -399,9 +399,10 @@ bit-true model, which follows the tracking document.
        cycles more than the limit allows, so either Y's pass or X's
        snapshot-done pulse misses its stated bound.
      - low
-     - The output pass's writes go first and the channel pass waits, so
-       P <= N + 160 + N/8, which the budget uses.
-     - ``chest_*`` (the channel estimator's bench)
+     - Neither writer waits. Tracking's snapshot store takes every write
+       11 cycles after it arrives, at any rate the channel estimator sends,
+       and the pilot walk skips the cycles in which a write lands.
+     - ``track_exact_snap_busy``, ``track_busy_store``, ``chest_*``
    * - C7
      - The budget allowed every unit after the FFT four idle cycles per
        symbol. Four units that idle at different points of a symbol take

@@ -129,38 +129,16 @@ Targets
 
 The targets are measured in simulation of the RTL on bursts from the
 generator, against the floating-point model on the same bursts. Short
-versions of 20 bursts run in CI (``dv/tb/targets.tests``). The 1,000-burst
-runs are ``make targets``. The runs keep every register at its reset value.
-The rows below, apart from the EVM row, were measured before the back-off
-per burst, with ``BACKOFF`` set to CP/2 in its old format, and have not been
-rerun with the reset values. The EVM runs of the RTL covered 600 of the
-1,000 bursts, as ``dv/tb/targets.py run evm --bursts 200 --jobs 2`` and
-``--bursts 400 --seed 3003 --jobs 4`` (chunks of 100 with seeds 3001 to
-3006), and the bit-true model with its twin covered 1,000
-(``python3 -m mchmodel.targets evm --bursts 1000 --jobs 3``), both with
-every register at reset and the smoother taps 128, 64, 32.
+versions of 20 bursts run in CI (``dv/tb/targets.tests``) with every
+register at its reset value. The 1,000-burst runs are ``make targets``; the
+timing and offset rows below were measured before the back-off became per
+burst, with the old back-off register at CP/2, and have not been repeated at
+the reset values. The EVM runs of the RTL covered 600 of the 1,000 bursts
+(``dv/tb/targets.py run evm --bursts 200 --jobs 2`` and ``--bursts 400
+--seed 3003 --jobs 4``), and the bit-true model with its twin covered 1,000
+(``python3 -m mchmodel.targets evm --bursts 1000 --jobs 3``), both with the
+smoother taps (128, 64, 32) that were the reset values then.
 
-Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024   1,000 of 1,000                               ``make targets``
-The same at -3 dB, one chain, five preambles                           994 of 1,000                                 ``make targets``
-Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain      1,000 of 1,000                               ``make targets``
-Fractional RMS error within 10 % of the floating-point model           0.0250 against 0.0250 spacings               ``make targets``
-EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM          -22.19 against -22.20 dB (200 bursts only)   ``make targets``
-Back-to-back bursts of differing numerology at 450 Msps                not met, see below                           ``make targets``
-EVM of long bursts (90 symbols, 2.07 samples of drift) within 0.5 dB   -11.37 against -10.17 dB (20 bursts)         ``make targets``
-=====================================================================  ===========================================  ================
-=======
-====================================================================  ==============================================  ===========================
-Target                                                                Result                                          Measured by
-====================================================================  ==============================================  ===========================
-Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                  ``make targets``
-The same at -3 dB, one chain, five preambles                          994 of 1,000                                    ``make targets``
-Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                  ``make targets``
-Fractional RMS error within 10 % of the floating-point model          0.0250 against 0.0250 spacings                  ``make targets``
-EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -23.18 against -23.15 dB (200 bursts, RTL)      ``make targets`` (EVM part)
-                                                                      -23.05 against -23.03 dB (1,000 bursts, model)  ``mchmodel.targets evm``
-Back-to-back bursts of differing numerology at 450 Msps               ``top_b2b_numerology_rx`` (short runs only)     ``make test``
-====================================================================  ==============================================  ===========================
-=======
 ====================================================================  ===============================================  ===========================
 Target                                                                Result                                           Measured by
 ====================================================================  ===============================================  ===========================
@@ -171,29 +149,34 @@ Fractional RMS error within 10 % of the floating-point model          0.0250 aga
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -23.18 against -23.15 dB (RTL, 200 bursts)       ``make targets`` (EVM part)
                                                                       -22.80 against -22.77 dB (RTL, 400 more bursts)  ``make targets`` (EVM part)
                                                                       -23.05 against -23.03 dB (model, 1,000 bursts)   ``mchmodel.targets evm``
-Back-to-back bursts of differing numerology at 450 Msps               ``top_b2b_numerology_rx`` (short runs only)      ``make test``
+Back-to-back bursts of differing numerology at 450 Msps               see below                                        ``make test``
 ====================================================================  ===============================================  ===========================
 
-The back-to-back target is checked by ``top_b2b_numerology_rx`` and
-``top_b2b_random10_*`` in CI and by
-100 random bursts one CP apart in both builds in ``make targets``
-(``targets.py run back_to_back``), every burst bit-exact with the model and
-with a good report in descriptor order. The cases the budget works
-(``top_b2b_s3_*``, ``top_b2b_long_short_*``, ``top_b2b_long_256_*``) and
-the long tracking bursts (``top_track_*``) run in CI for the full build and
-in ``make targets`` (``dv/tb/continuous_long.suite``) for the rest. They
-are listed in ``dv/known_failures.txt`` with their reasons until the
-no-wait FFT output, the channel-store blocks, the 32 slots, the
-``BUF_PEAK`` register and the corrections at a fixed window are in the RTL.
-The 100-burst run has not passed on any RTL yet, so no peak backlog or
-slot figure is given for it here.
+The back-to-back target is checked in CI by ``top_b2b_numerology_rx``, the
+ten random bursts one CP apart of ``top_b2b_random10_*``, the S3 case
+(``top_b2b_s3_rx``, eight ten-symbol bursts at N = 4,096, CP = 64), the
+long-then-short pattern (``top_b2b_long_short_rx``) and the long tracking
+bursts (``top_track_256_100ppm_*``), and in ``make targets`` by 100 random
+bursts in both builds (``targets.py run back_to_back``) and the rest of
+``dv/tb/continuous_long.suite``. Every burst is compared with the model bit
+for bit, with its report in descriptor order. The core checker asserts that
+the FFT output never waits while every sink has been ready and prints the
+peak backlog it sees when a read is issued. With the merged RTL the random
+bursts, the S3 case and the long tracking bursts are received bit-exact
+with the FFT never waiting (S3 peak backlog 7,924 samples by the core
+checker), but the tests fail on the ``BUF_PEAK`` register, whose backlog
+reads high, and the long-then-short pattern still makes the FFT wait
+(``dv/known_failures.txt`` and the README's known issues). The 100-burst
+run of ``make targets`` has not been repeated on the merged RTL.
+
 The long-burst EVM run (``targets.py run evm_long``: 20 bursts of 90 data
 symbols, 256-QAM, 30 dB, three taps, 20 ppm, ``TRK_LOOP`` kt = 3) compares
 the RTL's EVM with the floating twin's, which runs the same tracking loops.
-The target is met, but both figures are far from the -22 dB of short
-bursts: with the pilot update on, the estimate degrades through a long
-burst at 20 ppm in both models (``dv/model/README.rst``, Open points). The
-run was made on RTL whose corrections act when their records arrive.
+On earlier RTL it gave -11.37 against -10.17 dB: the target is met, but
+both figures are far from the -22 dB of short bursts, because the pilot
+update folds a residual slope into H over a long burst at 20 ppm in both
+models (``dv/model/README.rst``, Open points). It has not been repeated on
+the merged RTL.
 
 Estimation bounds
 -----------------
@@ -330,7 +313,8 @@ that half runs, the figures above leave out the core and top files
 none of the cover points of ``mch_cover_chk`` has been measured, so ``make
 coverage`` cannot pass. The unit half took 25 minutes on
 the same machine (24 minutes of it compiling), which is already most of the
-half hour that CI aims at.
+half hour that CI aims at. For these reasons ``make coverage`` is not yet
+part of CI.
 
 Misses, which fail the target:
 
@@ -340,6 +324,7 @@ Misses, which fail the target:
   that test hits it there is not known.
 * ``cover_slip`` and ``cover_stuff`` are expected to be missed, because
   they need bursts long enough for the sample-clock drift to move a window,
-  and the top-level suites have none yet. The tracking unit tests
+  and the top-level suites had none when this was measured (the long
+tracking bursts, ``top_track_*``, now reach them). The tracking unit tests
   (``track_drift_stuff``, ``track_exact_shift_slip``) reach slips and stuffs,
   but these cover points are counted at the block's ports.

@@ -27,29 +27,39 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
 - Four AXI4-Stream ADC inputs of 12-bit I and Q, a 64-bit sample-time input,
   an AXI4-Lite register port, a descriptor queue in and a report stream out.
 - Input conditioning per chain: DC removal, IQ-imbalance correction, power
-  meter and AGC loop with settle blanking and hold.
+  meter and AGC loop with settle blanking and hold, specified to the cycle and
+  modelled bit-true.
 - A 16,384-sample burst buffer per chain, read back by a window sequencer
-  that skips each CP, applies timing shifts, slips and stuffs, and tags any
-  window that lost a sample to overflow.
+  that skips each CP, applies timing shifts, slips and stuffs at a fixed
+  window k + D(N) after the symbol that asked for them, and tags any window
+  that lost a sample to overflow.
 - Multi-lag Schmidl-Cox detection combined across chains, a second
   correlation with a fractional-edge rule, accumulation over up to five
-  preamble pairs, a three-lag fractional offset estimate and a differential
-  PN search for the integer offset over ±34 subcarrier spacings.
+  preamble pairs, a back-off computed per burst from N and CP, a three-lag
+  fractional offset estimate and a differential PN search for the integer
+  offset over ±34 subcarrier spacings.
 - One radix-2^2 delay-feedback FFT per chain for 256 to 4,096 points with
-  constant latency, so the size can change between adjacent symbols, and a
-  three-bank reorder buffer.
-- Least-squares channel estimation on both preambles with frequency
-  smoothing, noise-variance estimation and pilot updates, and per-burst
-  tracking of common phase, residual frequency and sample clock.
+  constant latency, so the size can change between adjacent symbols. Its
+  output waits only for output backpressure: data symbols wait in a reorder
+  store of 48 blocks allocated by size, and the channel store is 24 blocks
+  of 512 bins allocated by size.
+- Least-squares channel estimation on both preambles, smoothing with the
+  ramp measured by fine timing removed, an unbiased noise-variance estimate
+  and pilot updates, and per-burst tracking of common phase, residual
+  frequency and sample clock.
 - MMSE combining over the enabled chains and max-log LLRs for QPSK to
   256-QAM (full build), or per-chain symbols and estimates (sync-only build).
-- Per-burst numerology (FFT size, CP, chain mask, modulation, pilots) bound
-  at detection, with shadowed registers, two software-loaded table sets and
-  sixteen burst contexts.
+- Per-burst numerology (FFT size, CP from L(N) = 16, 16, 24, 32, 56 up to
+  N/4, chain mask, modulation, pilots) bound at detection, with shadowed
+  registers, two software-loaded table sets that read back, 32 burst
+  contexts and a peak-backlog register.
+- Every stream between units registered on valid and ready, with skid stages
+  where a consumer's ready is combinational.
 
 The specification is in `doc/`: `doc/interface.rst` (ports, streams,
-descriptor and report), `doc/registers.rst` (register map and tables),
-`doc/units/` (one document per unit, with its exact arithmetic),
+descriptor, report and the throughput budget), `doc/registers.rst` (register
+map and tables), `doc/units/` (one document per unit, with its exact
+arithmetic, and `core.rst` for the unit boundaries),
 `doc/design_review.rst` and `doc/verification.rst`. The C register header
 is `sw/include/mch_ofdm_regs.h`.
 
@@ -64,66 +74,100 @@ make lint test elab formal mutants
 | `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` and inline, each with its reason |
 | `test` | every simulation suite (`dv/**/*.tests`): unit testbenches and the top-level testbench of both builds against the reference model |
 | `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
-| `formal` | SymbiYosys proofs of the controller, reorder buffer and FIFOs (`dv/formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the controller, reorder buffer, sync-only last stage and FIFOs (`dv/formal/README.rst`) |
 | `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
-| `targets` | the 1,000-burst target measurements (outside CI) |
+| `coverage` | line, branch and cover-point coverage in Verilator (outside CI for now, see known issues) |
+| `targets` | the 1,000-burst target measurements and the long continuous-reception runs (outside CI) |
 | `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
+| `pnr` | synthesis, layout and equivalence per unit (outside CI, `pnr/README.rst`) |
+| `gatesim` | the synthesized netlist of each build in the simulator from an unknown state (outside CI) |
 
 The reference model is a Python package under `dv/model/` (NumPy only). The
-tools behind the simulator and synthesis steps, and their versions, are
-described in `tools/README.rst`.
+tools behind the simulator, synthesis, layout and equivalence steps, and
+their versions, are described in `tools/README.rst`.
 
 ## Measured results
 
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
-| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 | 99 % | `make targets` |
-| Timing inside the CP, -3 dB, one chain, five preambles | 994 of 1,000 | 99 % | `make targets` |
-| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct | 999 of 1,000 | `make targets` |
-| Fractional RMS error, same bursts | 0.0250 spacings, floating-point model 0.0250 | within 10 % of the model | `make targets` |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | -22.19 dB, floating-point model -22.20 dB (200 bursts) | within 0.5 dB of the model | `make targets` (EVM part) |
-| Short target runs in CI (20 bursts each) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` |
+| Timing inside the CP, -3 dB, one chain, five preambles | 994 of 1,000 (1) | 99 % | `make targets` |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` |
+| Fractional RMS error, same bursts | 0.0250 spacings, floating-point model 0.0250 (1) | within 10 % of the model | `make targets` |
+| Short target runs in CI (20 bursts each, reset registers) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` (`target_*`) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -23.18 dB against -23.15 dB (200 bursts) and -22.80 against -22.77 dB (400 more); model -23.05 against -23.03 dB (1,000 bursts) (2) | within 0.5 dB of the model | `make targets` (EVM part); `mchmodel.targets evm` |
+| Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
+| The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
+| Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
+| Mean noise variance against the truth, -3 to 30 dB | +0.03 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
+| FFT output waits with every sink ready | 0 cycles in every top-level test but the long-then-short pattern (1,216 cycles, see known issues) | none | `make test` (core checker) |
+| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples, every burst received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, core checker) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
-| Channel pass (two sweeps) | N + 137 cycles at every size in the unit bench (4,233 at N = 4,096) | N/2 + 256 | `make test` (`chest_*`) |
-| Decision after the window end plus right span | at most 108 cycles in the worst test | span/2 + 64 (114) | `make test` (`dcor_*`) |
-| Synthesis estimate at the slow corner, 2,222 ps | both builds meet by 3 ps and 17 ps (before the channel estimator's changes); the channel estimator alone meets by 4 ps | 450 MHz | `make synth` (see `syn/README.rst`) |
+| Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
+| Decision after the window end plus right span | at most 109 cycles in the worst test | span/2 + 64 (110) | `make test` (`dcor_*`) |
+| Synthesis at the slow corner, 2,222 ps, per unit | every unit meets by the estimate (controller +26 ps at 339,554 cells with 32 contexts, channel estimator +4 ps) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
+| Gate-level top-level test from X | `top_noiseless` passes on both synthesized builds (840,852 and 813,424 cells) | | `make gatesim` |
+| Line and branch coverage, unit suites | 99.4 % of line points, 99.2 % of branch points | 90 % | `make coverage` (unit half) |
 
-The target runs set the back-off register to CP/2. The EVM run covered 200
-bursts of the planned 1,000. Place and route has not been run.
+(1) Measured before the back-off became per burst, with the old back-off
+register at CP/2. The 20-burst versions in CI run at the reset values; the
+1,000-burst runs have not been repeated at them.
+(2) Measured with the smoother taps (128, 64, 32), before their reset values
+became (146, 146, 146), and with 600 of the 1,000 bursts on the RTL.
 
 ## Known issues
 
 These are open. Each is also described where it arises.
 
-- Continuous reception: data symbols wait in a 48-block reorder store
-  allocated by size, tracking walks their pilots out of it after the
-  channel estimator's snapshot-done notice, and the channel store is 24
-  blocks of 512 bins allocated by size, so the FFT no longer waits for the
-  channel pass, a channel-store bank or a pilot snapshot. The top-level
-  back-to-back tests of this have not yet passed against the merged model.
-- The reader can wait for a correction record when short bursts follow a
-  long one whose output is still queued. The wait is bounded in the
-  budget but not worked in full or tested.
-- Noiseless timing is not inside the CP for every numerology. The decided
-  position moves by 23 to 49 samples between table sets, so no single
-  back-off suits N = 256 with CP = 16 or N = 1,024 with CP = 32, and the
-  reset back-off of 8 is too small for every size (`dv/model/README.rst`).
-- The channel pass now takes two sweeps (slope, then smoothing with the
-  measured ramp removed), at most N + 160 cycles against the N/2 + 256 of the
-  throughput budget. The pilot update of the output pass folds a residual
-  slope into H over long bursts with a clock offset.
-- `make synth` fails on the sync-only build: the sync-only output queue
-  (8,896 bits) is a register FIFO over 4,096 bits and must move behind the
-  RAM wrapper. The tracking beat queue is now 8 entries (1,464 bits). Place
-  and route (`make pnr`) is not written. The channel store's 96 block RAMs
-  tile into 384 half-used fakeram7_256x32 macros.
-- Line and branch coverage is not measured in CI. Under Verilator the unit
-  checkers' reset assertions fire at the first edge from a random initial
-  state, because a reset held low from time zero gives the flops no edge.
-- The controller and reorder proofs are bounded (24 to 30 cycles); their
-  unbounded runs did not finish in ten minutes.
-- The context records are 880-bit flop arrays read by ten ports (the
-  controller is about 223,000 cells).
-- Not yet tested: an AGC step during a preamble at the top level, a
-  descriptor push in the detection cycle, and the 1,000-burst back-to-back
-  run.
+- The peak-backlog register (`BUF_PEAK`) reads 3,500 to 21,900 samples in
+  runs where the core checker, which samples the backlog when a read is
+  issued, sees 476 to 7,924. The burst buffer forms it from the read
+  position while no window is read, when that position still belongs to the
+  previous window or burst. The continuous-reception tests that check
+  `BUF_PEAK` against the budget fail on it (`dv/known_failures.txt`).
+- The long-then-short pattern (N = 4,096 then short N = 256 bursts, one CP
+  apart) makes the FFT output wait 1,216 cycles with every sink ready
+  (`top_b2b_long_short_rx`), so the no-wait rule is not met there yet.
+- After an output stall that overflows one burst, the next burst's report
+  differs from the model by 2 in its peak field, and in the sync-only build
+  about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
+  past overflow with short bursts, burst 63 differs (`top_b2b_overflow_rx`);
+  after an abort, the next burst's noise variances differ by one LSB
+  (`top_b2b_abort_slip_rx`); one LLR of the third S3 burst differs
+  (`top_b2b_s3_rx`). Not yet diagnosed between the RTL and the model.
+- With DC removal on (its reset value), the 30 dB chain of
+  `est_noise_4ch_*` reports a noise variance 1.1 dB above the truth, against
+  the ±0.5 dB bound; with DC removal off it meets the bound.
+- 32 context slots cover the buffer with the earlier pipeline, but with the
+  48-block reorder store a long output stall needs about 77, so short bursts
+  get LATE reports before the buffer overflows. The fix (records in a RAM
+  behind a registered read port, read once by each unit) is specified but
+  not built.
+- The context records are flop arrays read by ten ports (the controller is
+  339,554 cells at 32 slots).
+- The pilot update is a staircase (each bin takes the delta of the pilot at
+  or below it), so over long bursts with a clock offset the estimate drifts:
+  90-symbol bursts at 20 ppm reach only about -11 dB EVM in both models.
+  With the reset loop gain the drift loop's slope estimate can wrap at
+  20 ppm (N = 1,024) and 100 ppm (N = 256); the long tests set a lower gain.
+- The 1,000-burst target runs have not been repeated with the reset
+  registers, and the EVM target covered 600 RTL bursts with the earlier
+  smoother taps.
+- `make coverage` is not in CI: its top-level half has not been measured
+  (its Verilator build did not finish on a loaded machine), `cover_slip`,
+  `cover_stuff` and the FFT's `c_bad_mid_window` are not hit, and
+  `ram_macro` fails under Verilator only.
+- Neither build has been synthesized since the queue changes; the whole-build
+  figures (+3 ps) come from earlier RTL with the array limit raised. The
+  address nets into the channel estimator's Y-store macros carry about 1 ns
+  of logic. The channel store's 96 block RAMs tile into 384 half-used
+  fakeram7_256x32 macros. Only five units have been laid out, and the
+  gate-level reset check has not been rerun since `tlast` and `tuser` were
+  gated.
+- The controller, reorder buffer and sync-only last-stage proofs are bounded
+  (12 to 24 cycles); the window and burst progress bounds, the channel-store
+  blocks and the path from the FFT output to the last stage are not proved.
+- In a noiseless scene the DC residual after a burst is detected as a burst
+  in an empty window (the normalised metric of a constant is 1.5); any noise
+  floor prevents it.
