@@ -94,7 +94,7 @@ their versions, are described in `tools/README.rst`.
 | Timing inside the CP, -3 dB, one chain, five preambles | 994 of 1,000 (1) | 99 % | `make targets` |
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` |
 | Fractional RMS error, same bursts | 0.0250 spacings, floating-point model 0.0250 (1) | within 10 % of the model | `make targets` |
-| Short target runs in CI (20 bursts each, reset registers) | 20 of 20 inside the CP, 20 of 20 integer offsets | | `make test` (`target_*`) |
+| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error 0.0239 against 0.0239 spacings | | `make test` (`target_*`) |
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -23.18 dB against -23.15 dB (200 bursts) and -22.80 against -22.77 dB (400 more); model -23.05 against -23.03 dB (1,000 bursts) (2) | within 0.5 dB of the model | `make targets` (EVM part); `mchmodel.targets evm` |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
