@@ -234,8 +234,11 @@ burst up to CP samples earlier than the check at the window's own first
 sample would.
 
 The backlog that the check uses, ``W - r``, leaves on ``bbuf_backlog`` two
-cycles after the positions it was formed from. It is zero while no burst is
-being read and saturates at 32,767. The controller keeps its peak for
+cycles after the positions it was formed from. It is counted while a
+window is read and while the sequencer waits to place any window but a
+burst's first, from the third cycle after a placement, because before that
+the read position still belongs to the previous window or burst. It is zero
+otherwise and saturates at 32,767. The controller keeps its peak for
 software.
 
 Abort

@@ -241,6 +241,7 @@ module mch_bbuf_seq (
 
   // read issue
   wire in_read = (state_q == MCH_BBUF_ST_READ);
+  wire backlog_live = in_read | ((state_q == MCH_BBUF_ST_SETUP) & (k_q != {MCH_BBUF_DSYM_W{1'b0}}));
   wire first_issue = (remain_q == n_q);
   wire term_now = win_term_q | (first_issue & abort_q);
   wire bad_now = win_lost_q | lost_now | term_now;
@@ -542,7 +543,9 @@ module mch_bbuf_seq (
       next_nom_q  <= win_start_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
       next_rel_q  <= win_rel_q + {{(MCH_BBUF_IDX_W - NW) {1'b0}}, npcp_q};
       lost_diff_q <= seq_wr_index - pos_q;
-      if (!active || lost_diff_q[MCH_BBUF_IDX_W-1]) begin
+      // The read position belongs to this burst only once its first window is placed, and it
+      // lags a placement by two cycles, as for the overflow check.
+      if (!backlog_live || !setup_age_q[1] || lost_diff_q[MCH_BBUF_IDX_W-1]) begin
         backlog_q <= {(MCH_BUF_AW + 1) {1'b0}};
       end else if (|lost_diff_q[MCH_BBUF_IDX_W-2:MCH_BUF_AW+1]) begin
         backlog_q <= {(MCH_BUF_AW + 1) {1'b1}};
