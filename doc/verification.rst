@@ -161,11 +161,12 @@ bursts in both builds (``targets.py run back_to_back``) and the rest of
 ``dv/tb/continuous_long.suite``. Every burst is compared with the model bit
 for bit, with its report in descriptor order. The core checker asserts that
 the FFT output never waits while every sink has been ready and prints the
-peak backlog it sees when a read is issued. With the merged RTL the random
-bursts, the S3 case and the long tracking bursts are received bit-exact
-with the FFT never waiting (S3 peak backlog 7,924 samples by the core
-checker), but the tests fail on the ``BUF_PEAK`` register, whose backlog
-reads high, and the long-then-short pattern still makes the FFT wait
+peak backlog it sees, which ``BUF_PEAK`` reads the same. With the merged RTL
+the random bursts, the 2,000-symbol burst at N = 256, CP = 16 (peak backlog
+468) and the long tracking bursts pass bit-exact with the FFT never
+waiting. The S3 case receives every burst with a peak backlog of 7,924
+against a budget of 11,872, but one output word differs from the model by
+one step, and the long-then-short pattern still makes the FFT wait
 (``dv/known_failures.txt`` and the README's known issues). The 100-burst
 run of ``make targets`` has not been repeated on the merged RTL.
 

@@ -101,7 +101,7 @@ their versions, are described in `tools/README.rst`.
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
 | Mean noise variance against the truth, -3 to 30 dB | +0.03 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
 | FFT output waits with every sink ready | 0 cycles in every top-level test but the long-then-short pattern (1,216 cycles, see known issues) | none | `make test` (core checker) |
-| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples, every burst received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, core checker) |
+| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 109 cycles in the worst test | span/2 + 64 (110) | `make test` (`dcor_*`) |
@@ -120,30 +120,25 @@ became (146, 146, 146), and with 600 of the 1,000 bursts on the RTL.
 
 These are open. Each is also described where it arises.
 
-- The peak-backlog register (`BUF_PEAK`) reads 3,500 to 21,900 samples in
-  runs where the core checker, which samples the backlog when a read is
-  issued, sees 476 to 7,924. The burst buffer forms it from the read
-  position while no window is read, when that position still belongs to the
-  previous window or burst. The continuous-reception tests that check
-  `BUF_PEAK` against the budget fail on it (`dv/known_failures.txt`).
 - The long-then-short pattern (N = 4,096 then short N = 256 bursts, one CP
   apart) makes the FFT output wait 1,216 cycles with every sink ready
-  (`top_b2b_long_short_rx`), so the no-wait rule is not met there yet.
+  (`top_b2b_long_short_*`), so the no-wait rule is not met there yet.
 - After an output stall that overflows one burst, the next burst's report
   differs from the model by 2 in its peak field, and in the sync-only build
   about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
-  past overflow with short bursts, burst 63 differs (`top_b2b_overflow_rx`);
+  past overflow with short bursts, burst 63 differs (`top_b2b_overflow_*`);
   after an abort, the next burst's noise variances differ by one LSB
-  (`top_b2b_abort_slip_rx`); one LLR of the third S3 burst differs
-  (`top_b2b_s3_rx`). Not yet diagnosed between the RTL and the model.
+  (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
+  by one step (`top_b2b_s3_*`). Not yet diagnosed between the RTL and the
+  model.
 - With DC removal on (its reset value), the 30 dB chain of
   `est_noise_4ch_*` reports a noise variance 1.1 dB above the truth, against
   the ±0.5 dB bound; with DC removal off it meets the bound.
 - 32 context slots cover the buffer with the earlier pipeline, but with the
   48-block reorder store a long output stall needs about 77, so short bursts
-  get LATE reports before the buffer overflows. The fix (records in a RAM
-  behind a registered read port, read once by each unit) is specified but
-  not built.
+  get LATE reports before the buffer overflows. The planned fix keeps the
+  records in a RAM behind a registered read port that each unit reads once
+  per burst, with about 80 slots.
 - The context records are flop arrays read by ten ports (the controller is
   339,554 cells at 32 slots).
 - The pilot update is a staircase (each bin takes the delta of the pilot at
