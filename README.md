@@ -161,7 +161,7 @@ These are open. Each is also described where it arises.
   gate-level reset check has not been rerun since `tlast` and `tuser` were
   gated.
 - The controller, reorder buffer and sync-only last-stage proofs are bounded
-  (12 to 24 cycles); the window and burst progress bounds, the channel-store
+  (12 to 28 cycles); the window and burst progress bounds, the channel-store
   blocks and the path from the FFT output to the last stage are not proved.
 - In a noiseless scene the DC residual after a burst is detected as a burst
   in an empty window (the normalised metric of a constant is 1.5); any noise
