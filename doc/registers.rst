@@ -143,7 +143,7 @@ Word  Offset  Name          Reset
 8     0x220   CE_FIR1       0x0000_0092
 9     0x224   CE_UPDATE     0x0000_0002
 10    0x228   PILOT_BOOST   0x0000_5A82
-11    0x22C   TRK_LOOP      0x0000_0604
+11    0x22C   TRK_LOOP      0x0000_5304
 12    0x230   TRK_HYST      0x0000_0020
 13    0x234   LLR_SCALE     0x0000_0100
 14    0x238   DET_SCALE     0x0000_0000
