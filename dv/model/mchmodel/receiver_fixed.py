@@ -166,7 +166,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         corrected = track.correct(received, th, total_slope, nlog2)
         frequency, request = track.loop_update(state, th, r_m, drift_used, epoch, total_shift, nlog2, cp, result.g,
                                                shadow["TRK_LOOP"], shadow["TRK_HYST"], symbol=index)
-        drift_history.append(state.drift)
+        drift_history.append(state.predicted)
         if frequency is not None:
             result.requests.append((index, "frequency", frequency))
         if request is not None:

@@ -86,7 +86,7 @@ def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hy
         extra = {"symbol": j} if takes_sym else {}
         frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
                                                loop_word, hyst_word, **extra)
-        drift_history.append(state.drift)
+        drift_history.append(state.predicted)
         errors.append(state.drift - 256 * shift)
         if frequency is not None:
             lines["freq"].append(f"{ctx} {frequency & 0xFFFFFFFF:08x}")

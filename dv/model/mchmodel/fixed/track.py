@@ -139,6 +139,8 @@ def correct(values, th, slope, nlog2):
 class LoopState:
     drift: int = 0
     drift_old: int = 0
+    rate: int = 0
+    predicted: int = 0
     th_previous: int = 0
     epoch_previous: int = 0
     shift_previous: int = 0
@@ -176,12 +178,19 @@ def loop_update(state, th, r_m, drift_used, epoch, shift, nlog2, cp, step, loop_
     """
     kf = loop_word & 0xF
     kt = (loop_word >> 8) & 0xF
+    kv = (loop_word >> 12) & 0xF
     hysteresis = hyst_word & 0xFF
     n = 1 << nlog2
 
+    # second-order drift loop: the rate V (2^-16 samples per symbol) is off when kv = 0
     measured = drift_used - ((r_m * n) >> 16)
     state.drift_old = state.drift
-    state.drift = _signed16(state.drift + ((measured - state.drift) >> kt))
+    ahead = _signed16(state.drift + (state.rate >> 8))
+    error = measured - ahead
+    state.drift = _signed16(ahead + (error >> kt))
+    if kv:
+        state.rate = int(wrap(state.rate + ((error << 8) >> kv), 18))
+    state.predicted = _signed16(state.drift + (state.rate >> 7))
 
     frequency = None
     if state.freq_pending and epoch != state.freq_epoch:

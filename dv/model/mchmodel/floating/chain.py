@@ -320,7 +320,9 @@ class Loops:
         self.kf = shadow["TRK_LOOP"] & 0xF
         self.kt = (shadow["TRK_LOOP"] >> 8) & 0xF
         self.threshold = 0.5 + (shadow["TRK_HYST"] & 0xFF) / 256.0
+        self.kv = (shadow["TRK_LOOP"] >> 12) & 0xF
         self.drift = 0.0
+        self.rate = 0.0
         self.history = []
         self.previous = None
         self.freq_epoch = None
@@ -335,8 +337,13 @@ class Loops:
     def update(self, index, th, slope_measured, epoch, shift):
         """One symbol's loop update; returns the (slip, frequency step) record it sends."""
         measured = self.drift_used(index) - slope_measured * self.n
-        self.drift += (measured - self.drift) / 2 ** self.kt
-        self.history.append(self.drift)
+        ahead = self.drift + self.rate
+        error = measured - ahead
+        self.drift = ahead + error / 2 ** self.kt
+        if self.kv:
+            self.rate += error / 2 ** self.kv
+        # the prediction for the symbol two ahead
+        self.history.append(self.drift + 2 * self.rate)
 
         frequency = 0.0
         if self.freq_epoch is not None and epoch != self.freq_epoch:
