@@ -35,6 +35,8 @@ localparam integer MCH_TRK_CORDIC_LAT = MCH_TRK_CORDIC_STEPS + 4;
 
 // loop
 localparam integer MCH_TRK_DRIFT_W = 16;
+localparam integer MCH_TRK_RATE_W = 18;
+localparam integer MCH_TRK_GAIN_W = 4;
 localparam integer MCH_TRK_RU_W = 17;
 localparam integer MCH_TRK_RS_W = 17;
 localparam integer MCH_TRK_COUNT_W = 16;
@@ -59,5 +61,6 @@ localparam integer MCH_TRK_SNAP_W = MCH_CHAINS * MCH_CPLX_W;
 
 // symbol parameters handed from the estimate half to the loop half
 localparam integer MCH_TRK_SYM_W = MCH_TAG_W + MCH_SHIFT_W + MCH_TRK_RU_W + MCH_TRK_RS_W +
-    MCH_TRK_RAMP_W + MCH_TRK_DRIFT_W + MCH_TRK_K_W + 2 + MCH_G_W + MCH_CP_W + MCH_NLOG2_W + 4 + 4 + 8 +
+    MCH_TRK_RAMP_W + MCH_TRK_DRIFT_W + MCH_TRK_K_W + 2 + MCH_G_W + MCH_CP_W + MCH_NLOG2_W + 4 + 4 +
+    MCH_TRK_GAIN_W + 8 +
     MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;

@@ -191,6 +191,7 @@ module mch_track_est (
   reg [MCH_CP_W-1:0] bank_cp[0:1];
   reg [3:0] bank_kf[0:1];
   reg [3:0] bank_kt[0:1];
+  reg [MCH_TRK_GAIN_W-1:0] bank_kv[0:1];
   reg [7:0] bank_hyst[0:1];
   reg [MCH_TRK_RU_W-1:0] bank_ru[0:1];
   reg [MCH_TRK_RS_W-1:0] bank_rs[0:1];
@@ -317,6 +318,7 @@ module mch_track_est (
       bank_cp[~sym_bank] <= rec_cp;
       bank_kf[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+:4];
       bank_kt[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+8+:4];
+      bank_kv[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+12+:MCH_TRK_GAIN_W];
       bank_hyst[~sym_bank] <= est_ctx_rec[MCH_TRK_HYST_LSB+:8];
     end
     if (pattern_fresh_s3) begin
@@ -770,6 +772,7 @@ module mch_track_est (
         bank_nlog2[v],
         bank_kf[v],
         bank_kt[v],
+        bank_kv[v],
         bank_hyst[v],
         bank_used[v],
         bank_spacing[v],

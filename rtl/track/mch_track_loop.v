@@ -38,6 +38,8 @@ module mch_track_loop (
   localparam integer REC_W = MCH_TRK_ANG_W + MCH_TRK_RAMP_W + MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;
   localparam integer CTXN = MCH_CTX_NUM;
   localparam integer DM_W = 18;
+  localparam integer ERR_W = DM_W + 1;
+  localparam integer STEP_W = ERR_W + 8;
   localparam integer CENTER_W = 25;
   localparam integer SLOPE_W = MCH_TRK_ANG_W + MCH_TRK_RU_W - 11;
   localparam integer SAMPLES_W = SLOPE_W + 14;
@@ -72,7 +74,9 @@ module mch_track_loop (
 
   // per-context loop state
   reg [MCH_TRK_DRIFT_W-1:0] ctx_drift[0:CTXN-1];
-  reg [MCH_TRK_DRIFT_W-1:0] ctx_drift_old[0:CTXN-1];
+  reg [MCH_TRK_RATE_W-1:0] ctx_rate[0:CTXN-1];
+  reg [MCH_TRK_DRIFT_W-1:0] ctx_pred[0:CTXN-1];
+  reg [MCH_TRK_DRIFT_W-1:0] ctx_pred_old[0:CTXN-1];
   reg [MCH_SYM_W-1:0] ctx_upd_sym[0:CTXN-1];
   reg ctx_upd_any[0:CTXN-1];
   reg [MCH_TRK_ANG_W-1:0] ctx_prev_angle[0:CTXN-1];
@@ -87,9 +91,9 @@ module mch_track_loop (
   reg [MCH_RPT_COUNT_W-1:0] ctx_slips[0:CTXN-1];
   reg [MCH_RPT_COUNT_W-1:0] ctx_stuffs[0:CTXN-1];
 
-  // the drift a new symbol is predicted with: after the update of the symbol two before
+  // the drift a new symbol is predicted with: formed at the update of the symbol two before
   assign lp_drift_used = (ctx_upd_any[lp_event_ctx] && (ctx_upd_sym[lp_event_ctx] == lp_query_sym - 1'b1)) ?
-      ctx_drift_old[lp_event_ctx] : ctx_drift[lp_event_ctx];
+      ctx_pred_old[lp_event_ctx] : ctx_pred[lp_event_ctx];
 
   // symbol parameters of both banks
   wire [MCH_TAG_W-1:0] bank_tag[0:1];
@@ -104,16 +108,17 @@ module mch_track_loop (
   wire [MCH_NLOG2_W-1:0] bank_nlog2[0:1];
   wire [3:0] bank_kf[0:1];
   wire [3:0] bank_kt[0:1];
+  wire [MCH_TRK_GAIN_W-1:0] bank_kv[0:1];
   wire [7:0] bank_hyst[0:1];
   wire [MCH_USED_W-1:0] bank_used[0:1];
   wire [MCH_DESC_PSPACE_W-1:0] bank_spacing[0:1];
   wire [MCH_PAT_W-1:0] bank_offset[0:1];
 
   assign {bank_tag[0], bank_shift[0], bank_ru[0], bank_rs[0], bank_ramp[0], bank_drift[0], bank_clo[0],
-          bank_g[0], bank_cp[0], bank_nlog2[0], bank_kf[0], bank_kt[0], bank_hyst[0], bank_used[0],
+          bank_g[0], bank_cp[0], bank_nlog2[0], bank_kf[0], bank_kt[0], bank_kv[0], bank_hyst[0], bank_used[0],
           bank_spacing[0], bank_offset[0]} = lp_bank0;
   assign {bank_tag[1], bank_shift[1], bank_ru[1], bank_rs[1], bank_ramp[1], bank_drift[1], bank_clo[1],
-          bank_g[1], bank_cp[1], bank_nlog2[1], bank_kf[1], bank_kt[1], bank_hyst[1], bank_used[1],
+          bank_g[1], bank_cp[1], bank_nlog2[1], bank_kf[1], bank_kt[1], bank_kv[1], bank_hyst[1], bank_used[1],
           bank_spacing[1], bank_offset[1]} = lp_bank1;
 
   // ---------------------------------------------------------------------------------------
@@ -235,7 +240,15 @@ module mch_track_loop (
   reg [MCH_TRK_RAMP_W-1:0] ramp_total;
   reg signed [DM_W-1:0] drift_meas;
   reg signed [MCH_TRK_ANG_W+MCH_TRK_RS_W:0] freq_step;
-  reg signed [DM_W-1:0] drift_next;
+  reg signed [MCH_TRK_DRIFT_W-1:0] drift_ahead;
+  reg signed [ERR_W-1:0] drift_err;
+  reg signed [MCH_TRK_DRIFT_W-1:0] drift_next;
+  reg signed [MCH_TRK_RATE_W-1:0] rate_next;
+  reg signed [MCH_TRK_DRIFT_W-1:0] pred_next;
+  // the rate step keeps its low bits modulo 2^18
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [STEP_W-1:0] rate_step;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg pair_ok;
   // the products are kept modulo 2^25
   /* verilator lint_off UNUSEDSIGNAL */
@@ -249,6 +262,13 @@ module mch_track_loop (
   wire [MCH_EPOCH_W-1:0] loop_epoch;
   wire [MCH_SHIFT_W-1:0] loop_shift;
   wire signed [MCH_TRK_DRIFT_W-1:0] drift_now;
+  wire signed [MCH_TRK_RATE_W-1:0] rate_now;
+  // the drift terms are kept modulo 2^16
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MCH_TRK_RATE_W-1:0] rate_one;
+  wire signed [MCH_TRK_RATE_W-1:0] rate_two;
+  wire signed [ERR_W-1:0] err_gain;
+  /* verilator lint_on UNUSEDSIGNAL */
   // the drift takes bits 16 and up of the scaled slope
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SAMPLES_W-1:0] slope_samples;
@@ -266,6 +286,11 @@ module mch_track_loop (
   assign loop_epoch = loop_tag[MCH_TAG_EPOCH_LSB+:MCH_EPOCH_W];
   assign loop_shift = bank_shift[loop_bank];
   assign drift_now = ctx_drift[loop_ctx];
+  assign rate_now = ctx_rate[loop_ctx];
+  assign rate_step = $signed({drift_err, 8'd0}) >>> bank_kv[loop_bank];
+  assign rate_one = rate_now >>> 8;
+  assign rate_two = rate_next >>> 7;
+  assign err_gain = drift_err >>> bank_kt[loop_bank];
   assign slope_samples = {{(SAMPLES_W - SLOPE_W) {slope_meas[SLOPE_W-1]}}, slope_meas} <<<
       bank_nlog2[loop_bank];
   // The fine-timing shift lands on data symbol D - 1, before any slip can act, so the shift of
@@ -273,8 +298,7 @@ module mch_track_loop (
   assign loop_delay = fb_delay(bank_nlog2[loop_bank]);
   assign fine_symbol = (loop_sym == {{(MCH_SYM_W - MCH_FB_DELAY_W) {1'b0}}, loop_delay} - 1'b1);
   assign window_err = $signed(
-      {{(DM_W + 5 - MCH_TRK_DRIFT_W) {drift_next[MCH_TRK_DRIFT_W-1]}},
-      drift_next[MCH_TRK_DRIFT_W-1:0]}
+      {{(DM_W + 5 - MCH_TRK_DRIFT_W) {drift_next[MCH_TRK_DRIFT_W-1]}}, drift_next}
   ) - $signed(
       {{3{track_shift_q[MCH_SHIFT_W-1]}}, track_shift_q, 8'd0}
   );
@@ -327,20 +351,26 @@ module mch_track_loop (
       ) - $signed(
           slope_samples[16+:DM_W]
       );
+      drift_ahead <= drift_now + rate_one[MCH_TRK_DRIFT_W-1:0];
     end
     if (loop_step[3]) begin
       angle_zero <= angle_lo - center_sum[CENTER_W-1:9];
-      drift_next <= $signed(
-          {{(DM_W - MCH_TRK_DRIFT_W) {drift_now[MCH_TRK_DRIFT_W-1]}}, drift_now}
-      ) + ((drift_meas - $signed(
-          {{(DM_W - MCH_TRK_DRIFT_W) {drift_now[MCH_TRK_DRIFT_W-1]}}, drift_now}
-      )) >>> bank_kt[loop_bank]);
+      drift_err <= $signed(
+          {drift_meas[DM_W-1], drift_meas}
+      ) - $signed(
+          {{(ERR_W - MCH_TRK_DRIFT_W) {drift_ahead[MCH_TRK_DRIFT_W-1]}}, drift_ahead}
+      );
     end
+    // second-order drift loop, the rate held at zero when kv is zero
     if (loop_step[4]) begin
       freq_err <= angle_zero - ctx_prev_angle[loop_ctx] - phase_int;
+      drift_next <= drift_ahead + err_gain[MCH_TRK_DRIFT_W-1:0];
+      rate_next <= (bank_kv[loop_bank] == {MCH_TRK_GAIN_W{1'b0}}) ? rate_now :
+          rate_now + rate_step[MCH_TRK_RATE_W-1:0];
     end
     if (loop_step[5]) begin
       freq_prod <= $signed(freq_err) * $signed({1'b0, freq_gain});
+      pred_next <= drift_next + rate_two[MCH_TRK_DRIFT_W-1:0];
     end
     if (loop_step[6]) begin
       freq_step <= freq_prod >>> (5'd9 + {1'b0, bank_kf[loop_bank]});
@@ -377,7 +407,9 @@ module mch_track_loop (
     if (!rst_n) begin
       for (x = 0; x < CTXN; x = x + 1) begin
         ctx_drift[x] <= {MCH_TRK_DRIFT_W{1'b0}};
-        ctx_drift_old[x] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_rate[x] <= {MCH_TRK_RATE_W{1'b0}};
+        ctx_pred[x] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_pred_old[x] <= {MCH_TRK_DRIFT_W{1'b0}};
         ctx_upd_sym[x] <= {MCH_SYM_W{1'b0}};
         ctx_upd_any[x] <= 1'b0;
         ctx_prev_angle[x] <= {MCH_TRK_ANG_W{1'b0}};
@@ -395,7 +427,9 @@ module mch_track_loop (
     end else begin
       if (lp_short_start) begin
         ctx_drift[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
-        ctx_drift_old[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_rate[lp_event_ctx] <= {MCH_TRK_RATE_W{1'b0}};
+        ctx_pred[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_pred_old[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
         ctx_upd_any[lp_event_ctx] <= 1'b0;
         ctx_has_prev[lp_event_ctx] <= 1'b0;
         ctx_freq_pend[lp_event_ctx] <= 1'b0;
@@ -405,8 +439,10 @@ module mch_track_loop (
         ctx_stuffs[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
       end
       if (loop_write) begin
-        ctx_drift_old[loop_ctx] <= ctx_drift[loop_ctx];
-        ctx_drift[loop_ctx] <= drift_next[MCH_TRK_DRIFT_W-1:0];
+        ctx_drift[loop_ctx] <= drift_next;
+        ctx_rate[loop_ctx] <= rate_next;
+        ctx_pred_old[loop_ctx] <= ctx_pred[loop_ctx];
+        ctx_pred[loop_ctx] <= pred_next;
         ctx_upd_sym[loop_ctx] <= loop_sym;
         ctx_upd_any[loop_ctx] <= 1'b1;
         ctx_prev_angle[loop_ctx] <= angle_zero;
