@@ -141,7 +141,7 @@ def main():
         pper = int(rng.integers(1, 17))
         cp = 8 * int(rng.integers(2, n // 32 + 1))
         mask = int(rng.integers(1, 16))
-        loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8)
+        loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8) | (int(rng.integers(0, 8)) << 12)
         hyst_word = int(rng.integers(0, 64))
         g = int(rng.integers(-9, 10))
 
