@@ -78,11 +78,10 @@ def case_short896():
     return dict(seed=34, tables_seed=27, registers=dict(CUT_SPAN), bursts=bursts)
 
 
-def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None):
+def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None):
     """One long burst with clock offset, Doppler ramp and a residual offset, and optionally a burst after it.
 
-    The drift loop lags a clock offset by about 2^kt + 2 symbols of drift, and the slope measurement wraps
-    at N / U samples, so the cases that need it take a smaller kt than the reset value.
+    Every case runs the drift loop at its reset gains.
     """
     bursts = [four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, ndata=ndata, mod=3, snr_db=30.0,
                                offset=7.3, ppm=ppm, ramp_error=ramp_error, **SHORT_WINDOW))]
@@ -90,8 +89,6 @@ def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None
         bursts.append(four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, mod=1, snr_db=30.0,
                                        offset=-3.1, **dict(SHORT_WINDOW, **extra))))
     registers = dict(CUT_SPAN)
-    if loop is not None:
-        registers["TRK_LOOP"] = loop
     return dict(seed=seed, tables_seed=29, registers=registers, bursts=bursts)
 
 
@@ -101,14 +98,13 @@ CASES = {
     "long256": case_long256,
     "short896": case_short896,
     "track256_20ppm": lambda: tracking_case(41, 8, 32, 420, 20.0, 2e-5),
-    "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5, loop=0x0204),
-    "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4, loop=0x0304),
-    "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4, loop=0x0204),
+    "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5),
+    "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4),
+    "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4),
     # a second burst follows, so that records the first one leaves behind would show in its data
-    "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204),
+    "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32)),
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
-    "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000),
-                                                loop=0x0204),
+    "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000)),
 }
 
 
