@@ -25,9 +25,9 @@ KINDS = {
     "offset_1ch": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="gf"),
     "evm": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=6,
                 taps="3tap", ppm=20.0),
-    # 90 data symbols drift 2.07 samples at 20 ppm; kt = 3 because the reset kt = 6 lets the slope wrap
+    # 90 data symbols drift 2.07 samples at 20 ppm
     "evm_long": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=90,
-                     taps="3tap", ppm=20.0, registers={"TRK_LOOP": 0x0304}, in_all=False),
+                     taps="3tap", ppm=20.0, in_all=False),
 }
 
 # random back-to-back bursts one CP apart, checked bit for bit by the continuous test (dv/tb/continuous.py)

@@ -1,6 +1,6 @@
 """Target measurements of the model: the bit-true chain and its floating twin on the same bursts.
 
-Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm [--bursts N] [--seed S] [--backoff WORD] [--jobs J]
+Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm|evm_long [--bursts N] [--seed S] [--backoff WORD] [--jobs J]
 """
 import argparse
 import sys
@@ -20,6 +20,7 @@ KINDS = {
     "timing1k5": dict(chains=1, snr=-3.0, pairs=5, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
     "offset": dict(chains=1, snr=-3.0, pairs=1, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
     "evm": dict(chains=1, snr=30.0, pairs=1, space=2, mod=3, taps=True, ppm=20.0, ndata=6),
+    "evm_long": dict(chains=1, snr=30.0, pairs=1, space=2, mod=3, taps=True, ppm=20.0, ndata=90),
 }
 
 
@@ -100,7 +101,7 @@ def summarize(kind, rows):
     figures["fixed_frac_rms"] = metrics.fractional_rms_error(fixed_fracs, [t["offset"] for _f, t in fixed_ok])
     figures["float_frac_rms"] = metrics.fractional_rms_error([fl["frac"] for fl, _t in float_rows],
                                                              [t["offset"] for _fl, t in float_rows])
-    if kind == "evm":
+    if kind.startswith("evm"):
         fixed_points, float_points, references = [], [], []
         for fixed, floating, truth in rows:
             if fixed.status or floating["status"]:
