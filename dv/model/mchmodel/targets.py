@@ -1,6 +1,6 @@
 """Target measurements of the model: the bit-true chain and its floating twin on the same bursts.
 
-Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm|evm_long [--bursts N] [--seed S] [--backoff WORD] [--jobs J]
+Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm|evm_long [--bursts N] [--seed S] [--backoff WORD] [--loop WORD] [--jobs J]
 """
 import argparse
 import sys
@@ -62,19 +62,21 @@ def one_burst(kind, rng, seed, registers, nlog2=10):
 
 
 def _burst(arguments):
-    kind, seed, index, backoff = arguments
+    kind, seed, index, backoff, loop = arguments
     registers = Registers()
     for chain in range(4):
         registers.cond[chain]["CTRL"] = 0x4008
     if backoff is not None:
         registers.shadow["BACKOFF"] = backoff
+    if loop is not None:
+        registers.shadow["TRK_LOOP"] = loop
     draw = seed * 100000 + index
     return one_burst(kind, np.random.default_rng(draw), draw, registers)
 
 
-def run(kind, bursts, seed, backoff=None, jobs=1):
+def run(kind, bursts, seed, backoff=None, jobs=1, loop=None):
     """Every burst draws from its own generator, so the figures do not depend on jobs."""
-    tasks = [(kind, seed, index, backoff) for index in range(bursts)]
+    tasks = [(kind, seed, index, backoff, loop) for index in range(bursts)]
     if jobs > 1:
         with ProcessPoolExecutor(max_workers=jobs) as pool:
             rows = list(pool.map(_burst, tasks, chunksize=4))
@@ -124,9 +126,10 @@ def main(argv=None):
     parser.add_argument("--bursts", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--backoff", type=lambda text: int(text, 0), default=None, help="BACKOFF word")
+    parser.add_argument("--loop", type=lambda text: int(text, 0), default=None, help="TRK_LOOP word")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args(argv)
-    figures = run(args.kind, args.bursts, args.seed, args.backoff, args.jobs)
+    figures = run(args.kind, args.bursts, args.seed, args.backoff, args.jobs, args.loop)
     for key, value in figures.items():
         print("%s=%s" % (key, value))
     return 0
