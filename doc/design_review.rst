@@ -362,11 +362,18 @@ bit-true model, which follows the tracking document.
        100 and the drift estimate then runs the wrong way. At N = 256,
        -100 ppm the slope wraps near symbol 60 before any slip.
      - high
-     - Open. Either a second-order loop that also tracks the drift rate,
-       or a smaller reset kt and a stated tracking range. The tests set
-       kt = 3 at 20 ppm and kt = 2 at 100 ppm, and say so.
-     - ``top_track_*`` run with the adjusted kt. No test runs a long burst
-       at the reset kt where it fails.
+     - The drift loop is second order: it also tracks the drift rate
+       (gain shift kv in ``TRK_LOOP[15:12]``), so a constant clock offset
+       leaves no lag once the loop has settled. With the reset gains
+       (kt = 3, kv = 5) the residual peaks at about 4.3 v, and the tracking
+       document states the range 4.3 eps (N + CP) < N / U. The lag also
+       biased the CPE and slope over a frequency-selective channel, which
+       the pilot update folded into H, so long bursts lost EVM before any
+       wrap.
+     - Every ``top_track_*`` case runs at the reset registers, bit-exact
+       with the model. The model check
+       ``check_long_burst_evm_holds_at_reset_registers`` (90 symbols at
+       20 ppm) failed at the old reset kt = 6 (-0.3 dB) and passes now.
    * - C4
      - With feedback at a fixed window the reader can wait for a record,
        which the budget's "the reader is never held" leaves out. A data

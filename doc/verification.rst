@@ -170,14 +170,14 @@ one step, and the long-then-short pattern still makes the FFT wait
 (``dv/known_failures.txt`` and the README's known issues). The 100-burst
 run of ``make targets`` has not been repeated on the merged RTL.
 
-The long-burst EVM run (``targets.py run evm_long``: 20 bursts of 90 data
-symbols, 256-QAM, 30 dB, three taps, 20 ppm, ``TRK_LOOP`` kt = 3) compares
-the RTL's EVM with the floating twin's, which runs the same tracking loops.
-On earlier RTL it gave -11.37 against -10.17 dB: the target is met, but
-both figures are far from the -22 dB of short bursts, because the pilot
-update folds a residual slope into H over a long burst at 20 ppm in both
-models (``dv/model/README.rst``, Open points). It has not been repeated on
-the merged RTL.
+The long-burst EVM run (``targets.py run evm_long --bursts 20 --chunk 20``:
+20 bursts of 90 data symbols, 256-QAM, 30 dB, three taps, 20 ppm, every
+register at reset) compares the RTL's EVM with the floating twin's, which
+runs the same tracking loops. With the second-order drift loop it gives
+-21.20 dB against -21.34 dB. Earlier RTL with the first-order loop at kt = 3
+gave -11.37 against -10.17 dB, because the loop's lag biased the pilot
+estimates and the pilot update folded the bias into H (tracking document,
+Loops).
 
 Estimation bounds
 -----------------
