@@ -450,3 +450,49 @@ bit-true model, which follows the tracking document.
      - none needed
      - ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*`` and
        ``top_b2b_overflow_*`` for the abort and overflow cases
+
+Review of the interpolated pilot update
+---------------------------------------
+
+The interpolated pilot update and its hold queue in the channel estimator's
+output pass were reviewed from their specification text, before their RTL,
+by a reviewer who had no part in them. The review also checked the queue
+depth and the release rules, an output stall with the queue full, the
+interpolation's range, the channel store's read-modify-write across the
+queue, block freeing between bursts, the snapshot timing and the budget's
+channel-store bound, and found them sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A bad ``chest_cy`` beat or a terminator could overtake held beats.
+       At N = 256, Df = 32 a data symbol followed at once by its burst's
+       terminating window leaves up to 44 beats of its last pilot segment
+       in the hold queue and the release stages. A bad beat on a direct
+       path leaves ``chest_out`` before them, so the terminator is not
+       last and tlast comes early. The same holds for a later burst's
+       terminator if a burst's output counts as ended where its beats are
+       taken.
+     - high
+     - Every ``chest_cy`` beat and every terminator goes through the hold
+       queue in order and is released at once when bad, and a burst's
+       output ends when its last beat has left ``chest_out``.
+     - ``chest_hold_bad_data_df32`` (a bad data beat right after a good
+       symbol), ``chest_hold_bad_windows_df32`` (bad SHORT and FULL
+       windows during an earlier burst's output), ``top_b2b_abort_slip_*``
+   * - F2
+     - The Reset section did not say that the hold queue and the
+       pilot-delta queue are emptied, so an implementation could release
+       stale beats held at Df = 32 after a reset in mid-symbol.
+     - low
+     - Reset empties the hold queue, its prefetch stages and the
+       pilot-delta queue.
+     - ``chest_hold_reset_df32`` (reset during an output pass with beats
+       held)

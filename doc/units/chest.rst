@@ -361,16 +361,26 @@ time, and for each bin, per chain:
    on ``chest_cy``, whatever the backpressure on ``chest_out``, so the last
    write for symbol j + 2 ends three cycles after the last bin of symbol j
    was taken.
-3. Pilot delta. A running delta d, 17-bit, is set to zero at k = 0 and at
-   k = N/2. At a PILOT bin, with p = 1 - 2 PN[k] and the pilot reciprocal
-   rho:
+3. Pilot delta. At a PILOT bin, with p = 1 - 2 PN[k] and the pilot
+   reciprocal rho:
 
    * Hp = sat(rnd(Y * p * rho, 14), 17)
-   * d = sat(Hp - Hr, 17)
+   * dp = sat(Hp - Hr, 17)
 
-4. Update. At a DATA or PILOT bin, Hn = sat(Hr + rnd(d, s), 16) when
-   s >= 1, and Hn = Hr when s = 0. At a NULL bin Hn = Hr.
-5. Output and write-back. The beat leaves on ``chest_out`` with Y, Hn, the
+4. Interpolation. Within each half of the band (bins 0 to N/2 - 1 and N/2 to
+   N - 1), let p0 be the nearest pilot at or below k, and d0 its dp. When bin
+   p0 + Df lies in the same half and is a pilot, d1 is its dp, and otherwise
+   d1 = d0. With i = k - p0, R = ceil(2^20 / Df) (the value tracking uses for
+   n mod Df) and w = (i R) >> 4, the bin's delta is
+
+   * d = d0 + rnd((d1 - d0) w, 16)
+
+   for every chain and component. Bins below the first pilot of a half have
+   no delta. Because w stays below 2^16, d lies between d0 and d1 and needs
+   no saturation.
+5. Update. At a DATA or PILOT bin that has a delta, Hn = sat(Hr + rnd(d, s),
+   16) when s >= 1. Otherwise Hn = Hr.
+6. Output and write-back. The beat leaves on ``chest_out`` with Y, Hn, the
    burst's nv, class, bin, first, last and tag, and Hn is written back.
 
 The pilot reciprocal is rho = min(65535, floor(2^28 / B)) for B >= 1, and
@@ -378,9 +388,26 @@ rho = 0 for B = 0. It is found once per burst by a restoring division, 16
 quotient bits, one per cycle. With the default B = 0x5A82 (sqrt(2)) it is
 11,585.
 
-The delta holds from one pilot to the next in natural order, so every bin
-takes the correction of the nearest pilot at or below it in its half of the
-band, scaled by 2^-s. Bins below the first pilot of a half are not updated.
+Example: Df = 8 with pilots at bins 4 and 12 whose deltas have the real
+parts 80 and 16. Bin 7 has i = 3 and w = (3 x 131,072) >> 4 = 24,576, so
+d = 80 + rnd(-64 x 24,576, 16) = 56, three eighths of the way from 80 to 16.
+Bins 12 onwards take the delta of pilot 12 and the one after it, and the
+bins after the last pilot of a half keep its delta.
+
+**Hold queue.** A bin's delta is known only once bin p0 + Df has been taken,
+or its half has ended, so each beat waits in a hold queue after its pilot
+delta has been formed. The snapshot is taken before the queue, so its timing
+does not change. A beat is released at once before the first pilot of a half
+and after its last one, and otherwise when bin p0 + Df or the half's last bin
+enters the queue. The queue holds 64 beats (Y, Hr and the beat's fields, in
+register arrays of at most 4,096 bits), which covers Df = 32 and the
+pipeline, and each pilot's delta waits beside it in a queue of 16 entries.
+On the release side the unit forms w, the eight products (d1 - d0) w over
+the chains with registers on both sides of the multipliers, d, the update
+and Hn, and then writes the word back. A beat therefore leaves ``chest_out``
+at most Df + 12 cycles later than it would with the delta of the pilot
+below alone, 44 cycles at Df = 32, and one beat per cycle still passes with
+every sink ready. ``chest_cy_ready`` falls only when the hold queue is full.
 
 A burst's output ends with the beat whose ``last`` is set and whose tag has
 the last-symbol bit or the bad bit. Its blocks are then freed.
@@ -426,6 +453,12 @@ Such a burst holds no blocks, so the terminator frees none. A ``chest_cy``
 beat whose tag has the bad bit passes to the output unchanged, with H and nv
 zero, and without touching the channel store.
 
+Every ``chest_cy`` beat, a bad one included, and every terminator goes
+through the hold queue and the release stages in the order it was taken, and
+a bad beat or a terminator is released at once. A burst's output has ended
+when its last beat has left ``chest_out``, so neither can overtake the held
+beats of an earlier symbol.
+
 Reset
 -----
 
@@ -433,7 +466,8 @@ While ``rst_n`` is low, ``chest_in_ready`` and ``chest_cy_ready`` are low
 and no valid or pulse output is raised, so nothing is taken or sent. Reset
 clears every control register: the burst count starts again, every block is
 free and the allocation starts at block 0, and a pass, a pending terminator,
-a queued result or a pending snapshots-done notice is dropped. The RAM
+a queued result or a pending snapshots-done notice is dropped. The hold
+queue, its prefetch stages and the pilot-delta queue are emptied. The RAM
 contents are kept, but a block is always rewritten by a channel pass before
 an output pass reads it. The first cycle after release
 takes beats.
@@ -473,10 +507,11 @@ Memories
 
 ========================  ============  =========  ===========
 Memory                    Words x bits  Instances  Wrapper
-========================  ============  =========  ===========
+========================  ============  =========  ============
 Preamble store            1,024 x 128   4          single-port
 Channel store, 24 blocks  128 x 128     96         single-port
-========================  ============  =========  ===========
+Hold queue                64 x 64       6          small array
+========================  ============  =========  ============
 
 The preamble store is separate from the channel store because the two are
 written in different orders. A single-port RAM without a write mask can take
@@ -485,9 +520,13 @@ passes need words of four adjacent bins, so the pass reads one layout and
 writes the other.
 
 The channel pass writes one channel-store word per four cycles per stream,
-never more than one a cycle. An output pass reads one word per four bins and
-writes it back after its fourth bin, so reads and writes share the single
-port with a one-cycle write buffer.
+never more than one a cycle. An output pass reads one word per four bins as
+the bins are taken and writes it back after its fourth bin has left the hold
+queue. Reads are never issued in two consecutive cycles, so a write waits at
+most one cycle in its buffer. At most 84 beats are between ``chest_cy`` and
+the write-back (six taking stages, 64 in the queue, six in the prefetch and
+eight on the release side), and the next symbol reads the same word at least
+N - 3 beats later, so it always reads the updated word.
 
 Limits
 ------
