@@ -177,7 +177,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
 
         snapshots.append(channel)
         updated = chest.output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"],
-                                    shadow["PILOT_BOOST"])
+                                    shadow["PILOT_BOOST"], descriptor.pspace)
         data = np.flatnonzero(classes == 1)
         entry = dict(bins=data, y=corrected[:, data], h=updated[:, data], start=start)
         if build == "rx":

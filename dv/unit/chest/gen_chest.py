@@ -245,7 +245,7 @@ def main():
             for k in bins[used_bins & (bins % spacing == ahead)]:
                 snap_sink.append("%x %x %03x %032x" % (bank, symbol % 2, k // spacing, word(stored[:, k])))
             updated = chest.output_pass(stored, corrected, classes, tables.pilot_pn, nlog2, REG["CE_UPDATE"],
-                                        REG["PILOT_BOOST"])
+                                        REG["PILOT_BOOST"], spacing)
             last = int(symbol == symbols - 1)
             for k in range(n):
                 cy_lines.append("%x %03x %032x %d %d %d %0*x" % (ctx, k, word(corrected[:, k]), classes[k], k == 0,

@@ -169,12 +169,17 @@ def pilot_reciprocal(boost):
     return min(65535, (1 << 28) // boost) if boost else 0
 
 
-def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boost):
+def pilot_spacing_reciprocal(pspace):
+    """R = ceil(2^20 / Df), the same value tracking uses for n mod Df."""
+    return -(-(1 << 20) // pspace)
+
+
+def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boost, pspace):
     """One data symbol's output pass over bins 0..N-1 of every chain.
 
     estimate: int (chains, N, 2) stored H; corrected: tracking's output Y;
-    classes: (N,) class codes. Returns the updated estimate Hn, which is
-    also the H sent with each bin.
+    classes: (N,) class codes; pspace: the pilot spacing Df. Returns the
+    updated estimate Hn, which is also the H sent with each bin.
     """
     n = 1 << nlog2
     rho = pilot_reciprocal(boost)
@@ -187,16 +192,23 @@ def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boo
     hp = saturate(rnd(corrected * (signs * rho)[None, :, None], 14), 17)
     pilot_delta = saturate(hp - estimate, 17)
 
-    # every bin takes the delta of the nearest pilot at or below it in its half
+    # d0 from the pilot at or below each bin in its half, d1 from the pilot Df above it when there is one
     bins = np.arange(n)
-    last_pilot = np.where(pilots, bins, -1)
+    below = np.where(pilots, bins, -1)
     for half in (slice(0, n // 2), slice(n // 2, n)):
-        segment = last_pilot[half]
-        last_pilot[half] = np.maximum.accumulate(np.where(segment >= 0, segment, -1))
-    has_delta = last_pilot >= 0
-    delta = np.where(has_delta[None, :, None], pilot_delta[:, np.maximum(last_pilot, 0)], 0)
+        segment = below[half]
+        below[half] = np.maximum.accumulate(np.where(segment >= 0, segment, -1))
+    has_delta = below >= 0
+    first = np.maximum(below, 0)
+    second = first + pspace
+    half_end = np.where(bins < n // 2, n // 2, n)
+    continued = has_delta & (second < half_end) & pilots[np.minimum(second, n - 1)]
+    d0 = pilot_delta[:, first]
+    d1 = np.where(continued[None, :, None], pilot_delta[:, np.minimum(second, n - 1)], d0)
+    weight = np.where(continued, ((bins - first) * pilot_spacing_reciprocal(pspace)) >> 4, 0)
+    delta = np.where(has_delta[None, :, None], d0 + rnd((d1 - d0) * weight[None, :, None], 16), 0)
     if shift == 0:
         return estimate.copy()
-    update = (classes == 1) | pilots
+    update = ((classes == 1) | pilots) & has_delta
     updated = saturate(estimate + rnd(delta, shift), 16)
     return np.where(update[None, :, None], updated, estimate)

@@ -196,7 +196,8 @@ def correct(values, th, slope, nlog2):
     return values * np.exp(-2j * np.pi * (th + signed * slope))[None, :]
 
 
-def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boost):
+def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boost, pspace):
+    """The pilot update with the deltas interpolated linearly between adjacent pilots of a half."""
     n = 1 << nlog2
     classes = np.asarray(classes)
     pilots = classes == 2
@@ -204,12 +205,21 @@ def output_pass(estimate, corrected, classes, pilot_pn, nlog2, update_shift, boo
         return estimate.copy()
     hp = corrected * (1 - 2 * pilot_pn[:n])[None, :] / boost
     bins = np.arange(n)
-    last = np.where(pilots, bins, -1)
+    below = np.where(pilots, bins, -1)
     for half in (slice(0, n // 2), slice(n // 2, n)):
-        segment = last[half]
-        last[half] = np.maximum.accumulate(np.where(segment >= 0, segment, -1))
-    delta = np.where((last >= 0)[None, :], hp[:, np.maximum(last, 0)] - estimate[:, np.maximum(last, 0)], 0)
-    update = (classes == 1) | pilots
+        segment = below[half]
+        below[half] = np.maximum.accumulate(np.where(segment >= 0, segment, -1))
+    has_delta = below >= 0
+    first = np.maximum(below, 0)
+    second = first + pspace
+    half_end = np.where(bins < n // 2, n // 2, n)
+    continued = has_delta & (second < half_end) & pilots[np.minimum(second, n - 1)]
+    pilot_delta = hp - estimate
+    d0 = pilot_delta[:, first]
+    d1 = np.where(continued[None, :], pilot_delta[:, np.minimum(second, n - 1)], d0)
+    weight = np.where(continued, (bins - first) / pspace, 0.0)
+    delta = np.where(has_delta[None, :], d0 + (d1 - d0) * weight[None, :], 0)
+    update = ((classes == 1) | pilots) & has_delta
     return np.where(update[None, :], estimate + delta / 2 ** update_shift, estimate)
 
 
@@ -299,7 +309,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
         request, step_value = loops.update(index, th, slope - predicted, epoch, shift_total)
         records[2 + index + loops.delay] = (request, step_value)
         snapshots.append(channel)
-        updated = output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"] & 0xF, boost)
+        updated = output_pass(channel, corrected, classes, tables.pilot_pn, nlog2, shadow["CE_UPDATE"] & 0xF, boost,
+                              descriptor.pspace)
         data = np.flatnonzero(classes == 1)
         points, gain = equalize(corrected[:, data], updated[:, data], estimate["nv"], descriptor.chains)
         result["symbols"].append(dict(bins=data, points=points, gain=gain, y=corrected[:, data], h=updated[:, data]))
