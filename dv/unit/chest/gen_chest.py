@@ -40,7 +40,8 @@ def parse():
     parser.add_argument("out")
     parser.add_argument("--burst", action="append", required=True,
                         help="nlog2,cp,g,data_symbols[,ctx[,events]]; events: s AGC step in the short "
-                             "preamble, f in the full-band one, b bad short window, B bad full-band window")
+                             "preamble, f in the full-band one, b bad short window, B bad full-band window, "
+                             "d a bad data window right after the data symbols")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--noise", type=float, default=0.0)
     parser.add_argument("--tolerance", type=float, default=0.01)
@@ -246,7 +247,8 @@ def main():
                 snap_sink.append("%x %x %03x %032x" % (bank, symbol % 2, k // spacing, word(stored[:, k])))
             updated = chest.output_pass(stored, corrected, classes, tables.pilot_pn, nlog2, REG["CE_UPDATE"],
                                         REG["PILOT_BOOST"], spacing)
-            last = int(symbol == symbols - 1)
+            # with a bad data window after them, the good symbols carry no last bit
+            last = int(symbol == symbols - 1 and "d" not in events)
             for k in range(n):
                 cy_lines.append("%x %03x %032x %d %d %d %0*x" % (ctx, k, word(corrected[:, k]), classes[k], k == 0,
                                                                  k == n - 1, TAG_DIGITS,
@@ -255,6 +257,11 @@ def main():
                                                                           word(updated[:, k]), nv_word, k == 0,
                                                                           k == n - 1, ctx))
             stored = updated
+        if "d" in events:
+            # the reorder buffer's terminating beat: passed on with H and nv zero, right behind the held beats
+            cy_lines.append("%x %03x %032x %d %d %d %0*x" % (ctx, 0, 0, CLASS_NULL, 1, 1, TAG_DIGITS,
+                                                             tag(ctx, KIND_DATA, symbols, 0, nlog2, bad=1)))
+            out_sink.append("%03x %d %032x %032x %016x %d %d %x" % (0, CLASS_NULL, 0, 0, 0, 1, 1, ctx))
 
         print("burst %d: ctx %d N %d CP %d g %d found %d U %d Df %d P %d fine %d nv %s"
               % (index, ctx, n, cp, step, found, used, spacing, period, estimate["fine"],

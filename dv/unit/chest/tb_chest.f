@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/common/mch_ram_sp.v
+rtl/common/mch_ram_tp.v
+rtl/track/mch_track_lrcp.v
 rtl/ioff/mch_ioff.v
 rtl/common/mch_trig_rom.v
 rtl/chest/mch_chest_trig.v
@@ -14,4 +16,6 @@ dv/checkers/mch_ioff_chk.sv
 dv/checkers/mch_ioff_bind.sv
 dv/checkers/mch_chest_chk.sv
 dv/checkers/mch_chest_bind.sv
+dv/checkers/mch_chest_outp_chk.sv
+dv/checkers/mch_chest_outp_bind.sv
 dv/unit/chest/tb_chest.sv
