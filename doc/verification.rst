@@ -173,11 +173,14 @@ run of ``make targets`` has not been repeated on the merged RTL.
 The long-burst EVM run (``targets.py run evm_long --bursts 20 --chunk 20``:
 20 bursts of 90 data symbols, 256-QAM, 30 dB, three taps, 20 ppm, every
 register at reset) compares the RTL's EVM with the floating twin's, which
-runs the same tracking loops. With the second-order drift loop it gives
--21.20 dB against -21.34 dB. Earlier RTL with the first-order loop at kt = 3
-gave -11.37 against -10.17 dB, because the loop's lag biased the pilot
-estimates and the pilot update folded the bias into H (tracking document,
-Loops).
+runs the same tracking loops. It gives -21.84 dB against -21.90 dB. With
+the staircase pilot update it gave -21.20 against -21.34 dB, and earlier RTL
+with the first-order loop at kt = 3 gave -11.37 against -10.17 dB, because
+the loop's lag biased the pilot estimates and the pilot update folded the
+bias into H (tracking document, Loops). The short EVM run
+(``targets.py run evm --bursts 20 --chunk 20``) gave -20.62 against
+-20.62 dB with the second-order loop and the staircase update, and -20.59
+against -20.58 dB before either change.
 
 Estimation bounds
 -----------------

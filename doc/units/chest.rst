@@ -569,6 +569,14 @@ notice must carry the burst's base, follow the last snapshot write it covers
 and come within 32 cycles of its symbol's last bin, and every data symbol
 and every pass must get one.
 
+The hold-queue cases (``chest_hold_*``) run the output pass at Df = 32 and
+9. At Df = 32 one case stalls ``chest_out`` for 400 cycles in mid-symbol, so
+the queue fills and ``chest_cy_ready`` falls, one sends a bad data window
+right behind a good symbol, one sends bad SHORT and FULL windows while an
+earlier burst's output is still held, and one resets the unit while beats
+are held. The unit's bound checker asserts that the hold queue, its prefetch
+stages and the pilot-delta queue never overrun or underrun.
+
 The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
 a mistake. Every used bin of H on ``chest_out`` must lie within 1% of the
