@@ -133,8 +133,8 @@ These are open. Each is also described where it arises.
   differs from the model by 2 in its peak field, and in the sync-only build
   about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
   past overflow with short bursts, burst 63 differs (`top_b2b_overflow_*`);
-  after an abort, the next burst's noise variances differ by one LSB
-  (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
+  after an abort, the next burst's fractional offset and two of its noise
+  variances differ by one LSB (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
   by one step (`top_b2b_s3_*`). Not yet diagnosed between the RTL and the
   model.
 - With DC removal on (its reset value), the 30 dB chain of
