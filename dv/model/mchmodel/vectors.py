@@ -270,7 +270,7 @@ def run_model(built, arith, build_name="rx"):
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank)
             if result.status == defs.MCH_STATUS_OK:
-                own_hold[2] = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
+                own_hold[2] = hold_end(result, descriptor) - built.first_time + cond.HOLD_FALL_AFTER_END
             else:
                 # held until the decision, whose cycle the model only estimates
                 own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
@@ -293,6 +293,15 @@ def run_model(built, arith, build_name="rx"):
         capture = decided + 1
     assign_slots(outcomes)
     return outcomes
+
+
+def hold_end(result, descriptor):
+    """The end time that releases a bound burst's hold, computed at the decision.
+
+    The controller takes it from the bound timing and the numerology alone, so the window shifts
+    that tracking and the fine timing make later do not move it, unlike ``result.ends``.
+    """
+    return result.timing + descriptor.n + (1 + descriptor.ndata) * (descriptor.n + descriptor.cp)
 
 
 def hold_levels(holds, count, reset=None):
