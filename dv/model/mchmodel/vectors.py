@@ -281,6 +281,11 @@ def run_model(built, arith, build_name="rx"):
             if matter:
                 samples, blank = condition()
                 complex_samples = samples[..., 0] + 1j * samples[..., 1]
+                # windows shifted later than the end time reach past the fall, which the DC stage sees
+                # one cycle after the slot, so the burst's last samples change and it is received again
+                if result.status == defs.MCH_STATUS_OK and result.ends - built.first_time > own_hold[2] - 2:
+                    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                    arm, build_name, blank)
         if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
