@@ -21,7 +21,7 @@ from .tablewrites import table_writes
 BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndata=4, mod=0, pspace=8, pper=1,
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
-                      present=True, overrides={}, agc_steps=[], registers={})
+                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None)
 FRAC_TOLERANCE = 0.05
 
 
@@ -271,6 +271,12 @@ def run_model(built, arith, build_name="rx"):
                                                     arm, build_name, blank)
             if result.status == defs.MCH_STATUS_OK:
                 own_hold[2] = hold_end(result, descriptor) - built.first_time + cond.HOLD_FALL_AFTER_END
+                if placement["spec"]["abort_after_slip"] is not None:
+                    placement["abort"] = burst_abort(result, descriptor, placement["spec"]["abort_after_slip"],
+                                                     built.first_time)
+                    # the slot is freed by the report's acceptance, and the hold falls two cycles after it
+                    release = placement["abort"]["report_release"]
+                    own_hold[2] = min(own_hold[2], release + REPORT_HOLD_FALL)
             else:
                 # held until the decision, whose cycle the model only estimates
                 own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
@@ -298,6 +304,27 @@ def run_model(built, arith, build_name="rx"):
         capture = decided + 1
     assign_slots(outcomes)
     return outcomes
+
+
+REPORT_HOLD_FALL = 2
+
+
+def burst_abort(result, descriptor, delay, first_time):
+    """The burst abort of a test that cuts a burst right after its first slip or stuff.
+
+    The abort is issued 1.5 N after the start of the first data window that a slip or stuff moved, at
+    least four symbols before the burst's end, and the testbench holds the report sink until
+    ``report_release``, in cycles from the one that presents the first sample, ``delay`` cycles later.
+    With every sink ready the reader waits for the next window to be written, so the window after the
+    moved one ends the burst.
+    """
+    moved = [a for a in result.applied if a[1] and a[4] == 1 and a[0] < result.nsym - 4]
+    if not moved:
+        raise ValueError("tag %d: no slip or stuff early enough to abort after" % descriptor.tag)
+    symbol, shift, _step, start, _source = moved[0]
+    abort_time = start + descriptor.n + descriptor.n // 2
+    return dict(symbol=int(symbol), shift=int(shift), window_start=int(start), abort_time=int(abort_time),
+                report_release=int(abort_time - first_time + delay))
 
 
 def hold_end(result, descriptor):
@@ -566,7 +593,7 @@ def write(built, outcomes, out, arith, build_name):
                           fine=result.fine, exact=result.exact, ctx=outcome.ctx, ctx_certain=outcome.ctx_certain,
                           capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests],
                           applied=[list(map(int, a)) for a in result.applied], slips=result.slips,
-                          stuffs=result.stuffs, nsym=result.nsym))
+                          stuffs=result.stuffs, nsym=result.nsym, abort=placement.get("abort")))
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=1)
 
