@@ -30,6 +30,8 @@ CUT_SPAN = dict(SPAN=64, BACKOFF=0x20000004, EDGE_X=0x4000, EDGE_Y=0x2666)
 FULL_SPAN = dict(SPAN=0, BACKOFF=defs.MCH_SHD_RESET_BACKOFF, EDGE_X=defs.MCH_SHD_RESET_EDGE_X,
                  EDGE_Y=defs.MCH_SHD_RESET_EDGE_Y)
 USED = {8: 200, 9: 400, 10: 800, 11: 1600, 12: 3200}
+# cycles from a burst abort to the acceptance of its report, well past the report's arrival
+ABORT_REPORT_DELAY = 10000
 
 
 def cp_low(nlog2):
@@ -78,14 +80,17 @@ def case_short896():
     return dict(seed=34, tables_seed=27, registers=dict(CUT_SPAN), bursts=bursts)
 
 
-def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None):
+def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None, abort=None):
     """One long burst with clock offset, Doppler ramp and a residual offset, and optionally a burst after it.
 
     The drift loop lags a clock offset by about 2^kt + 2 symbols of drift, and the slope measurement wraps
-    at N / U samples, so the cases that need it take a smaller kt than the reset value.
+    at N / U samples, so the cases that need it take a smaller kt than the reset value. With ``abort`` the
+    first burst is aborted after its first slip or stuff and its report is accepted ``abort`` cycles later.
     """
     bursts = [four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, ndata=ndata, mod=3, snr_db=30.0,
                                offset=7.3, ppm=ppm, ramp_error=ramp_error, **SHORT_WINDOW))]
+    if abort is not None:
+        bursts[0]["abort_after_slip"] = abort
     if extra is not None:
         bursts.append(four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, mod=1, snr_db=30.0,
                                        offset=-3.1, **dict(SHORT_WINDOW, **extra))))
@@ -104,8 +109,11 @@ CASES = {
     "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5, loop=0x0204),
     "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4, loop=0x0304),
     "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4, loop=0x0204),
-    # a second burst follows, so that records the first one leaves behind would show in its data
-    "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204),
+    # a second burst follows, so that records the first one leaves behind would show in its data; the
+    # aborted burst's report is held to a fixed cycle, because the fall of its hold, two cycles after the
+    # report's acceptance, sets the DC estimate that the second burst starts from
+    "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204,
+                                             abort=ABORT_REPORT_DELAY),
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
     "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000),
                                                 loop=0x0204),
@@ -212,10 +220,15 @@ def check_vectors(directory, require, abort_after_slip, stall_after_slip):
             symbol, shift, _step, start, _source = ends[0]
             n = 1 << meta_nlog2(directory)
             if abort_after_slip:
-                # with every sink ready the reader waits for the next window to be written, so the abort
-                # makes the window after the slipped one the terminating window
-                lines.append("abort_time=%d" % (start + n + n // 2))
-                print("abort after the shift %+d of data symbol %d (window start %d)" % (shift, symbol, start))
+                # the model places the abort, because the report's release drops the burst's hold
+                abort = first.get("abort")
+                if not abort or abort["symbol"] != symbol:
+                    problems.append("the model places no abort after the first slip or stuff")
+                else:
+                    lines.append("abort_time=%d" % abort["abort_time"])
+                    lines.append("report_release=%d" % abort["report_release"])
+                    print("abort after the shift %+d of data symbol %d (window start %d), report accepted in "
+                          "cycle %d" % (shift, symbol, start, abort["report_release"]))
             else:
                 lines.append("stall_time=%d" % (start + n))
                 lines.append("stall_cycles=%d" % stall_after_slip)

@@ -581,6 +581,11 @@
     $display("agc: %0d cycles of agc_gain and agc_hold compared, %0d mismatches", agc_cycles, agc_mismatches);
   endtask
 
+  function automatic void check_agc_complete();
+    check(agc_compared >= agc_cycles, $sformatf("agc: only %0d of %0d cycles compared", agc_compared / MCH_CHAINS,
+                                                agc_cycles));
+  endfunction
+
   // Report context slots by the interface document's rule (Reports): two bursts whose report and output
   // beats overlap, that is, a later burst's output beat before an earlier burst's report is accepted,
   // carry different ctx values, and every value is below MCH_CTX_NUM.
@@ -665,8 +670,7 @@
     join_none
     test_vectors();
     check_ctx_rule();
-    check(agc_compared >= agc_cycles, $sformatf("agc: only %0d of %0d cycles compared", agc_compared / MCH_CHAINS,
-                                                agc_cycles));
+    check_agc_complete();
   endtask
 
   // --------------------------------------------------------------------------

@@ -189,7 +189,7 @@
   // continuous.txt: stall or abort times that the vector check derived from the model's slips
   function automatic void read_continuous_file(string directory, inout longint unsigned stall_time,
                                                inout int stall_cycles, inout longint abort_time,
-                                               inout int backlog_limit);
+                                               inout longint report_release, inout int backlog_limit);
     int fd;
     string line, key;
     longint value;
@@ -209,6 +209,7 @@
         "stall_time": stall_time = value;
         "stall_cycles": stall_cycles = int'(value);
         "abort_time": abort_time = value;
+        "report_release": report_release = value;
         "backlog_limit": backlog_limit = int'(value);
         default: fail($sformatf("continuous: unknown key %s in continuous.txt", key));
       endcase
@@ -216,10 +217,22 @@
     $fclose(fd);
   endfunction
 
+  // The aborted burst's report is held by its sink and accepted in the model's release cycle, counted from
+  // the cycle that presents the first sample, because the burst's hold falls two cycles after that.
+  task automatic release_report(longint release_cycle);
+    while (adc.cycle + 1 < adc.first_file_cycle + longint'(release_cycle)) @(negedge clk);
+    rpt.ready_percent = 100;
+    @(negedge clk);
+    check(m_rpt_tvalid === 1'b1 && m_rpt_tready === 1'b1 && rpt.received.size() == 0,
+          $sformatf("continuous: the aborted burst's report is not accepted in cycle %0d of the scenario (valid %b, ready %b, %0d reports before)",
+                    release_cycle, m_rpt_tvalid, m_rpt_tready, rpt.received.size()));
+    $display("continuous: aborted burst's report accepted in cycle %0d of the scenario", adc.cycle - adc.first_file_cycle);
+  endtask
+
   task automatic test_continuous();
     string directory;
     longint unsigned first_time, samples, stall_time;
-    longint abort_time;
+    longint abort_time, report_release;
     int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit;
     int unsigned cut_bursts, first_cut, last_cut, tracking;
     bit exact, allow_overflow, allow_abort;
@@ -234,8 +247,9 @@
     stall_time = 0;
     stall_cycles = 0;
     abort_time = -1;
+    report_release = -1;
     backlog_limit = 0;
-    read_continuous_file(directory, stall_time, stall_cycles, abort_time, backlog_limit);
+    read_continuous_file(directory, stall_time, stall_cycles, abort_time, report_release, backlog_limit);
     void'($value$plusargs("stall_time=%d", stall_time));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     void'($value$plusargs("abort_time=%d", abort_time));
@@ -278,6 +292,13 @@
     out.checking = 0;
     rpt.checking = 0;
     if (adc.load({directory, "/adc.txt"}) <= 0) return;
+    // +check_agc compares agc_gain and agc_hold in every cycle with the model's, where it knows every hold
+    if ($test$plusargs("check_agc")) begin
+      if (!load_agc(directory)) return;
+      fork
+        agc_monitor();
+      join_none
+    end
     begin
       int fd;
       string line;
@@ -312,8 +333,10 @@
       end
       if (abort_time >= 0) begin
         while (longint'(adc.next_time) < abort_time) @(posedge clk);
+        if (report_release >= 0) rpt.ready_percent = 0;
         $display("continuous: burst abort at sample %0d", adc.next_time);
         write_reg(MCH_REG_ABORT, 32'h2);
+        if (report_release >= 0) release_report(report_release);
       end
       begin
         longint unsigned budget;
@@ -345,6 +368,7 @@
         bounds[i].status = rpt_status(rpt.received[i].data);
     end
     check_bounds(bounds);
+    if ($test$plusargs("check_agc")) check_agc_complete();
 
     tracking = 0;
     foreach (rpt.received[i]) begin
