@@ -80,6 +80,18 @@ def case_short896():
     return dict(seed=34, tables_seed=27, registers=dict(CUT_SPAN), bursts=bursts)
 
 
+def case_short896_dc_off():
+    """The same bursts with DC removal off, for the stall past the buffer.
+
+    Which bursts such a stall loses, and so which of them raise a hold that freezes the DC estimate,
+    depends on cycles that the specification leaves open, so the model could not know the DC estimate
+    of the bursts received after them.
+    """
+    scenario = case_short896()
+    scenario["cond_ctrl"] = defs.MCH_COND_RESET_CTRL & ~1
+    return scenario
+
+
 def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None, abort=None):
     """One long burst with clock offset, Doppler ramp and a residual offset, and optionally a burst after it.
 
@@ -105,6 +117,7 @@ CASES = {
     "a3": case_a3,
     "long256": case_long256,
     "short896": case_short896,
+    "short896_dc_off": case_short896_dc_off,
     "track256_20ppm": lambda: tracking_case(41, 8, 32, 420, 20.0, 2e-5),
     "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5, loop=0x0204),
     "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4, loop=0x0304),
