@@ -9,6 +9,37 @@
 
   localparam logic [15:0] REG_BUF_PEAK = 16'h0024;
 
+  // report acceptances and the output stream's bursts (beats up to tlast), by cycle
+  localparam int RPT_CTX_W = 32 - MCH_RPT_CTX_LSB;
+
+  typedef struct {
+    longint unsigned first;
+    int unsigned symbols;
+    bit cut;
+  } out_group_t;
+
+  longint unsigned rpt_accept_cycle[$];
+  out_group_t out_groups[$];
+  bit out_group_open = 0;
+
+  always @(posedge clk)
+    if (rst_n === 1'b1) begin
+      if (m_rpt_tvalid === 1'b1 && m_rpt_tready === 1'b1) rpt_accept_cycle.push_back(cycle);
+      if (m_out_tvalid === 1'b1 && m_out_tready === 1'b1) begin
+        if (!out_group_open) begin
+          out_group_t g;
+          g.first = cycle;
+          g.symbols = 0;
+          g.cut = 0;
+          out_groups.push_back(g);
+          out_group_open = 1;
+        end
+        if (m_out_tuser[MCH_OUT_USER_SYM_FIRST]) out_groups[$].symbols++;
+        if (m_out_tuser[MCH_OUT_USER_TERMINATOR]) out_groups[$].cut = 1;
+        if (m_out_tlast) out_group_open = 0;
+      end
+    end
+
   // context slots and queued descriptors seen in STATUS ([22:16] and [3:0])
   localparam int STATUS_SLOTS_LSB = 16;
   localparam int STATUS_SLOTS_W = 7;
@@ -145,6 +176,95 @@
     end
     check(next_received == out.received.size(), $sformatf("continuous: %0d %s beats received, %0d judged",
                                                           out.received.size(), OUT_NAME, next_received));
+  endfunction
+
+  // Report ctx fields by the interface document's rules (Reports), where the model cannot place the slot.
+  // Uniqueness: a burst whose first output beat came before an earlier burst's report was accepted names
+  // a different slot. Lowest free slot: a burst is captured after the previous detected burst's decision,
+  // which comes after the sample at that burst's timing, so every slot below its own must have been held
+  // then by an earlier burst whose report was accepted no earlier than two cycles before that sample's
+  // cycle. The second rule is skipped where an earlier descriptor without a slot in its report (LATE,
+  // INVALID, TIMEOUT or a window abort) may still have held one.
+  function automatic void check_ctx_slots(longint unsigned first_time);
+    int group_of[$];
+    bit bound[$];
+    longint unsigned ctx[$];
+    longint unsigned earliest_capture;
+    int next_group, pairs, lowest_checked, lowest_skipped, bursts;
+    bit paced;
+    paced = adc.valid_percent >= 100;
+    next_group = 0;
+    bursts = 0;
+    check(rpt_accept_cycle.size() == rpt.received.size(), $sformatf("ctx: %0d report acceptances for %0d reports",
+                                                                    rpt_accept_cycle.size(), rpt.received.size()));
+    if (rpt_accept_cycle.size() != rpt.received.size()) return;
+    foreach (rpt.received[i]) begin
+      logic [255:0] r;
+      int unsigned status;
+      r = rpt.received[i].data;
+      status = rpt_status(r);
+      group_of.push_back(-1);
+      ctx.push_back(r[MCH_RPT_CTX_LSB +: RPT_CTX_W]);
+      // a window aborted before its detection reports no timing and no slot
+      bound.push_back(status == MCH_STATUS_OK || ((status == MCH_STATUS_OVERFLOW || status == MCH_STATUS_ABORT)
+                                                  && r[MCH_RPT_TIMING_LSB +: 64] != 0));
+      if (!bound[i]) begin
+        check(r[MCH_RPT_CTX_LSB +: RPT_CTX_W] == 0, $sformatf("ctx: report %0d (%s) names slot %0d", i,
+                                                              status_name(status), r[MCH_RPT_CTX_LSB +: RPT_CTX_W]));
+        continue;
+      end
+      bursts++;
+      check(ctx[i] < MCH_CTX_NUM, $sformatf("ctx: report %0d names slot %0d of %0d", i, ctx[i], MCH_CTX_NUM));
+      // its output group: an OK burst always has one, a cut one a prefix closed by a terminator or nothing
+      if (next_group < out_groups.size()) begin
+        out_group_t g;
+        g = out_groups[next_group];
+        if (status == MCH_STATUS_OK ? !g.cut : g.cut && g.symbols == r[MCH_RPT_NSYM_LSB +: MCH_SYM_W]) begin
+          group_of[i] = next_group;
+          next_group++;
+        end
+      end
+      check(status != MCH_STATUS_OK || group_of[i] >= 0, $sformatf("ctx: report %0d has no output beats", i));
+    end
+    check(next_group == out_groups.size(), $sformatf("ctx: %0d output bursts, %0d paired with reports",
+                                                     out_groups.size(), next_group));
+
+    pairs = 0;
+    lowest_checked = 0;
+    lowest_skipped = 0;
+    earliest_capture = 0;
+    foreach (rpt.received[j]) begin
+      if (!bound[j]) continue;
+      // uniqueness against every earlier burst still waiting for its report at the first beat
+      if (group_of[j] >= 0)
+        for (int i = 0; i < j; i++) begin
+          if (!bound[i] || out_groups[group_of[j]].first >= rpt_accept_cycle[i]) continue;
+          pairs++;
+          check(ctx[i] != ctx[j], $sformatf("ctx: reports %0d and %0d were in flight together and both name slot %0d",
+                                            i, j, ctx[j]));
+        end
+      // lowest free slot, from the earliest cycle the capture can have had
+      if (paced && earliest_capture > 0) begin
+        bit unknown, held[MCH_CTX_NUM];
+        unknown = 0;
+        foreach (held[s]) held[s] = 0;
+        for (int i = 0; i < j; i++) begin
+          if (rpt_accept_cycle[i] + 2 < earliest_capture) continue;
+          if (!bound[i]) unknown = 1;
+          else if (ctx[i] < MCH_CTX_NUM) held[ctx[i]] = 1;
+        end
+        if (unknown) lowest_skipped++;
+        else begin
+          lowest_checked++;
+          for (int s = 0; s < ctx[j] && s < MCH_CTX_NUM; s++)
+            check(held[s], $sformatf("ctx: report %0d names slot %0d, but slot %0d was free at its capture", j, ctx[j],
+                                     s));
+        end
+      end else lowest_skipped++;
+      earliest_capture = adc.first_file_cycle + (rpt.received[j].data[MCH_RPT_TIMING_LSB +: 64] - first_time);
+    end
+    $display("figure: ctx of %0d bursts: %0d pairs in flight together compared, lowest free slot checked for %0d, skipped for %0d",
+             bursts, pairs, lowest_checked, lowest_skipped);
   endfunction
 
   // Lag from the sample that ends each data window to the acceptance of the symbol's first output beat, from the
@@ -368,6 +488,7 @@
         bounds[i].status = rpt_status(rpt.received[i].data);
     end
     check_bounds(bounds);
+    check_ctx_slots(first_time);
     if ($test$plusargs("check_agc")) check_agc_complete();
 
     tracking = 0;
