@@ -92,17 +92,14 @@ def case_short896_dc_off():
     return scenario
 
 
-def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None, abort=None):
+def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None):
     """One long burst with clock offset, Doppler ramp and a residual offset, and optionally a burst after it.
 
     The drift loop lags a clock offset by about 2^kt + 2 symbols of drift, and the slope measurement wraps
-    at N / U samples, so the cases that need it take a smaller kt than the reset value. With ``abort`` the
-    first burst is aborted after its first slip or stuff and its report is accepted ``abort`` cycles later.
+    at N / U samples, so the cases that need it take a smaller kt than the reset value.
     """
     bursts = [four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, ndata=ndata, mod=3, snr_db=30.0,
                                offset=7.3, ppm=ppm, ramp_error=ramp_error, **SHORT_WINDOW))]
-    if abort is not None:
-        bursts[0]["abort_after_slip"] = abort
     if extra is not None:
         bursts.append(four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, mod=1, snr_db=30.0,
                                        offset=-3.1, **dict(SHORT_WINDOW, **extra))))
@@ -122,11 +119,8 @@ CASES = {
     "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5, loop=0x0204),
     "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4, loop=0x0304),
     "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4, loop=0x0204),
-    # a second burst follows, so that records the first one leaves behind would show in its data; the
-    # aborted burst's report is held to a fixed cycle, because the fall of its hold, two cycles after the
-    # report's acceptance, sets the DC estimate that the second burst starts from
-    "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204,
-                                             abort=ABORT_REPORT_DELAY),
+    # a second burst follows, so that records the first one leaves behind would show in its data
+    "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204),
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
     "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000),
                                                 loop=0x0204),
@@ -183,6 +177,22 @@ def random_scenario(bursts, seed):
             entry["registers"] = wanted
         registers = wanted
     return dict(seed=seed, tables_seed=seed % 97 + 3, lead=12000, tail=20000, registers=first, bursts=entries)
+
+
+def aborted(make, delay):
+    """A case whose first burst is aborted after its first slip or stuff, its report accepted `delay` later.
+
+    The fall of the aborted burst's hold, two cycles after that acceptance, sets the DC estimate that the
+    next burst starts from, so the test holds the report to the cycle the model is given.
+    """
+    def case():
+        scenario = make()
+        scenario["bursts"][0]["abort_after_slip"] = delay
+        return scenario
+    return case
+
+
+CASES["track_cut_abort"] = aborted(CASES["track_cut_abort"], ABORT_REPORT_DELAY)
 
 
 # ----------------------------------------------------------------------------
