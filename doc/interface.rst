@@ -254,8 +254,11 @@ expected latency and blanks the settle period that follows a step, so a
 blanked sample never reaches the detector. ``agc_hold`` is high while the
 gain of the chain must not change: from the first coarse-metric threshold
 crossing in the last pass of a window (or from arming when the descriptor
-presets the gain, so the loop cannot undo the preset) until the burst's last sample has been written
-into the burst buffer, or the window's close without a detection. The holds
+presets the gain, so the loop cannot undo the preset) until the burst's end
+time, timing + N + (1 + ndata)(N + CP) from the bound timing, which window
+shifts made later do not move, or until its report is accepted if that comes
+first, as for a burst cut by an abort or an overflow, or until the window
+closes without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
