@@ -101,10 +101,14 @@ Sink stall until overflow in mid-burst                      ``bbuf_overflow``, `
                                                             ``top_overflow_next_rx``,
                                                             ``top_overflow_next_sync`` (the next window
                                                             armed during the stall, its burst received),
-                                                            ``top_b2b_overflow_*``,
+                                                            ``top_b2b_overflow_*`` (listed as failing),
+                                                            ``top_b2b_overflow_dc_off_*``,
                                                             ``top_b2b_overflow_slip_*``
 Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
-Abort or overflow right after a slip                        ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*``
+Abort or overflow right after a slip                        ``top_b2b_abort_slip_*`` (the aborted burst's
+                                                            report accepted in a cycle the model sets,
+                                                            ``agc_hold`` compared in every cycle),
+                                                            ``top_b2b_overflow_slip_*``
 Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
                                                             ``top_reset_traffic_sync``,
                                                             ``top_reset_streams_rx``,
@@ -119,7 +123,9 @@ Preset while the window's own hold is high                  ``top_preset_hold_rx
                                                             ``top_preset_held_sync`` (armed while an
                                                             earlier burst holds the chains, exact against
                                                             the model)
-Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``
+Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``,
+                                                            every ``top_b2b_*`` and ``top_track_*`` test
+                                                            (also the lowest free slot at the capture)
 Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
                                                             ``top_table_readback_sync`` (listed as failing)
 ==========================================================  =============================================
