@@ -26,8 +26,14 @@ FRAC_TOLERANCE = 0.05
 
 
 def load_scenario(path):
+    """A scenario file; ``base`` names another one, in the same folder, whose keys this file replaces."""
     with open(path) as handle:
-        return json.load(handle)
+        scenario = json.load(handle)
+    if "base" in scenario:
+        merged = load_scenario(os.path.join(os.path.dirname(path), scenario.pop("base")))
+        merged.update(scenario)
+        scenario = merged
+    return scenario
 
 
 class Built:
