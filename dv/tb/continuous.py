@@ -87,9 +87,7 @@ def case_short896_dc_off():
     depends on cycles that the specification leaves open, so the model could not know the DC estimate
     of the bursts received after them.
     """
-    scenario = case_short896()
-    scenario["cond_ctrl"] = defs.MCH_COND_RESET_CTRL & ~1
-    return scenario
+    return dict(base="cont_short896.json", cond_ctrl=defs.MCH_COND_RESET_CTRL & ~1)
 
 
 def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None):
