@@ -125,7 +125,9 @@ Preset while the window's own hold is high                  ``top_preset_hold_rx
                                                             the model)
 Report context slot of bursts in flight together            ``top_ctx_rule_rx``, ``top_ctx_rule_sync``,
                                                             every ``top_b2b_*`` and ``top_track_*`` test
-                                                            (also the lowest free slot at the capture)
+                                                            (also the lowest free slot at the capture),
+                                                            ``top_b2b_rpt_held_*`` (ten bursts in flight
+                                                            together, the report sink held)
 Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
                                                             ``top_table_readback_sync`` (listed as failing)
 ==========================================================  =============================================

@@ -353,7 +353,7 @@
     string directory;
     longint unsigned first_time, samples, stall_time;
     longint abort_time, report_release;
-    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit;
+    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit, rpt_hold;
     int unsigned cut_bursts, first_cut, last_cut, tracking;
     bit exact, allow_overflow, allow_abort;
     bound_t bounds[$];
@@ -374,7 +374,8 @@
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     void'($value$plusargs("abort_time=%d", abort_time));
     // the budget's backlog bound holds only with every sink ready
-    if (stall_cycles > 0 || out.ready_percent < 100 || rpt.ready_percent < 100) backlog_limit = 0;
+    if (!$value$plusargs("rpt_hold=%d", rpt_hold)) rpt_hold = 0;
+    if (stall_cycles > 0 || rpt_hold > 0 || out.ready_percent < 100 || rpt.ready_percent < 100) backlog_limit = 0;
     if (!$value$plusargs("recover=%d", recover)) recover = 3;
     if (!$value$plusargs("poll=%d", poll_period)) poll_period = 200;
     allow_overflow = $test$plusargs("expect_overflow");
@@ -451,6 +452,12 @@
         $display("continuous: %s sink stalled for %0d cycles from sample %0d", OUT_NAME, stall_cycles, adc.next_time);
         out.stall(stall_cycles);
       end
+      // +rpt_hold holds the report sink from the first output beat, so that many bursts hold slots at once
+      if (rpt_hold > 0) begin
+        wait (out.received.size() > 0);
+        rpt.stall(rpt_hold);
+        $display("continuous: report sink held for %0d cycles from the first output beat", rpt_hold);
+      end
       if (abort_time >= 0) begin
         while (longint'(adc.next_time) < abort_time) @(posedge clk);
         if (report_release >= 0) rpt.ready_percent = 0;
@@ -460,7 +467,7 @@
       end
       begin
         longint unsigned budget;
-        budget = (last_report > first_time ? last_report - first_time : samples) * 3 + 20000 + stall_cycles;
+        budget = (last_report > first_time ? last_report - first_time : samples) * 3 + 20000 + stall_cycles + rpt_hold;
         wait_reports(descriptors, int'(budget));
         if (out.received.size() < outputs) begin
           bit arrived;
