@@ -396,7 +396,7 @@
     planned_reports = rpt.expected;
     // The slot a descriptor gets depends on when earlier reports were accepted, which the model only
     // estimates; over long runs its estimate drifts, so the slot is not compared here.
-    foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: 6] = '0;
+    foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: RPT_CTX_W] = '0;
     // +framing_only keeps order, framing, status and symbol counts, for a design ahead of the model
     if ($test$plusargs("framing_only")) begin
       foreach (planned_outputs[i]) planned_outputs[i].mask = '0;
