@@ -62,11 +62,13 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
    ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except while the chain's
    ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
-   but still subtracted). With DC_EN low, ``y = x`` and acc is cleared.
+   but still subtracted). In the slot where the hold rises, acc is instead
+   loaded with an older snapshot of itself (see `DC estimate of a burst`_).
+   With DC_EN low, ``y = x`` and acc and its snapshots are cleared.
    The hold is sampled in the cycle after the sample's input cycle, when the
    sample is in the DC stage, so a hold that rises in cycle h freezes the
    estimate from the slot presented in cycle h - 1. A disabled chain keeps
-   acc cleared.
+   acc and its snapshots cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -83,6 +85,43 @@ within ``2^k * 2048`` of zero.
 
 Latency is 5 cycles: input register, DC stage, products, sums, then
 saturation and blanking into the output register.
+
+DC estimate of a burst
+----------------------
+
+The burst controller raises a chain's hold at the coarse detector's
+crossing, which comes about CP + N/2 samples after the start of the burst
+(672 samples at N = 1,024 and CP = 128). By then the loop has integrated
+several hundred samples of the preamble, mostly the short preamble's
+subcarrier nearest DC, and an estimate frozen at that point would be
+subtracted from the rest of the burst as a false DC offset. After
+derotation it lands on the transmitted bin at minus the carrier offset,
+inside the band, where the channel estimate cannot follow it and the noise
+variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
+variance by 1.5 dB and single bursts by up to 5 dB.
+
+We therefore freeze an estimate from before the burst. The unit counts
+slots modulo 4,096 from reset, the first slot after reset having count 0,
+and every chain keeps two snapshots of each accumulator, ``snap_new`` and
+``snap_old`` (28 bits, reset to zero):
+
+* In a slot with count 4,095, ``snap_old`` takes ``snap_new`` and
+  ``snap_new`` takes acc as it was before the slot.
+* A slot whose hold is high while the chain's hold in the previous slot was
+  low (or that is the first slot after reset) is a rise slot. It forms y
+  from the current acc as usual, and acc is then loaded with ``snap_old``.
+
+At a rise ``snap_old`` is between 4,096 and 8,191 slots old, which is more
+than any crossing at N = 4,096 lies behind its burst's start at high SNR,
+where the false offset matters. At low SNR a later crossing can leave a few
+hundred samples of preamble in the snapshot, but against the noise they are
+negligible. A hold that rises while the loop is still converging after reset
+freezes a snapshot taken earlier in that convergence, zero within the first
+4,096 slots, so a burst that early keeps part of the input's DC offset. A
+gain step between the snapshot and the rise likewise leaves the offset at
+the old gain. When bursts follow each other closely, the snapshot lies in
+an earlier burst's hold and carries the estimate that burst froze, and
+after each hold the loop restarts from that clean value.
 
 Power meter
 -----------
@@ -197,7 +236,7 @@ Hold and timing at the ports
 
 The hold is set by the burst controller (see the AGC hold section of its
 document). While a chain's ``cond_hold`` is high its DC estimate is frozen
-and its loop makes no update. Presets and a manual gain change still apply.
+at the snapshot loaded at the rise, and its loop makes no update. Presets and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -287,8 +326,9 @@ part of CI).
 Reset
 -----
 
-Reset clears the pipeline, the DC accumulators, the meter and the AGC
-state, and sets every gain word to 64 (the ``CTRL.GAIN`` reset value). So
+Reset clears the pipeline, the DC accumulators, their snapshots and the
+slot count, the meter and the AGC state, and sets every gain word to 64
+(the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in
 the first cycle after its release, and keeps that value until the first
 step. The first slot after reset never raises ``cond_time_err``.
