@@ -1,7 +1,7 @@
 """Channel estimate and noise variance against the truth: the twin's EVM beside a known-channel equalizer.
 
 Usage: python3 -m mchmodel.estimation evm [--chains 1] [--bursts 30] [--ppm 0] [--seed 1]
-       python3 -m mchmodel.estimation noise [--bursts 200] [--snr=-3,0,10,20,30] [--seed 1]
+       python3 -m mchmodel.estimation noise [--bursts 200] [--snr=-3,0,10,20,30] [--seed 1] [--dc-off]
 
 The known-channel equalizer takes the twin's own timing, fractional and
 integer offsets, and divides the noiseless received symbol by the
@@ -9,6 +9,9 @@ transmitted one to get H. Its points come from the same noisy windows and
 the same MMSE rule with the true noise variance. Note that at a sample-clock
 offset this H also removes the clock's inter-carrier interference, which no
 receiver can know, so the bound is checked at 0 ppm.
+
+The noise run keeps DC removal on, its reset value, with a DC offset at the
+input and the hold that the burst's crossing raises, unless --dc-off.
 """
 import argparse
 import sys
@@ -18,17 +21,24 @@ import numpy as np
 
 from . import burst, channel, metrics, receiver_fixed, tables
 from .desc import Descriptor
-from .fixed import track
+from .fixed import cond, track
 from .floating import chain as float_chain
 from .registers import Registers
 
 # equal smoother taps (146, 146, 146), under which the specification states the EVM bound
 EQUAL_TAPS = {"CE_FIR0": 0x00920092, "CE_FIR1": 0x00000092}
 LEVEL = 256.0
+# noise runs with DC removal: the first chain's offset of the vector scenarios, and a lead past two snapshots
+NOISE_DC_OFFSET = complex(23.0, -17.0)
+NOISE_LEAD = 10000
 
 
-def scene(seed, chains, snr_db, ppm, nlog2=10, ndata=6, mod=3, taps="3tap"):
-    """One burst of the EVM target's kind, as noisy and as noiseless samples (4, T) complex."""
+def scene(seed, chains, snr_db, ppm, nlog2=10, ndata=6, mod=3, taps="3tap", lead=2000, dc_offset=0j):
+    """One burst of the EVM target's kind, as noisy and as noiseless samples (4, T) complex.
+
+    lead: noise samples ahead of the burst's first preamble pair; dc_offset:
+    the demodulator's DC offset on every chain, in LSB.
+    """
     rng = np.random.default_rng(seed)
     n = 1 << nlog2
     cp = n // 8
@@ -36,8 +46,8 @@ def scene(seed, chains, snr_db, ppm, nlog2=10, ndata=6, mod=3, taps="3tap"):
     table.v_nlog2 = nlog2
     numerology = burst.Numerology(nlog2=nlog2, cp=cp, used=n * 25 // 32 // 2 * 2, ndata=ndata, mod=mod)
     signal = burst.generate(numerology, table, rng)
-    length = (numerology.total_symbols() + 6) * (n + cp) + 4000
-    arrival = 2000 + 2 * (n + cp)
+    length = (numerology.total_symbols() + 6) * (n + cp) + 2000 + lead
+    arrival = lead + 2 * (n + cp)
     position = arrival + signal.window_position()
     mask = (1 << chains) - 1
     descriptor = Descriptor(nlog2=nlog2, cp=cp, used=numerology.used, ndata=ndata, mod=mod, win=256,
@@ -50,6 +60,8 @@ def scene(seed, chains, snr_db, ppm, nlog2=10, ndata=6, mod=3, taps="3tap"):
     samples = []
     for rms in (noise_rms, 0.0):
         placed = channel.Scene(length, 0, 4, rms, seed)
+        for chain in range(4):
+            placed.set_impairments(chain, dc_offset)
         placed.add_burst(signal, arrival, path, descriptor.start, mask)
         real, imag = placed.digitize()
         samples.append(real + 1j * imag)
@@ -62,12 +74,34 @@ def bin_noise(noise_rms, nlog2):
     return (noise_rms ** 2 + 1 / 6.0) * 64 * (1 << nlog2) / 2.0 ** (2 * ((nlog2 + 1) // 2))
 
 
-def registers_for(extra=None):
+def registers_for(extra=None, dc_removal=False):
+    """Reset registers with the smoother words of extra, and DC removal off unless asked for."""
     registers = Registers()
-    for chain in range(4):
-        registers.cond[chain]["CTRL"] = 0x4008
+    if not dc_removal:
+        for chain in range(4):
+            registers.cond[chain]["CTRL"] &= ~1
     registers.shadow.update(extra or {})
     return registers
+
+
+def held_receive(noisy, descriptor, registers, table):
+    """The bit-true chain on one burst with the hold that the burst's crossing raises.
+
+    With DC removal on the hold freezes the DC loop, so the burst is received
+    twice, the second time with its hold in place as the controller sets it.
+    """
+    samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers)
+    result = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
+    dc_on = any(registers.cond[chain]["CTRL"] & 1 for chain in range(noisy.shape[0]))
+    if not dc_on or result.decision is None or result.decision["hold_index"] is None:
+        return result
+    shape = result.decision
+    rise = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + shape["hold_index"] + cond.HOLD_RISE_AFTER_BEAT
+    fall = result.ends + cond.HOLD_FALL_AFTER_END if result.status == 0 else noisy.shape[1] + 1
+    hold = np.zeros((noisy.shape[0], noisy.shape[1] + 1), dtype=bool)
+    hold[:, rise:fall] = True
+    samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers, hold)
+    return receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
 
 
 def twin_and_known(case, registers):
@@ -115,15 +149,19 @@ def evm_figures(chains, bursts, ppm=0.0, seed=1, snr_db=30.0, extra=EQUAL_TAPS):
     return metrics.evm_db(twin, references), metrics.evm_db(known, references), used
 
 
-def noise_ratios(snr_db, bursts, seed=1, chains=1):
+def noise_ratios(snr_db, bursts, seed=1, chains=1, dc_removal=True):
     """nv / true per burst and chain of the bit-true chain (nv in 256 LSB^2, true from the scene)."""
-    registers = registers_for()
+    registers = registers_for(dc_removal=dc_removal)
     ratios = []
     for index in range(bursts):
-        case = scene(seed * 100000 + index, chains, snr_db, 0.0, ndata=1, mod=0)
+        if dc_removal:
+            # a converged loop against the demodulator's DC offset: the frozen snapshot is a real estimate
+            case = scene(seed * 100000 + index, chains, snr_db, 0.0, ndata=1, mod=0, lead=NOISE_LEAD,
+                         dc_offset=NOISE_DC_OFFSET)
+        else:
+            case = scene(seed * 100000 + index, chains, snr_db, 0.0, ndata=1, mod=0)
         noisy = np.stack([np.real(case["noisy"][:chains]), np.imag(case["noisy"][:chains])], axis=-1).astype(np.int64)
-        samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers)
-        result = receiver_fixed.receive(samples, 0, case["descriptor"], registers, case["table"], 0)
+        result = held_receive(noisy, case["descriptor"], registers, case["table"])
         if result.status != 0:
             raise RuntimeError("burst %d at %g dB was not received" % (index, snr_db))
         truth = bin_noise(case["noise_rms"], case["descriptor"].nlog2) / 256.0
@@ -132,14 +170,14 @@ def noise_ratios(snr_db, bursts, seed=1, chains=1):
 
 
 def _noise_point(arguments):
-    snr_db, bursts, seed = arguments
-    return snr_db, noise_ratios(snr_db, bursts, seed)
+    snr_db, bursts, seed, dc_removal = arguments
+    return snr_db, noise_ratios(snr_db, bursts, seed, dc_removal=dc_removal)
 
 
-def noise_table(points, bursts, seed=1, jobs=3):
+def noise_table(points, bursts, seed=1, jobs=3, dc_removal=True):
     """[(SNR, ratios)] for every SNR point, one process per point."""
     with ProcessPoolExecutor(max_workers=jobs) as pool:
-        return list(pool.map(_noise_point, [(snr_db, bursts, seed) for snr_db in points]))
+        return list(pool.map(_noise_point, [(snr_db, bursts, seed, dc_removal) for snr_db in points]))
 
 
 def main(argv=None):
@@ -151,6 +189,7 @@ def main(argv=None):
     parser.add_argument("--snr", default="-3,0,10,20,30")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--reset-taps", action="store_true", help="keep the reset smoother taps")
+    parser.add_argument("--dc-off", action="store_true", help="noise run with DC removal off")
     args = parser.parse_args(argv)
     if args.kind == "evm":
         extra = {} if args.reset_taps else EQUAL_TAPS
@@ -159,7 +198,7 @@ def main(argv=None):
               % (args.chains, used, args.ppm, twin, known, twin - known))
         return 0
     points = [float(value) for value in args.snr.split(",")]
-    for snr, ratios in noise_table(points, args.bursts or 200, args.seed):
+    for snr, ratios in noise_table(points, args.bursts or 200, args.seed, dc_removal=not args.dc_off):
         print("snr_db=%g bursts=%d mean_nv_over_true_db=%+.2f" % (snr, len(ratios), 10 * np.log10(ratios.mean())))
     return 0
 

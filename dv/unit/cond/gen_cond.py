@@ -18,6 +18,7 @@ PRESET_IN_HOLD = (2700, 0b0011, 0x55)
 LATENCY = 5
 CHAIN_EN = 0b1011
 SINCE_MAX = (1 << 18) - 1
+DC_SNAPSHOT_PERIOD = 4096
 
 
 def wrap(value, bits):
@@ -92,6 +93,9 @@ class Chain:
     def __init__(self, words):
         self.ctrl, self.dc, self.iq_a, self.iq_b, self.target, self.timing, self.settle, self.meter = words
         self.acc = [0, 0]
+        self.snap_new = [0, 0]
+        self.snap_old = [0, 0]
+        self.held_dc = 0
         self.gain = 0x40
         self.pcount = 0
         self.since = SINCE_MAX
@@ -120,6 +124,7 @@ def expected(words, cycles):
             slots[cycle + LATENCY - 1] = cycle
     pending = [False] * 4
     pending_gain = [0] * 4
+    slot_count = -1
     for cycle in range(len(cycles) + 6):
         applied = [False] * 4
         if cycle in slots:
@@ -127,6 +132,7 @@ def expected(words, cycles):
             valid, data, sample_time = cycles[k][:3]
             record = out[cycle + 1]
             record.update(valid=1, time=sample_time, data=0, blank=0)
+            slot_count += 1
             for c, s in enumerate(chains):
                 on = (CHAIN_EN >> c) & 1
                 x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
@@ -134,14 +140,25 @@ def expected(words, cycles):
                 dc_en, iq_en, agc_en, meter_en = [(s.ctrl >> bit) & 1 for bit in range(4)]
                 shift = s.dc & 0xF
                 hold_dc = (cycles[k + 1][3] >> c) & 1 if k + 1 < len(cycles) else 0
+                rise = hold_dc and not s.held_dc
+                s.held_dc = hold_dc
                 y = []
                 for part in range(2):
-                    dc = (s.acc[part] >> shift) if dc_en else 0
+                    before = s.acc[part]
+                    dc = (before >> shift) if dc_en else 0
                     y.append(parts[part] - dc)
                     if not dc_en or not on:
                         s.acc[part] = 0
+                        s.snap_new[part] = 0
+                        s.snap_old[part] = 0
+                        continue
+                    if rise:
+                        s.acc[part] = s.snap_old[part]
                     elif not hold_dc:
-                        s.acc[part] = wrap(s.acc[part] + parts[part] - dc, 28)
+                        s.acc[part] = wrap(before + parts[part] - dc, 28)
+                    if slot_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
+                        s.snap_old[part] = s.snap_new[part]
+                        s.snap_new[part] = before
                 if iq_en:
                     a11, a12 = wrap(s.iq_a, 16), wrap(s.iq_a >> 16, 16)
                     a21, a22 = wrap(s.iq_b, 16), wrap(s.iq_b >> 16, 16)

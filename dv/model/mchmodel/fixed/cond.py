@@ -15,6 +15,9 @@ HOLD_FALL_AFTER_END = 9
 UPDATE_SLOT = 16
 PERIOD_MIN = 32
 SINCE_MAX = (1 << 18) - 1
+DC_LIMIT = 1 << 27
+# slots between snapshots of the DC accumulators
+DC_SNAPSHOT_PERIOD = 4096
 GAIN_MAX = 255
 GAIN_RESET = 0x40
 
@@ -36,25 +39,66 @@ def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
 
 
 def dc_removal(samples, shift, hold, state):
-    """y = x - (acc >>> k), acc += y unless held; returns (y (T, 2), acc after the last sample)."""
+    """y = x - (acc >>> k), acc += y unless held, acc = snap_old at a rise of the hold.
+
+    state: (acc_i, acc_q) at the first slot, which has slot count 0 (the
+    first slot after reset). Returns (y (T, 2), acc after the last sample).
+    """
     accumulators = list(state)
     out = np.zeros((len(samples), 2), dtype=np.int64)
-    limit = 1 << 27
+    frozen = np.asarray(hold, dtype=bool).tolist()
+    last = DC_SNAPSHOT_PERIOD - 1
     for part in range(2):
+        # DcLoop.slot written out, because this loop runs over every sample of a scene
         accumulator = accumulators[part]
+        snap_new = snap_old = 0
+        was_held = False
         values = samples[:, part].tolist()
-        frozen = hold.tolist()
         result = [0] * len(values)
         for index, x in enumerate(values):
-            y = x - (accumulator >> shift)
-            result[index] = y
-            if not frozen[index]:
-                accumulator += y
-                if accumulator >= limit or accumulator < -limit:
-                    accumulator = ((accumulator + limit) & ((1 << 28) - 1)) - limit
+            before = accumulator
+            result[index] = x - (before >> shift)
+            held = frozen[index]
+            if held:
+                if not was_held:
+                    accumulator = snap_old
+            else:
+                accumulator = before + result[index]
+                if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
+                    accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
+            was_held = held
+            if index & last == last:
+                snap_old = snap_new
+                snap_new = before
         out[:, part] = result
         accumulators[part] = accumulator
     return out, tuple(accumulators)
+
+
+class DcLoop:
+    """One component's DC accumulator with its two snapshots (conditioner document, DC estimate of a burst)."""
+
+    def __init__(self, accumulator=0):
+        self.accumulator = accumulator
+        self.snap_new = 0
+        self.snap_old = 0
+        self.held = False
+
+    def slot(self, x, shift, held, count):
+        before = self.accumulator
+        y = x - (before >> shift)
+        if held and not self.held:
+            self.accumulator = self.snap_old
+        elif not held:
+            value = before + y
+            if value >= DC_LIMIT or value < -DC_LIMIT:
+                value = ((value + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
+            self.accumulator = value
+        self.held = held
+        if count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
+            self.snap_old = self.snap_new
+            self.snap_new = before
+        return y
 
 
 def iq_coefficients(ctrl_word, iq_a, iq_b):
@@ -146,7 +190,7 @@ class ChainState:
         self.latency = (words["AGC_TIMING"] >> 16) & 0xFFFF
         self.settle = words["AGC_SETTLE"] & 0xFFFF
         self.manual = (words["CTRL"] >> 8) & 0xFF
-        self.accumulator = [0, 0]
+        self.dc_loops = [DcLoop(), DcLoop()]
         self.gain = GAIN_RESET
         self.count = 0
         self.since = SINCE_MAX
@@ -221,7 +265,6 @@ def _chain_loop(samples, state, hold, presets, frontend):
     a11, a12, a21, a22 = state.coefficients
     dc_on = bool(state.ctrl & 1)
     agc_on = bool(state.ctrl & 4)
-    limit = 1 << 27
     preset_index = 0
     pending_preset = None
     values = samples.tolist()
@@ -243,14 +286,9 @@ def _chain_loop(samples, state, hold, presets, frontend):
 
         # DC removal, hold sampled at the DC stage (cycle t + 1)
         if dc_on:
-            y_i = x_i - (state.accumulator[0] >> state.shift)
-            y_q = x_q - (state.accumulator[1] >> state.shift)
-            if not hold[t + 1]:
-                for part, y in ((0, y_i), (1, y_q)):
-                    value = state.accumulator[part] + y
-                    if value >= limit or value < -limit:
-                        value = ((value + limit) & ((1 << 28) - 1)) - limit
-                    state.accumulator[part] = value
+            held_dc = bool(hold[t + 1])
+            y_i = state.dc_loops[0].slot(x_i, state.shift, held_dc, t)
+            y_q = state.dc_loops[1].slot(x_q, state.shift, held_dc, t)
         else:
             y_i, y_q = x_i, x_q
         i_out = max(-2048, min(2047, (a11 * y_i + a12 * y_q + 8192) >> 14))
