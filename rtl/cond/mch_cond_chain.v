@@ -100,6 +100,18 @@ module mch_cond_chain (
   reg [YW-1:0] y_i_s2;
   reg [YW-1:0] y_q_s2;
 
+  // At the rise of the hold the accumulator goes back to a snapshot 4,096 to 8,191 slots old,
+  // because by the crossing that raises the hold the loop has already taken in the preamble.
+  reg [MCH_COND_DC_COUNT_W-1:0] dc_count_q;
+  reg dc_held_q;
+  reg [DW-1:0] snap_new_i_q;
+  reg [DW-1:0] snap_new_q_q;
+  reg [DW-1:0] snap_old_i_q;
+  reg [DW-1:0] snap_old_q_q;
+
+  wire dc_rise = chain_hold & ~dc_held_q;
+  wire dc_snap = (dc_count_q == {MCH_COND_DC_COUNT_W{1'b1}});
+
   wire [XW-1:0] x_i = chain_in_data[0+:XW];
   wire [XW-1:0] x_q = chain_in_data[XW+:XW];
   // The shifted estimate always fits in YW bits, so its top bits are dropped.
@@ -119,19 +131,46 @@ module mch_cond_chain (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      acc_i_q  <= {DW{1'b0}};
-      acc_q_q  <= {DW{1'b0}};
-      y_i_s2   <= {YW{1'b0}};
-      y_q_s2   <= {YW{1'b0}};
+      acc_i_q <= {DW{1'b0}};
+      acc_q_q <= {DW{1'b0}};
+      y_i_s2 <= {YW{1'b0}};
+      y_q_s2 <= {YW{1'b0}};
+      dc_count_q <= {MCH_COND_DC_COUNT_W{1'b0}};
+      dc_held_q <= 1'b0;
+      snap_new_i_q <= {DW{1'b0}};
+      snap_new_q_q <= {DW{1'b0}};
+      snap_old_i_q <= {DW{1'b0}};
+      snap_old_q_q <= {DW{1'b0}};
     end else begin
       valid_s2 <= chain_in_valid;
+      if (chain_in_valid) begin
+        dc_count_q <= dc_count_q + 1'b1;
+        dc_held_q  <= chain_hold;
+      end
+
       if (!dc_en_q || !chain_en) begin
         acc_i_q <= {DW{1'b0}};
         acc_q_q <= {DW{1'b0}};
-      end else if (chain_in_valid && !chain_hold) begin
-        acc_i_q <= acc_i_q + xa_i - da_i;
-        acc_q_q <= acc_q_q + xa_q - da_q;
+        snap_new_i_q <= {DW{1'b0}};
+        snap_new_q_q <= {DW{1'b0}};
+        snap_old_i_q <= {DW{1'b0}};
+        snap_old_q_q <= {DW{1'b0}};
+      end else if (chain_in_valid) begin
+        if (dc_rise) begin
+          acc_i_q <= snap_old_i_q;
+          acc_q_q <= snap_old_q_q;
+        end else if (!chain_hold) begin
+          acc_i_q <= acc_i_q + xa_i - da_i;
+          acc_q_q <= acc_q_q + xa_q - da_q;
+        end
+        if (dc_snap) begin
+          snap_old_i_q <= snap_new_i_q;
+          snap_old_q_q <= snap_new_q_q;
+          snap_new_i_q <= acc_i_q;
+          snap_new_q_q <= acc_q_q;
+        end
       end
+
       if (chain_in_valid) begin
         y_i_s2 <= xe_i - dc_i;
         y_q_s2 <= xe_q - dc_q;

@@ -1,6 +1,8 @@
 // Input conditioner localparams (include after mch_all.vh)
 
 localparam integer MCH_COND_DC_ACC_W = 28;
+// DC snapshots are taken every 2^MCH_COND_DC_COUNT_W slots
+localparam integer MCH_COND_DC_COUNT_W = 12;
 localparam integer MCH_COND_Y_W = 14;
 localparam integer MCH_COND_COEF_W = 16;
 localparam integer MCH_COND_COEF_FRAC = 14;
