@@ -63,7 +63,7 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except while the chain's
    ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
    but still subtracted). In the slot where the hold rises, acc is instead
-   loaded with an older snapshot of itself (see `DC estimate of a burst`_).
+   loaded with one of its own snapshots (see `DC estimate of a burst`_).
    With DC_EN low, ``y = x`` and acc and its snapshots are cleared.
    The hold is sampled in the cycle after the sample's input cycle, when the
    sample is in the DC stage, so a hold that rises in cycle h freezes the
@@ -101,27 +101,33 @@ variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
 variance by 1.5 dB and single bursts by up to 5 dB.
 
 We therefore freeze an estimate from before the burst. The unit counts
-slots modulo 4,096 from reset, the first slot after reset having count 0,
-and every chain keeps two snapshots of each accumulator, ``snap_new`` and
-``snap_old`` (28 bits, reset to zero):
+slots modulo 1,024 from reset, the first slot after reset having count 0.
+Every chain keeps four snapshots of each accumulator, ``snap[0]`` (newest)
+to ``snap[3]`` (oldest), 28 bits each, and the number of snapshots taken
+since acc was last cleared, which saturates at 4 (call it ``taken``). Both
+are cleared with acc:
 
-* In a slot with count 4,095, ``snap_old`` takes ``snap_new`` and
-  ``snap_new`` takes acc as it was before the slot.
+* In a slot with count 1,023, the snapshots move one place older
+  (``snap[3]`` takes ``snap[2]`` and so on) and ``snap[0]`` takes acc as it
+  was before the slot. ``taken`` counts up.
 * A slot whose hold is high while the chain's hold in the previous slot was
   low (or that is the first slot after reset) is a rise slot. It forms y
-  from the current acc as usual, and acc is then loaded with ``snap_old``.
+  from the current acc as usual, and acc is then loaded with the oldest
+  snapshot taken, ``snap[taken - 1]``. With ``taken`` = 0 acc keeps its
+  value.
 
-At a rise ``snap_old`` is between 4,096 and 8,191 slots old, which is more
-than any crossing at N = 4,096 lies behind its burst's start at high SNR,
-where the false offset matters. At low SNR a later crossing can leave a few
-hundred samples of preamble in the snapshot, but against the noise they are
-negligible. A hold that rises while the loop is still converging after reset
-freezes a snapshot taken earlier in that convergence, zero within the first
-4,096 slots, so a burst that early keeps part of the input's DC offset. A
-gain step between the snapshot and the rise likewise leaves the offset at
-the old gain. When bursts follow each other closely, the snapshot lies in
-an earlier burst's hold and carries the estimate that burst froze, and
-after each hold the loop restarts from that clean value.
+Once four snapshots exist, the estimate loaded at a rise is between 3,072
+and 4,095 slots old. That is more than any crossing lies behind its burst's
+start at high SNR, where the false offset matters, for N = 4,096 with CP up
+to 512 (about 2,600 samples). With CP = 1,024 the crossing can come up to
+about 3,100 samples in, and at low SNR later still, so a few hundred
+samples of preamble can be left in the snapshot, which matters only against
+a small noise. Within 4,096 slots of reset, or of DC_EN being set, the
+oldest snapshot there is stands in, so an early burst takes a younger and
+less converged estimate. A gain step between the snapshot and the rise
+leaves the offset at the old gain. When bursts follow each other closely,
+the snapshot lies in an earlier burst's hold and carries the estimate that
+burst froze, and after each hold the loop restarts from that value.
 
 Power meter
 -----------
@@ -236,7 +242,8 @@ Hold and timing at the ports
 
 The hold is set by the burst controller (see the AGC hold section of its
 document). While a chain's ``cond_hold`` is high its DC estimate is frozen
-at the snapshot loaded at the rise, and its loop makes no update. Presets and a manual gain change still apply.
+at the snapshot loaded at the rise, and its loop makes no update. Presets
+and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -319,14 +326,16 @@ cond_edges                  Gain words driven into both clamps, IQ outputs into
                             16, and a chain with its meter off
 ==========================  ====================================================
 
-The four tests reach all 150 line and branch points of the conditioner's
+Every test also holds chain 3 for 600 of every 1,200 cycles, so its holds
+rise with none to four DC snapshots taken. Before the snapshots were added
+the four tests reached all 150 line and branch points of the conditioner's
 RTL in Verilator's coverage build (run by hand on the unit's file list, not
-part of CI).
+part of CI). That has not been measured again since.
 
 Reset
 -----
 
-Reset clears the pipeline, the DC accumulators, their snapshots and the
+Reset clears the pipeline, the DC accumulators, their snapshots, the
 slot count, the meter and the AGC state, and sets every gain word to 64
 (the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in
