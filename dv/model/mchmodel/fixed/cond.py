@@ -16,8 +16,9 @@ UPDATE_SLOT = 16
 PERIOD_MIN = 32
 SINCE_MAX = (1 << 18) - 1
 DC_LIMIT = 1 << 27
-# slots between snapshots of the DC accumulators
-DC_SNAPSHOT_PERIOD = 4096
+# the DC accumulators' snapshots: slots between them, and how many are kept
+DC_SNAPSHOT_PERIOD = 1024
+DC_SNAPSHOTS = 4
 GAIN_MAX = 255
 GAIN_RESET = 0x40
 
@@ -39,7 +40,7 @@ def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
 
 
 def dc_removal(samples, shift, hold, state):
-    """y = x - (acc >>> k), acc += y unless held, acc = snap_old at a rise of the hold.
+    """y = x - (acc >>> k), acc += y unless held, and acc = the oldest snapshot at a rise of the hold.
 
     state: (acc_i, acc_q) at the first slot, which has slot count 0 (the
     first slot after reset). Returns (y (T, 2), acc after the last sample).
@@ -51,7 +52,7 @@ def dc_removal(samples, shift, hold, state):
     for part in range(2):
         # DcLoop.slot written out, because this loop runs over every sample of a scene
         accumulator = accumulators[part]
-        snap_new = snap_old = 0
+        snapshots = []
         was_held = False
         values = samples[:, part].tolist()
         result = [0] * len(values)
@@ -60,35 +61,34 @@ def dc_removal(samples, shift, hold, state):
             result[index] = x - (before >> shift)
             held = frozen[index]
             if held:
-                if not was_held:
-                    accumulator = snap_old
+                if not was_held and snapshots:
+                    accumulator = snapshots[-1]
             else:
                 accumulator = before + result[index]
                 if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
                     accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
             was_held = held
             if index & last == last:
-                snap_old = snap_new
-                snap_new = before
+                snapshots = [before] + snapshots[:DC_SNAPSHOTS - 1]
         out[:, part] = result
         accumulators[part] = accumulator
     return out, tuple(accumulators)
 
 
 class DcLoop:
-    """One component's DC accumulator with its two snapshots (conditioner document, DC estimate of a burst)."""
+    """One component's DC accumulator with its snapshots (conditioner document, DC estimate of a burst)."""
 
     def __init__(self, accumulator=0):
         self.accumulator = accumulator
-        self.snap_new = 0
-        self.snap_old = 0
+        self.snapshots = []          # newest first, only those taken
         self.held = False
 
     def slot(self, x, shift, held, count):
         before = self.accumulator
         y = x - (before >> shift)
         if held and not self.held:
-            self.accumulator = self.snap_old
+            if self.snapshots:
+                self.accumulator = self.snapshots[-1]
         elif not held:
             value = before + y
             if value >= DC_LIMIT or value < -DC_LIMIT:
@@ -96,8 +96,7 @@ class DcLoop:
             self.accumulator = value
         self.held = held
         if count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
-            self.snap_old = self.snap_new
-            self.snap_new = before
+            self.snapshots = [before] + self.snapshots[:DC_SNAPSHOTS - 1]
         return y
 
 
