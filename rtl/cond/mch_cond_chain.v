@@ -100,17 +100,50 @@ module mch_cond_chain (
   reg [YW-1:0] y_i_s2;
   reg [YW-1:0] y_q_s2;
 
-  // At the rise of the hold the accumulator goes back to a snapshot 4,096 to 8,191 slots old,
-  // because by the crossing that raises the hold the loop has already taken in the preamble.
+  // At the rise of the hold the accumulator goes back to its oldest snapshot, 3,072 to 4,095
+  // slots old, because by the crossing that raises the hold the loop has taken in the preamble.
   reg [MCH_COND_DC_COUNT_W-1:0] dc_count_q;
   reg dc_held_q;
-  reg [DW-1:0] snap_new_i_q;
-  reg [DW-1:0] snap_new_q_q;
-  reg [DW-1:0] snap_old_i_q;
-  reg [DW-1:0] snap_old_q_q;
+  reg [MCH_COND_DC_TAKEN_W-1:0] dc_taken_q;
+  reg [DW-1:0] snap0_i_q;
+  reg [DW-1:0] snap0_q_q;
+  reg [DW-1:0] snap1_i_q;
+  reg [DW-1:0] snap1_q_q;
+  reg [DW-1:0] snap2_i_q;
+  reg [DW-1:0] snap2_q_q;
+  reg [DW-1:0] snap3_i_q;
+  reg [DW-1:0] snap3_q_q;
 
   wire dc_rise = chain_hold & ~dc_held_q;
-  wire dc_snap = (dc_count_q == {MCH_COND_DC_COUNT_W{1'b1}});
+  wire dc_snap = &dc_count_q;
+  wire dc_taken_all = (dc_taken_q == MCH_COND_DC_SNAPS[MCH_COND_DC_TAKEN_W-1:0]);
+  reg [DW-1:0] oldest_i;
+  reg [DW-1:0] oldest_q;
+
+  always @(*) begin
+    case (dc_taken_q)
+      3'd1: begin
+        oldest_i = snap0_i_q;
+        oldest_q = snap0_q_q;
+      end
+      3'd2: begin
+        oldest_i = snap1_i_q;
+        oldest_q = snap1_q_q;
+      end
+      3'd3: begin
+        oldest_i = snap2_i_q;
+        oldest_q = snap2_q_q;
+      end
+      3'd4: begin
+        oldest_i = snap3_i_q;
+        oldest_q = snap3_q_q;
+      end
+      default: begin
+        oldest_i = acc_i_q;
+        oldest_q = acc_q_q;
+      end
+    endcase
+  end
 
   wire [XW-1:0] x_i = chain_in_data[0+:XW];
   wire [XW-1:0] x_q = chain_in_data[XW+:XW];
@@ -137,10 +170,15 @@ module mch_cond_chain (
       y_q_s2 <= {YW{1'b0}};
       dc_count_q <= {MCH_COND_DC_COUNT_W{1'b0}};
       dc_held_q <= 1'b0;
-      snap_new_i_q <= {DW{1'b0}};
-      snap_new_q_q <= {DW{1'b0}};
-      snap_old_i_q <= {DW{1'b0}};
-      snap_old_q_q <= {DW{1'b0}};
+      dc_taken_q <= {MCH_COND_DC_TAKEN_W{1'b0}};
+      snap0_i_q <= {DW{1'b0}};
+      snap0_q_q <= {DW{1'b0}};
+      snap1_i_q <= {DW{1'b0}};
+      snap1_q_q <= {DW{1'b0}};
+      snap2_i_q <= {DW{1'b0}};
+      snap2_q_q <= {DW{1'b0}};
+      snap3_i_q <= {DW{1'b0}};
+      snap3_q_q <= {DW{1'b0}};
     end else begin
       valid_s2 <= chain_in_valid;
       if (chain_in_valid) begin
@@ -151,23 +189,35 @@ module mch_cond_chain (
       if (!dc_en_q || !chain_en) begin
         acc_i_q <= {DW{1'b0}};
         acc_q_q <= {DW{1'b0}};
-        snap_new_i_q <= {DW{1'b0}};
-        snap_new_q_q <= {DW{1'b0}};
-        snap_old_i_q <= {DW{1'b0}};
-        snap_old_q_q <= {DW{1'b0}};
+        dc_taken_q <= {MCH_COND_DC_TAKEN_W{1'b0}};
+        snap0_i_q <= {DW{1'b0}};
+        snap0_q_q <= {DW{1'b0}};
+        snap1_i_q <= {DW{1'b0}};
+        snap1_q_q <= {DW{1'b0}};
+        snap2_i_q <= {DW{1'b0}};
+        snap2_q_q <= {DW{1'b0}};
+        snap3_i_q <= {DW{1'b0}};
+        snap3_q_q <= {DW{1'b0}};
       end else if (chain_in_valid) begin
         if (dc_rise) begin
-          acc_i_q <= snap_old_i_q;
-          acc_q_q <= snap_old_q_q;
+          acc_i_q <= oldest_i;
+          acc_q_q <= oldest_q;
         end else if (!chain_hold) begin
           acc_i_q <= acc_i_q + xa_i - da_i;
           acc_q_q <= acc_q_q + xa_q - da_q;
         end
         if (dc_snap) begin
-          snap_old_i_q <= snap_new_i_q;
-          snap_old_q_q <= snap_new_q_q;
-          snap_new_i_q <= acc_i_q;
-          snap_new_q_q <= acc_q_q;
+          snap3_i_q <= snap2_i_q;
+          snap3_q_q <= snap2_q_q;
+          snap2_i_q <= snap1_i_q;
+          snap2_q_q <= snap1_q_q;
+          snap1_i_q <= snap0_i_q;
+          snap1_q_q <= snap0_q_q;
+          snap0_i_q <= acc_i_q;
+          snap0_q_q <= acc_q_q;
+          if (!dc_taken_all) begin
+            dc_taken_q <= dc_taken_q + 1'b1;
+          end
         end
       end
 
