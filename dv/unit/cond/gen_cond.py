@@ -18,7 +18,8 @@ PRESET_IN_HOLD = (2700, 0b0011, 0x55)
 LATENCY = 5
 CHAIN_EN = 0b1011
 SINCE_MAX = (1 << 18) - 1
-DC_SNAPSHOT_PERIOD = 4096
+DC_SNAPSHOT_PERIOD = 1024
+DC_SNAPSHOTS = 4
 
 
 def wrap(value, bits):
@@ -79,6 +80,8 @@ def stimulus(rng, count, case):
         else:
             valid, data, sample_time = 0, rng.getrandbits(96), rng.getrandbits(64)
         hold = 0b0001 if (cycle // 2500) % 3 == 1 else 0
+        # short holds on chain 3 rise with none to four DC snapshots taken
+        hold |= 0b1000 if (cycle // 600) % 2 == 1 else 0
         preset = 0b0011 if rng.random() < 0.0005 else 0
         preset_gain = rng.getrandbits(8) if preset else 0
         # a preset while chain 0 is held must still be applied
@@ -93,8 +96,8 @@ class Chain:
     def __init__(self, words):
         self.ctrl, self.dc, self.iq_a, self.iq_b, self.target, self.timing, self.settle, self.meter = words
         self.acc = [0, 0]
-        self.snap_new = [0, 0]
-        self.snap_old = [0, 0]
+        self.dc_snaps = [[0] * DC_SNAPSHOTS, [0] * DC_SNAPSHOTS]
+        self.taken = 0
         self.held_dc = 0
         self.gain = 0x40
         self.pcount = 0
@@ -149,16 +152,19 @@ def expected(words, cycles):
                     y.append(parts[part] - dc)
                     if not dc_en or not on:
                         s.acc[part] = 0
-                        s.snap_new[part] = 0
-                        s.snap_old[part] = 0
+                        s.dc_snaps[part] = [0] * DC_SNAPSHOTS
                         continue
                     if rise:
-                        s.acc[part] = s.snap_old[part]
+                        if s.taken:
+                            s.acc[part] = s.dc_snaps[part][s.taken - 1]
                     elif not hold_dc:
                         s.acc[part] = wrap(before + parts[part] - dc, 28)
                     if slot_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
-                        s.snap_old[part] = s.snap_new[part]
-                        s.snap_new[part] = before
+                        s.dc_snaps[part] = [before] + s.dc_snaps[part][:DC_SNAPSHOTS - 1]
+                if not dc_en or not on:
+                    s.taken = 0
+                elif slot_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
+                    s.taken = min(DC_SNAPSHOTS, s.taken + 1)
                 if iq_en:
                     a11, a12 = wrap(s.iq_a, 16), wrap(s.iq_a >> 16, 16)
                     a21, a22 = wrap(s.iq_b, 16), wrap(s.iq_b >> 16, 16)
