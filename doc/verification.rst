@@ -199,13 +199,13 @@ CP = L(N) - 8 refused                                          invalid report at
 Twin EVM within 1 dB of the known-channel EVM, 30 dB,          one chain 0.66 dB, four chains 0.82 dB            ``mchmodel.estimation evm`` (30 bursts)
 N = 1,024, 3-tap, taps (146, 146, 146)
 The same with the reset taps (128, 64, 32)                     one chain 1.22 dB, four chains 1.59 dB (missed)    ``mchmodel.estimation evm --reset-taps``
-Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.01 dB at -3, 0 and 20 dB, +0.00 dB at 10 dB,   ``mchmodel.estimation noise`` (200 bursts
-                                                               +0.06 dB at 30 dB, with DC removal on and a DC    per point)
-                                                               offset at the input
+Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.01 dB at -3, 0, 10 and 20 dB, +0.06 dB at      ``mchmodel.estimation noise`` (200 bursts
+                                                               30 dB, with DC removal on and a DC offset at the  per point)
+                                                               input
 Four chains at 30, 22, 15 and 10 dB: mean reported noise       +0.23, -0.12, +0.10, -0.05 dB over six bursts     ``est_noise_4ch_rx``, ``est_noise_4ch_sync``
 variance within ±0.5 dB of the truth
 Combining weights follow the noise variances                   EVM -28.02 dB with the reported ones, -28.02      model check on the ``est_noise_4ch``
-                                                               with the true ones, -20.40 with equal weights     scenario
+                                                               with the true ones, -20.41 with equal weights     scenario
 =============================================================  ================================================  ==========================================
 
 (1) Except ``est_noiseless_n4096_cp1024_rx``, whose fine-timing shifts can
