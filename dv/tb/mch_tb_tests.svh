@@ -897,6 +897,7 @@
       longint unsigned timing;
       int g;
       real frac;
+      bit other_split;
       if (i >= rpt.received.size()) break;
       r = rpt.received[i].data;
       check(rpt_tag(r) == bounds[i].tag, $sformatf("report %0d: tag 0x%0h, expected 0x%0h", i, rpt_tag(r), bounds[i].tag));
@@ -911,9 +912,15 @@
       check(timing >= bounds[i].timing_lo && timing <= bounds[i].timing_hi,
             $sformatf("report %0d: timing %0d outside the CP [%0d, %0d]", i, timing, bounds[i].timing_lo,
                       bounds[i].timing_hi));
-      check(g == bounds[i].g, $sformatf("report %0d: g %0d, expected %0d", i, g, bounds[i].g));
-      check(frac >= bounds[i].frac_lo && frac <= bounds[i].frac_hi,
+      // At the wrap of +-2 both splits of the offset are right and the model's g picks the expected one,
+      // so a burst that the model does not see exactly (after a reset) may take the other.
+      other_split = (g == bounds[i].g + 1 || g == bounds[i].g - 1) &&
+                    4.0 * (g - bounds[i].g) + frac >= bounds[i].frac_lo &&
+                    4.0 * (g - bounds[i].g) + frac <= bounds[i].frac_hi;
+      check(g == bounds[i].g || other_split, $sformatf("report %0d: g %0d, expected %0d", i, g, bounds[i].g));
+      check((frac >= bounds[i].frac_lo && frac <= bounds[i].frac_hi) || other_split,
             $sformatf("report %0d: fractional offset %f outside [%f, %f]", i, frac, bounds[i].frac_lo, bounds[i].frac_hi));
+      if (other_split) $display("report %0d: offset split at the wrap as g %0d, fraction %f", i, g, frac);
       check(r[MCH_RPT_NSYM_LSB +: MCH_SYM_W] == bounds[i].nsym,
             $sformatf("report %0d: %0d symbols, expected %0d", i, r[MCH_RPT_NSYM_LSB +: MCH_SYM_W], bounds[i].nsym));
     end
