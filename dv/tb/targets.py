@@ -4,6 +4,7 @@
   targets.py case KIND BURSTS FILE                       write a scenario file
   targets.py run KIND [--bursts 1000] [--chunk 100]      generate, simulate and print the figures
   targets.py run back_to_back --bursts 100               random bursts one CP apart, both builds
+  targets.py sum KIND [--build DIR]                      the figures over the chunks that finished
 """
 import argparse
 import json
@@ -93,6 +94,9 @@ def run_chunk(kind, bursts, seed, build_dir):
         return None
     if kind.startswith("evm"):
         counts.update(evm_powers(path, os.path.join(out, "symbols.txt")))
+    # the counts stay with the chunk, so that finished chunks can be summed when a run is cut short
+    with open(os.path.join(out, "counts.json"), "w") as handle:
+        json.dump(counts, handle)
     # a chunk's vectors take about 100 MB; keep only the logs and the scenario
     for folder in ("vectors", "float", "cache"):
         shutil.rmtree(os.path.join(out, folder), ignore_errors=True)
@@ -185,6 +189,23 @@ def run(kind, bursts, chunk, seed, jobs, build_dir):
     if any(result is None for result in results):
         print(f"{kind}: a run broke, so no figure is given")
         return False
+    return report(kind, results)
+
+
+def finished(kind, build_dir):
+    """Counts of the chunks of a kind that finished in build_dir, whatever run they belonged to."""
+    results = []
+    for name in sorted(os.listdir(build_dir)):
+        found = re.fullmatch(re.escape(kind) + r"_(\d+)_(\d+)", name)
+        path = os.path.join(build_dir, name, "counts.json")
+        if found and os.path.exists(path):
+            with open(path) as handle:
+                results.append(json.load(handle))
+            print(f"  chunk {name}: {results[-1]['total']} bursts")
+    return results
+
+
+def report(kind, results):
     total = sum(r["total"] for r in results)
     timing = sum(r["timing"] for r in results)
     integer = sum(r["integer"] for r in results)
@@ -237,7 +258,20 @@ def main():
     go.add_argument("--jobs", type=int, default=4)
     go.add_argument("--seed", type=int, default=3001)
     go.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
+    total = sub.add_parser("sum", help="the figures over the finished chunks of a kind in a build folder")
+    total.add_argument("kind", choices=sorted(KINDS))
+    total.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
     args = parser.parse_args()
+    if args.command == "sum":
+        results = finished(args.kind, args.build)
+        if not results:
+            print(f"{args.kind}: no finished chunk in {args.build}")
+            sys.exit(1)
+        met = report(args.kind, results)
+        total = sum(result["total"] for result in results)
+        if total < 1000:
+            print(f"  only {total} of the target's 1,000 bursts")
+        sys.exit(0 if met else 1)
     if args.command == "case":
         with open(args.file, "w") as handle:
             json.dump(scenario(args.kind, args.bursts, args.seed), handle, indent=1)
