@@ -367,11 +367,14 @@ Ni = 4,096 and 8 + 10 + 1 = 19 at Ni = 256, of 24. A FULL window therefore
 never waits for blocks. Tracking's snapshot store gives every 256 bins of
 channel store 64 entries, so it follows the same bound.
 
-**Other waits.** The integer offset search lends its grid store to the
-channel pass, which returns it within N/2 + 16 cycles of the FULL window's
-last beat, and the next SHORT window comes at least one data symbol (N
-cycles) later. The channel estimator's single preamble store is free for
-the same reason. Tracking never holds the FFT.
+**Other waits.** The integer offset search lends the grid-store bank that
+holds a burst's short preamble to the channel pass, which returns it with
+its second sweep, within P cycles of the FULL window's last beat. The next
+SHORT window can come one data symbol (N cycles) later, before that, so it
+is written into the search's other bank. The channel estimator's single
+preamble store is free in time, because the next FULL window comes at least
+N + 256 cycles after the last one, later than P. Tracking never holds the
+FFT.
 
 **Correction records.** The burst buffer applies the correction record of
 data symbol j to window j + D(N), and it waits for the record if the record

@@ -73,7 +73,8 @@ Each consumer then takes the beat from its own stage with its own ready,
 and the consumers may be up to two beats apart. A consumer that holds a
 window's first beat (the reorder buffer with a full store, the channel
 estimator without channel-store blocks, the integer offset search while the
-grid store is lent out) fills its stage, and the FFT waits one cycle later.
+grid-store bank it is to write is lent out) fills its stage, and the FFT
+waits one cycle later.
 
 No wait at the FFT output
 -------------------------

@@ -57,12 +57,30 @@ Operation
 
 **Short preamble.** Each beat of a SHORT window whose bin k is a multiple of
 four is written into the grid store at address m = k/4, all four chains in
-one 128-bit word (chain c at bits [32c +: 32] as {Q, I}). The grid store is
-a 1,024 x 128 single-port RAM. Beats of the other bins are ignored. A SHORT
-window waits at the FFT output (``ioff_in_ready`` low) while the grid store
-still holds the previous burst's short preamble for the channel estimator,
-that is from the last beat of a good FULL window until the channel estimator
-pulses ``ioff_grid_release``.
+one 128-bit word (chain c at bits [32c +: 32] as {Q, I}). Beats of the other
+bins are ignored. The grid store has two banks, each a 1,024 x 128
+single-port RAM. A burst's short preamble stays in its bank until the
+channel estimator's pass has read it, which is about N + 120 cycles after
+the FULL window's last beat, while the next burst's SHORT window can follow
+one data symbol (N beats) after it. So the SHORT window is written into the
+other bank.
+
+**Lending.** From the last beat of a good FULL window the bank that holds
+its short preamble is lent to the channel estimator, until the estimator
+pulses ``ioff_grid_release``. The estimator's reads go to the lent bank. The
+unit writes every SHORT window into the bank that was not lent last, and the
+FULL window that follows reads the same bank. After reset bank 0 is written
+first. Only one bank is lent at a time, because the estimator takes a FULL
+window's first beat only after the previous burst's pass has ended and
+released its bank, so a SHORT window never waits for the grid store. As an
+interlock a SHORT window would wait at the FFT output (``ioff_in_ready``
+low) while the bank it is to write is lent.
+
+For example, with bursts A, B and C in a row, A's short preamble goes to
+bank 0 and is lent at A's last FULL beat. B's SHORT window arrives while the
+estimator still reads bank 0 and goes to bank 1. Bank 0 is free again before
+B's FULL window is taken, and bank 1 is lent at its last beat, so C's SHORT
+window is written into bank 0.
 
 At the first beat of a SHORT window the unit reads the burst's context
 record (through ``ioff_ctx_id``) and keeps its table set, chain mask and
@@ -117,7 +135,7 @@ Reset
 While ``rst_n`` is low ``ioff_g_valid`` is low, and no beat is taken
 because the FFT output shares the reset. ``ioff_in_ready`` is not gated by
 the reset.
-Reset drops a search in progress and returns the grid store from the
+Reset drops a search in progress and returns the lent bank from the
 channel estimator, whose own reset ends its pass. The first cycle after
 release takes beats.
 
@@ -128,7 +146,7 @@ Ports
 Port                      Dir     Width  Meaning
 ========================  ======  =====  ===================================================
 ``ioff_in_take``          in      1      The FFT beat is taken from this unit's skid stage
-``ioff_in_ready``         out     1      Low while a SHORT beat must wait for the grid store
+``ioff_in_ready``         out     1      Low while a SHORT beat must wait for its bank
 ``ioff_in_data``          in      128    Four chains of {Q, I}, 16-bit
 ``ioff_in_bin``           in      12     Natural bin index
 ``ioff_in_first/last``    in      1      First and last beat of a window
@@ -136,9 +154,9 @@ Port                      Dir     Width  Meaning
 ``ioff_v_set/addr``       out     1/10   V table read: table set and grid index
 ``ioff_v_data``           in      38     V word, two cycles after the address
 ``ioff_ctx_id/rec``       out/in         Context read port
-``ioff_grid_rd_en/addr``  in      1/10   Grid store read by the channel estimator
+``ioff_grid_rd_en/addr``  in      1/10   Read of the lent bank by the channel estimator
 ``ioff_grid_rd_data``     out     128    Grid word, two cycles after the address
-``ioff_grid_release``     in      1      The channel estimator is done with the grid store
+``ioff_grid_release``     in      1      The channel estimator is done with the lent bank
 ``ioff_g_valid``          out     1      Result pulse
 ``ioff_g_ctx``            out     ctx    Context of the burst
 ``ioff_g``                out     5      g, two's complement, -9 to 9
@@ -146,15 +164,16 @@ Port                      Dir     Width  Meaning
 ========================  ======  =====  ===================================================
 
 ``ioff_in_ready`` depends only on the kind field of ``ioff_in_tag`` and on
-internal state, never on ``ioff_in_take``. The grid store's single port is
-shared: the channel estimator reads it only between ``ioff_g_valid`` and
-``ioff_grid_release`` of a burst, while the unit itself neither writes nor
-reads it. The checker asserts this.
+internal state, never on ``ioff_in_take``. Each bank has one port. The
+channel estimator reads only the lent bank, between the last beat of the
+burst's FULL window and ``ioff_grid_release``, and the unit itself writes
+and reads only the other bank. The checker asserts this, and that a SHORT window never
+writes a lent bank.
 
 Timing
 ------
 
-A read of the grid store by the channel estimator returns data exactly two
+A read of the lent bank by the channel estimator returns data exactly two
 cycles after ``ioff_grid_rd_en``. The FULL window's accumulation runs at one
 beat per cycle with no stall of its own. The decision takes 19 cycles of
 scan plus the pipeline, well inside the 3N/4 beats of non-grid bins that
