@@ -297,7 +297,8 @@ module mch_chest (
   /* verilator lint_on UNUSEDSIGNAL */
   reg outp_init_q;
 
-  wire term_req = term_pend_q & (out_count_q == {(MCH_CHEST_BLK_W + 1) {1'b0}});
+  // A burst still in its channel pass has not ended its output either.
+  wire term_req = term_pend_q & ~y_busy_q & (out_count_q == {(MCH_CHEST_BLK_W + 1) {1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
