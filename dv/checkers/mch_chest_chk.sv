@@ -26,6 +26,9 @@ module mch_chest_chk (
     in_blocks,
     y_write,
     y_read,
+    y_read_slot,
+    y_addr,
+    y_addr_slot,
     pass_busy,
     pass_write,
     pass_blk,
@@ -65,6 +68,9 @@ module mch_chest_chk (
   input wire [MCH_CHEST_BLK_W:0] in_blocks;
   input wire y_write;
   input wire y_read;
+  input wire y_read_slot;
+  input wire [MCH_CHEST_STORE_AW-1:0] y_addr;
+  input wire [MCH_CHEST_STORE_AW-1:0] y_addr_slot;
   input wire pass_busy;
   input wire pass_write;
   input wire [MCH_CHEST_BLK_W-1:0] pass_blk;
@@ -108,6 +114,11 @@ module mch_chest_chk (
   // the preamble store is written and read at different times
   a_store_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(y_write && y_read));
+
+  // the registered read request matches the sweep's present slot: bin (slot + 4g) mod N/4
+  a_store_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (y_read == y_read_slot) && (!y_read || (y_addr == y_addr_slot)));
 
   // the snapshot port has one source a cycle
   a_snap_single :

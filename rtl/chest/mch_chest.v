@@ -430,20 +430,12 @@ module mch_chest (
   wire [MCH_CHEST_STORE_AW-1:0] beat_qmask = (10'd1 << beat_lane_shift) - 10'd1;
   wire [MCH_CHEST_STORE_AW-1:0] beat_addr = chest_in_bin[MCH_CHEST_STORE_AW-1:0] & beat_qmask;
   wire y_wr = full_beat & (beat_q == 2'd3);
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] y_wdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q <= 2'd0;
     end else if (full_beat) begin
       beat_q <= chest_in_first ? 2'd1 : beat_q + 2'd1;
-    end
-  end
-
-  always @(*) begin
-    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      y_wdata[c*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W] = coll_q[c];
-      y_wdata[c*MCH_CHEST_WORD_W+beat_lane*MCH_CPLX_W+:MCH_CPLX_W] = chest_in_data[c*MCH_CPLX_W+:MCH_CPLX_W];
     end
   end
 
@@ -459,19 +451,39 @@ module mch_chest (
   wire [MCH_CHEST_STORE_AW-1:0] pass_y_rd_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] y_rdata;
 
+  // A word is written in the cycle after its last beat, from the collected lanes
+  // and a write request that each chain keeps a copy of. So no logic of the FFT
+  // beat reaches the macro pins, and no net drives more than one chain's macros.
   genvar ch;
   generate
     for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_ystore
+      reg y_wr_q;
+      reg [MCH_CHEST_STORE_AW-1:0] y_wr_addr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          y_wr_q <= 1'b0;
+        end else begin
+          y_wr_q <= y_wr;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (y_wr) begin
+          y_wr_addr_q <= beat_addr;
+        end
+      end
+
       mch_ram_sp #(
           .DEPTH(MCH_CHEST_STORE_DEPTH),
           .WIDTH(MCH_CHEST_WORD_W),
           .AW(MCH_CHEST_STORE_AW)
       ) u_ystore (
           .clk(clk),
-          .ram_en(y_wr | pass_y_rd_en),
-          .ram_we(y_wr),
-          .ram_addr(y_wr ? beat_addr : pass_y_rd_addr),
-          .ram_wdata(y_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
+          .ram_en(y_wr_q | pass_y_rd_en),
+          .ram_we(y_wr_q),
+          .ram_addr(y_wr_q ? y_wr_addr_q : pass_y_rd_addr),
+          .ram_wdata(coll_q[ch]),
           .ram_rdata(y_rdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
       );
     end

@@ -132,6 +132,8 @@ module mch_chest_pass (
   reg sweep_q;
   reg [MCH_BIN_W-1:0] slot_q;
   reg [5:0] drain_q;
+  reg y_rd_en_q;
+  reg [MCH_CHEST_STORE_AW-1:0] y_rd_addr_q;
 
   wire [3:0] quarter_shift = MCH_CHEST_NLOG2_TOP - pass_nlog2;
   wire [3:0] lane_shift = pass_nlog2 - MCH_CHEST_QUARTER_LOG2;
@@ -153,8 +155,11 @@ module mch_chest_pass (
       slot_q <= {MCH_BIN_W{1'b0}};
       drain_q <= 6'd0;
       pass_done <= 1'b0;
+      y_rd_en_q <= 1'b0;
+      y_rd_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
     end else begin
       pass_done <= 1'b0;
+      y_rd_en_q <= 1'b0;
       case (phase_q)
         PH_IDLE: begin
           if (pass_start) begin
@@ -167,14 +172,20 @@ module mch_chest_pass (
           slot_q <= slot_q + 1'b1;
           if (slot_q == 12'd3) begin
             phase_q <= PH_SWEEP;
-            slot_q  <= {MCH_BIN_W{1'b0}};
+            slot_q <= {MCH_BIN_W{1'b0}};
+            y_rd_en_q <= 1'b1;
+            y_rd_addr_q <= four_g[MCH_CHEST_STORE_AW-1:0] & qmask;
           end
         end
         PH_SWEEP: begin
           slot_q <= slot_q + 1'b1;
+          y_rd_en_q <= (slot_q + 12'd1 < quarter_w);
+          y_rd_addr_q <= (y_rd_addr_q + 1'b1) & qmask;
           if (slot_q == segment_last) begin
-            slot_q  <= {MCH_BIN_W{1'b0}};
+            slot_q <= {MCH_BIN_W{1'b0}};
             sweep_q <= 1'b1;
+            y_rd_en_q <= ~sweep_q;
+            y_rd_addr_q <= four_g[MCH_CHEST_STORE_AW-1:0] & qmask;
             if (sweep_q) begin
               phase_q <= PH_DRAIN;
               drain_q <= 6'd0;
@@ -286,8 +297,10 @@ module mch_chest_pass (
     end
   endgenerate
 
-  assign pass_y_rd_en   = slot_real;
-  assign pass_y_rd_addr = rx_s[0][MCH_CHEST_STORE_AW-1:0] & qmask;
+  // The preamble store request comes from registers that follow the slot a cycle
+  // ahead, because its address and enable fan out to every chain's macros.
+  assign pass_y_rd_en   = y_rd_en_q;
+  assign pass_y_rd_addr = y_rd_addr_q;
 
   // lattice counters per stream
   reg [MCH_CHEST_DF_W-1:0] lat_mod_q[0:STREAMS-1];
