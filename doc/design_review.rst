@@ -443,3 +443,56 @@ bit-true model, which follows the tracking document.
      - none needed
      - ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*`` and
        ``top_b2b_overflow_*`` for the abort and overflow cases
+
+Review of the second grid-store bank
+------------------------------------
+
+The long-then-short test showed the FFT output waiting for the integer
+offset search, whose single grid store the channel pass keeps through its
+second sweep, past the next burst's short preamble. The second bank was
+reviewed from its specification text, by a reviewer who had no part in it,
+before its RTL was committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - The integer offset document gave its own figure for the time the
+       estimator keeps a bank (about N + 120 cycles), beside P = N + 160
+       of the interface budget and N + 137 measured. A reader checking
+       that the next short preamble comes before the release gets a
+       different margin from each.
+     - low
+     - The integer offset document refers to P.
+     - ``chest_*`` (they measure P)
+   * - E2
+     - Without the wait for the grid store, a bad window of burst B (cut
+       by an abort or an overflow) reaches the channel estimator while
+       burst A's channel pass still runs. The estimator counted only the
+       bursts whose pass had ended, so B's terminator overtook A's output,
+       against the rule of the estimator's "Bad windows" section.
+     - high
+     - The terminator also waits while a burst is in its channel pass.
+       The specification already required it.
+     - ``chest_agc_and_bad_windows`` (a bad short preamble within P of the
+       previous full-band window; it fails without the fix). A top-level
+       case does not exist yet, because the abort would have to land
+       between the reader taking B's job and B's first read.
+   * - E3
+     - No test took the bank choice after a good short preamble whose
+       full-band window is not lent (the full-band window ends its burst
+       after an abort or an overflow). A design that chose the bank
+       otherwise would pass every test.
+     - medium
+     - none needed in the specification
+     - ``top_b2b_abort_preamble_rx``, ``top_b2b_abort_preamble_sync``
+       (an abort while a short preamble is read, every other burst
+       bit-exact). A design that also lends the bank of a full-band window
+       that ends its burst hangs there, and the checker's single-loan
+       assertion fires.

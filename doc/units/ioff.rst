@@ -60,10 +60,10 @@ four is written into the grid store at address m = k/4, all four chains in
 one 128-bit word (chain c at bits [32c +: 32] as {Q, I}). Beats of the other
 bins are ignored. The grid store has two banks, each a 1,024 x 128
 single-port RAM. A burst's short preamble stays in its bank until the
-channel estimator's pass has read it, which is about N + 120 cycles after
-the FULL window's last beat, while the next burst's SHORT window can follow
-one data symbol (N beats) after it. So the SHORT window is written into the
-other bank.
+channel estimator's pass has read it, up to P cycles after the FULL window's
+last beat (the channel pass of the interface budget), while the next burst's
+SHORT window can follow one data symbol (N beats) after it. So the SHORT
+window is written into the other bank.
 
 **Lending.** From the last beat of a good FULL window the bank that holds
 its short preamble is lent to the channel estimator, until the estimator
