@@ -10,5 +10,6 @@ bind mch_ioff mch_ioff_chk u_ioff_chk (
     .grid_write(short_write),
     .grid_own_read(full_grid),
     .grid_lend_read(ioff_grid_rd_en),
-    .grid_held(grid_held_q)
+    .own_held(own_held),
+    .lent_held(bank_held_q[lent_bank_q])
 );

@@ -10,7 +10,8 @@ module mch_ioff_chk (
     grid_write,
     grid_own_read,
     grid_lend_read,
-    grid_held
+    own_held,
+    lent_held
 );
 
   `include "mch_all.vh"
@@ -25,22 +26,27 @@ module mch_ioff_chk (
   input wire grid_write;
   input wire grid_own_read;
   input wire grid_lend_read;
-  input wire grid_held;
+  input wire own_held;
+  input wire lent_held;
 
   wire in_short = (ioff_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
 
-  // one user of the single-port grid store a cycle
+  // one user of the unit's own single-port bank a cycle
   a_grid_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(grid_write && grid_own_read) && !(grid_write && grid_lend_read) && !(grid_own_read && grid_lend_read));
+  assert property (@(posedge clk) disable iff (!rst_n) !(grid_write && grid_own_read));
 
-  // a short preamble never overwrites a lent grid store
+  // a short preamble never overwrites a lent bank
   a_short_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) (ioff_in_take && in_short) |-> !grid_held);
+  assert property (@(posedge clk) disable iff (!rst_n) (ioff_in_take && in_short) |-> !own_held);
 
-  // the channel estimator reads only while the store is lent
+  // the channel estimator reads only while a bank is lent
   a_lend_read :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_lend_read |-> grid_held);
+  assert property (@(posedge clk) disable iff (!rst_n) grid_lend_read |-> lent_held);
+
+  // The estimator ends a pass before it takes the next FULL window, so only one bank is ever
+  // lent and a SHORT window never waits.
+  a_one_lent :
+  assert property (@(posedge clk) disable iff (!rst_n) !(own_held && lent_held));
 
   // results are single pulses inside the search range
   a_g_range :

@@ -1,7 +1,8 @@
 // Integer offset search: keeps the short preamble's grid bins, correlates the
 // full-band preamble's grid bins against the 19-wide v words and picks the step g
-// with the largest |B(g)|. The grid store is lent to the channel estimator from
-// the decision until it pulses ioff_grid_release.
+// with the largest |B(g)|. The grid store has two banks: the one holding a burst's
+// short preamble is lent to the channel estimator from the FULL window's last beat
+// until it pulses ioff_grid_release, and the next burst writes the other one.
 module mch_ioff (
     clk,
     rst_n,
@@ -90,18 +91,26 @@ module mch_ioff (
     end
   end
 
-  reg grid_held_q;
-
-  assign ioff_in_ready = ~(in_short & grid_held_q);
-
   // grid store lending
+  reg [1:0] bank_held_q;
+  reg lent_bank_q;
+  wire own_bank = ~lent_bank_q;
+  wire own_held = bank_held_q[own_bank];
+
+  assign ioff_in_ready = ~(in_short & own_held);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grid_held_q <= 1'b0;
-    end else if (full_last) begin
-      grid_held_q <= 1'b1;
-    end else if (ioff_grid_release) begin
-      grid_held_q <= 1'b0;
+      bank_held_q <= 2'b00;
+      lent_bank_q <= 1'b1;
+    end else begin
+      if (ioff_grid_release) begin
+        bank_held_q[lent_bank_q] <= 1'b0;
+      end
+      if (full_last) begin
+        bank_held_q[own_bank] <= 1'b1;
+        lent_bank_q <= own_bank;
+      end
     end
   end
 
@@ -129,25 +138,36 @@ module mch_ioff (
     end
   end
 
-  // grid store port
-  wire grid_en = short_write | full_grid | ioff_grid_rd_en;
-  wire [MCH_GRID_W-1:0] grid_addr = (short_write | full_grid) ? in_grid : ioff_grid_rd_addr;
-  wire [MCH_IOFF_GRID_WORD_W-1:0] grid_rdata;
+  // grid store banks
+  // The unit uses its own bank and the estimator the lent one. The read data is
+  // picked by the present banks, which never change within a read's latency,
+  // because they swap only at a FULL window's last beat.
+  wire own_en = short_write | full_grid;
+  wire [MCH_IOFF_GRID_WORD_W-1:0] bank_rdata[0:1];
 
-  mch_ram_sp #(
-      .DEPTH(MCH_IOFF_GRID_DEPTH),
-      .WIDTH(MCH_IOFF_GRID_WORD_W),
-      .AW(MCH_GRID_W)
-  ) u_grid_store (
-      .clk(clk),
-      .ram_en(grid_en),
-      .ram_we(short_write),
-      .ram_addr(grid_addr),
-      .ram_wdata(ioff_in_data),
-      .ram_rdata(grid_rdata)
-  );
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_grid_bank
+      wire bank_own = (own_bank == b);
 
-  assign ioff_grid_rd_data = grid_rdata;
+      mch_ram_sp #(
+          .DEPTH(MCH_IOFF_GRID_DEPTH),
+          .WIDTH(MCH_IOFF_GRID_WORD_W),
+          .AW(MCH_GRID_W)
+      ) u_grid_store (
+          .clk(clk),
+          .ram_en(bank_own ? own_en : ioff_grid_rd_en),
+          .ram_we(bank_own & short_write),
+          .ram_addr(bank_own ? in_grid : ioff_grid_rd_addr),
+          .ram_wdata(ioff_in_data),
+          .ram_rdata(bank_rdata[b])
+      );
+    end
+  endgenerate
+
+  wire [MCH_IOFF_GRID_WORD_W-1:0] grid_rdata = bank_rdata[own_bank];
+
+  assign ioff_grid_rd_data = bank_rdata[lent_bank_q];
 
   // v table read
   assign ioff_v_set = tset_q;
