@@ -95,6 +95,20 @@ def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None
     return dict(seed=seed, tables_seed=29, registers=registers, bursts=bursts)
 
 
+def case_abort_preamble():
+    """Short bursts one CP apart, one of them cut by a burst abort while its short preamble is read.
+
+    The aborted burst's full-band window is its terminating window, so the integer offset search keeps
+    that burst's short preamble without lending it, and the next bursts must still find their own. DC
+    removal is off, because the aborted burst's hold falls at its report's acceptance.
+    """
+    draw = random.Random(35)
+    bursts = [four_chains(dict(nlog2=8, cp=32, used=200, pairs=1, ndata=1, mod=index % 4, gap=32,
+                               offset=round(draw.uniform(-30, 30), 3), **SHORT_WINDOW)) for index in range(12)]
+    return dict(seed=35, tables_seed=29, registers=dict(CUT_SPAN), bursts=bursts,
+                cond_ctrl=defs.MCH_COND_RESET_CTRL & ~1)
+
+
 CASES = {
     "s3": case_s3,
     "a3": case_a3,
@@ -109,6 +123,7 @@ CASES = {
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
     "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000),
                                                 loop=0x0204),
+    "abort_preamble": case_abort_preamble,
 }
 
 
