@@ -105,6 +105,7 @@ Sink stall until overflow in mid-burst                      ``bbuf_overflow``, `
                                                             ``top_b2b_overflow_slip_*``
 Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
 Abort or overflow right after a slip                        ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*``
+Abort while a short preamble is read, bursts one CP apart   ``top_b2b_abort_preamble_*``
 Reset in mid-traffic, access in the first cycle after it    ``top_reset_traffic_rx``,
                                                             ``top_reset_traffic_sync``,
                                                             ``top_reset_streams_rx``,
@@ -166,8 +167,9 @@ the random bursts, the 2,000-symbol burst at N = 256, CP = 16 (peak backlog
 468) and the long tracking bursts pass bit-exact with the FFT never
 waiting. The S3 case receives every burst with a peak backlog of 7,924
 against a budget of 11,872, but one output word differs from the model by
-one step, and the long-then-short pattern still makes the FFT wait
-(``dv/known_failures.txt`` and the README's known issues). The 100-burst
+one step (``dv/known_failures.txt`` and the README's known issues). The
+long-then-short pattern passes bit-exact in both builds with the FFT never
+waiting and a peak backlog of 4,558 samples. The 100-burst
 run of ``make targets`` has not been repeated on the merged RTL.
 
 The long-burst EVM run (``targets.py run evm_long``: 20 bursts of 90 data

@@ -100,7 +100,7 @@ their versions, are described in `tools/README.rst`.
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
 | Mean noise variance against the truth, -3 to 30 dB | +0.03 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
-| FFT output waits with every sink ready | 0 cycles in every top-level test but the long-then-short pattern (1,216 cycles, see known issues) | none | `make test` (core checker) |
+| FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
@@ -120,9 +120,6 @@ became (146, 146, 146), and with 600 of the 1,000 bursts on the RTL.
 
 These are open. Each is also described where it arises.
 
-- The long-then-short pattern (N = 4,096 then short N = 256 bursts, one CP
-  apart) makes the FFT output wait 1,216 cycles with every sink ready
-  (`top_b2b_long_short_*`), so the no-wait rule is not met there yet.
 - After an output stall that overflows one burst, the next burst's report
   differs from the model by 2 in its peak field, and in the sync-only build
   about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
