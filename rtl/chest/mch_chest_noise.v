@@ -38,8 +38,10 @@ module mch_chest_noise (
   localparam [2:0] ST_OUT = 3'd5;
   localparam [4:0] STEP_LAST = 5'd16;
   localparam integer QUO_W = MCH_NV_W + 1;
+  localparam integer HALF_W = REM_W / 2;
 
   integer c;
+  integer k;
 
   reg [2:0] state_q;
   reg [4:0] step_q;
@@ -86,13 +88,35 @@ module mch_chest_noise (
     end
   endgenerate
 
+  // Saturation test in two stages of half-width compares. Its operands hold still
+  // from the denominator's sum to the output, so it is settled long before it is
+  // used, and it shares no comparator with the division step.
+  reg [MCH_CHAINS-1:0] sat_hi_gt_s1;
+  reg [MCH_CHAINS-1:0] sat_hi_eq_s1;
+  reg [MCH_CHAINS-1:0] sat_lo_ge_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_hi_gt_s1 <= {MCH_CHAINS{1'b0}};
+      sat_hi_eq_s1 <= {MCH_CHAINS{1'b0}};
+      sat_lo_ge_s1 <= {MCH_CHAINS{1'b0}};
+      sat_q <= {MCH_CHAINS{1'b0}};
+    end else begin
+      for (k = 0; k < MCH_CHAINS; k = k + 1) begin
+        sat_hi_gt_s1[k] <= (acc_scaled[k][REM_W-1:HALF_W] > den_q[REM_W-1:HALF_W]);
+        sat_hi_eq_s1[k] <= (acc_scaled[k][REM_W-1:HALF_W] == den_q[REM_W-1:HALF_W]);
+        sat_lo_ge_s1[k] <= (acc_scaled[k][HALF_W-1:0] >= den_q[HALF_W-1:0]);
+      end
+      sat_q <= sat_hi_gt_s1 | (sat_hi_eq_s1 & sat_lo_ge_s1);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
       step_q <= 5'd0;
       den_q <= {REM_W{1'b0}};
       den_zero_q <= 1'b0;
-      sat_q <= {MCH_CHAINS{1'b0}};
       noise_done <= 1'b0;
       noise_nv <= {(MCH_CHAINS * MCH_NV_W) {1'b0}};
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
@@ -121,7 +145,6 @@ module mch_chest_noise (
         ST_LOAD: begin
           den_zero_q <= (den_q == {REM_W{1'b0}});
           for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-            sat_q[c] <= (acc_scaled[c] >= den_q);
             rem_q[c] <= acc_scaled[c];
             quo_q[c] <= {QUO_W{1'b0}};
           end
