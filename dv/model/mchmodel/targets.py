@@ -1,6 +1,6 @@
 """Target measurements of the model: the bit-true chain and its floating twin on the same bursts.
 
-Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm [--bursts N] [--seed S] [--backoff WORD] [--jobs J]
+Usage: python3 -m mchmodel.targets timing4|timing1k5|offset|evm|evm_long [--bursts N] [--seed S] [--backoff WORD] [--loop WORD] [--jobs J]
 """
 import argparse
 import sys
@@ -20,6 +20,7 @@ KINDS = {
     "timing1k5": dict(chains=1, snr=-3.0, pairs=5, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
     "offset": dict(chains=1, snr=-3.0, pairs=1, space=2, mod=0, taps=False, ppm=0.0, ndata=1),
     "evm": dict(chains=1, snr=30.0, pairs=1, space=2, mod=3, taps=True, ppm=20.0, ndata=6),
+    "evm_long": dict(chains=1, snr=30.0, pairs=1, space=2, mod=3, taps=True, ppm=20.0, ndata=90),
 }
 
 
@@ -61,19 +62,21 @@ def one_burst(kind, rng, seed, registers, nlog2=10):
 
 
 def _burst(arguments):
-    kind, seed, index, backoff = arguments
+    kind, seed, index, backoff, loop = arguments
     registers = Registers()
     for chain in range(4):
         registers.cond[chain]["CTRL"] = 0x4008
     if backoff is not None:
         registers.shadow["BACKOFF"] = backoff
+    if loop is not None:
+        registers.shadow["TRK_LOOP"] = loop
     draw = seed * 100000 + index
     return one_burst(kind, np.random.default_rng(draw), draw, registers)
 
 
-def run(kind, bursts, seed, backoff=None, jobs=1):
+def run(kind, bursts, seed, backoff=None, jobs=1, loop=None):
     """Every burst draws from its own generator, so the figures do not depend on jobs."""
-    tasks = [(kind, seed, index, backoff) for index in range(bursts)]
+    tasks = [(kind, seed, index, backoff, loop) for index in range(bursts)]
     if jobs > 1:
         with ProcessPoolExecutor(max_workers=jobs) as pool:
             rows = list(pool.map(_burst, tasks, chunksize=4))
@@ -100,7 +103,7 @@ def summarize(kind, rows):
     figures["fixed_frac_rms"] = metrics.fractional_rms_error(fixed_fracs, [t["offset"] for _f, t in fixed_ok])
     figures["float_frac_rms"] = metrics.fractional_rms_error([fl["frac"] for fl, _t in float_rows],
                                                              [t["offset"] for _fl, t in float_rows])
-    if kind == "evm":
+    if kind.startswith("evm"):
         fixed_points, float_points, references = [], [], []
         for fixed, floating, truth in rows:
             if fixed.status or floating["status"]:
@@ -123,9 +126,10 @@ def main(argv=None):
     parser.add_argument("--bursts", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--backoff", type=lambda text: int(text, 0), default=None, help="BACKOFF word")
+    parser.add_argument("--loop", type=lambda text: int(text, 0), default=None, help="TRK_LOOP word")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args(argv)
-    figures = run(args.kind, args.bursts, args.seed, args.backoff, args.jobs)
+    figures = run(args.kind, args.bursts, args.seed, args.backoff, args.jobs, args.loop)
     for key, value in figures.items():
         print("%s=%s" % (key, value))
     return 0

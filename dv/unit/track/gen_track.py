@@ -86,7 +86,7 @@ def run_burst(args, rng, ctx, nlog2, used, pspace, pper, cp, mask, loop_word, hy
         extra = {"symbol": j} if takes_sym else {}
         frequency, request = track.loop_update(state, th, r_m, drift_used, 0, shift & 0xFFF, nlog2, cp, g,
                                                loop_word, hyst_word, **extra)
-        drift_history.append(state.drift)
+        drift_history.append(state.predicted)
         errors.append(state.drift - 256 * shift)
         if frequency is not None:
             lines["freq"].append(f"{ctx} {frequency & 0xFFFFFFFF:08x}")
@@ -141,7 +141,7 @@ def main():
         pper = int(rng.integers(1, 17))
         cp = 8 * int(rng.integers(2, n // 32 + 1))
         mask = int(rng.integers(1, 16))
-        loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8)
+        loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8) | (int(rng.integers(0, 8)) << 12)
         hyst_word = int(rng.integers(0, 64))
         g = int(rng.integers(-9, 10))
 
