@@ -537,6 +537,124 @@ with a registered read port and a short arbiter, each unit keeping its own
 copy of the fields it uses. That change touches every unit that reads a
 record and has not been made.
 
+Record store
+------------
+
+This section specifies the record store that replaces the flop records and
+their ten one-cycle read ports, so that the slot count can cover a reorder
+store of 48 short symbols. The RTL does not implement it yet: the records
+are still flops, ``MCH_CTX_NUM`` is still 32 and the units still read the
+record through the ten ports described above.
+
+Size
+~~~~
+
+With the 48-block reorder store, the table of `Number of contexts`_ counts
+21 + 7 + 48 + 1 + 1 - 1 = 77 bursts, so ``MCH_CTX_NUM`` = 80 and
+``MCH_CTX_W`` = 7. The report's ``ctx`` field widens to bits [31:25] (bit 31
+is unused today), and the slot-order, job and read queues grow to 80
+entries. ``STATUS`` [22:16], the slot mark of ``BUF_PEAK`` [22:16] and
+``BUILD`` [15:8] already hold 80.
+
+Organisation
+~~~~~~~~~~~~
+
+The record keeps its layout (``mch_ctx.vh``) and is split over two
+single-port RAMs behind the wrapper, both addressed by the slot:
+
+==============  ===========  =================================================
+RAM             Size         Written
+==============  ===========  =================================================
+Descriptor      80 x 768     at the capture: the descriptor and the 16 shadow
+                             words
+Binding         80 x 128     at the capture with zeros, and at a counted
+                             decision with timing, fractional offset, peak,
+                             flags and the binding-valid bit
+==============  ===========  =================================================
+
+The controller keeps in flops only what its own logic needs for every slot
+at once: the table set and chain mask of each slot (table busy, hold masks)
+and the state, status, flags and result fields it has today. Everything
+else is read through the port below, the controller's own reads included:
+the timing for ``ctrl_job_start`` when a job is loaded, and the tag, peak,
+timing and fractional offset when a report is built. Those two loads wait
+for their read, which adds a few cycles before a job or a report and costs
+no throughput.
+
+Read port
+~~~~~~~~~
+
+Every reader has a request and shares one response bus:
+
+=====================  ====  =====================================================
+Signal                 Dir   Meaning
+=====================  ====  =====================================================
+``<unit>_rec_req``     in    Request, held high until granted
+``<unit>_rec_ctx``     in    Slot to read, stable while the request is high
+``ctrl_rec_grant``     out   One bit per reader, high in the cycle the request
+                             is taken
+``ctrl_rec_valid``     out   One bit per reader, high ``MCH_RAM_LAT`` + 1 = 3
+                             cycles after its grant
+``ctrl_rec_data``      out   The record (``MCH_CTX_REC_W`` bits), shared by all
+                             readers, valid in the cycle of ``ctrl_rec_valid``
+=====================  ====  =====================================================
+
+The arbiter grants at most one request per cycle, round robin over the ten
+units and the controller's two readers, so a request waits at most 11
+cycles and its data arrives at most 14 cycles after it was raised. No
+request is granted in a cycle in which either RAM is written, because the
+write takes the RAM's only port, and the grant moves to the next cycle.
+Writes are one capture at most every ``MCH_ARM_LAT`` cycles and one decision
+per window, so this adds at most one cycle to a wait.
+
+A read never meets the write of its own slot. A unit reads a slot only
+after the slot was armed (six cycles after its capture) or bound (after the
+decision that wrote the binding), and a slot is captured again only after
+its report has been accepted, when no unit holds a copy any more.
+
+Copies in the units
+~~~~~~~~~~~~~~~~~~~
+
+A unit reads the fields it uses once, when it takes a burst, into its own
+registers, and keeps one copy per burst it holds in flight. It raises its
+request at the event below and holds back the work that needs the fields
+until ``ctrl_rec_valid``. The events and fields are those that each unit
+reads from the record today:
+
+==============  =====================================  ============================================
+Unit            Takes the burst at                     Fields
+==============  =====================================  ============================================
+cdet            ``ctrl_arm_valid``                     nlog2, chain mask
+dcor            ``ctrl_arm_valid``                     nlog2, CP, W, K, S, EDGE_X, EDGE_Y,
+                                                       BACKOFF, SPAN, THRESH
+frac            its decision input                     nlog2, CP, K, S, start, Doppler, ramp,
+                                                       FRAC_WEIGHTS
+bbuf            the job handshake                      nlog2, chain mask, CP, start, ndata
+derot           the first beat of the burst's first    Doppler, ramp, nlog2, fractional offset
+                window
+reorder         the first beat of the burst            the fields of its own document
+ioff            the short preamble's first bin         table set, chain mask, fractional offset
+chest           the short preamble's first bin         the record fields of its own document
+track           the first data symbol's first bin      U, Df, P, CP, table set, chain mask,
+                                                       TRK_LOOP, TRK_HYST, PILOT_BOOST
+eqdm / symout   the first data bin of the burst        LLR_SCALE, modulation, chain mask
+==============  =====================================  ============================================
+
+The acquisition units have the warm-up margin of `Opening time`_ (58
+cycles after ``ctrl_arm_valid``) for the 14-cycle worst case. The units
+after the burst buffer take a burst long before its data symbols, and each
+holds at most a few bursts, so their copies are a few registers per burst
+rather than a copy of every slot.
+
+Cost
+~~~~
+
+At 80 slots the two RAMs are 80 x 896 bits, 70 kbit, in three
+``fakeram7_256x256`` macros for the descriptor part and two
+``fakeram7_128x64`` for the binding part. The ten 880-bit read registers
+and their 32-to-1 multiplexers go, and one 880-bit response register and
+an arbiter of twelve requests take their place.
+
 Verification
 ------------
 
