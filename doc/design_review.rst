@@ -417,15 +417,17 @@ bit-true model, which follows the tracking document.
        so the FFT keeps running and the reader keeps up, while no report
        can leave. At N = 256, CP = 32, one pair and one data symbol every
        896 samples, a stall of 40,000 cycles takes all 32 slots after about
-       27 bursts with 32 of the 48 store blocks in use. Later windows are
+       25 bursts, with the FFT still running. Later windows are
        not armed and are reported LATE, no burst gets an OVERFLOW report,
        and bursts are lost to the slot count while the buffer is nearly
        empty, which the slot count was chosen to avoid.
      - medium
-     - The controller document says so: the 32 slots cover the buffer, the
-       FFT and three reorder symbols, and with the 48-block store the slots
-       run out first in a long stall, so later windows open late or get
-       LATE reports. Covering the store would need about 80 slots.
+     - The count of slots first covered the buffer, the FFT and three
+       reorder symbols. Every burst past its FULL window also holds a
+       channel-store block (D2), so during the stall at most 24 bursts have
+       data in the store, and with 32 slots the slots still ran out before
+       the buffer overflowed. The record store raised the count to 56,
+       which covers the 54 bursts that can be in flight.
      - ``top_b2b_overflow_rx``, ``top_b2b_overflow_sync`` (accept OVERFLOW
        or LATE for the lost bursts)
    * - C9
@@ -443,3 +445,135 @@ bit-true model, which follows the tracking document.
      - none needed
      - ``top_b2b_abort_slip_*``, ``top_b2b_overflow_slip_*`` and
        ``top_b2b_overflow_*`` for the abort and overflow cases
+
+Review of the record store
+--------------------------
+
+The record store (controller document, Record store), which moves the
+context records from flops into a RAM with one read port and gives every
+unit its own copy of the fields it uses, was reviewed from its specification
+text by a reviewer who had no part in it, before its RTL was written. The
+specification was then fixed as the table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The read port's bound was wrong: 11 + 1 + 3 = 15 cycles by the
+       section's own words, not 14, and a write can block more than one
+       grant. A request raised in cycle r with the other 11 readers ahead
+       of it meets a counted TIMEOUT decision in r, a capture in r + 1
+       and, after an INVALID commit in r + 7, a capture in r + 8. The
+       eleven grants take r + 2 to r + 13, the request is granted in
+       r + 14 and its data arrives in r + 17, or r + 18 from a registered
+       take event. Captures come every 7 cycles, not every 6.
+     - low
+     - With seven readers (D4, D6, D9) the bound is six grants plus at
+       most three write cycles: granted by r + 9, data by r + 12, 13
+       cycles after a client's take event. The checker asserts it.
+     - ctrl ``rec_arb_worst``, and the record port assertions of
+       ``mch_ctrl_chk`` in every test that contains the controller
+   * - D2
+     - 80 slots counted bursts that cannot be in flight. Every burst past
+       its FULL window holds at least one of the channel store's 24
+       blocks until its last output pass ends, so during an output stall
+       the 25th FULL window waits at the FFT output and the reorder store
+       never holds data of more than 24 bursts. One more burst can wait
+       in the channel estimator for its terminator. The count is
+       21 + 7 + 25 + 1 + 1 - 1 = 54, not 77, and the case of C8 cannot
+       happen as written.
+     - medium
+     - ``MCH_CTX_NUM`` = 56 and ``MCH_CTX_W`` = 6. The report's ``ctx``
+       field stays [30:25]. The controller document gives the count from
+       the channel store's block count and says it must be worked again
+       when the channel store changes. C8 is corrected.
+     - ``top_b2b_slots_stall_rx`` (stall just short of overflow, no LATE
+       report, slot mark at most 54), ``top_b2b_overflow_rx``
+   * - D3
+     - The units keep per-slot state, not per-burst copies: the channel
+       estimator about 100 bits per slot, tracking about 135 and the
+       reorder buffer g. At 80 slots that is about 8,000 and 10,800 bits
+       of flops with 80-way multiplexers, and single arrays pass the
+       4,096-bit limit on register arrays.
+     - medium
+     - Open at the time of this table: the slot count is 56 (D2), and the
+       per-slot state of these units is still indexed by slot.
+     - none yet
+   * - D4
+     - The fractional estimator's result must leave exactly 33 cycles
+       after ``frac_in_valid``, and its pre-compensation needs the record
+       by about cycle 9, but under load the record came at cycle 17 or 18.
+     - low
+     - The double correlator keeps the estimator's fields from its own
+       read at arming and passes them with the decision
+       (``dcor_dec_cfg``). The estimator reads no record and keeps its
+       latency.
+     - ``dcor_*`` unit tests (exact estimator latency), every top-level
+       test
+   * - D5
+     - Tracking's pilot walk of data symbol 0 needs U, Df, P and the table
+       set before the symbol's first output bin, so a request raised at
+       that bin leaves the walk waiting for fields never asked for, or
+       using the copy of the slot's previous burst.
+     - medium
+     - Tracking takes the burst at the first record of the burst at its
+       pilot walk, and the walk waits for the fields (tracking document).
+     - the track unit test of consecutive bursts in one slot with
+       different U, Df and P
+   * - D6
+     - The budget left out the per-burst record waits: the job reached the
+       burst buffer up to about 38 cycles after the decision, the
+       derotator held each burst's first beat up to 18 cycles and the last
+       stage its first data bin up to 18 cycles, which breaks e <= 2 for a
+       burst's first data symbol.
+     - low
+     - The job load reads the whole record and passes the burst buffer's
+       and the derotator's fields with the job. The derotator takes them
+       at the job handshake and keeps two copies. The channel estimator
+       passes the modulation, LLR_SCALE and chain mask to the last stage
+       with its output. No record wait falls on the stream, and the job
+       reaches the burst buffer at most 14 cycles after the decision,
+       inside the detection budget's 192.
+     - ``top_b2b_*``, the core checker's FFT-wait assertion
+   * - D7
+     - The hold's end time at the decision needs N, CP and ndata, which
+       were neither kept in flops nor read by the controller's readers.
+     - low
+     - They come from registers of the arming pipeline for the one open
+       window, as the RTL already did. The controller document says so.
+     - ctrl ``hold`` with the unit readers loading the port
+   * - D8
+     - The cost named fakeram7_256x256 and fakeram7_128x64 macros, which
+       the RAM wrapper, the synthesis libraries and the layout config do
+       not have.
+     - low
+     - The wrapper tiles both RAMs from fakeram7_256x32, 24 + 4 macros.
+     - ``make synth UNIT=mch_ctrl``
+   * - D9
+     - The reorder buffer was listed as a reader, but it uses no record
+       field, and a request at its first beat would hold the FFT output.
+     - low
+     - The reorder buffer reads no record.
+     - the core checker's FFT-wait assertion
+   * - D10
+     - The tracking document still carried a stale correction-record
+       table with a 4-bit ``track_cor_ctx`` ahead of the correct one.
+     - low
+     - The stale table is deleted.
+     - none needed
+   * - D11
+     - Worked without a fault: slot reuse with every way a burst can end,
+       a read meeting its own slot's write, starvation of the
+       controller's readers, reset in mid-read, the acquisition warm-up,
+       the no-wait rule at the FFT output, the budgets with the per-burst
+       waits, the register fields and the queue sizes.
+     - none
+     - none needed
+     - ``top_b2b_abort_slip_*``, ``top_b2b_overflow_*``, ctrl ``abort``,
+       ``reset``, ``errspan``

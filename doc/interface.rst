@@ -184,7 +184,7 @@ this rule: if any output beat of a burst came before the acceptance of the
 report of an earlier burst, the two reports carry different ``ctx`` values.
 For example, with bursts A and B in that order, B's first output beat in
 cycle 9,000 and A's report accepted in cycle 9,400, A and B were in flight at
-once and their slots differ. Every value is below ``MCH_CTX_NUM`` (32, also
+once and their slots differ. Every value is below ``MCH_CTX_NUM`` (56, also
 in ``BUILD``).
 
 ===  ==================  ====================================================

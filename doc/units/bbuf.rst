@@ -23,11 +23,12 @@ bbuf_wr_valid       in      1          Conditioned slot (``cond_out_valid``)
 bbuf_wr_time        in      64         Its sample time
 bbuf_wr_data        in      4 x 24     Samples {Q, I}
 bbuf_wr_blank       in      4          Blank flags
-bbuf_job_*          in      valid/rdy  Read job: ``ctx`` and ``start`` (64-bit absolute index)
+bbuf_job_*          in      valid/rdy  Read job: ``ctx``, ``start`` (64-bit absolute index) and
+                                       the record fields ``nlog2``, ``cp``, ``ndata``,
+                                       ``chains``, ``wstart``
 bbuf_fine_*         in      pulse      Record of the FULL window: ``ctx``, ``delta`` (12-bit signed)
 bbuf_cor_*          in      pulse      Record of a DATA window: ``ctx``, ``sym``, ``freq``, ``slip``
 bbuf_abort_*        in      pulse      Abort: ``ctx``
-bbuf_ctx_id/rec     out/in             Context read port (record one cycle after the id)
 bbuf_rd_*           out     valid/rdy  Samples, ``rel``, ``first``, ``last``, ``tag``, ``freq``
 bbuf_done_*         out     pulse      Burst end: ``ctx``, ``nsym``, ``status``, ``flags``
 bbuf_backlog        out     15         Samples between the writer and the reader (registered)
@@ -54,9 +55,11 @@ Windows
 -------
 
 A job gives the context ``ctx`` and ``start``, the absolute index of the
-first sample of the last pair's short-preamble window. The sequencer reads
-the context record (N = 2^nlog2, CP, data symbol count D, chain mask and the
-descriptor's window start ``ws``) and reads 2 + D windows of N samples. D is
+first sample of the last pair's short-preamble window, and the fields of the
+burst's record that the sequencer uses (N = 2^nlog2, CP, data symbol count
+D, chain mask and the descriptor's window start ``ws``, as ``wstart``). The
+sequencer registers them at the job handshake and reads 2 + D windows of N
+samples. D is
 the 12-bit ``ndata`` field, and the reserved bits above it are ignored.
 
 ====  ======  ===============  ===================================================

@@ -28,7 +28,7 @@ cdet_in_data        in      4 x 24      Samples {Q, I}, 12-bit signed parts
 cdet_in_blank       in      4           Blank flags, a blanked sample counts as zero
 cdet_arm_valid      in      1           Reconfigure for the window of ``cdet_arm_ctx``
 cdet_arm_ctx        in      MCH_CTX_W   Context of the armed window
-cdet_ctx_id/rec     out/in              Context read port (record one cycle after the id)
+cdet_rec_*          out/in              Record read port (controller document, Record store)
 cdet_met_valid      out     1           One beat per input sample
 cdet_met_time       out     64          Sample time d of the beat
 cdet_met_first      out     1           First beat of the armed configuration
@@ -39,13 +39,15 @@ cdet_met_lags       out     3 x 32      Normalised lags, lag k at [32(k-1) +: 32
 Configuration
 -------------
 
-``cdet_arm_valid`` in cycle t drives ``cdet_ctx_id`` with ``cdet_arm_ctx``
-in the same cycle. The record arrives in t+1 and the unit takes from it the
-FFT size N = 2^nlog2 (descriptor bits [19:16]) and the chain mask (bits
-[23:20]). The new configuration starts with the first sample presented with
-``cdet_in_valid`` in cycle t+2 or later. We call that sample index c = 0 and
-count every later sample. Samples presented in cycles t-2 to t+1 give no
-beat, because the arming flushes the delay line. Beats of earlier samples
+``cdet_arm_valid`` in cycle t asks the record store for the record of
+``cdet_arm_ctx``. The record arrives in a cycle v, at most t + 10, and the
+unit takes from it the FFT size N = 2^nlog2 (descriptor bits [19:16]) and
+the chain mask (bits [23:20]). Cycle v is the arming. The new configuration
+starts with the first sample presented with ``cdet_in_valid`` in cycle v+2
+or later. We call that sample index c = 0 and count every later sample.
+Samples presented in cycles v-2 to v+1 give no beat, because the arming
+flushes the delay line. Samples between ``cdet_arm_valid`` and the arming
+run with the old configuration. Beats of earlier samples
 still leave the pipeline with the old configuration, ahead of the beat
 marked ``cdet_met_first``. Before the first arming after reset the unit runs
 with N = 256, all chains masked, and produces zero metrics.

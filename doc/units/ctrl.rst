@@ -26,13 +26,16 @@ Module                      Contents
                             sticky status, interrupt, table-write decode
 ``mch_ctrl_tables``         Both table sets, their read ports and the register
                             read-back
-``mch_ctrl_ctx``            Context records and the registered read ports
+``mch_ctrl_ctx``            Record store: the two record RAMs, the read
+                            arbiter and the response register
 ``mch_ctrl_arm``            Descriptor checks, window opening time
 ``mch_ctrl_hold``           Per-slot AGC hold and gain preset
 ``mch_ctrl_report``         Per-slot results, slot-order queue, report
                             register
 ``mch_ctrl_fifo``           Small flop FIFO used for the descriptor queue and
                             the slot-order, job and read queues
+``mch_rec_client``          A reader's side of the record port, instantiated by
+                            the units that read records
 ==========================  ====================================================
 
 Context slots
@@ -50,15 +53,12 @@ BOUND       A burst was detected, and it is being read and demodulated
 DONE        The report is complete and waits for its turn
 ==========  ===================================================================
 
-The record of a slot (``mch_ctx.vh``) is stored in flops: the whole
-256-bit descriptor, the 16 shadow words, and the binding (timing, fractional
-offset, peak, flags and the binding-valid bit). Each of the ``MCH_CTXP_NUM``
-read ports registers ``record[ctrl_ctx_id]``, so the record appears on
-``ctrl_ctx_rec`` exactly one cycle after the id. A record is readable in
-every state. Its descriptor and shadow part is written in the cycle the
-slot is taken, and the binding is cleared in that cycle and written at
-detection. We chose flops over a RAM because ten read ports with one cycle of
-latency cannot be served by a single-port macro.
+The record of a slot (``mch_ctx.vh``) holds the whole 256-bit descriptor,
+the 16 shadow words, and the binding (timing, fractional offset, peak, flags
+and the binding-valid bit). Its descriptor and shadow part is written in the
+cycle the slot is taken, and the binding is cleared in that cycle and written
+at detection. The records are kept in the record store (see `Record
+store`_), and a unit reads a record once per burst through its read port.
 
 Besides the record, each slot keeps its report fields (status, g, fine
 timing, noise variances, slips, stuffs, delivered symbols, flags) and the
@@ -160,7 +160,8 @@ position, the position lies at most W - 1 samples after the window start,
 and the decision and fractional estimate come at most max(span/2 + 93, 107)
 cycles after the sample at the window end plus the right span (double
 correlator and fractional estimator documents). The job reaches the burst
-buffer 2 cycles after the decision, inside the 192. Every term grows with
+buffer at most 14 cycles after the decision (see `Jobs`_), inside the
+192. Every term grows with
 its field. With N = 4,096, CP = 1,024, W = 2,048 and span = 3,072,
 B = 5,120 + 2,048 + 3,072 + 1,536 + 192 = 11,968 samples, which leaves 4,416
 samples of the 16,384-sample buffer for output stalls, more than the 2,048
@@ -203,13 +204,34 @@ can be captured one cycle after the decision.
 Jobs
 ----
 
-The job queue holds bound slots in order. Its head is moved into the output
-register (``ctrl_job_valid``, ``ctrl_job_ctx``, ``ctrl_job_start``) when that
-register is empty or being accepted. ``ctrl_job_start`` is the bound timing.
-The output holds valid and data until ``ctrl_job_ready``. An accepted job is
-appended to the read queue, whose head is the burst being read. Each
-``ctrl_rdone_valid`` pops the read queue, so the burst buffer must finish
-its jobs in the order it accepted them.
+The job queue holds bound slots in order. When the queue is not empty, the
+output register is empty and no job read is outstanding, the controller's
+job reader asks the record store for the head's record. When the record
+arrives the head leaves the queue and the output register is loaded:
+
+=====================  ==========================================================
+Output                 Value
+=====================  ==========================================================
+``ctrl_job_ctx``       The slot
+``ctrl_job_start``     The bound timing
+``ctrl_job_nlog2``     Descriptor nlog2
+``ctrl_job_cp``        Descriptor CP
+``ctrl_job_ndata``     Descriptor ndata
+``ctrl_job_chains``    Descriptor chain mask
+``ctrl_job_wstart``    Descriptor window start
+``ctrl_job_doppler``   Descriptor Doppler pre-compensation
+``ctrl_job_ramp``      Descriptor ramp
+``ctrl_job_frac``      The bound fractional offset
+=====================  ==========================================================
+
+The burst buffer and the derotator take these fields with the job, so
+neither reads a record. The output holds valid and data until
+``ctrl_job_ready``. A decision in cycle d pushes the job queue, its read is
+asked from d + 1, and ``ctrl_job_valid`` rises at the latest in d + 14 (the
+bound of `Read port`_ plus one cycle to load the register), or in d + 5
+when the port is idle. An accepted job is appended to the read queue, whose
+head is the burst being read. Each ``ctrl_rdone_valid`` pops the read queue,
+so the burst buffer must finish its jobs in the order it accepted them.
 
 Results
 -------
@@ -253,12 +275,15 @@ no flags (see `Reports`_), even when a pulse came while it was ARMED.
 Reports
 -------
 
-The head of the slot-order queue is reported when its slot is DONE and the
-report register is empty or being accepted. The report is built from the
-slot in that cycle, the slot leaves the slot-order queue, and the report
-shows on ``m_rpt_tdata`` in the next cycle. The slot stays DONE until its
-report is accepted (``m_rpt_tvalid`` and ``m_rpt_tready``) and is FREE from
-the next cycle.
+When the head of the slot-order queue is DONE, the report register is
+empty and no report read is outstanding, the controller's report reader
+asks the record store for the head's record. In the cycle the record
+arrives the report is built from it and from the slot's results, the slot
+leaves the slot-order queue, and the report shows on ``m_rpt_tdata`` in the
+next cycle. So a report shows 4 to 13 cycles after its slot became DONE, and the
+next report can be asked for in the cycle after an acceptance. The slot
+stays DONE until its report is accepted (``m_rpt_tvalid`` and
+``m_rpt_tready``) and is FREE from the next cycle.
 
 =========  ==============================================================
 Status     Fields
@@ -471,8 +496,9 @@ outlasted the buffer.
 The shortest legal burst has N = 256, the smallest legal CP, one pair and
 one data symbol, that is three symbols of N + CP samples. With
 L(256) = 16 and bursts one CP apart, a burst starts every
-3 x 272 + 16 = 832 samples. While the reader is stopped, these bursts can
-hold a slot:
+3 x 272 + 16 = 832 samples. During a long output stall the reorder store
+keeps taking data symbols until the channel store is full, and only then
+does the FFT wait and the reader stop. These bursts can hold a slot:
 
 =====================  ======  ================================================
 Where                  Bursts  Bound
@@ -483,103 +509,112 @@ Burst buffer           21      16,384 samples ahead of the reader meet at most
 FFT                    7       4,144 samples in flight, three windows (768
                                samples) per burst, so floor((4,143 + 767) /
                                768) + 1
-Reorder banks          3       one data symbol per bank
+Past the FULL window   25      every such burst holds at least one of the
+                               channel store's 24 blocks until its last
+                               output pass ends, and one more can wait in the
+                               channel estimator for its terminator
 Output queue           1       the equalizer's or symbol output's queue holds
                                fewer than 32 beats
 Next window            1       armed at the previous decision, before its
                                samples arrive
 Burst being read       -1      counted both in the buffer and in the FFT
-Total                  32
+Total                  54
 =====================  ======  ================================================
 
-So ``MCH_CTX_NUM`` = 32 and ``MCH_CTX_W`` = 5. The slot-order queue has one
-entry per slot, so the report queue holds 32 reports as well. The bound is
-not tight: a burst with data in a reorder bank has no window left in the
-FFT, and the buffer figure assumes the smallest legal CP.
+So ``MCH_CTX_NUM`` = 56 and ``MCH_CTX_W`` = 6, which is also the width of
+the report's ``ctx`` field [30:25]. The slot-order, job and read queues have
+one entry per slot, so the report queue holds 56 reports. The reorder store
+of 48 blocks does not enter the count: with 24 bursts past their FULL window
+the 25th FULL window waits at the FFT output, so the store never holds data
+of more than 24 short bursts. The bound is not tight (a burst past its FULL
+window has no window left in the FFT, and the buffer figure assumes the
+smallest legal CP). The count rests on the channel store's block count and
+must be worked again whenever the channel store changes.
 
-The table counts three reorder banks. A reorder store that holds more short
-symbols adds one burst per symbol. With a store of 48 blocks of 256 bins,
-which holds 48 data symbols of N = 256, the total is 77, and the 32 slots
-then run out during a long stall before the buffer overflows. The next
-window waits for a slot, so it opens late or, with nothing left, gets a
-LATE report, as for any window that cannot be armed in time. Covering that
-store needs 80 slots, a 7-bit context field in the report and the records
-in a RAM (see below).
-
-For example, take the design review's case: N = 256, CP = 32, one pair and
-one data symbol, W = 64, a burst every 896 samples. About seven slots are in
-use with every sink ready. An output stall adds one slot per 896 samples,
-so the 32 slots are all taken after about 25 x 896 = 22,400 cycles of
-stall. By then the backlog in the buffer has passed 16,384 samples and the
-oldest buffered burst has already ended with an overflow report. With 16
-slots the same stall ran out of slots after about 8,000 cycles, with 7,500
-samples held, and the next burst was lost with a LATE report.
+For example, take N = 256, CP = 32, one pair and one data symbol, W = 16, a
+burst every 896 samples. About seven slots are in use with every sink ready.
+An output stall adds one slot per 896 samples. The reorder and channel
+stores take the data symbols of about 22 bursts, after which the FFT waits,
+the reader stops and the buffer fills. The buffer overflows with about 50
+slots in use, so the oldest buffered burst ends with an overflow report
+while slots are still free. With 32 slots the same stall ran out of slots
+after about 25 x 896 = 22,400 cycles, while the buffer was nearly empty,
+and the next bursts were lost with LATE reports.
 
 The RTL works for any ``MCH_CTX_NUM`` from 2 to 64. Every per-slot structure
 is sized by ``MCH_CTX_NUM`` and every slot index by ``MCH_CTX_W``, which is
 also the width of the context field of the window tag.
 
-The flop record costs about 880 bits per slot, 28 kbit at 32 slots, and ten
-32-to-1 read multiplexers. A RAM behind the wrapper would have two cycles of
-latency and one port, so it cannot serve the ten one-cycle ports as they are
-today. Most consumers read only a few fields of the record, and synthesis
-removes the port registers and multiplexer bits whose outputs nothing reads,
-and the record bits that no port and no controller logic reads.
-
-Synthesized alone at the slow corner (``make synth UNIT=mch_ctrl``), the
+Before the record store, each slot kept its record in flops, 880 bits per
+slot, read by ten registered one-cycle ports with 32-to-1 multiplexers.
+Synthesized alone at the slow corner (``make synth UNIT=mch_ctrl``), that
 controller grew from 223,004 cells (39,892 um^2) at 16 slots to 339,554
 cells (58,241 um^2) at 32 slots with the table read-back, and synthesis's
-estimate meets the 2,222 ps clock by 26 ps (25 ps at 16 slots). The longest
-path is the registered 13 x 13 multiply of the hold's end time. Most of the
-growth is the record store and
-its ports, so the next step is one record store in a RAM behind the wrapper
-with a registered read port and a short arbiter, each unit keeping its own
-copy of the fields it uses. That change touches every unit that reads a
-record and has not been made.
+estimate met the 2,222 ps clock by 26 ps (25 ps at 16 slots). Most of the
+growth was the records and their ports.
 
 Record store
 ------------
 
-This section specifies the record store that replaces the flop records and
-their ten one-cycle read ports, so that the slot count can cover a reorder
-store of 48 short symbols. The RTL does not implement it yet: the records
-are still flops, ``MCH_CTX_NUM`` is still 32 and the units still read the
-record through the ten ports described above.
-
-Size
-~~~~
-
-With the 48-block reorder store, the table of `Number of contexts`_ counts
-21 + 7 + 48 + 1 + 1 - 1 = 77 bursts, so ``MCH_CTX_NUM`` = 80 and
-``MCH_CTX_W`` = 7. The report's ``ctx`` field widens to bits [31:25] (bit 31
-is unused today), and the slot-order, job and read queues grow to 80
-entries. ``STATUS`` [22:16], the slot mark of ``BUF_PEAK`` [22:16] and
-``BUILD`` [15:8] already hold 80.
+The records of all slots are kept in two single-port RAMs behind the RAM
+wrapper, both addressed by the slot. A unit reads the fields it uses once,
+when it takes a burst, through one registered read port with a round-robin
+arbiter, and keeps its own copy per burst it holds in flight.
 
 Organisation
 ~~~~~~~~~~~~
 
-The record keeps its layout (``mch_ctx.vh``) and is split over two
-single-port RAMs behind the wrapper, both addressed by the slot:
+The record keeps its layout (``mch_ctx.vh``) and is split over the two RAMs:
 
 ==============  ===========  =================================================
 RAM             Size         Written
 ==============  ===========  =================================================
-Descriptor      80 x 768     at the capture: the descriptor and the 16 shadow
+Descriptor      56 x 768     at the capture: the descriptor and the 16 shadow
                              words
-Binding         80 x 128     at the capture with zeros, and at a counted
+Binding         56 x 128     at the capture with zeros, and at a counted
                              decision with timing, fractional offset, peak,
                              flags and the binding-valid bit
 ==============  ===========  =================================================
 
 The controller keeps in flops only what its own logic needs for every slot
-at once: the table set and chain mask of each slot (table busy, hold masks)
-and the state, status, flags and result fields it has today. Everything
-else is read through the port below, the controller's own reads included:
-the timing for ``ctrl_job_start`` when a job is loaded, and the tag, peak,
-timing and fractional offset when a report is built. Those two loads wait
-for their read, which adds a few cycles before a job or a report and costs
-no throughput.
+at once: the table set and chain mask of each slot (table busy, hold masks),
+the binding-valid bit, and the state, status, flags and result fields it had
+before. The armed window's N, CP and data symbol count, which the hold's end
+time needs at the decision, come from registers of the arming pipeline,
+because only one window is open at a time. Everything else is read through
+the port below, the controller's own reads included (`Jobs`_, `Reports`_).
+
+Readers
+~~~~~~~
+
+Seven readers share the port:
+
+=====  ============  ===========================  =============================================  ======
+Index  Reader        Takes the burst at           Fields                                         Copies
+=====  ============  ===========================  =============================================  ======
+0      cdet          ``ctrl_arm_valid``           nlog2, chain mask                              1
+1      dcor          ``ctrl_arm_valid``           its configuration, and for the fractional      1
+                                                  estimator nlog2, CP, K, S, start, Doppler,
+                                                  ramp and FRAC_WEIGHTS
+2      ioff          the SHORT window's first     table set, chain mask, fractional offset       1
+                     beat
+3      chest         the SHORT window's first     the fields of its own document, and the        1
+                     beat                         modulation and LLR_SCALE for the last stage
+4      track         the pilot walk's first       U, Df, P, CP, table set, chain mask,           1
+                     record of the burst          TRK_LOOP, TRK_HYST
+5      job load      the job queue's head         the job outputs of `Jobs`_                     \-
+6      report build  the slot-order queue's head  tag, peak, timing, fractional offset           \-
+                     when DONE
+=====  ============  ===========================  =============================================  ======
+
+The other units read no record. The fractional estimator takes its fields
+from the double correlator with the decision (``dcor_dec_*``). The burst
+buffer takes its fields with the job, and the derotator takes its own
+(Doppler, ramp, nlog2, fractional offset) at the job handshake and keeps two
+copies, the burst being derotated and the next job. The reorder buffer uses
+no record field. The equalizer and the symbol output get the modulation,
+LLR_SCALE and chain mask from the channel estimator along with its output.
+So no wait for a record falls on the sample or bin stream.
 
 Read port
 ~~~~~~~~~
@@ -591,69 +626,71 @@ Signal                 Dir   Meaning
 =====================  ====  =====================================================
 ``<unit>_rec_req``     in    Request, held high until granted
 ``<unit>_rec_ctx``     in    Slot to read, stable while the request is high
-``ctrl_rec_grant``     out   One bit per reader, high in the cycle the request
-                             is taken
-``ctrl_rec_valid``     out   One bit per reader, high ``MCH_RAM_LAT`` + 1 = 3
+``ctrl_rec_grant``     out   One bit per unit reader, high in the cycle the
+                             request is taken
+``ctrl_rec_valid``     out   One bit per unit reader, high ``MCH_REC_LAT`` = 3
                              cycles after its grant
 ``ctrl_rec_data``      out   The record (``MCH_CTX_REC_W`` bits), shared by all
                              readers, valid in the cycle of ``ctrl_rec_valid``
 =====================  ====  =====================================================
 
-The arbiter grants at most one request per cycle, round robin over the ten
-units and the controller's two readers, so a request waits at most 11
-cycles and its data arrives at most 14 cycles after it was raised. No
-request is granted in a cycle in which either RAM is written, because the
-write takes the RAM's only port, and the grant moves to the next cycle.
-Writes are one capture at most every ``MCH_ARM_LAT`` cycles and one decision
-per window, so this adds at most one cycle to a wait.
+A request may stay high after its grant with the next slot of the same
+reader. The arbiter grants at most one request per cycle, round robin over
+the seven readers in index order, starting after the reader granted last.
+The granted slot is read from both RAMs in the grant cycle, the wrapper
+returns the words two cycles later, and they are registered once more into
+``ctrl_rec_data``. No request is granted in a cycle in which either RAM is
+written, that is in a capture cycle or in any cycle with
+``ctrl_dec_valid`` (the decision's own check is kept off the grant path).
+
+A request raised in cycle r is granted at the latest in r + 9 and its data
+arrives at the latest in r + 12. The round robin lets each of the six other
+readers in once, and at most three write cycles fall into such a wait: a
+decision in cycle d, a capture in d + 1, and, when that descriptor is
+INVALID or LATE, the next capture in d + 8. For example, with every reader
+asking and reader 6 last in turn, a TIMEOUT decision in r, captures in r + 1
+and r + 8, and six grants in r + 2 to r + 7, reader 6 is granted in r + 9.
+The acquisition readers never meet a write, because no capture happens while
+a window is open and the window's decision comes long after its arming, so
+their data arrives at the latest in r + 9. A reader built on
+``mch_rec_client`` raises its request the cycle after its take event.
 
 A read never meets the write of its own slot. A unit reads a slot only
 after the slot was armed (six cycles after its capture) or bound (after the
 decision that wrote the binding), and a slot is captured again only after
-its report has been accepted, when no unit holds a copy any more.
+its report has been accepted, when every read for it has been served. A
+reset drops the reads in flight with the requests, grants and the round-robin
+pointer.
 
 Copies in the units
 ~~~~~~~~~~~~~~~~~~~
 
-A unit reads the fields it uses once, when it takes a burst, into its own
-registers, and keeps one copy per burst it holds in flight. It raises its
-request at the event below and holds back the work that needs the fields
-until ``ctrl_rec_valid``. The events and fields are those that each unit
-reads from the record today:
+``mch_rec_client`` is a reader's side of the port. A take event with its
+slot appends an entry to a small in-order queue of per-burst copies, the
+entries are requested in order, and each arriving record is stored through
+the unit's own selection of fields (a continuous assignment from
+``ctrl_rec_data``). The unit sees the oldest entry, whether its fields have
+arrived, and pops it when it is done with the burst. The queue depth is the
+number of copies in the table above. A take on a full queue is allowed only
+in the cycle of a pop.
 
-==============  =====================================  ============================================
-Unit            Takes the burst at                     Fields
-==============  =====================================  ============================================
-cdet            ``ctrl_arm_valid``                     nlog2, chain mask
-dcor            ``ctrl_arm_valid``                     nlog2, CP, W, K, S, EDGE_X, EDGE_Y,
-                                                       BACKOFF, SPAN, THRESH
-frac            its decision input                     nlog2, CP, K, S, start, Doppler, ramp,
-                                                       FRAC_WEIGHTS
-bbuf            the job handshake                      nlog2, chain mask, CP, start, ndata
-derot           the first beat of the burst's first    Doppler, ramp, nlog2, fractional offset
-                window
-reorder         the first beat of the burst            the fields of its own document
-ioff            the short preamble's first bin         table set, chain mask, fractional offset
-chest           the short preamble's first bin         the record fields of its own document
-track           the first data symbol's first bin      U, Df, P, CP, table set, chain mask,
-                                                       TRK_LOOP, TRK_HYST, PILOT_BOOST
-eqdm / symout   the first data bin of the burst        LLR_SCALE, modulation, chain mask
-==============  =====================================  ============================================
-
-The acquisition units have the warm-up margin of `Opening time`_ (58
-cycles after ``ctrl_arm_valid``) for the 14-cycle worst case. The units
-after the burst buffer take a burst long before its data symbols, and each
-holds at most a few bursts, so their copies are a few registers per burst
-rather than a copy of every slot.
+The detector's arming is the cycle its record arrives, at most 10 cycles
+after ``ctrl_arm_valid``, and samples before it count as zero. Its first
+configured sample is therefore at most sample T + 17, against the T + 65
+that the metric at ``open`` needs (`Opening time`_). The double
+correlator's record arrives at most one cycle after the detector's, because
+it follows the detector in the round robin, so it is configured well before
+the detector's first beat.
 
 Cost
 ~~~~
 
-At 80 slots the two RAMs are 80 x 896 bits, 70 kbit, in three
-``fakeram7_256x256`` macros for the descriptor part and two
-``fakeram7_128x64`` for the binding part. The ten 880-bit read registers
-and their 32-to-1 multiplexers go, and one 880-bit response register and
-an arbiter of twelve requests take their place.
+At 56 slots the two RAMs hold 56 x 896 bits, 49 kbit, tiled by the wrapper
+from fakeram7_256x32 macros: 24 for the descriptor part and 4 for the
+binding part, each using 56 of its 256 rows. The flop records and the ten
+registered read ports with their multiplexers go, and one 881-bit response
+register and an arbiter of seven requests take their place. The per-burst
+copies in the units hold only the fields each unit uses.
 
 Verification
 ------------
@@ -667,7 +704,13 @@ computed in the testbench from this document and the register document.
 The bound checker ``mch_ctrl_chk`` checks the AXI4-Lite and AXI4-Stream
 handshakes, the reset outputs, slot use, report order and the zero flags of
 TIMEOUT, INVALID and LATE reports, and
-``mch_ctrl_fifo_chk`` checks every queue for overflow and underflow.
+``mch_ctrl_fifo_chk`` checks every queue for overflow and underflow. On the
+record port it checks that grants are one-hot and never fall in a write
+cycle, that a request holds with a stable slot until its grant, that
+``ctrl_rec_valid`` follows each grant by exactly ``MCH_REC_LAT`` cycles and
+the request by at most 12, and that no FREE or CHECK slot is read.
+``mch_rec_client_chk`` checks every client: one response per grant, no take
+on a full queue without a pop, and no pop of an empty queue.
 
 ==============  ===========================================================
 Test            Contents
@@ -707,7 +750,14 @@ errspan         Error flags at the edges: a pulse in the commit cycle and
 random          Random legal, illegal, late and timed-out descriptors with
                 random backpressure on jobs and reports, also with a sample
                 time that is valid in about three cycles of four
+rec_arb_worst   Every unit reader asking all the time, a TIMEOUT decision
+                and two INVALID captures one after the other, each read
+                checked against its slot's record and the wait bound
 ==============  ===========================================================
+
+In every test the five unit readers ask for random live slots at random
+times, and each record returned is compared with the testbench's copy of
+that slot's descriptor, shadow words and binding.
 
 All tests pass with ``MCH_CTX_NUM`` = 32, the value in the shared
 definitions, and every simulation suite of the block passes at that value

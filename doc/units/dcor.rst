@@ -26,7 +26,7 @@ dcor_arm_open       in      64          O, first position of pass 0's window
 dcor_arm_late       in      1           The window opened after its start (copied to the flags)
 dcor_abort_valid    in      1           Abort ``dcor_abort_ctx``
 dcor_abort_ctx      in      MCH_CTX_W   Context to abort
-dcor_ctx_id/rec     out/in              Context read port (record one cycle after the id)
+dcor_rec_*          out/in              Record read port (controller document, Record store)
 dcor_hold_valid     out     1           Pulse at the first threshold crossing of the last pass
 dcor_hold_ctx       out     MCH_CTX_W   Its context
 dcor_dec_valid      out     1           Decision pulse, once per armed window
@@ -36,13 +36,18 @@ dcor_dec_timing     out     64          Timing (see Decision), zero when not fou
 dcor_dec_peak       out     16          Mean product at the peak, 12 fraction bits
 dcor_dec_lags       out     3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
 dcor_dec_flags      out     16          ``late_open`` (bit 0) and ``window_clamp`` (bit 9)
+dcor_dec_cfg        out     146         The fractional estimator's fields of the window's
+                                        record, packed from bit 0: nlog2 (4), CP (11), K (3),
+                                        S (8), start [31:0], Doppler (32), ramp (32) and
+                                        FRAC_WEIGHTS [23:0]
 ==================  ======  ==========  ========================================================
 
 Configuration
 -------------
 
-``dcor_arm_valid`` in cycle t drives ``dcor_ctx_id`` in the same cycle and
-the unit latches from the record, one cycle later:
+``dcor_arm_valid`` in cycle t asks the record store for the record of
+``dcor_arm_ctx``, and the unit latches from it in the cycle after it arrives
+(at most t + 10, one cycle after the detector's record at the latest):
 
 =========  =====================  ================================================
 Name       Source                 Meaning

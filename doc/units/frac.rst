@@ -18,8 +18,8 @@ Ports
 ==================  ======  ==========  ========================================================
 Port                Dir     Width       Description
 ==================  ======  ==========  ========================================================
-frac_in_*           in      pulse       Decision of the double correlator
-frac_ctx_id/rec     out/in              Context read port (record one cycle after the id)
+frac_in_*           in      pulse       Decision of the double correlator, with its
+                                        ``cfg`` fields
 frac_dec_valid      out     1           Result pulse, one per decision
 frac_dec_ctx        out     MCH_CTX_W   Context
 frac_dec_status     out     4           OK when found, TIMEOUT otherwise
@@ -34,8 +34,9 @@ The result leaves exactly ``MCH_ACQ_FRAC_LATENCY`` = 33 cycles after
 must be at least 34 cycles apart, which the double correlator guarantees
 with one decision per window. A TIMEOUT result carries a zero offset.
 
-The unit reads from the context: nlog2, the pair count K and spacing S and
-CP (as in the double correlator document), the window start ``start``
+The unit takes with the decision (``frac_in_cfg``, read from the record by
+the double correlator at the arming): nlog2, the pair count K and spacing S
+and CP (as in the double correlator document), the window start ``start``
 (descriptor [127:64]), the Doppler word ``dopp`` (descriptor [223:192],
 signed, 2^-32 cycles per sample), the ramp (descriptor [255:224], signed)
 and FRAC_WEIGHTS: w1 in [7:0], w2 in [15:8] and w3 in [23:16], each
