@@ -4,6 +4,7 @@ rtl/common/mch_ram_sp.v
 rtl/common/mch_ram_tp.v
 rtl/common/mch_fifo.v
 rtl/ctrl/mch_ctrl_fifo.v
+rtl/ctrl/mch_rec_client.v
 rtl/ctrl/mch_ctrl_regs.v
 rtl/ctrl/mch_ctrl_tables.v
 rtl/ctrl/mch_ctrl_ctx.v

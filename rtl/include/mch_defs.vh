@@ -73,8 +73,8 @@ localparam integer MCH_FB_DELAY_2048 = 5;
 localparam integer MCH_FB_DELAY_4096 = 4;
 
 // contexts
-localparam integer MCH_CTX_NUM = 32;
-localparam integer MCH_CTX_W = 5;
+localparam integer MCH_CTX_NUM = 56;
+localparam integer MCH_CTX_W = 6;
 
 // RAM wrapper read latency (macro plus output register)
 localparam integer MCH_RAM_LAT = 2;
