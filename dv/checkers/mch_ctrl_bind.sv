@@ -41,7 +41,13 @@ bind mch_ctrl mch_ctrl_chk u_ctrl_chk (
     .win_active_q(win_active_q),
     .hold_bind_valid(dec_hit & dec_ok),
     .hold_bind_slot(8'(ctrl_dec_ctx)),
-    .hold_clear(64'(hold_clear))
+    .hold_clear(64'(hold_clear)),
+    .rec_req(8'(u_ctx.ctx_rd_req)),
+    .rec_ctx(64'(u_ctx.ctx_rd_ctx)),
+    .rec_grant(8'(u_ctx.ctx_rd_grant)),
+    .rec_valid(8'(u_ctx.ctx_rd_valid)),
+    .rec_dec_valid(ctrl_dec_valid),
+    .slot_check(64'(slot_used & ~slot_armed & ~slot_bound & ~slot_done))
 );
 
 bind mch_ctrl_fifo mch_ctrl_fifo_chk u_fifo_chk (

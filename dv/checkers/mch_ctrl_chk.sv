@@ -41,7 +41,13 @@ module mch_ctrl_chk (
     input logic win_active_q,
     input logic hold_bind_valid,
     input logic [7:0] hold_bind_slot,
-    input logic [63:0] hold_clear
+    input logic [63:0] hold_clear,
+    input logic [7:0] rec_req,
+    input logic [63:0] rec_ctx,
+    input logic [7:0] rec_grant,
+    input logic [7:0] rec_valid,
+    input logic rec_dec_valid,
+    input logic [63:0] slot_check
 );
 
   `include "mch_all.vh"
@@ -139,6 +145,50 @@ module mch_ctrl_chk (
       m_rpt_tvalid && m_rpt_tdata[MCH_RPT_STATUS_LSB+:MCH_STATUS_W] inside
       {MCH_STATUS_TIMEOUT, MCH_STATUS_INVALID, MCH_STATUS_LATE}
       |-> m_rpt_tdata[MCH_RPT_FLAGS_LSB+:MCH_FLAGS_W] == '0);
+
+  // record port: one grant at a time, none in a write cycle, each answered MCH_REC_LAT cycles later
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rec_grant))
+  else $error("record port: more than one grant in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) (capture || rec_dec_valid) |-> rec_grant == '0)
+  else $error("record port: grant in a write cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_grant & ~rec_req) == '0)
+  else $error("record port: grant without a request");
+
+  logic [7:0] grant_pipe[MCH_REC_LAT];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (grant_pipe[i]) grant_pipe[i] <= '0;
+    end else begin
+      grant_pipe[0] <= rec_grant;
+      for (int i = 1; i < MCH_REC_LAT; i++) grant_pipe[i] <= grant_pipe[i-1];
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == grant_pipe[MCH_REC_LAT-1])
+  else $error("record port: response not %0d cycles after its grant", MCH_REC_LAT);
+
+  // A request holds its slot until its grant and is granted within the bound. A slot with a
+  // request outstanding is not captured again, and no slot is read while it is checked.
+  int rec_wait[MCH_RECP_NUM];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (rec_wait[i]) rec_wait[i] <= 0;
+    end else begin
+      foreach (rec_wait[i]) rec_wait[i] <= (rec_req[i] && !rec_grant[i]) ? rec_wait[i] + 1 : 0;
+    end
+  end
+  for (genvar r = 0; r < MCH_RECP_NUM; r++) begin : g_rec_reader
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_req[r] && !rec_grant[r] |=> rec_req[r] && $stable(rec_ctx[r*MCH_CTX_W+:MCH_CTX_W]))
+    else $error("record port: reader %0d dropped its request or changed its slot", r);
+    assert property (@(posedge clk) disable iff (!rst_n) rec_req[r] |-> rec_wait[r] <= MCH_REC_WAIT_MAX)
+    else $error("record port: reader %0d waits past the bound", r);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        capture && rec_req[r] |-> rec_ctx[r*MCH_CTX_W+:MCH_CTX_W] != free_idx[MCH_CTX_W-1:0])
+    else $error("record port: slot %0d captured with reader %0d's request outstanding", free_idx, r);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_grant[r] |-> !slot_check[rec_ctx[r*MCH_CTX_W+:MCH_CTX_W]])
+    else $error("record port: reader %0d reads a slot under check", r);
+  end
 
   // reports leave in the order their descriptors were taken
   logic [15:0] taken_tags[$];

@@ -49,7 +49,8 @@ bind mch_ctrl mch_formal_ctrl_chk #(
     .rdone_q(rdone_q),
     .odone_q(odone_q),
     .orderq_empty(u_report.orderq_empty),
-    .order_head(u_report.order_head)
+    .order_head(u_report.order_head),
+    .rpt_read_done(u_report.rpt_rd_valid)
 );
 
 bind mch_ctrl_fifo mch_formal_ctrl_fifo_chk #(

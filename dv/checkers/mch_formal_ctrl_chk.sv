@@ -49,7 +49,8 @@ module mch_formal_ctrl_chk #(
     input logic [CTX_NUM-1:0] rdone_q,
     input logic [CTX_NUM-1:0] odone_q,
     input logic orderq_empty,
-    input logic [CTX_W-1:0] order_head
+    input logic [CTX_W-1:0] order_head,
+    input logic rpt_read_done
 );
 
   localparam integer COUNT_W = 7;
@@ -166,8 +167,15 @@ module mch_formal_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dec_hit |=> !win_active_q);
   assert property (@(posedge clk) disable iff (!rst_n) accept_d[1] && ready_d && arm_ready |-> capture);
 
-  // the oldest slot's report is accepted in the cycle after it is DONE, if the sink stays ready
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !orderq_empty && slot_done[order_head] && m_rpt_tready ##1 m_rpt_tready |-> rpt_accept);
+  // The oldest slot's report is built from its record read: it shows in the cycle after the read
+  // returns, and at most REPORT_WAIT cycles after the slot is DONE with the report register empty.
+  localparam int REPORT_WAIT = 13;
+  int head_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_wait <= 0;
+    else head_wait <= (!orderq_empty && slot_done[order_head] && !m_rpt_tvalid) ? head_wait + 1 : 0;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_read_done |=> m_rpt_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait <= REPORT_WAIT);
 
 endmodule

@@ -49,7 +49,8 @@ module mch_formal_ctrl_props #(
     input wire [CTX_NUM-1:0] rdone_q,
     input wire [CTX_NUM-1:0] odone_q,
     input wire orderq_empty,
-    input wire [CTX_W-1:0] order_head
+    input wire [CTX_W-1:0] order_head,
+    input wire rpt_read_done
 );
 
   localparam integer COUNT_W = 6;
@@ -110,8 +111,7 @@ module mch_formal_ctrl_props #(
   reg [CTX_NUM-1:0] freed_d;
   reg [CTX_NUM-1:0] finish_d;
   reg rst_d;
-  reg head_due_d;
-  wire head_due = ~orderq_empty & slot_done[order_head] & m_rpt_tready;
+  reg read_done_d;
   wire arm_ready = ~descq_empty & enable & ~win_active_q & guard_idle;
 
   always @(posedge clk) begin
@@ -125,7 +125,7 @@ module mch_formal_ctrl_props #(
       accept_d <= 2'b00;
       ready_d <= 1'b0;
       dec_hit_d <= 1'b0;
-      head_due_d <= 1'b0;
+      read_done_d <= 1'b0;
       used_d <= {CTX_NUM{1'b0}};
       freed_d <= {CTX_NUM{1'b0}};
       finish_d <= {CTX_NUM{1'b0}};
@@ -134,7 +134,7 @@ module mch_formal_ctrl_props #(
       accept_d <= {accept_d[0], rpt_accept};
       ready_d <= arm_ready;
       dec_hit_d <= dec_hit;
-      head_due_d <= head_due;
+      read_done_d <= rpt_read_done;
       used_d <= slot_used;
       for (k = 0; k < CTX_NUM; k = k + 1) begin
         freed_d[k]  <= rpt_accept && rpt_slot_q == k;
@@ -211,9 +211,9 @@ module mch_formal_ctrl_props #(
         assert (!win_active_q);
       end
 
-      // the oldest slot's report is accepted in the cycle after it is DONE, if the sink stays ready
-      if (head_due_d && m_rpt_tready) begin
-        assert (rpt_accept);
+      // the oldest slot's report shows in the cycle after its record read returns
+      if (read_done_d) begin
+        assert (m_rpt_tvalid);
       end
 
       // a freed slot is taken by the second cycle after the acceptance

@@ -1,7 +1,8 @@
 // Burst controller: register file, table sets, descriptor queue, context slots and reports.
 // Each descriptor takes a context slot when it leaves the queue, is checked and armed as the only
 // open window, is bound at detection and handed to the burst buffer as a read job, and frees its
-// slot when its report, sent strictly in descriptor order, is accepted.
+// slot when its report, sent strictly in descriptor order, is accepted. The slots' records live in
+// the record store, which the units, the job load and the report build read through one port.
 module mch_ctrl (
     clk,
     rst_n,
@@ -59,6 +60,14 @@ module mch_ctrl (
     ctrl_job_ready,
     ctrl_job_ctx,
     ctrl_job_start,
+    ctrl_job_nlog2,
+    ctrl_job_cp,
+    ctrl_job_ndata,
+    ctrl_job_chains,
+    ctrl_job_wstart,
+    ctrl_job_doppler,
+    ctrl_job_ramp,
+    ctrl_job_frac,
     ctrl_rdone_valid,
     ctrl_rdone_ctx,
     ctrl_rdone_nsym,
@@ -80,8 +89,11 @@ module mch_ctrl (
     ctrl_odone_valid,
     ctrl_odone_ctx,
     ctrl_odone_nsym,
-    ctrl_ctx_id,
-    ctrl_ctx_rec,
+    ctrl_rec_req,
+    ctrl_rec_ctx,
+    ctrl_rec_grant,
+    ctrl_rec_valid,
+    ctrl_rec_data,
     ctrl_v_set,
     ctrl_v_addr,
     ctrl_v_data,
@@ -166,6 +178,14 @@ module mch_ctrl (
   input wire ctrl_job_ready;
   output wire [MCH_CTX_W-1:0] ctrl_job_ctx;
   output wire [MCH_TIME_W-1:0] ctrl_job_start;
+  output wire [MCH_NLOG2_W-1:0] ctrl_job_nlog2;
+  output wire [MCH_CP_W-1:0] ctrl_job_cp;
+  output wire [MCH_SYM_W-1:0] ctrl_job_ndata;
+  output wire [MCH_CHAINS-1:0] ctrl_job_chains;
+  output wire [MCH_TIME_W-1:0] ctrl_job_wstart;
+  output wire [31:0] ctrl_job_doppler;
+  output wire [MCH_RAMP_W-1:0] ctrl_job_ramp;
+  output wire [MCH_FRAC_W-1:0] ctrl_job_frac;
   input wire ctrl_rdone_valid;
   input wire [MCH_CTX_W-1:0] ctrl_rdone_ctx;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -190,8 +210,11 @@ module mch_ctrl (
   input wire ctrl_odone_valid;
   input wire [MCH_CTX_W-1:0] ctrl_odone_ctx;
   input wire [MCH_SYM_W-1:0] ctrl_odone_nsym;
-  input wire [MCH_CTXP_NUM*MCH_CTX_W-1:0] ctrl_ctx_id;
-  output wire [MCH_CTXP_NUM*MCH_CTX_REC_W-1:0] ctrl_ctx_rec;
+  input wire [MCH_RECP_UNITS-1:0] ctrl_rec_req;
+  input wire [MCH_RECP_UNITS*MCH_CTX_W-1:0] ctrl_rec_ctx;
+  output wire [MCH_RECP_UNITS-1:0] ctrl_rec_grant;
+  output wire [MCH_RECP_UNITS-1:0] ctrl_rec_valid;
+  output wire [MCH_CTX_REC_W-1:0] ctrl_rec_data;
   input wire ctrl_v_set;
   input wire [MCH_TBL_V_AW-1:0] ctrl_v_addr;
   output wire [MCH_V_W-1:0] ctrl_v_data;
@@ -214,7 +237,6 @@ module mch_ctrl (
   input wire [MCH_TBL_PAT_AW-1:0] ctrl_pat1_addr;
   output wire [MCH_PAT_W-1:0] ctrl_pat1_data;
 
-  localparam integer REC_W = MCH_CTX_REC_W;
   localparam [MCH_ABORT_GUARD_W-1:0] ABORT_GUARD = MCH_ABORT_GUARD[MCH_ABORT_GUARD_W-1:0];
 
   integer k;
@@ -352,11 +374,20 @@ module mch_ctrl (
       .fifo_level(descq_level)
   );
 
-  // context records
-  wire [MCH_CTX_NUM*REC_W-1:0] ctx_all;
+  // record store
   reg [MCH_CTX_W-1:0] free_idx_q;
   wire dec_hit;
   wire dec_ok = (ctrl_dec_status == MCH_STATUS_OK);
+  wire job_rd_req;
+  wire [MCH_CTX_W-1:0] job_rd_ctx;
+  wire rpt_rd_req;
+  wire [MCH_CTX_W-1:0] rpt_rd_ctx;
+  wire [MCH_RECP_NUM-1:0] rd_grant;
+  wire [MCH_RECP_NUM-1:0] rd_valid;
+  wire [MCH_CTX_REC_W-1:0] rd_data;
+  wire [MCH_CTX_NUM-1:0] slot_tset;
+  wire [MCH_CTX_NUM*MCH_CHAINS-1:0] slot_chains;
+  wire [MCH_CTX_NUM-1:0] slot_bind_ok;
 
   mch_ctrl_ctx u_ctx (
       .clk(clk),
@@ -365,6 +396,7 @@ module mch_ctrl (
       .ctx_cap_slot(free_idx_q),
       .ctx_cap_desc(descq_head),
       .ctx_cap_shd(regs_shd),
+      .ctx_dec_valid(ctrl_dec_valid),
       .ctx_bind_valid(dec_hit),
       .ctx_bind_slot(ctrl_dec_ctx),
       .ctx_bind_ok(dec_ok),
@@ -372,24 +404,19 @@ module mch_ctrl (
       .ctx_bind_frac(ctrl_dec_frac),
       .ctx_bind_peak(ctrl_dec_peak),
       .ctx_bind_flags(ctrl_dec_flags),
-      .ctx_rd_id(ctrl_ctx_id),
-      .ctx_rd_rec(ctrl_ctx_rec),
-      .ctx_all(ctx_all)
+      .ctx_rd_req({rpt_rd_req, job_rd_req, ctrl_rec_req}),
+      .ctx_rd_ctx({rpt_rd_ctx, job_rd_ctx, ctrl_rec_ctx}),
+      .ctx_rd_grant(rd_grant),
+      .ctx_rd_valid(rd_valid),
+      .ctx_rd_data(rd_data),
+      .ctx_tset(slot_tset),
+      .ctx_chains(slot_chains),
+      .ctx_bound(slot_bind_ok)
   );
 
-  // per-slot record fields
-  wire [REC_W-1:0] slot_rec[0:MCH_CTX_NUM-1];
-  wire [MCH_CTX_NUM-1:0] slot_tset;
-  wire [MCH_CTX_NUM*MCH_CHAINS-1:0] slot_chains;
-
-  genvar g;
-  generate
-    for (g = 0; g < MCH_CTX_NUM; g = g + 1) begin : g_slot_rec
-      assign slot_rec[g] = ctx_all[g*REC_W+:REC_W];
-      assign slot_tset[g] = slot_rec[g][MCH_CTX_DESC_LSB+MCH_DESC_TSET_BIT];
-      assign slot_chains[g*MCH_CHAINS+:MCH_CHAINS] = slot_rec[g][MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
-    end
-  endgenerate
+  assign ctrl_rec_grant = rd_grant[MCH_RECP_UNITS-1:0];
+  assign ctrl_rec_valid = rd_valid[MCH_RECP_UNITS-1:0];
+  assign ctrl_rec_data  = rd_data;
 
   // slot states
   reg [MCH_SLOT_W-1:0] state_q[0:MCH_CTX_NUM-1];
@@ -529,11 +556,24 @@ module mch_ctrl (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCH_CTX_W-1:0] jobq_head;
   reg job_valid_q;
+  reg job_wait_q;
   reg [MCH_CTX_W-1:0] job_ctx_q;
   reg [MCH_TIME_W-1:0] job_start_q;
+  reg [MCH_NLOG2_W-1:0] job_nlog2_q;
+  reg [MCH_CP_W-1:0] job_cp_q;
+  reg [MCH_SYM_W-1:0] job_ndata_q;
+  reg [MCH_CHAINS-1:0] job_chains_q;
+  reg [MCH_TIME_W-1:0] job_wstart_q;
+  reg [31:0] job_doppler_q;
+  reg [MCH_RAMP_W-1:0] job_ramp_q;
+  reg [MCH_FRAC_W-1:0] job_frac_q;
 
-  wire job_load = ~jobq_empty & (~job_valid_q | ctrl_job_ready);
+  // The head's record is read while the output register is empty, and loads it when it arrives.
+  wire job_load = rd_valid[MCH_RECP_JOB];
   wire job_accept = job_valid_q & ctrl_job_ready;
+
+  assign job_rd_req = ~jobq_empty & ~job_valid_q & ~job_wait_q;
+  assign job_rd_ctx = jobq_head;
 
   mch_ctrl_fifo #(
       .WIDTH(MCH_CTX_W),
@@ -554,21 +594,43 @@ module mch_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_valid_q <= 1'b0;
+      job_wait_q  <= 1'b0;
     end else begin
       job_valid_q <= job_load | (job_valid_q & ~ctrl_job_ready);
+      if (rd_grant[MCH_RECP_JOB]) begin
+        job_wait_q <= 1'b1;
+      end else if (job_load) begin
+        job_wait_q <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (job_load) begin
-      job_ctx_q   <= jobq_head;
-      job_start_q <= slot_rec[jobq_head][MCH_BIND_TIMING_LSB+:MCH_TIME_W];
+      job_ctx_q <= jobq_head;
+      job_start_q <= rd_data[MCH_BIND_TIMING_LSB+:MCH_TIME_W];
+      job_nlog2_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+      job_cp_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
+      job_ndata_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_SYM_W];
+      job_chains_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+      job_wstart_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:MCH_TIME_W];
+      job_doppler_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:32];
+      job_ramp_q <= rd_data[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:MCH_RAMP_W];
+      job_frac_q <= rd_data[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
     end
   end
 
   assign ctrl_job_valid = job_valid_q;
-  assign ctrl_job_ctx   = job_ctx_q;
+  assign ctrl_job_ctx = job_ctx_q;
   assign ctrl_job_start = job_start_q;
+  assign ctrl_job_nlog2 = job_nlog2_q;
+  assign ctrl_job_cp = job_cp_q;
+  assign ctrl_job_ndata = job_ndata_q;
+  assign ctrl_job_chains = job_chains_q;
+  assign ctrl_job_wstart = job_wstart_q;
+  assign ctrl_job_doppler = job_doppler_q;
+  assign ctrl_job_ramp = job_ramp_q;
+  assign ctrl_job_frac = job_frac_q;
 
   // read queue: its head is the burst being read
   wire readq_empty;
@@ -715,6 +777,7 @@ module mch_ctrl (
   end
 
   // result data and reports
+  genvar g;
   wire [MCH_CTX_NUM*MCH_STATUS_W-1:0] status_flat;
   wire [ MCH_CTX_NUM*MCH_FLAGS_W-1:0] flags_flat;
 
@@ -747,7 +810,12 @@ module mch_ctrl (
       .rpt_slot_done(slot_done),
       .rpt_status(status_flat),
       .rpt_flags(flags_flat),
-      .rpt_ctx_all(ctx_all),
+      .rpt_bound(slot_bind_ok),
+      .rpt_rd_req(rpt_rd_req),
+      .rpt_rd_ctx(rpt_rd_ctx),
+      .rpt_rd_grant(rd_grant[MCH_RECP_REPORT]),
+      .rpt_rd_valid(rd_valid[MCH_RECP_REPORT]),
+      .rpt_rd_data(rd_data),
       .rpt_accept(rpt_accept),
       .rpt_slot(rpt_slot_q),
       .m_rpt_tdata(m_rpt_tdata),

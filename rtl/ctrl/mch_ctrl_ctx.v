@@ -1,6 +1,8 @@
-// Context records of the burst controller, in flops, with one registered read port per consumer.
-// A record is written in two steps: descriptor and shadow words when the slot is taken, and the
-// binding at the window's decision. Every read port returns the record one cycle after its id.
+// Record store of the burst controller: the records of all slots in two single-port RAMs, one
+// read port shared by the readers through a round-robin arbiter, and the few per-slot fields that
+// the controller needs for every slot at once. A grant reads both RAMs in its own cycle, and the
+// record leaves the response register MCH_REC_LAT cycles later. Writes take the RAMs' only port,
+// so no request is granted in a capture cycle or in any decision cycle.
 module mch_ctrl_ctx (
     clk,
     rst_n,
@@ -8,6 +10,7 @@ module mch_ctrl_ctx (
     ctx_cap_slot,
     ctx_cap_desc,
     ctx_cap_shd,
+    ctx_dec_valid,
     ctx_bind_valid,
     ctx_bind_slot,
     ctx_bind_ok,
@@ -15,9 +18,14 @@ module mch_ctrl_ctx (
     ctx_bind_frac,
     ctx_bind_peak,
     ctx_bind_flags,
-    ctx_rd_id,
-    ctx_rd_rec,
-    ctx_all
+    ctx_rd_req,
+    ctx_rd_ctx,
+    ctx_rd_grant,
+    ctx_rd_valid,
+    ctx_rd_data,
+    ctx_tset,
+    ctx_chains,
+    ctx_bound
 );
 
   `include "mch_all.vh"
@@ -28,6 +36,7 @@ module mch_ctrl_ctx (
   input wire [MCH_CTX_W-1:0] ctx_cap_slot;
   input wire [MCH_DESC_W-1:0] ctx_cap_desc;
   input wire [MCH_SHD_W-1:0] ctx_cap_shd;
+  input wire ctx_dec_valid;
   input wire ctx_bind_valid;
   input wire [MCH_CTX_W-1:0] ctx_bind_slot;
   input wire ctx_bind_ok;
@@ -35,68 +44,160 @@ module mch_ctrl_ctx (
   input wire [MCH_FRAC_W-1:0] ctx_bind_frac;
   input wire [MCH_PEAK_W-1:0] ctx_bind_peak;
   input wire [MCH_FLAGS_W-1:0] ctx_bind_flags;
-  input wire [MCH_CTXP_NUM*MCH_CTX_W-1:0] ctx_rd_id;
-  output wire [MCH_CTXP_NUM*MCH_CTX_REC_W-1:0] ctx_rd_rec;
-  output wire [MCH_CTX_NUM*MCH_CTX_REC_W-1:0] ctx_all;
+  input wire [MCH_RECP_NUM-1:0] ctx_rd_req;
+  input wire [MCH_RECP_NUM*MCH_CTX_W-1:0] ctx_rd_ctx;
+  output reg [MCH_RECP_NUM-1:0] ctx_rd_grant;
+  output wire [MCH_RECP_NUM-1:0] ctx_rd_valid;
+  output wire [MCH_CTX_REC_W-1:0] ctx_rd_data;
+  output wire [MCH_CTX_NUM-1:0] ctx_tset;
+  output wire [MCH_CTX_NUM*MCH_CHAINS-1:0] ctx_chains;
+  output wire [MCH_CTX_NUM-1:0] ctx_bound;
 
-  localparam integer BIND_DATA_W = MCH_BIND_VALID_BIT - MCH_CTX_BIND_LSB;
-
-  reg [MCH_DESC_W-1:0] desc_q[0:MCH_CTX_NUM-1];
-  reg [MCH_SHD_W-1:0] shd_q[0:MCH_CTX_NUM-1];
-  reg [BIND_DATA_W-1:0] bind_q[0:MCH_CTX_NUM-1];
-  reg [MCH_CTX_NUM-1:0] bind_ok_q;
-  reg [MCH_CTX_REC_W-1:0] rd_rec_q[0:MCH_CTXP_NUM-1];
+  localparam integer BIND_USED_W = MCH_CTX_REC_W - MCH_CTX_BIND_LSB;
+  localparam integer RamAw = MCH_CTX_W;
+  localparam integer LastReader = MCH_RECP_NUM - 1;
+  localparam [MCH_RECP_W-1:0] LAST_READER = LastReader[MCH_RECP_W-1:0];
 
   integer k;
+  integer step;
+  integer reader;
 
-  // descriptor, shadow copy and binding data
-  always @(posedge clk) begin
-    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
-      if (ctx_cap_valid & (ctx_cap_slot == k[MCH_CTX_W-1:0])) begin
-        desc_q[k] <= ctx_cap_desc;
-        shd_q[k]  <= ctx_cap_shd;
-        bind_q[k] <= {BIND_DATA_W{1'b0}};
-      end else if (ctx_bind_valid & (ctx_bind_slot == k[MCH_CTX_W-1:0])) begin
-        bind_q[k] <= {ctx_bind_flags, ctx_bind_peak, ctx_bind_frac, ctx_bind_timing};
+  // arbiter
+  reg [MCH_RECP_W-1:0] pointer_q;
+  reg [MCH_RECP_W-1:0] grant_idx;
+  reg grant_any;
+
+  wire write_now = ctx_cap_valid | ctx_dec_valid;
+
+  always @(*) begin
+    ctx_rd_grant = {MCH_RECP_NUM{1'b0}};
+    grant_idx = {MCH_RECP_W{1'b0}};
+    grant_any = 1'b0;
+    for (step = 0; step < MCH_RECP_NUM; step = step + 1) begin
+      reader = {{(32 - MCH_RECP_W) {1'b0}}, pointer_q} + step;
+      if (reader >= MCH_RECP_NUM) begin
+        reader = reader - MCH_RECP_NUM;
+      end
+      if (!grant_any && ctx_rd_req[reader] && !write_now) begin
+        ctx_rd_grant[reader] = 1'b1;
+        grant_idx = reader[MCH_RECP_W-1:0];
+        grant_any = 1'b1;
       end
     end
   end
 
-  // binding valid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bind_ok_q <= {MCH_CTX_NUM{1'b0}};
+      pointer_q <= {MCH_RECP_W{1'b0}};
+    end else if (grant_any) begin
+      pointer_q <= (grant_idx == LAST_READER) ? {MCH_RECP_W{1'b0}} : grant_idx + 1'b1;
+    end
+  end
+
+  wire [MCH_CTX_W-1:0] read_slot = ctx_rd_ctx[grant_idx*MCH_CTX_W+:MCH_CTX_W];
+
+  // descriptor and shadow words
+  wire [MCH_REC_DESC_W-1:0] desc_rdata;
+
+  mch_ram_sp #(
+      .DEPTH(MCH_CTX_NUM),
+      .WIDTH(MCH_REC_DESC_W),
+      .AW(RamAw)
+  ) u_desc_ram (
+      .clk(clk),
+      .ram_en(ctx_cap_valid | grant_any),
+      .ram_we(ctx_cap_valid),
+      .ram_addr(ctx_cap_valid ? ctx_cap_slot : read_slot),
+      .ram_wdata({ctx_cap_shd, ctx_cap_desc}),
+      .ram_rdata(desc_rdata)
+  );
+
+  // binding, cleared at the capture
+  wire bind_write = ctx_cap_valid | ctx_bind_valid;
+  wire [MCH_CTX_W-1:0] bind_slot = ctx_cap_valid ? ctx_cap_slot : ctx_bind_slot;
+  wire [BIND_USED_W-1:0] bind_word = ctx_cap_valid ? {BIND_USED_W{1'b0}} :
+      {ctx_bind_ok, ctx_bind_flags, ctx_bind_peak, ctx_bind_frac, ctx_bind_timing};
+  // The binding RAM's word is wider than the binding.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_REC_BIND_W-1:0] bind_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mch_ram_sp #(
+      .DEPTH(MCH_CTX_NUM),
+      .WIDTH(MCH_REC_BIND_W),
+      .AW(RamAw)
+  ) u_bind_ram (
+      .clk(clk),
+      .ram_en(bind_write | grant_any),
+      .ram_we(bind_write),
+      .ram_addr(bind_write ? bind_slot : read_slot),
+      .ram_wdata({{(MCH_REC_BIND_W - BIND_USED_W) {1'b0}}, bind_word}),
+      .ram_rdata(bind_rdata)
+  );
+
+  // response
+  reg [ MCH_RECP_NUM-1:0] grant_s1;
+  reg [ MCH_RECP_NUM-1:0] grant_s2;
+  reg [ MCH_RECP_NUM-1:0] valid_s3;
+  reg [MCH_CTX_REC_W-1:0] data_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_s1 <= {MCH_RECP_NUM{1'b0}};
+      grant_s2 <= {MCH_RECP_NUM{1'b0}};
+      valid_s3 <= {MCH_RECP_NUM{1'b0}};
+    end else begin
+      grant_s1 <= ctx_rd_grant;
+      grant_s2 <= grant_s1;
+      valid_s3 <= grant_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|grant_s2) begin
+      data_s3 <= {bind_rdata[BIND_USED_W-1:0], desc_rdata};
+    end
+  end
+
+  assign ctx_rd_valid = valid_s3;
+  assign ctx_rd_data  = data_s3;
+
+  // per-slot fields kept in flops
+  reg [MCH_CTX_NUM-1:0] tset_q;
+  reg [ MCH_CHAINS-1:0] chains_q[0:MCH_CTX_NUM-1];
+  reg [MCH_CTX_NUM-1:0] bound_q;
+
+  always @(posedge clk) begin
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      if (ctx_cap_valid & (ctx_cap_slot == k[MCH_CTX_W-1:0])) begin
+        tset_q[k]   <= ctx_cap_desc[MCH_DESC_TSET_BIT];
+        chains_q[k] <= ctx_cap_desc[MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
         if (ctx_cap_valid & (ctx_cap_slot == k[MCH_CTX_W-1:0])) begin
-          bind_ok_q[k] <= 1'b0;
+          bound_q[k] <= 1'b0;
         end else if (ctx_bind_valid & (ctx_bind_slot == k[MCH_CTX_W-1:0])) begin
-          bind_ok_q[k] <= ctx_bind_ok;
+          bound_q[k] <= ctx_bind_ok;
         end
       end
     end
   end
 
-  // whole records
-  wire [MCH_CTX_REC_W-1:0] rec_full[0:MCH_CTX_NUM-1];
-
   genvar g;
   generate
-    for (g = 0; g < MCH_CTX_NUM; g = g + 1) begin : g_rec
-      assign rec_full[g] = {bind_ok_q[g], bind_q[g], shd_q[g], desc_q[g]};
-      assign ctx_all[g*MCH_CTX_REC_W+:MCH_CTX_REC_W] = rec_full[g];
+    for (g = 0; g < MCH_CTX_NUM; g = g + 1) begin : g_slot
+      assign ctx_chains[g*MCH_CHAINS+:MCH_CHAINS] = chains_q[g];
     end
   endgenerate
 
-  // read ports
-  genvar p;
-  generate
-    for (p = 0; p < MCH_CTXP_NUM; p = p + 1) begin : g_port
-      always @(posedge clk) begin
-        rd_rec_q[p] <= rec_full[ctx_rd_id[p*MCH_CTX_W+:MCH_CTX_W]];
-      end
-      assign ctx_rd_rec[p*MCH_CTX_REC_W+:MCH_CTX_REC_W] = rd_rec_q[p];
-    end
-  endgenerate
+  assign ctx_tset  = tset_q;
+  assign ctx_bound = bound_q;
 
 endmodule

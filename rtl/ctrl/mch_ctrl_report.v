@@ -1,6 +1,7 @@
 // Report side of the burst controller: per-slot results, the slot-order queue and the report
 // register. The head of the slot-order queue is reported once its slot is done, so reports leave
-// in descriptor order whatever order the bursts finish in.
+// in descriptor order whatever order the bursts finish in. The head's record is read from the
+// record store first, and the report is built in the cycle it arrives.
 module mch_ctrl_report (
     clk,
     rst_n,
@@ -23,7 +24,12 @@ module mch_ctrl_report (
     rpt_slot_done,
     rpt_status,
     rpt_flags,
-    rpt_ctx_all,
+    rpt_bound,
+    rpt_rd_req,
+    rpt_rd_ctx,
+    rpt_rd_grant,
+    rpt_rd_valid,
+    rpt_rd_data,
     rpt_accept,
     rpt_slot,
     m_rpt_tdata,
@@ -54,14 +60,17 @@ module mch_ctrl_report (
   input wire [MCH_CTX_NUM-1:0] rpt_slot_done;
   input wire [MCH_CTX_NUM*MCH_STATUS_W-1:0] rpt_status;
   input wire [MCH_CTX_NUM*MCH_FLAGS_W-1:0] rpt_flags;
-  input wire [MCH_CTX_NUM*MCH_CTX_REC_W-1:0] rpt_ctx_all;
+  input wire [MCH_CTX_NUM-1:0] rpt_bound;
+  output wire rpt_rd_req;
+  output wire [MCH_CTX_W-1:0] rpt_rd_ctx;
+  input wire rpt_rd_grant;
+  input wire rpt_rd_valid;
+  input wire [MCH_CTX_REC_W-1:0] rpt_rd_data;
   output wire rpt_accept;
   output wire [MCH_CTX_W-1:0] rpt_slot;
   output wire [MCH_RPT_W-1:0] m_rpt_tdata;
   output wire m_rpt_tvalid;
   input wire m_rpt_tready;
-
-  localparam integer REC_W = MCH_CTX_REC_W;
 
   integer k;
 
@@ -113,9 +122,25 @@ module mch_ctrl_report (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCH_CTX_W-1:0] order_head;
 
-  wire rpt_load = ~orderq_empty & rpt_slot_done[order_head] & (~rpt_valid_q | m_rpt_tready);
+  // record read of the head, asked while the report register is empty
+  reg rd_wait_q;
+
+  wire rpt_load = rpt_rd_valid;
+  assign rpt_rd_req = ~orderq_empty & rpt_slot_done[order_head] & ~rpt_valid_q & ~rd_wait_q;
+  assign rpt_rd_ctx = order_head;
   assign rpt_accept = rpt_valid_q & m_rpt_tready;
-  assign rpt_slot   = rpt_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wait_q <= 1'b0;
+    end else if (rpt_rd_grant) begin
+      rd_wait_q <= 1'b1;
+    end else if (rpt_rd_valid) begin
+      rd_wait_q <= 1'b0;
+    end
+  end
+
+  assign rpt_slot = rpt_slot_q;
 
   mch_ctrl_fifo #(
       .WIDTH(MCH_CTX_W),
@@ -133,12 +158,12 @@ module mch_ctrl_report (
       .fifo_level(orderq_level)
   );
 
+  // Only the report's fields are taken from the record.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the report's fields are taken from the head record.
-  wire [REC_W-1:0] head_rec = rpt_ctx_all[order_head*REC_W+:REC_W];
+  wire [MCH_CTX_REC_W-1:0] head_rec = rpt_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCH_STATUS_W-1:0] head_status = rpt_status[order_head*MCH_STATUS_W+:MCH_STATUS_W];
-  wire head_bound = head_rec[MCH_BIND_VALID_BIT];
+  wire head_bound = rpt_bound[order_head];
   wire head_timeout = ~head_bound & (head_status == MCH_STATUS_TIMEOUT);
 
   reg [MCH_RPT_W-1:0] rpt_build;

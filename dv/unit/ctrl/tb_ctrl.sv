@@ -134,8 +134,19 @@ module tb_ctrl;
   logic odone_valid = 1'b0;
   logic [MCH_CTX_W-1:0] odone_ctx = '0;
   logic [11:0] odone_nsym = '0;
-  logic [MCH_CTXP_NUM*MCH_CTX_W-1:0] ctx_id = '0;
-  wire [MCH_CTXP_NUM*MCH_CTX_REC_W-1:0] ctx_rec;
+  logic [MCH_RECP_UNITS-1:0] rec_req = '0;
+  logic [MCH_RECP_UNITS*MCH_CTX_W-1:0] rec_ctx = '0;
+  wire [MCH_RECP_UNITS-1:0] rec_grant;
+  wire [MCH_RECP_UNITS-1:0] rec_valid;
+  wire [MCH_CTX_REC_W-1:0] rec_data;
+  wire [MCH_NLOG2_W-1:0] job_nlog2;
+  wire [MCH_CP_W-1:0] job_cp;
+  wire [MCH_SYM_W-1:0] job_ndata;
+  wire [MCH_CHAINS-1:0] job_chains;
+  wire [63:0] job_wstart;
+  wire [31:0] job_doppler;
+  wire [MCH_RAMP_W-1:0] job_ramp;
+  wire [MCH_FRAC_W-1:0] job_frac;
   logic v_set = 1'b0;
   logic [MCH_TBL_V_AW-1:0] v_addr = '0;
   wire [MCH_V_W-1:0] v_data;
@@ -215,6 +226,14 @@ module tb_ctrl;
       .ctrl_job_ready(job_ready),
       .ctrl_job_ctx(job_ctx),
       .ctrl_job_start(job_start),
+      .ctrl_job_nlog2(job_nlog2),
+      .ctrl_job_cp(job_cp),
+      .ctrl_job_ndata(job_ndata),
+      .ctrl_job_chains(job_chains),
+      .ctrl_job_wstart(job_wstart),
+      .ctrl_job_doppler(job_doppler),
+      .ctrl_job_ramp(job_ramp),
+      .ctrl_job_frac(job_frac),
       .ctrl_rdone_valid(rdone_valid),
       .ctrl_rdone_ctx(rdone_ctx),
       .ctrl_rdone_nsym(rdone_nsym),
@@ -236,8 +255,11 @@ module tb_ctrl;
       .ctrl_odone_valid(odone_valid),
       .ctrl_odone_ctx(odone_ctx),
       .ctrl_odone_nsym(odone_nsym),
-      .ctrl_ctx_id(ctx_id),
-      .ctrl_ctx_rec(ctx_rec),
+      .ctrl_rec_req(rec_req),
+      .ctrl_rec_ctx(rec_ctx),
+      .ctrl_rec_grant(rec_grant),
+      .ctrl_rec_valid(rec_valid),
+      .ctrl_rec_data(rec_data),
       .ctrl_v_set(v_set),
       .ctrl_v_addr(v_addr),
       .ctrl_v_data(v_data),
@@ -518,6 +540,160 @@ module tb_ctrl;
     end
   endtask
 
+  // record port: the unit readers of the core, driven here one request at a time per reader
+  int rec_grants[MCH_RECP_UNITS];
+  int rec_answers[MCH_RECP_UNITS];
+  longint unsigned rec_grant_cycle[MCH_RECP_UNITS];
+  logic [MCH_CTX_REC_W-1:0] rec_answer[MCH_RECP_UNITS];
+  int rec_reads = 0;
+  int rec_longest = 0;
+  bit rec_busy[MCH_RECP_UNITS];
+  int cap_tag_of[int];
+
+  initial begin
+    foreach (rec_grants[i]) begin
+      rec_grants[i] = 0;
+      rec_answers[i] = 0;
+      rec_busy[i] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < MCH_RECP_UNITS; r++) begin
+        if (rec_grant[r]) begin
+          rec_grants[r]++;
+          rec_grant_cycle[r] = cyc;
+        end
+        if (rec_valid[r]) begin
+          rec_answer[r] = rec_data;
+          rec_answers[r]++;
+        end
+      end
+      if (u_dut.capture) cap_tag_of[u_dut.free_idx_q] = u_dut.descq_head[15:0];
+    end
+  end
+
+  // every unit reader asking for one slot without pause (rec_arb_worst)
+  bit hammer_on = 1'b0;
+  int hammer_tag = 0;
+  int hammer_reads = 0;
+  int hammer_longest = 0;
+  int hammer_wait[MCH_RECP_UNITS];
+
+  always @(posedge clk) begin
+    if (rst_n && hammer_on) begin
+      for (int r = 0; r < MCH_RECP_UNITS; r++) begin
+        if (rec_grant[r]) begin
+          if (hammer_wait[r] > hammer_longest) hammer_longest = hammer_wait[r];
+          hammer_wait[r] = 0;
+        end else begin
+          hammer_wait[r]++;
+        end
+        if (rec_valid[r]) begin
+          hammer_reads++;
+          if (rec_data[MCH_CTX_DESC_LSB+:MCH_DESC_W] !== plans[hammer_tag].desc)
+            fail($sformatf("reader %0d read a record that is not tag %0d's", r, hammer_tag));
+        end
+      end
+    end else begin
+      foreach (hammer_wait[r]) hammer_wait[r] = 0;
+    end
+  end
+
+  // Reads the record of a slot through one reader; ok is clear when a reset cut the read short.
+  task automatic read_record(input int reader, input int ctx, output logic [MCH_CTX_REC_W-1:0] rec,
+                             output longint unsigned granted, output bit ok);
+    int grants_before, answers_before, waited;
+    ok = 1;
+    rec = 'x;
+    granted = 0;
+    while (rec_busy[reader]) @(negedge clk);
+    rec_busy[reader] = 1;
+    grants_before = rec_grants[reader];
+    answers_before = rec_answers[reader];
+    rec_ctx[reader*MCH_CTX_W+:MCH_CTX_W] = ctx[MCH_CTX_W-1:0];
+    rec_req[reader] = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (rec_grants[reader] == grants_before && rst_n);
+    rec_req[reader] = 1'b0;
+    if (!rst_n) begin
+      ok = 0;
+    end else begin
+      granted = rec_grant_cycle[reader];
+      if (waited > MCH_REC_WAIT_MAX + 1)
+        fail($sformatf("reader %0d waited %0d cycles for its grant", reader, waited));
+      if (waited > rec_longest) rec_longest = waited;
+      while (rec_answers[reader] == answers_before && rst_n) @(negedge clk);
+      if (!rst_n) ok = 0;
+      rec = rec_answer[reader];
+      rec_reads++;
+    end
+    rec_busy[reader] = 0;
+  endtask
+
+  // Checks a slot's record against the plan of the descriptor it holds. The binding is expected
+  // once the slot's decision came before the grant.
+  task automatic check_record(input int tag, input logic [MCH_CTX_REC_W-1:0] rec,
+                              input longint unsigned granted, input string who);
+    plan_t p;
+    bit bound;
+    p = plans[tag];
+    if (rec[MCH_CTX_DESC_LSB+:MCH_DESC_W] !== p.desc)
+      fail($sformatf("%s: record descriptor of tag %0d differs", who, tag));
+    bound = dec_cycle_of.exists(tag) && dec_cycle_of[tag] < granted && p.dec_ok;
+    if (rec[MCH_BIND_VALID_BIT] !== bound)
+      fail($sformatf("%s: binding-valid bit of tag %0d is %0b, expected %0b", who, tag,
+                     rec[MCH_BIND_VALID_BIT], bound));
+    if (bound && (rec[MCH_BIND_TIMING_LSB+:64] !== p.timing || rec[MCH_BIND_FRAC_LSB+:16] !== p.frac
+                  || rec[MCH_BIND_PEAK_LSB+:16] !== p.peak || rec[MCH_BIND_FLAGS_LSB+:16] !== p.dflags))
+      fail($sformatf("%s: binding of tag %0d differs", who, tag));
+  endtask
+
+  task automatic arm_read(input int reader, input int tag, input int ctx, input logic [31:0] shd[16],
+                          input bit with_shd);
+    logic [MCH_CTX_REC_W-1:0] got;
+    longint unsigned granted;
+    bit ok;
+    read_record(reader, ctx, got, granted, ok);
+    if (ok && !models_quiet) begin
+      check_record(tag, got, granted, "arming read");
+      if (with_shd) begin
+        for (int w = 0; w < 16; w++) begin
+          if (got[MCH_CTX_SHD_LSB+32*w+:32] !== shd[w])
+            fail($sformatf(
+                 "tag %0d shadow word %0d = 0x%08h, expected 0x%08h",
+                 tag,
+                 w,
+                 got[MCH_CTX_SHD_LSB+32*w+:32],
+                 shd[w]
+                 ));
+        end
+      end
+    end
+  endtask
+
+  // reads of a bound burst, as the integer offset search, channel estimator and tracking make them
+  task automatic burst_reads(input int tag, input int ctx);
+    for (int reader = MCH_RECP_IOFF; reader <= MCH_RECP_TRACK; reader++) begin
+      if ($urandom_range(1) == 1) begin
+        fork
+          automatic int read_reader = reader;
+          begin
+            logic [MCH_CTX_REC_W-1:0] got;
+            longint unsigned granted;
+            bit ok;
+            read_record(read_reader, ctx, got, granted, ok);
+            if (ok && !models_quiet) check_record(tag, got, granted, "burst read");
+          end
+        join_none
+      end
+    end
+  endtask
+
   task automatic wait_armed(input int tag);
     while (!arm_ctx_of.exists(tag)) @(negedge clk);
   endtask
@@ -527,10 +703,6 @@ module tb_ctrl;
   endtask
 
   // detector model: checks the arm outputs and the record, then decides
-  logic [MCH_CTX_REC_W-1:0] rec_port0;
-  logic [MCH_CTX_REC_W-1:0] rec_port1;
-  assign rec_port0 = ctx_rec[0*MCH_CTX_REC_W+:MCH_CTX_REC_W];
-  assign rec_port1 = ctx_rec[1*MCH_CTX_REC_W+:MCH_CTX_REC_W];
 
   initial begin : detector_model
     forever begin
@@ -540,16 +712,14 @@ module tb_ctrl;
         longint unsigned t_arm, warm, start, open_expected;
         bit late_expected;
         plan_t p;
-        logic [MCH_CTX_REC_W-1:0] rec;
         longint unsigned capture_cycle;
         ctx = arm_ctx;
         arms_seen++;
         t_arm = last_valid_now[(cyc-ArmLat)%16];
         capture_cycle = cyc - ArmLat;
-        ctx_id[0+:MCH_CTX_W] = ctx[MCH_CTX_W-1:0];
+        tag = cap_tag_of.exists(ctx) ? cap_tag_of[ctx] : -1;
+        // the model keeps the one-cycle step of its former record read
         @(negedge clk);
-        rec = rec_port0;
-        tag = rec[15:0];
         check_slot_choice(tag, ctx, capture_cycle);
         if (!plans.exists(tag)) begin
           fail($sformatf("armed context %0d holds unknown tag %0d", ctx, tag));
@@ -557,21 +727,15 @@ module tb_ctrl;
           p = plans[tag];
           if (!p.legal || p.late_report)
             fail($sformatf("tag %0d armed but expected no window", tag));
-          if (rec[MCH_CTX_DESC_LSB+:MCH_DESC_W] !== p.desc)
-            fail($sformatf("tag %0d record descriptor differs", tag));
-          if (rec[MCH_BIND_VALID_BIT] !== 1'b0) fail($sformatf("tag %0d bound at arming", tag));
-          if (p.check_shd) begin
-            for (int w = 0; w < 16; w++) begin
-              if (rec[MCH_CTX_SHD_LSB+32*w+:32] !== shd_model[w])
-                fail($sformatf(
-                     "tag %0d shadow word %0d = 0x%08h, expected 0x%08h",
-                     tag,
-                     w,
-                     rec[MCH_CTX_SHD_LSB+32*w+:32],
-                     shd_model[w]
-                     ));
-            end
-          end
+          // the detector's and the double correlator's reads at the arming
+          fork
+            automatic int read_tag = tag;
+            automatic int read_ctx = ctx;
+            automatic logic [31:0] shd_at_arm[16] = shd_model;
+            automatic bit with_shd = p.check_shd;
+            arm_read(MCH_RECP_CDET, read_tag, read_ctx, shd_at_arm, with_shd);
+            arm_read(MCH_RECP_DCOR, read_tag, read_ctx, shd_at_arm, with_shd);
+          join_none
           n = 1 << p.desc[19:16];
           cp = p.desc[42:32];
           start = p.desc[127:64];
@@ -645,6 +809,12 @@ module tb_ctrl;
           if (job_start !== plans[tag].timing)
             fail($sformatf(
                  "job start of tag %0d is %0d, expected %0d", tag, job_start, plans[tag].timing));
+          if (job_nlog2 !== plans[tag].desc[19:16] || job_cp !== plans[tag].desc[42:32]
+              || job_ndata !== plans[tag].desc[139:128] || job_chains !== plans[tag].desc[23:20]
+              || job_wstart !== plans[tag].desc[127:64] || job_doppler !== plans[tag].desc[223:192]
+              || job_ramp !== plans[tag].desc[255:224] || job_frac !== plans[tag].frac)
+            fail($sformatf("job fields of tag %0d differ from its record", tag));
+          burst_reads(tag, job_ctx);
           if (!plans[tag].dec_ok) fail($sformatf("job for undetected tag %0d", tag));
           job_taken_of[tag] = 1;
           job_queue.push_back(job_ctx);

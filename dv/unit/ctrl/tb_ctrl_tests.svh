@@ -189,6 +189,8 @@ task automatic test_shadow();
   plan_t c;
   logic [31:0] old_value;
   logic [MCH_CTX_REC_W-1:0] rec;
+  longint unsigned granted;
+  bit ok;
   longint unsigned x;
   a = quick_plan(500, 2000);
   a.dec_delay = 80;
@@ -234,15 +236,21 @@ task automatic test_shadow();
   wait_armed(501);
   if (arm_cycle_of[501] != x + 1 + ArmLat)
     fail($sformatf("B armed in cycle %0d, expected %0d", arm_cycle_of[501], x + 1 + ArmLat));
-  ctx_id[MCH_CTX_W+:MCH_CTX_W] = arm_ctx_of[501];
-  @(negedge clk);
-  rec = rec_port1;
-  if (rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== old_value)
-    fail($sformatf(
-         "B latched 0x%08h, expected the old 0x%08h",
-         rec[MCH_CTX_SHD_LSB+32*WordThresh+:32],
-         old_value
-         ));
+  // B's record is read in the background so that the decision keeps its cycle
+  fork
+    begin
+      logic [MCH_CTX_REC_W-1:0] b_rec;
+      longint unsigned b_granted;
+      bit b_ok;
+      read_record(MCH_RECP_IOFF, arm_ctx_of[501], b_rec, b_granted, b_ok);
+      if (b_rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== old_value)
+        fail($sformatf(
+             "B latched 0x%08h, expected the old 0x%08h",
+             b_rec[MCH_CTX_SHD_LSB+32*WordThresh+:32],
+             old_value
+             ));
+    end
+  join_none
   // a write in B's decision cycle leaves B's copy alone
   while (!dec_cycle_of.exists(
       501
@@ -252,14 +260,11 @@ task automatic test_shadow();
   end
   write_ok(RegShd + 4 * WordThresh, 32'h0000_8888);
   @(negedge clk);
-  rec = rec_port1;
+  read_record(MCH_RECP_CHEST, arm_ctx_of[501], rec, granted, ok);
   if (rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== old_value)
     fail("B's shadow copy changed after arming");
   wait_armed(502);
-  ctx_id[MCH_CTX_W+:MCH_CTX_W] = arm_ctx_of[502];
-  @(negedge clk);
-  @(negedge clk);
-  rec = rec_port1;
+  read_record(MCH_RECP_CHEST, arm_ctx_of[502], rec, granted, ok);
   if (rec[MCH_CTX_SHD_LSB+32*WordThresh+:32] !== 32'h0000_8888)
     fail($sformatf("C latched 0x%08h, expected 0x00008888", rec[MCH_CTX_SHD_LSB+32*WordThresh+:32]
          ));
@@ -1090,6 +1095,70 @@ task automatic test_errspan();
   expect_read(RegChainErr, 32'h0000_0102, Okay);
 endtask
 
+// Every unit reader asks for a bound slot without pause while a TIMEOUT decision and two INVALID
+// captures take the RAMs in cycles d, d + 1 and d + 8; no read may wait past the bound.
+task automatic test_rec_arb_worst();
+  plan_t a;
+  plan_t b;
+  plan_t p;
+  logic [255:0] d;
+  longint unsigned captures[$];
+  a = quick_plan(900, 2000);
+  a.rdone_delay = 600;
+  push_desc(a);
+  while (!job_taken_of.exists(900)) @(negedge clk);
+  wait_cycles(20);
+  hammer_tag = 900;
+  for (int r = 0; r < MCH_RECP_UNITS; r++) begin
+    while (rec_busy[r]) @(negedge clk);
+    rec_busy[r] = 1;
+    rec_ctx[r*MCH_CTX_W+:MCH_CTX_W] = arm_ctx_of[900][MCH_CTX_W-1:0];
+    rec_req[r] = 1'b1;
+  end
+  hammer_on = 1'b1;
+  b = quick_plan(901, 3000);
+  b.dec_ok = 0;
+  b.dec_status = MCH_STATUS_TIMEOUT;
+  b.dec_delay = 30;
+  push_desc(b);
+  for (int i = 0; i < 2; i++) begin
+    d = make_desc(16'(902 + i), 7, 1, 0, 0, 1, 32, 288, 0, future(9000), 3, 200, 8, 4, 0);
+    p = default_plan(d);
+    p.legal = 0;
+    push_desc(p);
+  end
+  while (!dec_cycle_of.exists(901)) begin
+    @(negedge clk);
+    if (u_dut.capture) captures.push_back(cyc);
+  end
+  repeat (200) begin
+    @(negedge clk);
+    if (u_dut.capture) captures.push_back(cyc);
+  end
+  // each request is dropped only after its grant
+  begin
+    int grants_seen[MCH_RECP_UNITS];
+    foreach (grants_seen[r]) grants_seen[r] = rec_grants[r];
+    while (rec_req != '0) begin
+      @(negedge clk);
+      for (int r = 0; r < MCH_RECP_UNITS; r++) begin
+        if (rec_grants[r] != grants_seen[r]) rec_req[r] = 1'b0;
+      end
+    end
+  end
+  hammer_on = 1'b0;
+  wait_cycles(5);
+  foreach (rec_busy[r]) rec_busy[r] = 0;
+  if (captures.size() != 2 || captures[0] != dec_cycle_of[901] + 1 || captures[1] != dec_cycle_of[901] + 8)
+    fail($sformatf("captures after the decision in cycle %0d: %p, expected d + 1 and d + 8",
+                   dec_cycle_of[901], captures));
+  if (hammer_reads < 100) fail($sformatf("only %0d reads while every reader asked", hammer_reads));
+  if (hammer_longest > MCH_REC_WAIT_MAX)
+    fail($sformatf("a read waited %0d cycles, bound %0d", hammer_longest, MCH_REC_WAIT_MAX));
+  $display("%0d reads with every reader asking, longest wait %0d cycles", hammer_reads, hammer_longest);
+  wait_reports(4);
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "basic": test_basic();
@@ -1108,6 +1177,7 @@ task automatic run_test(input string name);
     "queue": test_queue();
     "errflags": test_errflags();
     "errspan": test_errspan();
+    "rec_arb_worst": test_rec_arb_worst();
     default: fail({"unknown test ", name});
   endcase
 endtask
