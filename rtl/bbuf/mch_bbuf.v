@@ -13,6 +13,11 @@ module mch_bbuf (
     bbuf_job_ready,
     bbuf_job_ctx,
     bbuf_job_start,
+    bbuf_job_nlog2,
+    bbuf_job_cp,
+    bbuf_job_ndata,
+    bbuf_job_chains,
+    bbuf_job_wstart,
     bbuf_fine_valid,
     bbuf_fine_ctx,
     bbuf_fine_delta,
@@ -23,8 +28,6 @@ module mch_bbuf (
     bbuf_cor_slip,
     bbuf_abort_valid,
     bbuf_abort_ctx,
-    bbuf_ctx_id,
-    bbuf_ctx_rec,
     bbuf_rd_valid,
     bbuf_rd_ready,
     bbuf_rd_data,
@@ -57,6 +60,11 @@ module mch_bbuf (
   output wire bbuf_job_ready;
   input wire [MCH_CTX_W-1:0] bbuf_job_ctx;
   input wire [MCH_TIME_W-1:0] bbuf_job_start;
+  input wire [MCH_NLOG2_W-1:0] bbuf_job_nlog2;
+  input wire [MCH_CP_W-1:0] bbuf_job_cp;
+  input wire [MCH_SYM_W-1:0] bbuf_job_ndata;
+  input wire [MCH_CHAINS-1:0] bbuf_job_chains;
+  input wire [MCH_TIME_W-1:0] bbuf_job_wstart;
   input wire bbuf_fine_valid;
   input wire [MCH_CTX_W-1:0] bbuf_fine_ctx;
   input wire [MCH_SHIFT_W-1:0] bbuf_fine_delta;
@@ -67,8 +75,6 @@ module mch_bbuf (
   input wire [MCH_DELTA_W-1:0] bbuf_cor_slip;
   input wire bbuf_abort_valid;
   input wire [MCH_CTX_W-1:0] bbuf_abort_ctx;
-  output wire [MCH_CTX_W-1:0] bbuf_ctx_id;
-  input wire [MCH_CTX_REC_W-1:0] bbuf_ctx_rec;
   output wire bbuf_rd_valid;
   input wire bbuf_rd_ready;
   output wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] bbuf_rd_data;
@@ -174,6 +180,11 @@ module mch_bbuf (
       .seq_job_ready(bbuf_job_ready),
       .seq_job_ctx(bbuf_job_ctx),
       .seq_job_start(bbuf_job_start),
+      .seq_job_nlog2(bbuf_job_nlog2),
+      .seq_job_cp(bbuf_job_cp),
+      .seq_job_ndata(bbuf_job_ndata),
+      .seq_job_chains(bbuf_job_chains),
+      .seq_job_wstart(bbuf_job_wstart),
       .seq_fine_valid(bbuf_fine_valid),
       .seq_fine_ctx(bbuf_fine_ctx),
       .seq_fine_delta(bbuf_fine_delta),
@@ -184,8 +195,6 @@ module mch_bbuf (
       .seq_cor_slip(bbuf_cor_slip),
       .seq_abort_valid(bbuf_abort_valid),
       .seq_abort_ctx(bbuf_abort_ctx),
-      .seq_ctx_id(bbuf_ctx_id),
-      .seq_ctx_rec(bbuf_ctx_rec),
       .seq_wr_index(wr_index_q),
       .seq_ram_index(ram_index_q),
       .seq_room(room),

@@ -10,6 +10,11 @@ module mch_bbuf_seq (
     seq_job_ready,
     seq_job_ctx,
     seq_job_start,
+    seq_job_nlog2,
+    seq_job_cp,
+    seq_job_ndata,
+    seq_job_chains,
+    seq_job_wstart,
     seq_fine_valid,
     seq_fine_ctx,
     seq_fine_delta,
@@ -20,8 +25,6 @@ module mch_bbuf_seq (
     seq_cor_slip,
     seq_abort_valid,
     seq_abort_ctx,
-    seq_ctx_id,
-    seq_ctx_rec,
     seq_wr_index,
     seq_ram_index,
     seq_room,
@@ -58,10 +61,14 @@ module mch_bbuf_seq (
   input wire seq_job_valid;
   output wire seq_job_ready;
   input wire [MCH_CTX_W-1:0] seq_job_ctx;
-  // Indexes are kept modulo 2^32, and the record holds far more than the reader needs.
+  // Indexes are kept modulo 2^32.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_TIME_W-1:0] seq_job_start;
-  input wire [MCH_CTX_REC_W-1:0] seq_ctx_rec;
+  input wire [MCH_NLOG2_W-1:0] seq_job_nlog2;
+  input wire [MCH_CP_W-1:0] seq_job_cp;
+  input wire [MCH_SYM_W-1:0] seq_job_ndata;
+  input wire [MCH_CHAINS-1:0] seq_job_chains;
+  input wire [MCH_TIME_W-1:0] seq_job_wstart;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire seq_fine_valid;
   input wire [MCH_CTX_W-1:0] seq_fine_ctx;
@@ -76,7 +83,6 @@ module mch_bbuf_seq (
   input wire [MCH_DELTA_W-1:0] seq_cor_slip;
   input wire seq_abort_valid;
   input wire [MCH_CTX_W-1:0] seq_abort_ctx;
-  output wire [MCH_CTX_W-1:0] seq_ctx_id;
   input wire [MCH_BBUF_IDX_W-1:0] seq_wr_index;
   input wire [MCH_BBUF_IDX_W-1:0] seq_ram_index;
   input wire seq_room;
@@ -182,15 +188,24 @@ module mch_bbuf_seq (
   reg [MCH_BUF_AW:0] backlog_q;
   reg [MCH_BBUF_IDX_W-1:0] avail_diff_q;
 
-  // context fields
-  wire [MCH_NLOG2_W-1:0] rec_nlog2 = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-  wire [MCH_CHAINS-1:0] rec_chains = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
-  wire [MCH_CP_W-1:0] rec_cp = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
-  wire [MCH_BBUF_IDX_W-1:0] rec_ws = seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:MCH_BBUF_IDX_W];
-  wire [MCH_BBUF_DSYM_W-1:0] rec_ndata = {
-    {(MCH_BBUF_DSYM_W - MCH_SYM_W) {1'b0}},
-    seq_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_SYM_W]
-  };
+  // the record fields that come with the job, registered at the job handshake
+  reg [MCH_NLOG2_W-1:0] rec_nlog2;
+  reg [MCH_CHAINS-1:0] rec_chains;
+  reg [MCH_CP_W-1:0] rec_cp;
+  reg [MCH_BBUF_IDX_W-1:0] rec_ws;
+  reg [MCH_SYM_W-1:0] rec_ndata_q;
+  wire [MCH_BBUF_DSYM_W-1:0] rec_ndata = {{(MCH_BBUF_DSYM_W - MCH_SYM_W) {1'b0}}, rec_ndata_q};
+
+  always @(posedge clk) begin
+    if (seq_job_valid & seq_job_ready) begin
+      rec_nlog2 <= seq_job_nlog2;
+      rec_chains <= seq_job_chains;
+      rec_cp <= seq_job_cp;
+      rec_ws <= seq_job_wstart[MCH_BBUF_IDX_W-1:0];
+      rec_ndata_q <= seq_job_ndata;
+    end
+  end
+
   wire [NW-1:0] rec_n = {{(NW - 1) {1'b0}}, 1'b1} << rec_nlog2;
 
   // job, shift and abort matching
@@ -571,7 +586,6 @@ module mch_bbuf_seq (
   assign tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] = nlog2_q;
 
   assign seq_job_ready = (state_q == MCH_BBUF_ST_IDLE);
-  assign seq_ctx_id = ctx_q;
   assign seq_issue = issue;
   assign seq_issue_addr = pos_q[MCH_BUF_AW-1:1];
   assign seq_issue_two = two;

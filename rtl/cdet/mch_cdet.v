@@ -12,8 +12,11 @@ module mch_cdet (
     cdet_in_blank,
     cdet_arm_valid,
     cdet_arm_ctx,
-    cdet_ctx_id,
-    cdet_ctx_rec,
+    cdet_rec_req,
+    cdet_rec_ctx,
+    cdet_rec_grant,
+    cdet_rec_valid,
+    cdet_rec_data,
     cdet_met_valid,
     cdet_met_time,
     cdet_met_first,
@@ -32,10 +35,13 @@ module mch_cdet (
   input wire [MCH_CHAINS-1:0] cdet_in_blank;
   input wire cdet_arm_valid;
   input wire [MCH_CTX_W-1:0] cdet_arm_ctx;
-  output wire [MCH_CTX_W-1:0] cdet_ctx_id;
+  output wire cdet_rec_req;
+  output wire [MCH_CTX_W-1:0] cdet_rec_ctx;
+  input wire cdet_rec_grant;
+  input wire cdet_rec_valid;
   // The detector takes only the FFT size and the chain mask from the record.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [MCH_CTX_REC_W-1:0] cdet_ctx_rec;
+  input wire [MCH_CTX_REC_W-1:0] cdet_rec_data;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire cdet_met_valid;
   output wire [MCH_TIME_W-1:0] cdet_met_time;
@@ -82,8 +88,42 @@ module mch_cdet (
   wire [MCH_ACQ_ACC_W-1:0] sums_full;
   wire [MCH_ACQ_ACC_W-1:0] sums_half;
 
-  // arming
-  assign cdet_ctx_id = cdet_arm_ctx;
+  // arming: the window's record is read at ctrl_arm_valid, and its arrival is the arming
+  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS;
+
+  wire [CfgW-1:0] cfg_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cfg_ready;
+  wire [MCH_CTX_W-1:0] cfg_ctx;
+  wire cfg_full;
+  wire cfg_empty;
+  wire cfg_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mch_rec_client #(
+      .DEPTH  (1),
+      .FIELD_W(CfgW)
+  ) u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_take(cdet_arm_valid),
+      .rec_take_ctx(cdet_arm_ctx),
+      .rec_req(cdet_rec_req),
+      .rec_ctx(cdet_rec_ctx),
+      .rec_grant(cdet_rec_grant),
+      .rec_valid(cdet_rec_valid),
+      .rec_fields({
+        cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS],
+        cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]
+      }),
+      .rec_ready(cfg_ready),
+      .rec_head(cfg_head),
+      .rec_head_ctx(cfg_ctx),
+      .rec_pop(arm_s1),
+      .rec_full(cfg_full),
+      .rec_empty(cfg_empty),
+      .rec_pending(cfg_pending)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,10 +131,10 @@ module mch_cdet (
       cfg_nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
       cfg_mask_q <= {MCH_CHAINS{1'b0}};
     end else begin
-      arm_s1 <= cdet_arm_valid;
+      arm_s1 <= cdet_rec_valid;
       if (arm_s1) begin
-        cfg_nlog2_q <= cdet_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-        cfg_mask_q  <= cdet_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+        cfg_nlog2_q <= cfg_head[0+:MCH_NLOG2_W];
+        cfg_mask_q  <= cfg_head[MCH_NLOG2_W+:MCH_CHAINS];
       end
     end
   end

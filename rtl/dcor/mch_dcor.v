@@ -17,8 +17,11 @@ module mch_dcor (
     dcor_arm_late,
     dcor_abort_valid,
     dcor_abort_ctx,
-    dcor_ctx_id,
-    dcor_ctx_rec,
+    dcor_rec_req,
+    dcor_rec_ctx,
+    dcor_rec_grant,
+    dcor_rec_valid,
+    dcor_rec_data,
     dcor_hold_valid,
     dcor_hold_ctx,
     dcor_dec_valid,
@@ -27,7 +30,8 @@ module mch_dcor (
     dcor_dec_timing,
     dcor_dec_peak,
     dcor_dec_lags,
-    dcor_dec_flags
+    dcor_dec_flags,
+    dcor_dec_cfg
 );
 
   `include "mch_all.vh"
@@ -46,10 +50,14 @@ module mch_dcor (
   input wire dcor_arm_late;
   input wire dcor_abort_valid;
   input wire [MCH_CTX_W-1:0] dcor_abort_ctx;
-  output wire [MCH_CTX_W-1:0] dcor_ctx_id;
-  // The unit takes the numerology, the window and its own shadow words from the record.
+  output wire dcor_rec_req;
+  output wire [MCH_CTX_W-1:0] dcor_rec_ctx;
+  input wire dcor_rec_grant;
+  input wire dcor_rec_valid;
+  // The unit takes the numerology, the window, its own shadow words and the fractional
+  // estimator's fields from the record.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [MCH_CTX_REC_W-1:0] dcor_ctx_rec;
+  input wire [MCH_CTX_REC_W-1:0] dcor_rec_data;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire dcor_hold_valid;
   output wire [MCH_CTX_W-1:0] dcor_hold_ctx;
@@ -60,6 +68,7 @@ module mch_dcor (
   output wire [MCH_PEAK_W-1:0] dcor_dec_peak;
   output wire [3*2*MCH_LAGACC_W-1:0] dcor_dec_lags;
   output wire [MCH_FLAGS_W-1:0] dcor_dec_flags;
+  output wire [MCH_FCFG_W-1:0] dcor_dec_cfg;
 
   // window states
   localparam [3:0] StIdle = 4'd0;
@@ -223,11 +232,84 @@ module mch_dcor (
   wire [MCH_CP_W-1:0] cp_half;
   wire [MCH_SPAN_W:0] span_default;
 
-  assign dcor_ctx_id = dcor_arm_ctx;
   assign arm_hit = dcor_arm_valid;
   assign abort_hit = dcor_abort_valid && (dcor_abort_ctx == ctx_q) && (state_q != StIdle);
   assign cp_half = {1'b0, cp_q[MCH_CP_W-1:1]};
   assign span_default = {1'b0, size_q[MCH_ACQ_SIZE_W-1:1]} + {2'b00, cp_q};
+
+  // The record of the window is read at the arm. Each copy is dropped as soon as it arrives, and
+  // it is loaded only while the window waits for it, so a window aborted before its record came
+  // leaves nothing behind.
+  localparam integer CfgWinLsb = MCH_FCFG_W;
+  localparam integer CfgEdgeXLsb = CfgWinLsb + MCH_WIN_W;
+  localparam integer CfgEdgeYLsb = CfgEdgeXLsb + MCH_ACQ_FRAC_REG_W;
+  localparam integer CfgBoSizeLsb = CfgEdgeYLsb + MCH_ACQ_FRAC_REG_W;
+  localparam integer CfgBoCpLsb = CfgBoSizeLsb + MCH_ACQ_BO_COEF_W;
+  localparam integer CfgSpanLsb = CfgBoCpLsb + MCH_ACQ_BO_COEF_W;
+  localparam integer CfgThreshLsb = CfgSpanLsb + MCH_SPAN_W;
+  localparam integer CfgW = CfgThreshLsb + MCH_ACQ_THRESH_W;
+
+  wire cfg_ready;
+  wire [CfgW-1:0] cfg_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCH_CTX_W-1:0] cfg_ctx;
+  wire cfg_full;
+  wire cfg_empty;
+  wire cfg_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cfg_load = (state_q == StArm) && cfg_ready;
+  wire [MCH_NLOG2_W-1:0] cfg_nlog2 = cfg_head[MCH_FCFG_NLOG2_LSB+:MCH_NLOG2_W];
+  wire [MCH_CP_W-1:0] cfg_cp = cfg_head[MCH_FCFG_CP_LSB+:MCH_CP_W];
+  wire [MCH_PAIRS_W-1:0] cfg_pairs = cfg_head[MCH_FCFG_PAIRS_LSB+:MCH_PAIRS_W];
+  wire [MCH_SPACING_W-1:0] cfg_spacing = cfg_head[MCH_FCFG_SPACING_LSB+:MCH_SPACING_W];
+  reg [MCH_FCFG_W-1:0] fcfg_q;
+
+  mch_rec_client #(
+      .DEPTH  (1),
+      .FIELD_W(CfgW)
+  ) u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_take(dcor_arm_valid),
+      .rec_take_ctx(dcor_arm_ctx),
+      .rec_req(dcor_rec_req),
+      .rec_ctx(dcor_rec_ctx),
+      .rec_grant(dcor_rec_grant),
+      .rec_valid(dcor_rec_valid),
+      .rec_fields({
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W],
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_SPAN+:MCH_SPAN_W],
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_CP_LSB+:MCH_ACQ_BO_COEF_W],
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_SIZE_LSB+:MCH_ACQ_BO_COEF_W],
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W],
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_WIN_LSB+:MCH_WIN_W],
+        dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_FRAC_WEIGHTS+:MCH_FCFG_WEIGHTS_W],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:MCH_RAMP_W],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:32],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:32],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W],
+        dcor_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]
+      }),
+      .rec_ready(cfg_ready),
+      .rec_head(cfg_head),
+      .rec_head_ctx(cfg_ctx),
+      .rec_pop(cfg_ready),
+      .rec_full(cfg_full),
+      .rec_empty(cfg_empty),
+      .rec_pending(cfg_pending)
+  );
+
+  // the fractional estimator's fields, held for the window's decision
+  always @(posedge clk) begin
+    if (cfg_load) begin
+      fcfg_q <= cfg_head[MCH_FCFG_W-1:0];
+    end
+  end
+
+  assign dcor_dec_cfg = fcfg_q;
 
   // window state
   always @(posedge clk or negedge rst_n) begin
@@ -241,7 +323,11 @@ module mch_dcor (
       state_q <= StIdle;
     end else begin
       case (state_q)
-        StArm:   state_q <= StSetup;
+        StArm: begin
+          if (cfg_ready) begin
+            state_q <= StSetup;
+          end
+        end
         StSetup: begin
           setup_count_q <= setup_count_q + 1'b1;
           if (setup_count_q == SetupLast) begin
@@ -288,7 +374,7 @@ module mch_dcor (
     end
   end
 
-  // arming: the record arrives one cycle after the arm
+  // arming: the window's record is read at the arm and loaded when it arrives
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_q <= {MCH_CTX_W{1'b0}};
@@ -309,24 +395,24 @@ module mch_dcor (
       ctx_q  <= dcor_arm_ctx;
       late_q <= dcor_arm_late;
       open_q <= dcor_arm_open;
-    end else if (state_q == StArm) begin
-      cp_q  <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
-      win_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_WIN_LSB+:MCH_WIN_W];
-      if (dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] == 0) begin
+    end else if (cfg_load) begin
+      cp_q  <= cfg_cp;
+      win_q <= cfg_head[CfgWinLsb+:MCH_WIN_W];
+      if (cfg_pairs == 0) begin
         pairs_q <= 3'd1;
-      end else if (dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] > 3'd5) begin
+      end else if (cfg_pairs > 3'd5) begin
         pairs_q <= 3'd5;
       end else begin
-        pairs_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W];
+        pairs_q <= cfg_pairs;
       end
-      spacing_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
-      edge_x_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:MCH_ACQ_FRAC_REG_W];
-      edge_y_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:MCH_ACQ_FRAC_REG_W];
-      nlog2_q <= dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-      bo_size_q  <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_SIZE_LSB+:MCH_ACQ_BO_COEF_W];
-      bo_cp_q    <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+MCH_BACKOFF_CP_LSB+:MCH_ACQ_BO_COEF_W];
-      span_reg_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_SPAN+:MCH_SPAN_W];
-      thresh_q <= dcor_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W];
+      spacing_q <= cfg_spacing;
+      edge_x_q <= cfg_head[CfgEdgeXLsb+:MCH_ACQ_FRAC_REG_W];
+      edge_y_q <= cfg_head[CfgEdgeYLsb+:MCH_ACQ_FRAC_REG_W];
+      nlog2_q <= cfg_nlog2;
+      bo_size_q  <= cfg_head[CfgBoSizeLsb+:MCH_ACQ_BO_COEF_W];
+      bo_cp_q    <= cfg_head[CfgBoCpLsb+:MCH_ACQ_BO_COEF_W];
+      span_reg_q <= cfg_head[CfgSpanLsb+:MCH_SPAN_W];
+      thresh_q <= cfg_head[CfgThreshLsb+:MCH_ACQ_THRESH_W];
     end
   end
 
@@ -344,9 +430,8 @@ module mch_dcor (
 
   // derived geometry, over the setup cycles
   always @(posedge clk) begin
-    if (state_q == StArm) begin
-      size_q <= {{(MCH_ACQ_SIZE_W - 1) {1'b0}}, 1'b1}
-                << dcor_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+    if (cfg_load) begin
+      size_q <= {{(MCH_ACQ_SIZE_W - 1) {1'b0}}, 1'b1} << cfg_nlog2;
     end
     if (state_q == StSetup) begin
       case (setup_count_q)

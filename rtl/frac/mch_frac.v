@@ -12,8 +12,7 @@ module mch_frac (
     frac_in_peak,
     frac_in_lags,
     frac_in_flags,
-    frac_ctx_id,
-    frac_ctx_rec,
+    frac_in_cfg,
     frac_dec_valid,
     frac_dec_ctx,
     frac_dec_status,
@@ -35,11 +34,7 @@ module mch_frac (
   input wire [MCH_PEAK_W-1:0] frac_in_peak;
   input wire [3*2*MCH_LAGACC_W-1:0] frac_in_lags;
   input wire [MCH_FLAGS_W-1:0] frac_in_flags;
-  output wire [MCH_CTX_W-1:0] frac_ctx_id;
-  // The estimator takes the numerology, the Doppler words and FRAC_WEIGHTS from the record.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [MCH_CTX_REC_W-1:0] frac_ctx_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCH_FCFG_W-1:0] frac_in_cfg;
   output wire frac_dec_valid;
   output wire [MCH_CTX_W-1:0] frac_dec_ctx;
   output wire [MCH_STATUS_W-1:0] frac_dec_status;
@@ -157,8 +152,6 @@ module mch_frac (
   wire signed [HalfW:0] dt_high;
   wire signed [HalfW:0] dt_low;
 
-  assign frac_ctx_id = frac_in_ctx;
-
   // schedule
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,27 +185,35 @@ module mch_frac (
     end
   end
 
-  // step 1: context fields, which arrive one cycle after the id
+  // step 1: the window's fields, passed by the double correlator with the decision
+  reg  [ MCH_FCFG_W-1:0] cfg_q;
+  wire [MCH_PAIRS_W-1:0] cfg_pairs = cfg_q[MCH_FCFG_PAIRS_LSB+:MCH_PAIRS_W];
+
+  always @(posedge clk) begin
+    if (frac_in_valid) begin
+      cfg_q <= frac_in_cfg;
+    end
+  end
+
   always @(posedge clk) begin
     if (busy_q && step_q == 6'd1) begin
-      nlog2_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-      size_q <= {{(MCH_ACQ_SIZE_W - 1) {1'b0}}, 1'b1}
-                << frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-      cp_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W];
-      if (frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] == 0) begin
+      nlog2_q <= cfg_q[MCH_FCFG_NLOG2_LSB+:MCH_NLOG2_W];
+      size_q <= {{(MCH_ACQ_SIZE_W - 1) {1'b0}}, 1'b1} << cfg_q[MCH_FCFG_NLOG2_LSB+:MCH_NLOG2_W];
+      cp_q <= cfg_q[MCH_FCFG_CP_LSB+:MCH_CP_W];
+      if (cfg_pairs == 0) begin
         pairs_less_q <= 3'd0;
-      end else if (frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] > 3'd5) begin
+      end else if (cfg_pairs > 3'd5) begin
         pairs_less_q <= 3'd4;
       end else begin
-        pairs_less_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W] - 1'b1;
+        pairs_less_q <= cfg_pairs - 1'b1;
       end
-      spacing_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_SPACING_LSB+:MCH_SPACING_W];
-      start_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:32];
-      dopp_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:32];
-      ramp_q <= frac_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:32];
-      weight1_q <= frac_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_FRAC_WEIGHTS+:MCH_ACQ_WEIGHT_W];
-      weight2_q <= frac_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_FRAC_WEIGHTS+8+:MCH_ACQ_WEIGHT_W];
-      weight3_q <= frac_ctx_rec[MCH_CTX_SHD_LSB+32*MCH_SHD_FRAC_WEIGHTS+16+:MCH_ACQ_WEIGHT_W];
+      spacing_q <= cfg_q[MCH_FCFG_SPACING_LSB+:MCH_SPACING_W];
+      start_q <= cfg_q[MCH_FCFG_START_LSB+:32];
+      dopp_q <= cfg_q[MCH_FCFG_DOPP_LSB+:32];
+      ramp_q <= cfg_q[MCH_FCFG_RAMP_LSB+:32];
+      weight1_q <= cfg_q[MCH_FCFG_WEIGHTS_LSB+:MCH_ACQ_WEIGHT_W];
+      weight2_q <= cfg_q[MCH_FCFG_WEIGHTS_LSB+8+:MCH_ACQ_WEIGHT_W];
+      weight3_q <= cfg_q[MCH_FCFG_WEIGHTS_LSB+16+:MCH_ACQ_WEIGHT_W];
     end
   end
 

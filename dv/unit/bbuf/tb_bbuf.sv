@@ -35,8 +35,7 @@ module tb_bbuf;
   reg [MCH_DELTA_W-1:0] cor_slip = 0;
   reg abort_valid = 1'b0;
   reg [MCH_CTX_W-1:0] abort_ctx = 0;
-  wire [MCH_CTX_W-1:0] ctx_id;
-  reg [MCH_CTX_REC_W-1:0] ctx_rec;
+  wire [MCH_CTX_REC_W-1:0] job_rec;
   wire rd_valid;
   reg rd_ready = 1'b0;
   wire [DataW-1:0] rd_data;
@@ -63,6 +62,11 @@ module tb_bbuf;
       .bbuf_job_ready(job_ready),
       .bbuf_job_ctx(job_ctx),
       .bbuf_job_start(job_start),
+      .bbuf_job_nlog2(job_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]),
+      .bbuf_job_cp(job_rec[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W]),
+      .bbuf_job_ndata(job_rec[MCH_CTX_DESC_LSB+MCH_DESC_NDATA_LSB+:MCH_SYM_W]),
+      .bbuf_job_chains(job_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS]),
+      .bbuf_job_wstart(job_rec[MCH_CTX_DESC_LSB+MCH_DESC_START_LSB+:MCH_TIME_W]),
       .bbuf_fine_valid(fine_valid),
       .bbuf_fine_ctx(fine_ctx),
       .bbuf_fine_delta(fine_delta),
@@ -73,8 +77,6 @@ module tb_bbuf;
       .bbuf_cor_slip(cor_slip),
       .bbuf_abort_valid(abort_valid),
       .bbuf_abort_ctx(abort_ctx),
-      .bbuf_ctx_id(ctx_id),
-      .bbuf_ctx_rec(ctx_rec),
       .bbuf_rd_valid(rd_valid),
       .bbuf_rd_ready(rd_ready),
       .bbuf_rd_data(rd_data),
@@ -160,10 +162,11 @@ module tb_bbuf;
     n_of = 1 << nlog2;
   endfunction
 
-  // context table, one cycle of read latency
+  // context table
   reg [MCH_CTX_REC_W-1:0] ctx_table[MCH_CTX_NUM];
 
-  always @(posedge clk) ctx_rec <= ctx_table[ctx_id];
+  // the job carries its record's fields, as the controller's job register does
+  assign job_rec = ctx_table[job_ctx];
 
   task automatic load_ctx(input integer b);
     reg [MCH_CTX_REC_W-1:0] rec;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/mch_ram_sp.v
+rtl/ctrl/mch_rec_client.v
 rtl/cdet/mch_acq_msb.v
 rtl/cdet/mch_acq_pairram.v
 rtl/cdet/mch_cdet_recip.v
@@ -13,7 +14,10 @@ rtl/dcor/mch_dcor_edge.v
 rtl/dcor/mch_dcor.v
 rtl/frac/mch_frac_cordic.v
 rtl/frac/mch_frac.v
+dv/tb/mch_tb_rec_store.sv
 dv/unit/dcor/tb_dcor.sv
+dv/checkers/mch_rec_client_chk.sv
+dv/checkers/mch_rec_client_bind.sv
 dv/checkers/mch_acq_pairram_chk.sv
 dv/checkers/mch_acq_pairram_bind.sv
 dv/checkers/mch_cdet_chk.sv

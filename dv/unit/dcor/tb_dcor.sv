@@ -30,13 +30,27 @@ module tb_dcor;
   logic abort_valid;
   logic [MCH_CTX_W-1:0] abort_ctx;
 
-  // context ports
-  logic [MCH_CTX_W-1:0] cdet_ctx_id;
-  logic [MCH_CTX_W-1:0] dcor_ctx_id;
-  logic [MCH_CTX_W-1:0] frac_ctx_id;
-  logic [MCH_CTX_REC_W-1:0] cdet_ctx_rec;
-  logic [MCH_CTX_REC_W-1:0] dcor_ctx_rec;
-  logic [MCH_CTX_REC_W-1:0] frac_ctx_rec;
+  // record port: the detector is reader 0, the double correlator reader 1
+  logic [1:0] rec_req;
+  logic [2*MCH_CTX_W-1:0] rec_ctx;
+  logic [1:0] rec_grant;
+  logic [1:0] rec_valid;
+  logic [MCH_CTX_REC_W-1:0] rec_data;
+  logic [MCH_FCFG_W-1:0] dec_cfg;
+
+  mch_tb_rec_store #(
+      .READERS(2),
+      .CTX_W(MCH_CTX_W),
+      .REC_W(MCH_CTX_REC_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_req(rec_req),
+      .rec_ctx(rec_ctx),
+      .rec_grant(rec_grant),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data)
+  );
 
   // between the units
   logic met_valid;
@@ -70,8 +84,11 @@ module tb_dcor;
       .cdet_in_blank(in_blank),
       .cdet_arm_valid(arm_valid),
       .cdet_arm_ctx(arm_ctx),
-      .cdet_ctx_id(cdet_ctx_id),
-      .cdet_ctx_rec(cdet_ctx_rec),
+      .cdet_rec_req(rec_req[0]),
+      .cdet_rec_ctx(rec_ctx[0+:MCH_CTX_W]),
+      .cdet_rec_grant(rec_grant[0]),
+      .cdet_rec_valid(rec_valid[0]),
+      .cdet_rec_data(rec_data),
       .cdet_met_valid(met_valid),
       .cdet_met_time(met_time),
       .cdet_met_first(met_first),
@@ -93,8 +110,11 @@ module tb_dcor;
       .dcor_arm_late(arm_late),
       .dcor_abort_valid(abort_valid),
       .dcor_abort_ctx(abort_ctx),
-      .dcor_ctx_id(dcor_ctx_id),
-      .dcor_ctx_rec(dcor_ctx_rec),
+      .dcor_rec_req(rec_req[1]),
+      .dcor_rec_ctx(rec_ctx[MCH_CTX_W+:MCH_CTX_W]),
+      .dcor_rec_grant(rec_grant[1]),
+      .dcor_rec_valid(rec_valid[1]),
+      .dcor_rec_data(rec_data),
       .dcor_hold_valid(hold_valid),
       .dcor_hold_ctx(hold_ctx),
       .dcor_dec_valid(dec_valid),
@@ -103,7 +123,8 @@ module tb_dcor;
       .dcor_dec_timing(dec_timing),
       .dcor_dec_peak(dec_peak),
       .dcor_dec_lags(dec_lags),
-      .dcor_dec_flags(dec_flags)
+      .dcor_dec_flags(dec_flags),
+      .dcor_dec_cfg(dec_cfg)
   );
 
   mch_frac u_frac (
@@ -116,8 +137,7 @@ module tb_dcor;
       .frac_in_peak(dec_peak),
       .frac_in_lags(dec_lags),
       .frac_in_flags(dec_flags),
-      .frac_ctx_id(frac_ctx_id),
-      .frac_ctx_rec(frac_ctx_rec),
+      .frac_in_cfg(dec_cfg),
       .frac_dec_valid(fdec_valid),
       .frac_dec_ctx(fdec_ctx),
       .frac_dec_status(fdec_status),
@@ -141,12 +161,6 @@ module tb_dcor;
   int cycle;
   int gaps;
 
-  // context record reads, one cycle after the id
-  always @(posedge clk) begin
-    cdet_ctx_rec <= ctx_mem[cdet_ctx_id];
-    dcor_ctx_rec <= ctx_mem[dcor_ctx_id];
-    frac_ctx_rec <= ctx_mem[frac_ctx_id];
-  end
 
   task automatic fail(input string message);
     errors++;
@@ -325,6 +339,7 @@ module tb_dcor;
     $readmemh({vectors, "/met.hex"}, met_mem, 0, int'(params[2]) - 1);
     $readmemh({vectors, "/windows.hex"}, win_mem, 0, int'(params[3]) - 1);
     $readmemh({vectors, "/ctx.hex"}, ctx_mem);
+    foreach (ctx_mem[i]) u_store.write_record(i, ctx_mem[i]);
     gaps = int'(params[5]);
     windows = int'(params[3]);
 
@@ -357,6 +372,18 @@ module tb_dcor;
           repeat (3) @(posedge clk);
           rst_n <= 1'b1;
           resets++;
+        end else if (ev[35:32] == 1) begin
+          // The detector's arming is the cycle its record arrives, so the samples wait for it and
+          // the first one comes two cycles later, as the reference expects.
+          @(posedge clk);
+          arm_valid <= 1'b0;
+          forever begin
+            @(negedge clk);
+            if (rec_valid[0]) break;
+            @(posedge clk);
+          end
+          @(posedge clk);
+          @(posedge clk);
         end else begin
           @(posedge clk);
           arm_valid   <= 1'b0;
