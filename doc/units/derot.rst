@@ -18,7 +18,8 @@ Port                Dir     Width        Description
 ==================  ======  ===========  ===============================================
 derot_in_*          in      valid/ready  Samples (4 x 24), ``rel``, ``first``, ``last``, ``tag``,
                                          ``freq`` (the window's frequency step, 32 bits)
-derot_ctx_id/rec    out/in               Context read port (record one cycle after the id)
+derot_job_*         in      pulse        Job handshake of the burst buffer: ``ctx``, ``doppler``, ``ramp``,
+                                         ``nlog2``, ``frac`` (the burst's fields, below)
 derot_out_*         out     valid/ready  Samples (4 x 32, 16-bit {Q, I}), ``first``, ``last``, ``tag``
 ==================  ======  ===========  ===============================================
 
@@ -26,7 +27,8 @@ Frequency and phase
 -------------------
 
 Phases are in units of 2^-32 cycle and frequencies in 2^-32 cycle per
-sample, all modulo 2^32. From the beat's context record:
+sample, all modulo 2^32. From the fields of the beat's burst (see `Burst
+fields`_):
 
 * ``fd``: the descriptor's Doppler pre-compensation (signed 32 bits),
 * ``a``: the descriptor's ramp (signed 32 bits, see below),
@@ -62,6 +64,32 @@ exact for them.
 The rotation angle is taken from the top 12 bits of the rounded phase,
 ``idx = (phase + 2^19)[31:20]``, and the sample is multiplied by
 ``exp(-j * 2*pi * idx / 4096)``.
+
+Burst fields
+------------
+
+The derotator reads no context record. The controller's job carries the
+fields it needs, and the derotator takes them from the burst buffer's job
+handshake (``derot_job_valid``, the cycle in which the reader takes the
+job). It keeps two copies: the current one, used by every beat in the
+pipeline, and the next one, filled by the handshake. At the first beat of
+a SHORT window the next copy becomes the current one.
+
+The reader takes a job only after the last read of the previous burst, and
+every burst starts with its SHORT window of N beats, so at most one burst
+is ever waiting in the next copy. A SHORT window's first beat waits at the
+input (``derot_in_ready`` low) while the next copy is empty. This never
+happens in operation, because the reader's first beat of a burst comes
+several cycles after the handshake.
+
+==================  ============  ===========================================
+Field               Width         Source
+==================  ============  ===========================================
+``doppler``         32            Descriptor Doppler pre-compensation ``fd``
+``ramp``            32            Descriptor ramp ``a``
+``nlog2``           4             Descriptor FFT size
+``frac``            16            Bound fractional offset
+==================  ============  ===========================================
 
 Residual correction and epoch
 -----------------------------
@@ -120,9 +148,9 @@ passes one beat per clock.
 
 While ``rst_n`` is low, ``derot_out_valid`` is low. ``derot_in_ready`` can be
 high, which is safe because the burst buffer, reset with it, presents no beat.
-Reset clears the pipeline, the queue and the burst state. Beats of a burst
-whose SHORT window started before the reset are derotated with the steps
-they carry, from ``fc`` = 0 and ``C`` = 0.
+Reset clears the pipeline, the queue, the burst state and both copies of
+the burst fields. The burst buffer is reset with the derotator, so every
+burst after the reset starts with a job handshake.
 
 Verification
 ------------
@@ -131,8 +159,12 @@ The unit testbench (``dv/unit/derot``) sends bursts with random Doppler,
 ramp and fractional offset, rel near zero, near +2^25 and near -2^25, and
 random frequency steps on random windows (with a different value on the
 beats after the first, which must be ignored), under random input gaps and
-output backpressure. Every output beat
+output backpressure. It plays each burst's job handshake up to eight beats
+before the end of the previous burst, or after it, with random fields on
+the job port in every other cycle. Every output beat
 is compared with the reference model's derotator (``mchmodel.fixed.derot``).
 A full-rate case checks that the input never stalls while the FFT is ready.
 The bound checker (``dv/checkers/mch_derot_chk.sv``) asserts the handshakes,
-the queue bound, whole windows and one epoch per window.
+the queue bound, whole windows and one epoch per window. It also asserts
+that a handshake never meets a waiting next copy and that a SHORT window
+starts only on a next copy of its own context.
