@@ -17,5 +17,10 @@ bind mch_derot mch_derot_chk u_derot_chk (
     .out_last(derot_out_last),
     .out_tag(derot_out_tag),
     .occupancy(occ_q),
-    .queue_count(count_q)
+    .queue_count(count_q),
+    .job_valid(derot_job_valid),
+    .job_ctx(derot_job_ctx),
+    .next_valid(next_valid_q),
+    .burst_start(burst_s1),
+    .burst_ctx(tag_q[0][MCH_TAG_CTX_LSB+:MCH_CTX_W])
 );

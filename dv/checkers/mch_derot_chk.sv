@@ -17,7 +17,12 @@ module mch_derot_chk (
     out_last,
     out_tag,
     occupancy,
-    queue_count
+    queue_count,
+    job_valid,
+    job_ctx,
+    next_valid,
+    burst_start,
+    burst_ctx
 );
 
   `include "mch_all.vh"
@@ -40,6 +45,11 @@ module mch_derot_chk (
   input wire [MCH_TAG_W-1:0] out_tag;
   input wire [4:0] occupancy;
   input wire [4:0] queue_count;
+  input wire job_valid;
+  input wire [MCH_CTX_W-1:0] job_ctx;
+  input wire next_valid;
+  input wire burst_start;
+  input wire [MCH_CTX_W-1:0] burst_ctx;
 
   wire take = out_valid & out_ready;
   wire [MCH_CHAINS*MCH_SAMPLE_W+MCH_REL_W+2+MCH_TAG_W+MCH_PHASE_W-1:0] in_word = {
@@ -89,5 +99,19 @@ module mch_derot_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       take && !out_first |-> ((out_tag ^ prev_tag) & fixed_mask) == {MCH_TAG_W{1'b0}})
   else $error("derot: tag or epoch changed inside a window");
+
+  // burst fields: one job waits at most, and a SHORT window starts on its own job's fields
+  reg [MCH_CTX_W-1:0] job_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_ctx_q <= {MCH_CTX_W{1'b0}};
+    else if (job_valid) job_ctx_q <= job_ctx;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !next_valid || burst_start)
+  else $error("derot: job fields arrived while the next copy was still waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_start |-> next_valid && burst_ctx == job_ctx_q)
+  else $error("derot: SHORT window started without its job's fields");
 
 endmodule

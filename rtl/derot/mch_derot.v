@@ -1,8 +1,9 @@
 // Derotator: multiplies every beat read from the burst buffer by exp(-j*phase), with the phase
 // computed from the beat's rel by the NCO pipeline. The burst state (residual correction, phase
 // offset and epoch) changes only at a window's first beat, by the frequency step that the burst
-// buffer sends with the window. The pipeline never stalls; beats wait for the FFT in an output
-// queue, and the input takes a beat only when the queue has room.
+// buffer sends with the window. The burst's own fields come with the burst buffer's job and are
+// kept for two bursts, the one in the pipeline and the next. The pipeline never stalls; beats wait
+// for the FFT in an output queue, and the input takes a beat only when the queue has room.
 module mch_derot (
     clk,
     rst_n,
@@ -14,8 +15,12 @@ module mch_derot (
     derot_in_last,
     derot_in_tag,
     derot_in_freq,
-    derot_ctx_id,
-    derot_ctx_rec,
+    derot_job_valid,
+    derot_job_ctx,
+    derot_job_doppler,
+    derot_job_ramp,
+    derot_job_nlog2,
+    derot_job_frac,
     derot_out_valid,
     derot_out_ready,
     derot_out_data,
@@ -37,11 +42,15 @@ module mch_derot (
   input wire derot_in_last;
   input wire [MCH_TAG_W-1:0] derot_in_tag;
   input wire [MCH_PHASE_W-1:0] derot_in_freq;
-  output wire [MCH_CTX_W-1:0] derot_ctx_id;
-  // The derotator reads only the Doppler, ramp, FFT size and fractional offset of the record.
+  input wire derot_job_valid;
+  // The job's context is read only by the bound checker, which matches it with the SHORT window.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [MCH_CTX_REC_W-1:0] derot_ctx_rec;
+  input wire [MCH_CTX_W-1:0] derot_job_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCH_PHASE_W-1:0] derot_job_doppler;
+  input wire [MCH_RAMP_W-1:0] derot_job_ramp;
+  input wire [MCH_NLOG2_W-1:0] derot_job_nlog2;
+  input wire [MCH_FRAC_W-1:0] derot_job_frac;
   output wire derot_out_valid;
   input wire derot_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] derot_out_data;
@@ -101,13 +110,54 @@ module mch_derot (
     end
   end
 
-  // context fields of the beat in stage 2
-  wire [P-1:0] rec_fd = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:P];
-  wire [MCH_RAMP_W-1:0] rec_ramp = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:MCH_RAMP_W];
-  wire [MCH_NLOG2_W-1:0] rec_nlog2 = derot_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-  wire [MCH_FRAC_W-1:0] rec_frac = derot_ctx_rec[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
-  wire [P-1:0] frac_ext = {{(P - MCH_FRAC_W) {rec_frac[MCH_FRAC_W-1]}}, rec_frac};
-  wire [MCH_NLOG2_W:0] frac_shift = MCH_DEROT_FRAC_BASE[MCH_NLOG2_W:0] - {1'b0, rec_nlog2};
+  // burst fields: the next job's copy and the copy of the burst in stage 2
+  reg next_valid_q;
+  reg [P-1:0] next_fd_q;
+  reg [MCH_RAMP_W-1:0] next_ramp_q;
+  reg [MCH_NLOG2_W-1:0] next_nlog2_q;
+  reg [MCH_FRAC_W-1:0] next_frac_q;
+  reg [P-1:0] cur_fd_q;
+  reg [MCH_RAMP_W-1:0] cur_ramp_q;
+  reg [MCH_NLOG2_W-1:0] cur_nlog2_q;
+  reg [MCH_FRAC_W-1:0] cur_frac_q;
+
+  wire [MCH_KIND_W-1:0] kind0 = tag_q[0][MCH_TAG_KIND_LSB+:MCH_KIND_W];
+  wire burst_s1 = valid_q[0] & first_q[0] & (kind0 == MCH_KIND_SHORT);
+  wire in_burst = derot_in_first & (derot_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_fd_q <= {P{1'b0}};
+      next_ramp_q <= {MCH_RAMP_W{1'b0}};
+      next_nlog2_q <= {MCH_NLOG2_W{1'b0}};
+      next_frac_q <= {MCH_FRAC_W{1'b0}};
+      cur_fd_q <= {P{1'b0}};
+      cur_ramp_q <= {MCH_RAMP_W{1'b0}};
+      cur_nlog2_q <= {MCH_NLOG2_W{1'b0}};
+      cur_frac_q <= {MCH_FRAC_W{1'b0}};
+    end else begin
+      if (derot_job_valid) begin
+        next_valid_q <= 1'b1;
+        next_fd_q <= derot_job_doppler;
+        next_ramp_q <= derot_job_ramp;
+        next_nlog2_q <= derot_job_nlog2;
+        next_frac_q <= derot_job_frac;
+      end else if (burst_s1) begin
+        next_valid_q <= 1'b0;
+      end
+      if (burst_s1) begin
+        cur_fd_q <= next_fd_q;
+        cur_ramp_q <= next_ramp_q;
+        cur_nlog2_q <= next_nlog2_q;
+        cur_frac_q <= next_frac_q;
+      end
+    end
+  end
+
+  // fields of the beat in stage 2
+  wire [P-1:0] frac_ext = {{(P - MCH_FRAC_W) {cur_frac_q[MCH_FRAC_W-1]}}, cur_frac_q};
+  wire [MCH_NLOG2_W:0] frac_shift = MCH_DEROT_FRAC_BASE[MCH_NLOG2_W:0] - {1'b0, cur_nlog2_q};
   wire [P-1:0] frac_incr = frac_ext << frac_shift;
 
   // |rel| as a signed 26-bit number, saturated to 25 bits
@@ -140,12 +190,12 @@ module mch_derot (
       apply_s3 <= 1'b0;
       pend_s3 <= {P{1'b0}};
     end else begin
-      fd_s3 <= rec_fd;
+      fd_s3 <= cur_fd_q;
       frac_s3 <= frac_incr;
       fc_s3 <= fc_beat;
       rel_s3 <= rel_s2;
       mag_s3 <= mag;
-      ramp_s3 <= rec_ramp;
+      ramp_s3 <= cur_ramp_q;
       clear_s3 <= new_burst;
       apply_s3 <= apply;
       pend_s3 <= freq_s2;
@@ -335,8 +385,10 @@ module mch_derot (
 
   wire [EntryW-1:0] head = queue_q[rd_ptr_q];
 
-  assign derot_in_ready = (occ_q < MCH_DEROT_QUEUE_DEPTH[OccW-1:0]);
-  assign derot_ctx_id = tag_q[0][MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  // A burst's first beat waits for its job's fields, and for the previous burst's first beat to
+  // have taken its own copy out of the next register.
+  assign derot_in_ready = (occ_q < MCH_DEROT_QUEUE_DEPTH[OccW-1:0]) &
+      ~(in_burst & (~next_valid_q | burst_s1));
   assign derot_out_valid = (count_q != {OccW{1'b0}});
   assign derot_out_data = head[0+:OutW];
   assign derot_out_first = head[OutW];

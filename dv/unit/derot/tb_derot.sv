@@ -19,8 +19,12 @@ module tb_derot;
   reg in_last = 1'b0;
   reg [MCH_TAG_W-1:0] in_tag = 0;
   reg [MCH_PHASE_W-1:0] in_freq = 0;
-  wire [MCH_CTX_W-1:0] ctx_id;
-  reg [MCH_CTX_REC_W-1:0] ctx_rec = 0;
+  reg job_valid = 1'b0;
+  reg [MCH_CTX_W-1:0] job_ctx = 0;
+  reg [MCH_PHASE_W-1:0] job_doppler = 0;
+  reg [MCH_RAMP_W-1:0] job_ramp = 0;
+  reg [MCH_NLOG2_W-1:0] job_nlog2 = 0;
+  reg [MCH_FRAC_W-1:0] job_frac = 0;
   wire out_valid;
   reg out_ready = 1'b0;
   wire [OutW-1:0] out_data;
@@ -39,8 +43,12 @@ module tb_derot;
       .derot_in_last(in_last),
       .derot_in_tag(in_tag),
       .derot_in_freq(in_freq),
-      .derot_ctx_id(ctx_id),
-      .derot_ctx_rec(ctx_rec),
+      .derot_job_valid(job_valid),
+      .derot_job_ctx(job_ctx),
+      .derot_job_doppler(job_doppler),
+      .derot_job_ramp(job_ramp),
+      .derot_job_nlog2(job_nlog2),
+      .derot_job_frac(job_frac),
       .derot_out_valid(out_valid),
       .derot_out_ready(out_ready),
       .derot_out_data(out_data),
@@ -65,10 +73,10 @@ module tb_derot;
     if (errors < 20) $display("TEST FAILED: %s (t=%0t)", what, $time);
   endtask
 
-  // context table, one cycle of read latency
+  // context table, and the first beat and context of every burst in the beat file
   reg [MCH_CTX_REC_W-1:0] ctx_table[MCH_CTX_NUM];
-
-  always @(posedge clk) ctx_rec <= ctx_table[ctx_id];
+  integer burst_start[$];
+  integer burst_ctx[$];
 
   initial begin : load
     integer file;
@@ -98,10 +106,71 @@ module tb_derot;
     end
     $fclose(file);
     expect_file = $fopen({dir, "/expect.txt"}, "r");
+    scan_bursts();
+  end
+
+  task automatic scan_bursts;
+    integer file;
+    integer beat;
+    string kind;
+    reg [31:0] rel;
+    integer first;
+    integer last;
+    reg [MCH_TAG_W-1:0] tag;
+    reg [DataW-1:0] data;
+    reg [31:0] freq;
+    beat = 0;
+    file = $fopen({dir, "/beats.txt"}, "r");
+    while ($fscanf(
+        file, "%s", kind
+    ) == 1) begin
+      if (kind == "B") begin
+        if ($fscanf(file, "%h %d %d %h %h %h", rel, first, last, tag, data, freq) != 6)
+          fail("beat line");
+        if (first != 0 && tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT) begin
+          burst_start.push_back(beat);
+          burst_ctx.push_back(tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+        end
+        beat = beat + 1;
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // Job handshakes: each burst's job comes up to eight beats before the previous burst's end, as
+  // the burst buffer's read queue allows, or late, after a random wait with the input idle. At
+  // full rate it always comes a few beats early. The job port carries noise between handshakes.
+  initial begin : jobs
+    integer lead;
+    integer wait_cycles;
+    reg [MCH_CTX_REC_W-1:0] rec;
+    wait (rst_n);
+    @(negedge clk);
+    while (burst_start.size() > 0) begin
+      lead = (full_rate != 0) ? $urandom_range(8, 2) : $urandom_range(8, 0);
+      wait_cycles = (full_rate != 0 || lead != 0) ? 0 : $urandom_range(20);
+      while (beats_in < burst_start[0] - lead) begin
+        job_valid = 1'b0;
+        {job_ctx, job_doppler, job_ramp, job_nlog2, job_frac} = {$urandom, $urandom, $urandom};
+        @(negedge clk);
+      end
+      repeat (wait_cycles) @(negedge clk);
+      rec = ctx_table[burst_ctx[0]];
+      job_valid = 1'b1;
+      job_ctx = burst_ctx[0];
+      job_doppler = rec[MCH_CTX_DESC_LSB+MCH_DESC_DOPPLER_LSB+:MCH_PHASE_W];
+      job_ramp = rec[MCH_CTX_DESC_LSB+MCH_DESC_RAMP_LSB+:MCH_RAMP_W];
+      job_nlog2 = rec[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+      job_frac = rec[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
+      void'(burst_start.pop_front());
+      void'(burst_ctx.pop_front());
+      @(negedge clk);
+    end
+    job_valid = 1'b0;
   end
 
   // beats, driven at the falling edge so that every handshake is decided by values that are
-  // stable at the next rising edge
+  // stable at the next rising edge, where the handshake is read
   initial begin : drive
     integer file;
     integer code;
@@ -114,7 +183,8 @@ module tb_derot;
     reg [31:0] freq;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    @(negedge clk);
+    // the first job's handshake comes one cycle before the first beat at the earliest
+    repeat (2) @(negedge clk);
     file = $fopen({dir, "/beats.txt"}, "r");
     while ($fscanf(
         file, "%s", kind
@@ -136,7 +206,9 @@ module tb_derot;
         in_tag   = tag;
         in_data  = data;
         in_freq  = freq;
-        while (!in_ready) @(negedge clk);
+        // the first beat of a burst makes in_ready depend on the beat, so it is read at the edge
+        @(posedge clk);
+        while (!in_ready) @(posedge clk);
         @(negedge clk);
         beats_in = beats_in + 1;
       end else begin
