@@ -106,7 +106,6 @@ module mch_formal_reorder_top (
   wire reo_out_first;
   wire reo_out_last;
   wire [MCH_TAG_W-1:0] reo_out_tag;
-  wire [MCH_CTX_W-1:0] reo_ctx_id;
   wire reo_head_valid;
   wire [MCH_TAG_W-1:0] reo_head_tag;
   wire [DATA_W-1:0] reo_walk_data;
@@ -146,8 +145,6 @@ module mch_formal_reorder_top (
       .reo_walk_pop(walk_pop),
       .reo_walk_data(reo_walk_data),
       .reo_credit(credit),
-      .reo_ctx_id(reo_ctx_id),
-      .reo_ctx_rec({MCH_CTX_REC_W{1'b0}}),
       .reo_out_valid(reo_out_valid),
       .reo_out_ready(reo_out_ready),
       .reo_out_data(reo_out_data),

@@ -24,8 +24,6 @@ module mch_reorder (
     reo_walk_pop,
     reo_walk_data,
     reo_credit,
-    reo_ctx_id,
-    reo_ctx_rec,
     reo_out_valid,
     reo_out_ready,
     reo_out_data,
@@ -72,12 +70,6 @@ module mch_reorder (
   input wire reo_walk_pop;
   output wire [DATA_W-1:0] reo_walk_data;
   input wire reo_credit;
-  output wire [MCH_CTX_W-1:0] reo_ctx_id;
-  // The record is not needed: the size and the symbol flags come with the tag, and g comes
-  // on its own strobe.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [MCH_CTX_REC_W-1:0] reo_ctx_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire reo_out_valid;
   input wire reo_out_ready;
   output wire [DATA_W-1:0] reo_out_data;
@@ -315,7 +307,6 @@ module mch_reorder (
   assign out_free_blocks = out_done & ~c_bad_q;
   assign out_start = next_go & (~c_active_q | out_done);
   assign out_addr = (c_count_q + c_offset_q) & c_mask_q;
-  assign reo_ctx_id = next_tag_q[MCH_TAG_CTX_LSB+:MCH_CTX_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

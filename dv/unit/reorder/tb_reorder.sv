@@ -32,7 +32,6 @@ module tb_reorder;
   logic reo_walk_pop;
   logic [DATA_W-1:0] reo_walk_data;
   logic reo_credit;
-  logic [MCH_CTX_W-1:0] reo_ctx_id;
   logic reo_out_valid;
   logic reo_out_ready;
   logic [DATA_W-1:0] reo_out_data;
@@ -63,8 +62,6 @@ module tb_reorder;
       .reo_walk_pop(reo_walk_pop),
       .reo_walk_data(reo_walk_data),
       .reo_credit(reo_credit),
-      .reo_ctx_id(reo_ctx_id),
-      .reo_ctx_rec({MCH_CTX_REC_W{1'b0}}),
       .reo_out_valid(reo_out_valid),
       .reo_out_ready(reo_out_ready),
       .reo_out_data(reo_out_data),

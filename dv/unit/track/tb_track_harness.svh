@@ -83,7 +83,6 @@
   logic walk_pop;
   logic [DATA_W-1:0] walk_data;
   logic credit;
-  logic [MCH_CTX_W-1:0] reo_ctx_id;
 
   assign in_ready = reo_ready & trk_ready;
 
@@ -107,8 +106,6 @@
       .reo_walk_pop(walk_pop),
       .reo_walk_data(walk_data),
       .reo_credit(credit),
-      .reo_ctx_id(reo_ctx_id),
-      .reo_ctx_rec('0),
       .reo_out_valid(nat_valid),
       .reo_out_ready(nat_ready),
       .reo_out_data(nat_data),
