@@ -16,8 +16,8 @@ Ports
 Port                Dir  Bits   Meaning
 ==================  ===  =====  ==================================================
 ``sym_in_*``        in          Bins from the channel estimator, as ``eq_in_*``
-``sym_ctx_id``      out  ctx    Context read port, the context of the input beat
-``sym_ctx_rec``     in          Context record, one cycle after the id
+``sym_in_mask``     in   4      Chain mask of the beat's burst, from the channel
+                                estimator as ``eq_in_mask``
 ``m_sym_tdata``     out  256    Chain c at [64c +: 64]
 ``m_sym_tvalid``    out  1      Beat valid
 ``m_sym_tready``    in   1      Beat ready
