@@ -12,7 +12,7 @@ bind mch_symout mch_formal_symout_chk #(
     .tag_bad(sym_in_tag[MCH_TAG_BAD_BIT]),
     .sym_in_y(sym_in_y),
     .sym_in_h(sym_in_h),
-    .chain_mask(sym_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS]),
+    .chain_mask(sym_in_mask),
     .m_sym_tvalid(m_sym_tvalid),
     .m_sym_tready(m_sym_tready),
     .m_sym_tuser(m_sym_tuser),

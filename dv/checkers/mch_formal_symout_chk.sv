@@ -26,6 +26,7 @@ module mch_formal_symout_chk #(
   logic [255:0] pending[$];
   logic [255:0] expected;
   logic [255:0] taken_q;
+  logic [3:0] taken_mask_q;
   logic taken_new_q;
   logic open_q;
   int end_count;
@@ -40,7 +41,7 @@ module mch_formal_symout_chk #(
   wire end_take = take && (tag_bad || (sym_in_last && tag_last));
   wire data_out = m_sym_tvalid && m_sym_tready && !m_sym_tuser[3] && !m_sym_tuser[2];
 
-  // the beat that a taken bin must become, with the chain mask that arrives a cycle later
+  // the beat that a taken bin must become, with the chain mask that came with it
   function automatic logic [255:0] beat(input logic [255:0] bin, input logic [3:0] mask);
     beat = '0;
     for (int c = 0; c < 4; c++) begin
@@ -66,9 +67,12 @@ module mch_formal_symout_chk #(
       mismatch_q <= 1'b0;
       invented_q <= 1'b0;
       extra_done_q <= 1'b0;
-      if (taken_new_q) pending.push_back(beat(taken_q, chain_mask));
+      if (taken_new_q) pending.push_back(beat(taken_q, taken_mask_q));
       taken_new_q <= data_take;
-      if (data_take) taken_q <= {sym_in_h, sym_in_y};
+      if (data_take) begin
+        taken_q <= {sym_in_h, sym_in_y};
+        taken_mask_q <= chain_mask;
+      end
       if (data_out) begin
         if (pending.size() == 0) begin
           invented_q <= 1'b1;

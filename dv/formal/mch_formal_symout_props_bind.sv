@@ -14,7 +14,7 @@ bind mch_symout mch_formal_symout_props #(
     .tag_bad(sym_in_tag[MCH_TAG_BAD_BIT]),
     .end_mark(sym_in_tag[MCH_TAG_CTX_LSB+:2]),
     .in_mark(sym_in_y[1:0]),
-    .chain0_enabled(sym_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB]),
+    .chain0_enabled(sym_in_mask[0]),
     .m_sym_tvalid(m_sym_tvalid),
     .m_sym_tready(m_sym_tready),
     .m_sym_tuser(m_sym_tuser),

@@ -16,8 +16,9 @@ module mch_eqdm (
     eq_in_first,
     eq_in_last,
     eq_in_tag,
-    eq_ctx_id,
-    eq_ctx_rec,
+    eq_in_mask,
+    eq_in_mod,
+    eq_in_scale,
     m_llr_tdata,
     m_llr_tvalid,
     m_llr_tready,
@@ -42,13 +43,13 @@ module mch_eqdm (
   /* verilator lint_off UNUSEDSIGNAL */
   // the bin order is implied by the stream, so the index is not needed
   input wire [MCH_BIN_W-1:0] eq_in_bin;
-  // only the chain mask, the modulation and LLR_SCALE are used
-  input wire [MCH_CTX_REC_W-1:0] eq_ctx_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire eq_in_first;
   input wire eq_in_last;
   input wire [MCH_TAG_W-1:0] eq_in_tag;
-  output wire [MCH_CTX_W-1:0] eq_ctx_id;
+  input wire [MCH_CHAINS-1:0] eq_in_mask;
+  input wire [1:0] eq_in_mod;
+  input wire [MCH_EQ_SCALE_W-1:0] eq_in_scale;
   output wire [MCH_LLR_NUM*MCH_LLR_W-1:0] m_llr_tdata;
   output wire m_llr_tvalid;
   input wire m_llr_tready;
@@ -93,12 +94,7 @@ module mch_eqdm (
   // output register
 
 
-  assign eq_ctx_id = eq_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  assign in_side = {
-    eq_ctx_rec[MCH_EQ_SCALE_LSB+:MCH_EQ_SCALE_W],
-    eq_ctx_rec[MCH_EQ_MOD_LSB+:2],
-    eq_ctx_rec[MCH_EQ_MASK_LSB+:MCH_CHAINS]
-  };
+  assign in_side = {eq_in_scale, eq_in_mod, eq_in_mask};
 
   mch_eqdm_frame #(
       .PAYLOAD_W(PAYLOAD_W),

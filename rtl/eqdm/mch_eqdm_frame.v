@@ -55,14 +55,12 @@ module mch_eqdm_frame (
 
   // input register
   reg r1_valid;
-  reg r1_new;
   reg [MCH_CLASS_W-1:0] r1_class;
   reg r1_first;
   reg r1_last;
   reg [MCH_TAG_W-1:0] r1_tag;
   reg [PAYLOAD_W-1:0] r1_payload;
-  reg [SIDE_W-1:0] r1_side_q;
-  wire [SIDE_W-1:0] r1_side;
+  reg [SIDE_W-1:0] r1_side;
 
   // burst state
   reg held_valid;
@@ -89,13 +87,11 @@ module mch_eqdm_frame (
   assign frm_in_ready = frm_advance & ~flush_valid;
   assign take = frm_in_valid & frm_in_ready;
 
-  // input register, with the context fields that arrive one cycle after the id
+  // input register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
-      r1_new   <= 1'b0;
     end else begin
-      r1_new <= take;
       if (frm_advance && !flush_valid) begin
         r1_valid <= take;
       end
@@ -109,13 +105,9 @@ module mch_eqdm_frame (
       r1_last <= frm_in_last;
       r1_tag <= frm_in_tag;
       r1_payload <= frm_in_payload;
-    end
-    if (r1_new) begin
-      r1_side_q <= frm_in_side;
+      r1_side <= frm_in_side;
     end
   end
-
-  assign r1_side = r1_new ? frm_in_side : r1_side_q;
 
   // beat decode
   assign step = frm_advance & ~flush_valid & r1_valid;

@@ -13,8 +13,7 @@ module mch_symout (
     sym_in_first,
     sym_in_last,
     sym_in_tag,
-    sym_ctx_id,
-    sym_ctx_rec,
+    sym_in_mask,
     m_sym_tdata,
     m_sym_tvalid,
     m_sym_tready,
@@ -39,13 +38,11 @@ module mch_symout (
   /* verilator lint_off UNUSEDSIGNAL */
   // the bin order is implied by the stream, so the index is not needed
   input wire [MCH_BIN_W-1:0] sym_in_bin;
-  // only the chain mask is used
-  input wire [MCH_CTX_REC_W-1:0] sym_ctx_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire sym_in_first;
   input wire sym_in_last;
   input wire [MCH_TAG_W-1:0] sym_in_tag;
-  output wire [MCH_CTX_W-1:0] sym_ctx_id;
+  input wire [MCH_CHAINS-1:0] sym_in_mask;
   output wire [MCH_CHAINS*2*MCH_CPLX_W-1:0] m_sym_tdata;
   output wire m_sym_tvalid;
   input wire m_sym_tready;
@@ -72,8 +69,6 @@ module mch_symout (
 
   reg [OUT_W-1:0] beat_data;
 
-  assign sym_ctx_id = sym_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-
   mch_eqdm_frame #(
       .PAYLOAD_W(PAYLOAD_W),
       .SIDE_W(MCH_CHAINS),
@@ -89,7 +84,7 @@ module mch_symout (
       .frm_in_last(sym_in_last),
       .frm_in_tag(sym_in_tag),
       .frm_in_payload({sym_in_nv, sym_in_h, sym_in_y}),
-      .frm_in_side(sym_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS]),
+      .frm_in_side(sym_in_mask),
       .frm_out_valid(item_valid),
       .frm_out_kind(item_kind),
       .frm_out_payload(item_payload),

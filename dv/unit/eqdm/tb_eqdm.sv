@@ -10,7 +10,6 @@ module tb_eqdm;
   localparam integer LLR_W = MCH_LLR_NUM * MCH_LLR_W;
   localparam integer EXP_W = 1 + MCH_OUT_USER_W + LLR_W;
   localparam integer MAX_BEATS = 1 << 16;
-  localparam integer SCALE_LSB = MCH_CTX_SHD_LSB + 32 * MCH_SHD_LLR_SCALE;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -24,8 +23,9 @@ module tb_eqdm;
   logic eq_in_first;
   logic eq_in_last;
   logic [MCH_TAG_W-1:0] eq_in_tag;
-  logic [MCH_CTX_W-1:0] eq_ctx_id;
-  logic [MCH_CTX_REC_W-1:0] eq_ctx_rec;
+  logic [MCH_CHAINS-1:0] eq_in_mask;
+  logic [1:0] eq_in_mod;
+  logic [15:0] eq_in_scale;
   logic [LLR_W-1:0] m_llr_tdata;
   logic m_llr_tvalid;
   logic m_llr_tready;
@@ -48,8 +48,9 @@ module tb_eqdm;
       .eq_in_first(eq_in_first),
       .eq_in_last(eq_in_last),
       .eq_in_tag(eq_in_tag),
-      .eq_ctx_id(eq_ctx_id),
-      .eq_ctx_rec(eq_ctx_rec),
+      .eq_in_mask(eq_in_mask),
+      .eq_in_mod(eq_in_mod),
+      .eq_in_scale(eq_in_scale),
       .m_llr_tdata(m_llr_tdata),
       .m_llr_tvalid(m_llr_tvalid),
       .m_llr_tready(m_llr_tready),
@@ -65,7 +66,6 @@ module tb_eqdm;
   logic [IN_W-1:0] in_mem[MAX_BEATS];
   logic [EXP_W-1:0] exp_mem[MAX_BEATS];
   logic [15:0] done_mem[MAX_BEATS];
-  logic [MCH_CTX_REC_W-1:0] ctx_table[MCH_CTX_NUM];
   int in_count;
   int exp_count;
   int done_count;
@@ -86,14 +86,8 @@ module tb_eqdm;
   bit in_reset_window;
   string vectors;
 
-  // context port: the record of the id one cycle later, with random filler around the fields
-  always @(posedge clk) begin
-    eq_ctx_rec <= ctx_table[eq_ctx_id];
-  end
-
   task automatic present(input int index);
     logic [IN_W-1:0] word;
-    logic [MCH_CTX_REC_W-1:0] record;
     int position;
     word = in_mem[index];
     position = 0;
@@ -105,18 +99,16 @@ module tb_eqdm;
     position += NV_W;
     eq_in_tag = word[position+:MCH_TAG_W];
     position += MCH_TAG_W;
-    for (int i = 0; i < MCH_CTX_REC_W; i += 32) record[i+:32] = $urandom;
-    record[SCALE_LSB+:16] = word[position+:16];
+    eq_in_scale = word[position+:16];
     position += 16;
-    record[MCH_CTX_DESC_LSB+MCH_DESC_MOD_LSB+:2] = word[position+:2];
+    eq_in_mod = word[position+:2];
     position += 2;
-    record[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS] = word[position+:MCH_CHAINS];
+    eq_in_mask = word[position+:MCH_CHAINS];
     position += MCH_CHAINS;
     eq_in_last = word[position];
     eq_in_first = word[position+1];
     eq_in_class = word[position+2+:2];
     eq_in_bin = $urandom;
-    ctx_table[eq_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = record;
   endtask
 
   initial begin
@@ -161,6 +153,7 @@ module tb_eqdm;
       if (eq_in_valid && eq_in_ready) begin
         in_index++;
         eq_in_valid = 1'b0;
+        {eq_in_mask, eq_in_mod, eq_in_scale} = $urandom;
       end
       // reset in the middle of the burst before reset_burst, then resume at reset_burst with
       // a beat presented in the first cycle after the release

@@ -10,7 +10,6 @@ module tb_symout;
   localparam integer SYM_W = MCH_CHAINS * 2 * MCH_CPLX_W;
   localparam integer EXP_W = 1 + MCH_OUT_USER_W + SYM_W;
   localparam integer MAX_BEATS = 1 << 16;
-  localparam integer SCALE_LSB = MCH_CTX_SHD_LSB + 32 * MCH_SHD_LLR_SCALE;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -24,8 +23,7 @@ module tb_symout;
   logic sym_in_first;
   logic sym_in_last;
   logic [MCH_TAG_W-1:0] sym_in_tag;
-  logic [MCH_CTX_W-1:0] sym_ctx_id;
-  logic [MCH_CTX_REC_W-1:0] sym_ctx_rec;
+  logic [MCH_CHAINS-1:0] sym_in_mask;
   logic [SYM_W-1:0] m_sym_tdata;
   logic m_sym_tvalid;
   logic m_sym_tready;
@@ -48,8 +46,7 @@ module tb_symout;
       .sym_in_first(sym_in_first),
       .sym_in_last(sym_in_last),
       .sym_in_tag(sym_in_tag),
-      .sym_ctx_id(sym_ctx_id),
-      .sym_ctx_rec(sym_ctx_rec),
+      .sym_in_mask(sym_in_mask),
       .m_sym_tdata(m_sym_tdata),
       .m_sym_tvalid(m_sym_tvalid),
       .m_sym_tready(m_sym_tready),
@@ -65,7 +62,6 @@ module tb_symout;
   logic [IN_W-1:0] in_mem[MAX_BEATS];
   logic [EXP_W-1:0] exp_mem[MAX_BEATS];
   logic [15:0] done_mem[MAX_BEATS];
-  logic [MCH_CTX_REC_W-1:0] ctx_table[MCH_CTX_NUM];
   int in_count;
   int exp_count;
   int done_count;
@@ -86,14 +82,8 @@ module tb_symout;
   bit in_reset_window;
   string vectors;
 
-  // context port: the record of the id one cycle later, with random filler around the fields
-  always @(posedge clk) begin
-    sym_ctx_rec <= ctx_table[sym_ctx_id];
-  end
-
   task automatic present(input int index);
     logic [IN_W-1:0] word;
-    logic [MCH_CTX_REC_W-1:0] record;
     int position;
     word = in_mem[index];
     position = 0;
@@ -105,18 +95,13 @@ module tb_symout;
     position += NV_W;
     sym_in_tag = word[position+:MCH_TAG_W];
     position += MCH_TAG_W;
-    for (int i = 0; i < MCH_CTX_REC_W; i += 32) record[i+:32] = $urandom;
-    record[SCALE_LSB+:16] = word[position+:16];
-    position += 16;
-    record[MCH_CTX_DESC_LSB+MCH_DESC_MOD_LSB+:2] = word[position+:2];
-    position += 2;
-    record[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS] = word[position+:MCH_CHAINS];
+    position += 16 + 2;
+    sym_in_mask = word[position+:MCH_CHAINS];
     position += MCH_CHAINS;
     sym_in_last = word[position];
     sym_in_first = word[position+1];
     sym_in_class = word[position+2+:2];
     sym_in_bin = $urandom;
-    ctx_table[sym_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] = record;
   endtask
 
   initial begin
@@ -162,6 +147,7 @@ module tb_symout;
       if (sym_in_valid && sym_in_ready) begin
         in_index++;
         sym_in_valid = 1'b0;
+        sym_in_mask = $urandom;
       end
       // reset in the middle of the burst before reset_burst, then resume at reset_burst with
       // a beat presented in the first cycle after the release
