@@ -54,8 +54,15 @@ component unless a product is written out.
 Per-burst setup
 ---------------
 
-At the first beat of a burst's SHORT window the unit reads the burst's
-context record and keeps:
+At the first beat of a burst's SHORT window the unit asks the controller's
+record store for the burst's context record, and when the record arrives it
+keeps the fields below in one copy. The copy moves into the burst's working
+registers at the first beat of its FULL window, which therefore waits at the
+FFT output (``chest_in_ready`` low) until the record has arrived. That wait
+never happens in operation, because the read takes a few cycles and the
+SHORT window has N >= 256 beats. A SHORT window whose burst ends before its
+FULL window (a bad window) leaves its copy behind, and the next SHORT window
+drops it.
 
 ==========  ==================================================================
 Value       Source
@@ -71,6 +78,8 @@ c1, c2, c3  ``CE_FIR0[11:0]``, ``CE_FIR0[27:16]``, ``CE_FIR1[11:0]``, signed
 s           ``CE_UPDATE[3:0]``, the pilot update shift
 B           ``PILOT_BOOST[15:0]``, unsigned, the pilot level in units of 2^-14
 T           ``FINE_THRESH[11:0]``, unsigned
+mod         Descriptor ``mod``, for the last stage
+LS          ``LLR_SCALE[15:0]``, for the last stage
 ==========  ==================================================================
 
 The unit does not read ``BACKOFF``. From these values it derives the noise
@@ -101,9 +110,13 @@ channel store is allocated by size. It holds 24 blocks of 512 bins per chain,
 and a burst of size N takes max(1, N/512) consecutive blocks in ring order
 (block numbers modulo 24) at the first beat of its FULL window. The burst's
 first block B is its base, and its word w (bins 4w to 4w + 3) lies in block
-(B + w div 128) mod 24 at address w mod 128. The per-burst state (N, pilot
-spacing and pattern, the pilot reciprocal, the update shift, the noise
-variances and the table set) is kept per context slot.
+(B + w div 128) mod 24 at address w mod 128. The per-burst state of the
+output passes (N, pilot spacing and pattern, the pilot reciprocal, the update
+shift, the noise variances, the table set, and the chain mask, modulation and
+LS for the last stage) is kept in 24 entries indexed by B. A burst keeps its
+blocks until its last output pass ends, so no two bursts in flight share an
+entry. Only the parity and B itself are kept per context slot, and each bin
+on ``chest_cy`` finds its burst's entry through B of its context.
 
 Blocks are freed in burst order when the burst's last output pass ends, so
 the free blocks always follow the allocation pointer and one count of free
@@ -371,7 +384,10 @@ time, and for each bin, per chain:
 4. Update. At a DATA or PILOT bin, Hn = sat(Hr + rnd(d, s), 16) when
    s >= 1, and Hn = Hr when s = 0. At a NULL bin Hn = Hr.
 5. Output and write-back. The beat leaves on ``chest_out`` with Y, Hn, the
-   burst's nv, class, bin, first, last and tag, and Hn is written back.
+   burst's nv, class, bin, first, last and tag, and Hn is written back. It
+   also carries the burst's chain mask, modulation and LS for the last
+   stage (``chest_out_mask``, ``chest_out_mod``, ``chest_out_scale``), which
+   therefore reads no record. A bad beat carries zero in all three.
 
 The pilot reciprocal is rho = min(65535, floor(2^28 / B)) for B >= 1, and
 rho = 0 for B = 0. It is found once per burst by a restoring division, 16
@@ -454,13 +470,17 @@ Port                       Dir     Width  Meaning
 ``chest_x2_*``             out/in         X2 table read, word index, 32-bit word
 ``chest_pn_*``             out/in         PN table read, word index, 32-bit word
 ``chest_pat_*``            out/in         Pattern table read, entry, 5-bit offset
-``chest_ctx_id/rec``       out/in         Context read port
+``chest_rec_req/ctx``      out            Record store read request and slot
+``chest_rec_grant/valid``  in      1/1    Grant, and the record 3 cycles later
+``chest_rec_data``         in             Shared record bus
 ``chest_go_*``             out            Pulse: the burst's data may flow
 ``chest_fine_*``           out            Pulse after every pass: window shift, 12-bit signed
 ``chest_snap_*``           out            Snapshot write: parity, odd, idx, base, four chains' H
 ``chest_sdone_*``          out            Pulse: snapshots written up to symbol ``sym``
 ``chest_cy_*``             in/out         Corrected data bins, valid/ready
 ``chest_out_*``            out/in         Output bins, valid/ready
+``chest_out_mask/mod``     out     4/2    Burst's chain mask and modulation
+``chest_out_scale``        out     16     Burst's ``LLR_SCALE[15:0]``
 ``chest_res_*``            out            Pulse: fine (16-bit), nv (4 x 16), flags
 =========================  ======  =====  ==============================================
 
