@@ -68,6 +68,9 @@ module mch_chest (
     chest_out_first,
     chest_out_last,
     chest_out_tag,
+    chest_out_mask,
+    chest_out_mod,
+    chest_out_scale,
     chest_res_valid,
     chest_res_ctx,
     chest_res_fine,
@@ -141,6 +144,9 @@ module mch_chest (
   output wire chest_out_first;
   output wire chest_out_last;
   output wire [MCH_TAG_W-1:0] chest_out_tag;
+  output wire [MCH_CHAINS-1:0] chest_out_mask;
+  output wire [MCH_CHEST_MOD_W-1:0] chest_out_mod;
+  output wire [MCH_CHEST_SCALE_W-1:0] chest_out_scale;
   output reg chest_res_valid;
   output reg [MCH_CTX_W-1:0] chest_res_ctx;
   output reg [MCH_FINE_W-1:0] chest_res_fine;
@@ -227,19 +233,25 @@ module mch_chest (
   reg [MCH_CHEST_TAP_W-1:0] act_c3_q;
   reg [MCH_CHEST_SHIFT_W-1:0] act_shift_q;
   reg [MCH_CHEST_RHO_W-1:0] act_boost_q;
+  reg [MCH_CHEST_MOD_W-1:0] act_mod_q;
+  reg [MCH_CHEST_SCALE_W-1:0] act_scale_q;
   reg [2:0] bstate_q;
 
   wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
 
-  // per-burst state read by the output pass, one slot per context
-  reg [MCH_CTX_NUM*MCH_NLOG2_W-1:0] slot_nlog2_q;
-  reg [MCH_CTX_NUM*MCH_CHEST_DF_W-1:0] slot_df_q;
-  reg [MCH_CTX_NUM*MCH_DESC_PPERIOD_W-1:0] slot_period_q;
-  reg [MCH_CTX_NUM*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] slot_pattern_q;
-  reg [MCH_CTX_NUM*MCH_CHEST_RHO_W-1:0] slot_rho_q;
-  reg [MCH_CTX_NUM*MCH_CHEST_SHIFT_W-1:0] slot_shift_q;
-  reg [MCH_CTX_NUM*MCH_CHAINS*MCH_NV_W-1:0] slot_nv_q;
-  reg [MCH_CTX_NUM-1:0] slot_tset_q;
+  // Per-burst state read by the output pass, kept by the burst's first channel-store block: a
+  // burst holds its blocks until its last output bin, so no two live bursts share an entry.
+  reg [MCH_CHEST_BLOCKS*MCH_NLOG2_W-1:0] slot_nlog2_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHEST_DF_W-1:0] slot_df_q;
+  reg [MCH_CHEST_BLOCKS*MCH_DESC_PPERIOD_W-1:0] slot_period_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] slot_pattern_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHEST_RHO_W-1:0] slot_rho_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHEST_SHIFT_W-1:0] slot_shift_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHAINS*MCH_NV_W-1:0] slot_nv_q;
+  reg [MCH_CHEST_BLOCKS-1:0] slot_tset_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHAINS-1:0] slot_mask_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHEST_MOD_W-1:0] slot_mod_q;
+  reg [MCH_CHEST_BLOCKS*MCH_CHEST_SCALE_W-1:0] slot_scale_q;
 
   // setup, pass and fine timing
   wire setup_done;
@@ -284,7 +296,7 @@ module mch_chest (
   // output pass
   wire outp_term_ack;
   wire outp_end_valid;
-  wire [MCH_CTX_W-1:0] outp_end_slot;
+  wire [MCH_CHEST_BLK_W-1:0] outp_end_slot;
   wire [MCH_CHEST_BLK_W:0] end_blocks = blocks_of(
       slot_nlog2_q[outp_end_slot*MCH_NLOG2_W+:MCH_NLOG2_W]
   );
@@ -381,6 +393,8 @@ module mch_chest (
       act_c3_q <= {MCH_CHEST_TAP_W{1'b0}};
       act_shift_q <= {MCH_CHEST_SHIFT_W{1'b0}};
       act_boost_q <= {MCH_CHEST_RHO_W{1'b0}};
+      act_mod_q <= {MCH_CHEST_MOD_W{1'b0}};
+      act_scale_q <= {MCH_CHEST_SCALE_W{1'b0}};
       setup_start_q <= 1'b0;
     end else begin
       setup_start_q <= full_first;
@@ -405,6 +419,8 @@ module mch_chest (
         act_c3_q <= nrec[SHD+MCH_CHEST_C3_LSB+:MCH_CHEST_TAP_W];
         act_shift_q <= nrec[SHD+MCH_CHEST_UPDATE_LSB+:MCH_CHEST_SHIFT_W];
         act_boost_q <= nrec[SHD+MCH_CHEST_BOOST_LSB+:MCH_CHEST_RHO_W];
+        act_mod_q <= nrec[DESC+MCH_DESC_MOD_LSB+:MCH_CHEST_MOD_W];
+        act_scale_q <= nrec[SHD+MCH_CHEST_SCALE_LSB+:MCH_CHEST_SCALE_W];
       end
       if (full_last) begin
         act_stored_q <= 1'b1;
@@ -540,14 +556,17 @@ module mch_chest (
       chest_res_fine <= {MCH_FINE_W{1'b0}};
       chest_res_nv <= {(MCH_CHAINS * MCH_NV_W) {1'b0}};
       chest_res_flags <= {MCH_FLAGS_W{1'b0}};
-      slot_nlog2_q <= {(MCH_CTX_NUM * MCH_NLOG2_W) {1'b0}};
-      slot_df_q <= {(MCH_CTX_NUM * MCH_CHEST_DF_W) {1'b0}};
-      slot_period_q <= {(MCH_CTX_NUM * MCH_DESC_PPERIOD_W) {1'b0}};
-      slot_pattern_q <= {(MCH_CTX_NUM * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
-      slot_rho_q <= {(MCH_CTX_NUM * MCH_CHEST_RHO_W) {1'b0}};
-      slot_shift_q <= {(MCH_CTX_NUM * MCH_CHEST_SHIFT_W) {1'b0}};
-      slot_nv_q <= {(MCH_CTX_NUM * MCH_CHAINS * MCH_NV_W) {1'b0}};
-      slot_tset_q <= {MCH_CTX_NUM{1'b0}};
+      slot_nlog2_q <= {(MCH_CHEST_BLOCKS * MCH_NLOG2_W) {1'b0}};
+      slot_df_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_DF_W) {1'b0}};
+      slot_period_q <= {(MCH_CHEST_BLOCKS * MCH_DESC_PPERIOD_W) {1'b0}};
+      slot_pattern_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_PAT_NUM * MCH_PAT_W) {1'b0}};
+      slot_rho_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_RHO_W) {1'b0}};
+      slot_shift_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_SHIFT_W) {1'b0}};
+      slot_nv_q <= {(MCH_CHEST_BLOCKS * MCH_CHAINS * MCH_NV_W) {1'b0}};
+      slot_tset_q <= {MCH_CHEST_BLOCKS{1'b0}};
+      slot_mask_q <= {(MCH_CHEST_BLOCKS * MCH_CHAINS) {1'b0}};
+      slot_mod_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_MOD_W) {1'b0}};
+      slot_scale_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_SCALE_W) {1'b0}};
     end else begin
       g_start_q <= 1'b0;
       pass_start_q <= 1'b0;
@@ -571,13 +590,16 @@ module mch_chest (
             pass_start_q <= 1'b1;
             pass_smooth_q <= 1'b0;
             bstate_q <= BS_SLOPE;
-            slot_nlog2_q[act_ctx_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
-            slot_df_q[act_ctx_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
-            slot_period_q[act_ctx_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
-            slot_pattern_q[act_ctx_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
-            slot_rho_q[act_ctx_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
-            slot_shift_q[act_ctx_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
-            slot_tset_q[act_ctx_q] <= act_tset_q;
+            slot_nlog2_q[act_base_q*MCH_NLOG2_W+:MCH_NLOG2_W] <= act_nlog2_q;
+            slot_df_q[act_base_q*MCH_CHEST_DF_W+:MCH_CHEST_DF_W] <= act_df_q;
+            slot_period_q[act_base_q*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W] <= act_period_q;
+            slot_pattern_q[act_base_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
+            slot_rho_q[act_base_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
+            slot_shift_q[act_base_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
+            slot_tset_q[act_base_q] <= act_tset_q;
+            slot_mask_q[act_base_q*MCH_CHAINS+:MCH_CHAINS] <= act_mask_q;
+            slot_mod_q[act_base_q*MCH_CHEST_MOD_W+:MCH_CHEST_MOD_W] <= act_mod_q;
+            slot_scale_q[act_base_q*MCH_CHEST_SCALE_W+:MCH_CHEST_SCALE_W] <= act_scale_q;
           end
         end
         BS_SLOPE: begin
@@ -610,7 +632,7 @@ module mch_chest (
           if (noise_done) begin
             bstate_q <= BS_IDLE;
             outp_init_q <= 1'b1;
-            slot_nv_q[act_ctx_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= noise_nv;
+            slot_nv_q[act_base_q*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W] <= noise_nv;
             chest_go_valid <= 1'b1;
             chest_go_ctx <= act_ctx_q;
             chest_res_valid <= 1'b1;
@@ -732,7 +754,7 @@ module mch_chest (
   // output pass always serve different bursts, so they never meet in a block.
   wire outp_h_en;
   wire outp_h_we;
-  wire [MCH_CTX_W-1:0] outp_h_slot;
+  wire [MCH_CHEST_BLK_W-1:0] outp_h_slot;
   wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
   // the read select spans a power of two, and the entries past the last block read zero
@@ -759,8 +781,7 @@ module mch_chest (
       act_base_q, pass_h_wr_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
   );
   wire [MCH_CHEST_BLK_W-1:0] outp_blk = block_of(
-      base_of_ctx_q[outp_h_slot*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W],
-      outp_h_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
+      outp_h_slot, outp_h_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
   );
 
   // The wrapper holds its read data until the next read, so the block select
@@ -805,13 +826,14 @@ module mch_chest (
     end
   endgenerate
 
-  // output pass
+  // output pass, told the first block of each bin's burst
+  wire [MCH_CHEST_BLK_W-1:0] cy_base = base_of_ctx_q[chest_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W];
   wire outp_snap_valid;
   wire outp_sdone_valid;
   wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   wire [MCH_SYM_W-1:0] outp_sdone_sym;
   wire outp_snap_bank;
-  wire [MCH_CTX_W-1:0] outp_snap_slot;
+  wire [MCH_CHEST_BLK_W-1:0] outp_snap_slot;
   wire outp_snap_odd;
   wire [MCH_LATTICE_W-1:0] outp_snap_idx;
   wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
@@ -827,12 +849,13 @@ module mch_chest (
       .outp_cy_first(chest_cy_first),
       .outp_cy_last(chest_cy_last),
       .outp_cy_tag(chest_cy_tag),
+      .outp_cy_base(cy_base),
       .outp_term_req(term_req),
       .outp_term_tag(term_tag_q),
       .outp_term_ack(outp_term_ack),
       .outp_parity_of_ctx(parity_of_ctx_q),
       .outp_init_valid(outp_init_q),
-      .outp_init_slot(act_ctx_q),
+      .outp_init_slot(act_base_q),
       .outp_slot_nlog2(slot_nlog2_q),
       .outp_slot_df(slot_df_q),
       .outp_slot_period(slot_period_q),
@@ -841,6 +864,9 @@ module mch_chest (
       .outp_slot_shift(slot_shift_q),
       .outp_slot_nv(slot_nv_q),
       .outp_slot_tset(slot_tset_q),
+      .outp_slot_mask(slot_mask_q),
+      .outp_slot_mod(slot_mod_q),
+      .outp_slot_scale(slot_scale_q),
       .outp_h_en(outp_h_en),
       .outp_h_we(outp_h_we),
       .outp_h_slot(outp_h_slot),
@@ -871,7 +897,10 @@ module mch_chest (
       .outp_out_bin(chest_out_bin),
       .outp_out_first(chest_out_first),
       .outp_out_last(chest_out_last),
-      .outp_out_tag(chest_out_tag)
+      .outp_out_tag(chest_out_tag),
+      .outp_out_mask(chest_out_mask),
+      .outp_out_mod(chest_out_mod),
+      .outp_out_scale(chest_out_scale)
   );
 
   // Snapshots-done notices. The output pass's notice has a fixed delay and goes
@@ -915,11 +944,10 @@ module mch_chest (
 
   // snapshot port: the channel pass waits while the output pass sends one
   assign chest_snap_valid = outp_snap_valid | pass_snap_valid;
-  assign chest_snap_bank = outp_snap_valid ? outp_snap_bank : act_parity_q;
-  assign chest_snap_base = outp_snap_valid ? {base_of_ctx_q[outp_snap_slot*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W], 1'b0} :
-      {act_base_q, 1'b0};
-  assign chest_snap_odd = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
-  assign chest_snap_idx = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
-  assign chest_snap_data = outp_snap_valid ? outp_snap_data : pass_snap_data;
+  assign chest_snap_bank  = outp_snap_valid ? outp_snap_bank : act_parity_q;
+  assign chest_snap_base  = outp_snap_valid ? {outp_snap_slot, 1'b0} : {act_base_q, 1'b0};
+  assign chest_snap_odd   = outp_snap_valid ? outp_snap_odd : pass_snap_odd;
+  assign chest_snap_idx   = outp_snap_valid ? outp_snap_idx : pass_snap_idx;
+  assign chest_snap_data  = outp_snap_valid ? outp_snap_data : pass_snap_data;
 
 endmodule

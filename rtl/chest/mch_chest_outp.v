@@ -2,7 +2,8 @@
 // four bins), raises the snapshot for symbol j+2 from the value read, updates H
 // with the held pilot delta and leaves with Y, H and the noise variances. The
 // updated word is written back after its fourth bin; a read wins the port and
-// the write waits one cycle in a buffer. The pipeline stalls as a whole.
+// the write waits one cycle in a buffer. The pipeline stalls as a whole. The per-burst state
+// is kept by the burst's first channel-store block, which the unit gives with every bin.
 module mch_chest_outp (
     clk,
     rst_n,
@@ -14,6 +15,7 @@ module mch_chest_outp (
     outp_cy_first,
     outp_cy_last,
     outp_cy_tag,
+    outp_cy_base,
     outp_term_req,
     outp_term_tag,
     outp_term_ack,
@@ -28,6 +30,9 @@ module mch_chest_outp (
     outp_slot_shift,
     outp_slot_nv,
     outp_slot_tset,
+    outp_slot_mask,
+    outp_slot_mod,
+    outp_slot_scale,
     outp_h_en,
     outp_h_we,
     outp_h_slot,
@@ -58,7 +63,10 @@ module mch_chest_outp (
     outp_out_bin,
     outp_out_first,
     outp_out_last,
-    outp_out_tag
+    outp_out_tag,
+    outp_out_mask,
+    outp_out_mod,
+    outp_out_scale
 );
 
   `include "mch_all.vh"
@@ -74,23 +82,27 @@ module mch_chest_outp (
   input wire outp_cy_first;
   input wire outp_cy_last;
   input wire [MCH_TAG_W-1:0] outp_cy_tag;
+  input wire [MCH_CHEST_BLK_W-1:0] outp_cy_base;
   input wire outp_term_req;
   input wire [MCH_TAG_W-1:0] outp_term_tag;
   output wire outp_term_ack;
   input wire [MCH_CTX_NUM-1:0] outp_parity_of_ctx;
   input wire outp_init_valid;
-  input wire [MCH_CTX_W-1:0] outp_init_slot;
-  input wire [MCH_CTX_NUM*MCH_NLOG2_W-1:0] outp_slot_nlog2;
-  input wire [MCH_CTX_NUM*MCH_CHEST_DF_W-1:0] outp_slot_df;
-  input wire [MCH_CTX_NUM*MCH_DESC_PPERIOD_W-1:0] outp_slot_period;
-  input wire [MCH_CTX_NUM*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_slot_pattern;
-  input wire [MCH_CTX_NUM*MCH_CHEST_RHO_W-1:0] outp_slot_rho;
-  input wire [MCH_CTX_NUM*MCH_CHEST_SHIFT_W-1:0] outp_slot_shift;
-  input wire [MCH_CTX_NUM*MCH_CHAINS*MCH_NV_W-1:0] outp_slot_nv;
-  input wire [MCH_CTX_NUM-1:0] outp_slot_tset;
+  input wire [MCH_CHEST_BLK_W-1:0] outp_init_slot;
+  input wire [MCH_CHEST_BLOCKS*MCH_NLOG2_W-1:0] outp_slot_nlog2;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_DF_W-1:0] outp_slot_df;
+  input wire [MCH_CHEST_BLOCKS*MCH_DESC_PPERIOD_W-1:0] outp_slot_period;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_slot_pattern;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_RHO_W-1:0] outp_slot_rho;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_SHIFT_W-1:0] outp_slot_shift;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHAINS*MCH_NV_W-1:0] outp_slot_nv;
+  input wire [MCH_CHEST_BLOCKS-1:0] outp_slot_tset;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHAINS-1:0] outp_slot_mask;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_MOD_W-1:0] outp_slot_mod;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_SCALE_W-1:0] outp_slot_scale;
   output wire outp_h_en;
   output wire outp_h_we;
-  output wire [MCH_CTX_W-1:0] outp_h_slot;
+  output wire [MCH_CHEST_BLK_W-1:0] outp_h_slot;
   output wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   output wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
   input wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_rdata;
@@ -100,7 +112,7 @@ module mch_chest_outp (
   output wire outp_snap_next;
   output reg outp_snap_valid;
   output reg outp_snap_bank;
-  output reg [MCH_CTX_W-1:0] outp_snap_slot;
+  output reg [MCH_CHEST_BLK_W-1:0] outp_snap_slot;
   output reg outp_snap_odd;
   output reg [MCH_LATTICE_W-1:0] outp_snap_idx;
   output reg [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
@@ -108,7 +120,7 @@ module mch_chest_outp (
   output wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   output wire [MCH_SYM_W-1:0] outp_sdone_sym;
   output reg outp_end_valid;
-  output reg [MCH_CTX_W-1:0] outp_end_slot;
+  output reg [MCH_CHEST_BLK_W-1:0] outp_end_slot;
   output wire outp_out_valid;
   input wire outp_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_y;
@@ -119,6 +131,9 @@ module mch_chest_outp (
   output wire outp_out_first;
   output wire outp_out_last;
   output wire [MCH_TAG_W-1:0] outp_out_tag;
+  output wire [MCH_CHAINS-1:0] outp_out_mask;
+  output wire [MCH_CHEST_MOD_W-1:0] outp_out_mod;
+  output wire [MCH_CHEST_SCALE_W-1:0] outp_out_scale;
 
   localparam integer STAGES = 8;
   localparam integer YP_W = MCH_FFT_W + 1;
@@ -136,7 +151,7 @@ module mch_chest_outp (
   // pipeline registers, stage 0 to 7
   reg vld_q[0:STAGES-1];
   reg bad_q[0:STAGES-1];
-  reg [MCH_CTX_W-1:0] slot_q[0:STAGES-1];
+  reg [MCH_CHEST_BLK_W-1:0] slot_q[0:STAGES-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] y_q[0:STAGES-1];
   reg [MCH_BIN_W-1:0] bin_q[0:STAGES-1];
   reg [MCH_CLASS_W-1:0] cls_q[0:STAGES-1];
@@ -150,6 +165,7 @@ module mch_chest_outp (
   // beat entering stage 0
   wire in_bad = outp_cy_tag[MCH_TAG_BAD_BIT];
   wire [MCH_CTX_W-1:0] in_ctx = outp_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  wire [MCH_CHEST_BLK_W-1:0] in_slot = outp_cy_base;
   wire in_parity = outp_parity_of_ctx[in_ctx];
   wire term_take = rst_n & advance & outp_term_req;
   wire cy_take = outp_cy_ready & outp_cy_valid;
@@ -160,12 +176,12 @@ module mch_chest_outp (
   // lattice position and pattern pointer
   reg [MCH_CHEST_DF_W-1:0] lat_mod_q;
   reg [MCH_CHEST_IDX_W-1:0] lat_div_q;
-  reg [3:0] pat_ptr_q[0:MCH_CTX_NUM-1];
-  wire [MCH_CHEST_DF_W-1:0] in_df = outp_slot_df[in_ctx*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
+  reg [3:0] pat_ptr_q[0:MCH_CHEST_BLOCKS-1];
+  wire [MCH_CHEST_DF_W-1:0] in_df = outp_slot_df[in_slot*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
   wire [MCH_CHEST_DF_W-1:0] mod_now = outp_cy_first ? {MCH_CHEST_DF_W{1'b0}} : lat_mod_q;
   wire [MCH_CHEST_IDX_W-1:0] div_now = outp_cy_first ? {MCH_CHEST_IDX_W{1'b0}} : lat_div_q;
-  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_slot_pattern[in_ctx*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
-  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_ctx]*MCH_PAT_W+:MCH_PAT_W];
+  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_slot_pattern[in_slot*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
+  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_slot]*MCH_PAT_W+:MCH_PAT_W];
   wire in_snap = ~in_bad & (outp_cy_class != MCH_CLASS_NULL) & (mod_now == {1'b0, in_offset});
 
   always @(posedge clk or negedge rst_n) begin
@@ -186,16 +202,16 @@ module mch_chest_outp (
   // RAM and PN reads at stage 0
   wire rd_word = cy_take & ~in_bad & (outp_cy_bin[1:0] == 2'b00);
   reg wb_pend_q;
-  reg [MCH_CTX_W-1:0] wb_slot_q;
+  reg [MCH_CHEST_BLK_W-1:0] wb_slot_q;
   reg [MCH_CHEST_STORE_AW-1:0] wb_addr_q;
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_data_q;
 
   assign outp_h_en = rd_word | wb_pend_q;
   assign outp_h_we = ~rd_word;
-  assign outp_h_slot = rd_word ? in_ctx : wb_slot_q;
+  assign outp_h_slot = rd_word ? in_slot : wb_slot_q;
   assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
   assign outp_h_wdata = wb_data_q;
-  assign outp_pn_set = outp_slot_tset[in_ctx];
+  assign outp_pn_set = outp_slot_tset[in_slot];
   assign outp_pn_addr = outp_cy_bin[MCH_BIN_W-1:5];
 
   // pipeline shift
@@ -204,7 +220,7 @@ module mch_chest_outp (
       for (st = 0; st < STAGES; st = st + 1) begin
         vld_q[st]   <= 1'b0;
         bad_q[st]   <= 1'b0;
-        slot_q[st]  <= {MCH_CTX_W{1'b0}};
+        slot_q[st]  <= {MCH_CHEST_BLK_W{1'b0}};
         first_q[st] <= 1'b0;
         last_q[st]  <= 1'b0;
         term_q[st]  <= 1'b0;
@@ -215,7 +231,8 @@ module mch_chest_outp (
     end else if (advance) begin
       vld_q[0]   <= cy_take | term_take;
       bad_q[0]   <= term_take | in_bad;
-      slot_q[0]  <= term_take ? outp_term_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] : in_ctx;
+      // a terminator holds no block, and nothing reads its burst state
+      slot_q[0]  <= term_take ? {MCH_CHEST_BLK_W{1'b0}} : in_slot;
       first_q[0] <= term_take | outp_cy_first;
       last_q[0]  <= term_take | outp_cy_last;
       term_q[0]  <= term_take;
@@ -302,7 +319,7 @@ module mch_chest_outp (
   reg [1:0] sn_vld_q;
   reg [1:0] sn_lane_q[0:1];
   reg [1:0] sn_bank_q;
-  reg [MCH_CTX_W-1:0] sn_slot_q[0:1];
+  reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:1];
   reg [1:0] sn_odd_q;
   reg [MCH_LATTICE_W-1:0] sn_idx_q[0:1];
 
@@ -310,8 +327,8 @@ module mch_chest_outp (
     if (!rst_n) begin
       sn_vld_q <= 2'b00;
       sn_bank_q <= 2'b00;
-      sn_slot_q[0] <= {MCH_CTX_W{1'b0}};
-      sn_slot_q[1] <= {MCH_CTX_W{1'b0}};
+      sn_slot_q[0] <= {MCH_CHEST_BLK_W{1'b0}};
+      sn_slot_q[1] <= {MCH_CHEST_BLK_W{1'b0}};
       sn_odd_q <= 2'b00;
       sn_lane_q[0] <= 2'd0;
       sn_lane_q[1] <= 2'd0;
@@ -320,7 +337,7 @@ module mch_chest_outp (
     end else begin
       sn_vld_q <= {sn_vld_q[0], cy_take & in_snap};
       sn_bank_q <= {sn_bank_q[0], in_parity};
-      sn_slot_q[0] <= in_ctx;
+      sn_slot_q[0] <= in_slot;
       sn_slot_q[1] <= sn_slot_q[0];
       sn_odd_q <= {sn_odd_q[0], outp_cy_tag[MCH_TAG_SYM_LSB]};
       sn_lane_q[0] <= outp_cy_bin[1:0];
@@ -336,7 +353,7 @@ module mch_chest_outp (
     if (!rst_n) begin
       outp_snap_valid <= 1'b0;
       outp_snap_bank  <= 1'b0;
-      outp_snap_slot  <= {MCH_CTX_W{1'b0}};
+      outp_snap_slot  <= {MCH_CHEST_BLK_W{1'b0}};
       outp_snap_odd   <= 1'b0;
       outp_snap_idx   <= {MCH_LATTICE_W{1'b0}};
     end else begin
@@ -561,7 +578,7 @@ module mch_chest_outp (
   end
 
   wire leave = vld_q[STAGES-1] & outp_out_ready;
-  wire [MCH_CTX_W-1:0] out_slot = slot_q[STAGES-1];
+  wire [MCH_CHEST_BLK_W-1:0] out_slot = slot_q[STAGES-1];
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_d;
 
   always @(*) begin
@@ -583,11 +600,11 @@ module mch_chest_outp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_pend_q <= 1'b0;
-      wb_slot_q <= {MCH_CTX_W{1'b0}};
+      wb_slot_q <= {MCH_CHEST_BLK_W{1'b0}};
       wb_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
       outp_end_valid <= 1'b0;
-      outp_end_slot <= {MCH_CTX_W{1'b0}};
-      for (st = 0; st < MCH_CTX_NUM; st = st + 1) begin
+      outp_end_slot <= {MCH_CHEST_BLK_W{1'b0}};
+      for (st = 0; st < MCH_CHEST_BLOCKS; st = st + 1) begin
         pat_ptr_q[st] <= 4'd0;
       end
     end else begin
@@ -604,10 +621,10 @@ module mch_chest_outp (
           (bad_q[STAGES-1] | tag_q[STAGES-1][MCH_TAG_LAST_BIT]);
       outp_end_slot <= out_slot;
       if (cy_take & outp_cy_last & ~in_bad) begin
-        if ({1'b0, pat_ptr_q[in_ctx]} + 5'd1 == outp_slot_period[in_ctx*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
-          pat_ptr_q[in_ctx] <= 4'd0;
+        if ({1'b0, pat_ptr_q[in_slot]} + 5'd1 == outp_slot_period[in_slot*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
+          pat_ptr_q[in_slot] <= 4'd0;
         end else begin
-          pat_ptr_q[in_ctx] <= pat_ptr_q[in_ctx] + 4'd1;
+          pat_ptr_q[in_slot] <= pat_ptr_q[in_slot] + 4'd1;
         end
       end
       if (outp_init_valid) begin
@@ -633,5 +650,11 @@ module mch_chest_outp (
   assign outp_out_first = first_q[STAGES-1];
   assign outp_out_last = last_q[STAGES-1];
   assign outp_out_tag = tag_q[STAGES-1];
+  assign outp_out_mask = bad_q[STAGES-1] ? {MCH_CHAINS{1'b0}} :
+      outp_slot_mask[out_slot*MCH_CHAINS+:MCH_CHAINS];
+  assign outp_out_mod = bad_q[STAGES-1] ? {MCH_CHEST_MOD_W{1'b0}} :
+      outp_slot_mod[out_slot*MCH_CHEST_MOD_W+:MCH_CHEST_MOD_W];
+  assign outp_out_scale = bad_q[STAGES-1] ? {MCH_CHEST_SCALE_W{1'b0}} :
+      outp_slot_scale[out_slot*MCH_CHEST_SCALE_W+:MCH_CHEST_SCALE_W];
 
 endmodule

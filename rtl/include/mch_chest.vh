@@ -55,6 +55,11 @@ localparam integer MCH_CHEST_C2_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_FIR0 + M
 localparam integer MCH_CHEST_C3_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_FIR1 + MCH_CHEST_FIR_C3_LSB;
 localparam integer MCH_CHEST_UPDATE_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_CE_UPDATE;
 localparam integer MCH_CHEST_BOOST_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_PILOT_BOOST;
+localparam integer MCH_CHEST_SCALE_LSB = MCH_CHEST_SHD_WORD_W * MCH_SHD_LLR_SCALE;
+
+// last-stage fields sent with every output bin
+localparam integer MCH_CHEST_MOD_W = 2;
+localparam integer MCH_CHEST_SCALE_W = 16;
 
 // numerology: lane shift n - 2 (quarter), rotation scale 2^(14 - n), tap scale 2^(12 - n)
 localparam [MCH_NLOG2_W-1:0] MCH_CHEST_QUARTER_LOG2 = 4'd2;

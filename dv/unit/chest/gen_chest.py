@@ -187,6 +187,9 @@ def main():
                   | (period << (base + defs.MCH_DESC_PPERIOD_LSB)))
         for name, position in SHADOW_WORD.items():
             record |= REG[name] << (SHADOW + 32 * position)
+        # the last stage's fields pass through untouched: a different value in every burst
+        record |= ((ctx + index) % 4) << (base + defs.MCH_DESC_MOD_LSB)
+        record |= ((0x0100 + 0x1357 * (index + 1)) & 0xFFFF) << (SHADOW + 32 * defs.MCH_SHD_LLR_SCALE)
         rec_lines.append("%x %0*x" % (ctx, REC_DIGITS, record))
         if cut:
             out_sink.append("%03x %d %032x %032x %016x %d %d %x" % (0, CLASS_NULL, 0, 0, 0, 1, 1, ctx))

@@ -3,6 +3,7 @@
 module tb_chest;
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   localparam integer MAX_FFT = 65536;
   localparam integer MAX_CY = 65536;
@@ -138,6 +139,9 @@ module tb_chest;
   wire out_first;
   wire out_last;
   wire [MCH_TAG_W-1:0] out_tag;
+  wire [MCH_CHAINS-1:0] out_mask;
+  wire [MCH_CHEST_MOD_W-1:0] out_mod;
+  wire [MCH_CHEST_SCALE_W-1:0] out_scale;
   wire res_valid;
   wire [MCH_CTX_W-1:0] res_ctx;
   wire [MCH_FINE_W-1:0] res_fine;
@@ -208,6 +212,9 @@ module tb_chest;
       .chest_out_first(out_first),
       .chest_out_last(out_last),
       .chest_out_tag(out_tag),
+      .chest_out_mask(out_mask),
+      .chest_out_mod(out_mod),
+      .chest_out_scale(out_scale),
       .chest_res_valid(res_valid),
       .chest_res_ctx(res_ctx),
       .chest_res_fine(res_fine),
@@ -256,6 +263,7 @@ module tb_chest;
   integer g_cycle[0:MCH_CTX_NUM-1];
   integer full_end_cycle[0:MCH_CTX_NUM-1];
   integer pass_from;
+  integer fields_checked = 0;
   // snapshots-done notices: due cycle of each data symbol's notice, last write per bank and parity
   integer sdone_due[int];
   integer last_snap_cycle[0:3];
@@ -733,6 +741,18 @@ module tb_chest;
         if (got_out == first_out_left - 1) first_end_cycle = cycle;
         got_out = got_out + 1;
       end
+      // the last stage's fields of the beat's own record, zero on a bad beat
+      if (out_valid && out_ready) begin : last_stage_fields
+        reg [MCH_CTX_REC_W-1:0] out_rec;
+        out_rec = rec_mem[out_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]];
+        if (out_tag[MCH_TAG_BAD_BIT] ? ({out_mask, out_mod, out_scale} !== 0) :
+            (out_mask !== out_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS] ||
+             out_mod !== out_rec[MCH_CTX_DESC_LSB+MCH_DESC_MOD_LSB+:MCH_CHEST_MOD_W] ||
+             out_scale !== out_rec[MCH_CTX_SHD_LSB+MCH_CHEST_SCALE_LSB+:MCH_CHEST_SCALE_W]))
+          fail($sformatf("output beat %0d: mask %h mod %0d scale %h do not match the record",
+                         got_out, out_mask, out_mod, out_scale));
+        fields_checked = fields_checked + 1;
+      end
       if (out_valid && out_ready && truth_mode == 0) begin
         if (got_out >= n_out) fail("extra output beat");
         else if (out_bin !== e_bin[got_out] || out_class !== e_class[got_out] || out_y !== e_y[got_out] ||
@@ -966,6 +986,7 @@ module tb_chest;
         );
     end
     $display("%0d output beats, %0d snapshots, %0d cycles", got_out, snap_seen, cycle);
+    if (fields_checked == 0) fail("no output beat to check the last stage's fields on");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
