@@ -42,8 +42,9 @@ module mch_core (
     core_out_first,
     core_out_last,
     core_out_tag,
-    core_out_ctx_id,
-    core_out_ctx_rec,
+    core_out_mask,
+    core_out_mod,
+    core_out_scale,
     core_done_valid,
     core_done_ctx,
     core_done_nsym
@@ -52,6 +53,7 @@ module mch_core (
   parameter SYNC_ONLY = 0;
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -104,8 +106,9 @@ module mch_core (
   output wire core_out_first;
   output wire core_out_last;
   output wire [MCH_TAG_W-1:0] core_out_tag;
-  input wire [MCH_CTX_W-1:0] core_out_ctx_id;
-  output wire [MCH_CTX_REC_W-1:0] core_out_ctx_rec;
+  output wire [MCH_CHAINS-1:0] core_out_mask;
+  output wire [MCH_CHEST_MOD_W-1:0] core_out_mod;
+  output wire [MCH_CHEST_SCALE_W-1:0] core_out_scale;
   input wire core_done_valid;
   input wire [MCH_CTX_W-1:0] core_done_ctx;
   input wire [MCH_SYM_W-1:0] core_done_nsym;
@@ -295,6 +298,9 @@ module mch_core (
   wire chest_out_first;
   wire chest_out_last;
   wire [MCH_TAG_W-1:0] chest_out_tag;
+  wire [MCH_CHAINS-1:0] chest_out_mask;
+  wire [MCH_CHEST_MOD_W-1:0] chest_out_mod;
+  wire [MCH_CHEST_SCALE_W-1:0] chest_out_scale;
   wire chest_res_valid;
   wire [MCH_CTX_W-1:0] chest_res_ctx;
   wire [MCH_FINE_W-1:0] chest_res_fine;
@@ -572,6 +578,9 @@ module mch_core (
       })
   );
 
+  // the derotator takes its burst fields from the reader's job handshake
+  wire derot_job_valid = ctrl_job_valid & ctrl_job_ready;
+
   mch_derot u_derot (
       .clk(clk),
       .rst_n(rst_n),
@@ -583,8 +592,12 @@ module mch_core (
       .derot_in_last(derot_in_last),
       .derot_in_tag(derot_in_tag),
       .derot_in_freq(derot_in_freq),
-      .derot_ctx_id(derot_ctx_id),
-      .derot_ctx_rec(ctx_rd_rec[MCH_CTXP_DEROT*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .derot_job_valid(derot_job_valid),
+      .derot_job_ctx(ctrl_job_ctx),
+      .derot_job_doppler(ctrl_job_doppler),
+      .derot_job_ramp(ctrl_job_ramp),
+      .derot_job_nlog2(ctrl_job_nlog2),
+      .derot_job_frac(ctrl_job_frac),
       .derot_out_valid(derot_out_valid),
       .derot_out_ready(derot_out_ready),
       .derot_out_data(derot_out_data),
@@ -738,8 +751,6 @@ module mch_core (
       .reo_walk_pop(track_walk_pop),
       .reo_walk_data(reo_walk_data),
       .reo_credit(track_credit),
-      .reo_ctx_id(reo_ctx_id),
-      .reo_ctx_rec(ctx_rd_rec[MCH_CTXP_REORDER*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .reo_out_valid(reo_out_valid),
       .reo_out_ready(reo_out_ready),
       .reo_out_data(reo_out_data),
@@ -781,8 +792,11 @@ module mch_core (
       .ioff_v_set(ioff_v_set),
       .ioff_v_addr(ioff_v_addr),
       .ioff_v_data(ctrl_v_data),
-      .ioff_ctx_id(ioff_ctx_id),
-      .ioff_ctx_rec(ctx_rd_rec[MCH_CTXP_IOFF*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .ioff_rec_req(ioff_rec_req),
+      .ioff_rec_ctx(ioff_rec_ctx),
+      .ioff_rec_grant(ioff_rec_grant),
+      .ioff_rec_valid(ioff_rec_valid),
+      .ioff_rec_data(rec_data),
       .ioff_grid_rd_en(chest_grid_rd_en),
       .ioff_grid_rd_addr(chest_grid_rd_addr),
       .ioff_grid_rd_data(ioff_grid_rd_data),
@@ -822,8 +836,11 @@ module mch_core (
       .chest_pat_set(chest_pat_set),
       .chest_pat_addr(chest_pat_addr),
       .chest_pat_data(ctrl_chest_pat_data),
-      .chest_ctx_id(chest_ctx_id),
-      .chest_ctx_rec(ctx_rd_rec[MCH_CTXP_CHEST*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .chest_rec_req(chest_rec_req),
+      .chest_rec_ctx(chest_rec_ctx),
+      .chest_rec_grant(chest_rec_grant),
+      .chest_rec_valid(chest_rec_valid),
+      .chest_rec_data(rec_data),
       .chest_go_valid(chest_go_valid),
       .chest_go_ctx(chest_go_ctx),
       .chest_fine_valid(chest_fine_valid),
@@ -857,6 +874,9 @@ module mch_core (
       .chest_out_first(chest_out_first),
       .chest_out_last(chest_out_last),
       .chest_out_tag(chest_out_tag),
+      .chest_out_mask(chest_out_mask),
+      .chest_out_mod(chest_out_mod),
+      .chest_out_scale(chest_out_scale),
       .chest_res_valid(chest_res_valid),
       .chest_res_ctx(chest_res_ctx),
       .chest_res_fine(chest_res_fine),
@@ -866,7 +886,7 @@ module mch_core (
   // END demod-est
 
   localparam integer OUT_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CHAINS * MCH_NV_W + MCH_CLASS_W +
-      MCH_BIN_W + 2 + MCH_TAG_W;
+      MCH_BIN_W + 2 + MCH_TAG_W + MCH_CHAINS + MCH_CHEST_MOD_W + MCH_CHEST_SCALE_W;
 
   mch_skid #(
       .WIDTH(OUT_W)
@@ -876,6 +896,9 @@ module mch_core (
       .skid_in_valid(chest_out_valid),
       .skid_in_ready(chest_out_ready),
       .skid_in_data({
+        chest_out_scale,
+        chest_out_mod,
+        chest_out_mask,
         chest_out_tag,
         chest_out_first,
         chest_out_last,
@@ -888,6 +911,9 @@ module mch_core (
       .skid_out_valid(core_out_valid),
       .skid_out_ready(core_out_ready),
       .skid_out_data({
+        core_out_scale,
+        core_out_mod,
+        core_out_mask,
         core_out_tag,
         core_out_first,
         core_out_last,
@@ -957,8 +983,11 @@ module mch_core (
       .track_snap_odd(chest_snap_odd),
       .track_snap_idx(chest_snap_idx),
       .track_snap_data(chest_snap_data),
-      .track_ctx_id(track_ctx_id),
-      .track_ctx_rec(ctx_rd_rec[MCH_CTXP_TRACK*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .track_rec_req(track_rec_req),
+      .track_rec_ctx(track_rec_ctx),
+      .track_rec_grant(track_rec_grant),
+      .track_rec_valid(track_rec_valid),
+      .track_rec_data(rec_data),
       .track_cy_valid(track_cy_valid),
       .track_cy_ready(track_cy_ready),
       .track_cy_data(track_cy_data),

@@ -41,6 +41,7 @@ module mch_ofdm_rx (
 );
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -116,8 +117,9 @@ module mch_ofdm_rx (
   wire core_out_first;
   wire core_out_last;
   wire [MCH_TAG_W-1:0] core_out_tag;
-  wire [MCH_CTX_W-1:0] core_out_ctx_id;
-  wire [MCH_CTX_REC_W-1:0] core_out_ctx_rec;
+  wire [MCH_CHAINS-1:0] core_out_mask;
+  wire [MCH_CHEST_MOD_W-1:0] core_out_mod;
+  wire [MCH_CHEST_SCALE_W-1:0] core_out_scale;
   wire core_done_valid;
   wire [MCH_CTX_W-1:0] core_done_ctx;
   wire [MCH_SYM_W-1:0] core_done_nsym;
@@ -166,8 +168,9 @@ module mch_ofdm_rx (
       .core_out_first(core_out_first),
       .core_out_last(core_out_last),
       .core_out_tag(core_out_tag),
-      .core_out_ctx_id(core_out_ctx_id),
-      .core_out_ctx_rec(core_out_ctx_rec),
+      .core_out_mask(core_out_mask),
+      .core_out_mod(core_out_mod),
+      .core_out_scale(core_out_scale),
       .core_done_valid(core_done_valid),
       .core_done_ctx(core_done_ctx),
       .core_done_nsym(core_done_nsym)
@@ -186,8 +189,9 @@ module mch_ofdm_rx (
       .eq_in_first(core_out_first),
       .eq_in_last(core_out_last),
       .eq_in_tag(core_out_tag),
-      .eq_ctx_id(core_out_ctx_id),
-      .eq_ctx_rec(core_out_ctx_rec),
+      .eq_in_mask(core_out_mask),
+      .eq_in_mod(core_out_mod),
+      .eq_in_scale(core_out_scale),
       .m_llr_tdata(m_llr_tdata),
       .m_llr_tvalid(m_llr_tvalid),
       .m_llr_tready(m_llr_tready),

@@ -41,6 +41,7 @@ module mch_ofdm_sync (
 );
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -116,8 +117,9 @@ module mch_ofdm_sync (
   wire core_out_first;
   wire core_out_last;
   wire [MCH_TAG_W-1:0] core_out_tag;
-  wire [MCH_CTX_W-1:0] core_out_ctx_id;
-  wire [MCH_CTX_REC_W-1:0] core_out_ctx_rec;
+  wire [MCH_CHAINS-1:0] core_out_mask;
+  wire [MCH_CHEST_MOD_W-1:0] core_out_mod;
+  wire [MCH_CHEST_SCALE_W-1:0] core_out_scale;
   wire core_done_valid;
   wire [MCH_CTX_W-1:0] core_done_ctx;
   wire [MCH_SYM_W-1:0] core_done_nsym;
@@ -166,8 +168,9 @@ module mch_ofdm_sync (
       .core_out_first(core_out_first),
       .core_out_last(core_out_last),
       .core_out_tag(core_out_tag),
-      .core_out_ctx_id(core_out_ctx_id),
-      .core_out_ctx_rec(core_out_ctx_rec),
+      .core_out_mask(core_out_mask),
+      .core_out_mod(core_out_mod),
+      .core_out_scale(core_out_scale),
       .core_done_valid(core_done_valid),
       .core_done_ctx(core_done_ctx),
       .core_done_nsym(core_done_nsym)
@@ -186,8 +189,7 @@ module mch_ofdm_sync (
       .sym_in_first(core_out_first),
       .sym_in_last(core_out_last),
       .sym_in_tag(core_out_tag),
-      .sym_ctx_id(core_out_ctx_id),
-      .sym_ctx_rec(core_out_ctx_rec),
+      .sym_in_mask(core_out_mask),
       .m_sym_tdata(m_sym_tdata),
       .m_sym_tvalid(m_sym_tvalid),
       .m_sym_tready(m_sym_tready),
