@@ -123,6 +123,9 @@ def main():
     parser.add_argument("--stuff-edge", action="store_true",
                         help="set each burst's hysteresis so that its lowest window error sits exactly at "
                              "the stuff threshold")
+    parser.add_argument("--same-slot", action="store_true",
+                        help="every burst in context slot 1, each with a used-bin count, pilot spacing and "
+                             "pattern period other than the previous burst's, so that a stale copy shows")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -134,11 +137,20 @@ def main():
     pn_words = [int(sum(int(pn_bits[32 * w + j]) << j for j in range(32))) for w in range(128)]
 
     lines = {name: [] for name in ("in", "nat", "exp", "freq", "slip", "res", "ctx")}
+    previous = None
     for burst in range(args.bursts):
-        ctx = (2 * burst + 1) % D["MCH_CTX_NUM"]
+        ctx = 1 if args.same_slot else (2 * burst + 1) % D["MCH_CTX_NUM"]
         used = 2 * int(rng.integers(n // 4, n // 2 - 4))
         pspace = int(rng.integers(8, 33))
         pper = int(rng.integers(1, 17))
+        if args.same_slot and previous is not None:
+            if pspace == previous[1]:
+                pspace = 8 + (pspace - 8 + 1 + int(rng.integers(0, 24))) % 25
+            if used == previous[0]:
+                used = used - 2 if used > n // 2 else used + 2
+            if pper == previous[2]:
+                pper = pper % 16 + 1
+        previous = (used, pspace, pper)
         cp = 8 * int(rng.integers(2, n // 32 + 1))
         mask = int(rng.integers(1, 16))
         loop_word = int(rng.integers(0, 7)) | (int(rng.integers(0, 7)) << 8)
