@@ -64,9 +64,13 @@ still holds the previous burst's short preamble for the channel estimator,
 that is from the last beat of a good FULL window until the channel estimator
 pulses ``ioff_grid_release``.
 
-At the first beat of a SHORT window the unit reads the burst's context
-record (through ``ioff_ctx_id``) and keeps its table set, chain mask and
-fractional offset for the FULL window that follows.
+At the first beat of a SHORT window the unit asks the controller's record
+store for the burst's context record and keeps one copy of its table set,
+chain mask and fractional offset for the FULL window that follows. The next
+SHORT window replaces the copy. The FULL window's first beat waits
+(``ioff_in_ready`` low) until the record has arrived, which never happens in
+operation, because the read takes a few cycles and the SHORT window has
+N >= 256 beats.
 
 **Full-band preamble.** For each beat of a FULL window with k = 4p, the unit
 reads the grid store at p and the V table at p (both return two cycles
@@ -128,14 +132,17 @@ Ports
 Port                      Dir     Width  Meaning
 ========================  ======  =====  ===================================================
 ``ioff_in_take``          in      1      The FFT beat is taken from this unit's skid stage
-``ioff_in_ready``         out     1      Low while a SHORT beat must wait for the grid store
+``ioff_in_ready``         out     1      Low while a SHORT beat must wait for the grid store,
+                                         or a FULL beat for the record
 ``ioff_in_data``          in      128    Four chains of {Q, I}, 16-bit
 ``ioff_in_bin``           in      12     Natural bin index
 ``ioff_in_first/last``    in      1      First and last beat of a window
 ``ioff_in_tag``           in      tag    Window tag
 ``ioff_v_set/addr``       out     1/10   V table read: table set and grid index
 ``ioff_v_data``           in      38     V word, two cycles after the address
-``ioff_ctx_id/rec``       out/in         Context read port
+``ioff_rec_req/ctx``      out            Record store read request and slot
+``ioff_rec_grant/valid``  in      1/1    Grant, and the record 3 cycles later
+``ioff_rec_data``         in             Shared record bus
 ``ioff_grid_rd_en/addr``  in      1/10   Grid store read by the channel estimator
 ``ioff_grid_rd_data``     out     128    Grid word, two cycles after the address
 ``ioff_grid_release``     in      1      The channel estimator is done with the grid store
