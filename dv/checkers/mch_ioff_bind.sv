@@ -10,5 +10,7 @@ bind mch_ioff mch_ioff_chk u_ioff_chk (
     .grid_write(short_write),
     .grid_own_read(full_grid),
     .grid_lend_read(ioff_grid_rd_en),
-    .grid_held(grid_held_q)
+    .grid_held(grid_held_q),
+    .copy_ready(copy_ready),
+    .copy_ctx(u_copy.rec_head_ctx)
 );

@@ -10,7 +10,9 @@ module mch_ioff_chk (
     grid_write,
     grid_own_read,
     grid_lend_read,
-    grid_held
+    grid_held,
+    copy_ready,
+    copy_ctx
 );
 
   `include "mch_all.vh"
@@ -26,6 +28,8 @@ module mch_ioff_chk (
   input wire grid_own_read;
   input wire grid_lend_read;
   input wire grid_held;
+  input wire copy_ready;
+  input wire [MCH_CTX_W-1:0] copy_ctx;
 
   wire in_short = (ioff_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
 
@@ -37,6 +41,13 @@ module mch_ioff_chk (
   // a short preamble never overwrites a lent grid store
   a_short_waits :
   assert property (@(posedge clk) disable iff (!rst_n) (ioff_in_take && in_short) |-> !grid_held);
+
+  // a good FULL window is searched with its own burst's record copy
+  a_full_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ioff_in_take && ioff_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL &&
+    !ioff_in_tag[MCH_TAG_BAD_BIT] |->
+    copy_ready && copy_ctx == ioff_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
 
   // the channel estimator reads only while the store is lent
   a_lend_read :

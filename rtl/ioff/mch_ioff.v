@@ -1,7 +1,8 @@
 // Integer offset search: keeps the short preamble's grid bins, correlates the
 // full-band preamble's grid bins against the 19-wide v words and picks the step g
 // with the largest |B(g)|. The grid store is lent to the channel estimator from
-// the decision until it pulses ioff_grid_release.
+// the decision until it pulses ioff_grid_release. The burst's table set, chain mask and
+// fractional offset come from one record copy taken at the SHORT window.
 module mch_ioff (
     clk,
     rst_n,
@@ -15,8 +16,11 @@ module mch_ioff (
     ioff_v_set,
     ioff_v_addr,
     ioff_v_data,
-    ioff_ctx_id,
-    ioff_ctx_rec,
+    ioff_rec_req,
+    ioff_rec_ctx,
+    ioff_rec_grant,
+    ioff_rec_valid,
+    ioff_rec_data,
     ioff_grid_rd_en,
     ioff_grid_rd_addr,
     ioff_grid_rd_data,
@@ -42,8 +46,14 @@ module mch_ioff (
   output wire ioff_v_set;
   output wire [MCH_TBL_V_AW-1:0] ioff_v_addr;
   input wire [MCH_V_W-1:0] ioff_v_data;
-  output wire [MCH_CTX_W-1:0] ioff_ctx_id;
-  input wire [MCH_CTX_REC_W-1:0] ioff_ctx_rec;
+  output wire ioff_rec_req;
+  output wire [MCH_CTX_W-1:0] ioff_rec_ctx;
+  input wire ioff_rec_grant;
+  input wire ioff_rec_valid;
+  // only the table set, the chain mask and the fractional offset are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCH_CTX_REC_W-1:0] ioff_rec_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire ioff_grid_rd_en;
   input wire [MCH_GRID_W-1:0] ioff_grid_rd_addr;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] ioff_grid_rd_data;
@@ -90,9 +100,11 @@ module mch_ioff (
     end
   end
 
-  reg grid_held_q;
+  reg  grid_held_q;
+  wire copy_ready;
 
-  assign ioff_in_ready = ~(in_short & grid_held_q);
+  // A SHORT window waits for the grid store, a FULL window for its burst's record.
+  assign ioff_in_ready = ~(in_short & grid_held_q) & ~(in_full & ioff_in_first & ~copy_ready);
 
   // grid store lending
   always @(posedge clk or negedge rst_n) begin
@@ -105,29 +117,53 @@ module mch_ioff (
     end
   end
 
-  // burst context, latched from the short preamble
-  reg short_first_dly_q;
-  reg tset_q;
-  reg [MCH_CHAINS-1:0] mask_q;
-  reg [MCH_FRAC_W-1:0] frac_q;
+  // burst fields: one copy, taken at the SHORT window and replaced by the next one
+  localparam integer CopyTsetBit = 0;
+  localparam integer CopyMaskLsb = CopyTsetBit + 1;
+  localparam integer CopyFracLsb = CopyMaskLsb + MCH_CHAINS;
+  localparam integer CopyW = CopyFracLsb + MCH_FRAC_W;
 
-  assign ioff_ctx_id = in_ctx;
+  wire copy_full;
+  wire [CopyW-1:0] copy_fields;
+  wire [CopyW-1:0] copy_head;
+  wire copy_tset;
+  wire [MCH_CHAINS-1:0] copy_mask;
+  wire [MCH_FRAC_W-1:0] copy_frac;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      short_first_dly_q <= 1'b0;
-      tset_q <= 1'b0;
-      mask_q <= {MCH_CHAINS{1'b0}};
-      frac_q <= {MCH_FRAC_W{1'b0}};
-    end else begin
-      short_first_dly_q <= short_first;
-      if (short_first_dly_q) begin
-        tset_q <= ioff_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_TSET_BIT];
-        mask_q <= ioff_ctx_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
-        frac_q <= ioff_ctx_rec[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
-      end
-    end
-  end
+  assign copy_fields = {
+    ioff_rec_data[MCH_BIND_FRAC_LSB+:MCH_FRAC_W],
+    ioff_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS],
+    ioff_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_TSET_BIT]
+  };
+
+  mch_rec_client #(
+      .DEPTH  (1),
+      .FIELD_W(CopyW)
+  ) u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_take(short_first),
+      .rec_take_ctx(in_ctx),
+      .rec_req(ioff_rec_req),
+      .rec_ctx(ioff_rec_ctx),
+      .rec_grant(ioff_rec_grant),
+      .rec_valid(ioff_rec_valid),
+      .rec_fields(copy_fields),
+      .rec_ready(copy_ready),
+      .rec_head(copy_head),
+      .rec_pop(short_first & copy_full),
+      .rec_full(copy_full),
+      // the burst's slot is known from its beats, and the queue of one never waits
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rec_head_ctx(),
+      .rec_empty(),
+      .rec_pending()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign copy_tset = copy_head[CopyTsetBit];
+  assign copy_mask = copy_head[CopyMaskLsb+:MCH_CHAINS];
+  assign copy_frac = copy_head[CopyFracLsb+:MCH_FRAC_W];
 
   // grid store port
   wire grid_en = short_write | full_grid | ioff_grid_rd_en;
@@ -150,7 +186,7 @@ module mch_ioff (
   assign ioff_grid_rd_data = grid_rdata;
 
   // v table read
-  assign ioff_v_set = tset_q;
+  assign ioff_v_set = copy_tset;
   assign ioff_v_addr = in_grid;
 
   // delay the full-band beat to meet the reads
@@ -252,7 +288,7 @@ module mch_ioff (
   always @(posedge clk) begin
     v_s5 <= v_s4;
     for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      if (mask_q[c]) begin
+      if (copy_mask[c]) begin
         re_s5[c] <= {rr_s4[c][2*MCH_FFT_W-1], rr_s4[c]} + {ii_s4[c][2*MCH_FFT_W-1], ii_s4[c]};
         im_s5[c] <= {ir_s4[c][2*MCH_FFT_W-1], ir_s4[c]} - {ri_s4[c][2*MCH_FFT_W-1], ri_s4[c]};
       end else begin
@@ -473,7 +509,7 @@ module mch_ioff (
   // result
   wire [MCH_G_W-1:0] g_value = best_idx_q - MCH_IOFF_G_BIAS;
   wire signed [MCH_IOFF_TOTAL_W-1:0] frac_ext = {
-    {(MCH_IOFF_TOTAL_W - MCH_FRAC_W) {frac_q[MCH_FRAC_W-1]}}, frac_q
+    {(MCH_IOFF_TOTAL_W - MCH_FRAC_W) {copy_frac[MCH_FRAC_W-1]}}, copy_frac
   };
   wire signed [MCH_IOFF_TOTAL_W-1:0] g_ext = {
     g_value[MCH_G_W-1], g_value, {MCH_IOFF_G_SHIFT{1'b0}}
