@@ -33,7 +33,9 @@ module mch_chest_chk (
     outp_blk,
     pass_snap_valid,
     outp_snap_valid,
-    out_count
+    out_count,
+    copy_ready,
+    copy_ctx
 );
 
   `include "mch_all.vh"
@@ -73,6 +75,8 @@ module mch_chest_chk (
   input wire pass_snap_valid;
   input wire outp_snap_valid;
   input wire [MCH_CHEST_BLK_W:0] out_count;
+  input wire copy_ready;
+  input wire [MCH_CTX_W-1:0] copy_ctx;
 
   wire in_full_first = chest_in_take && chest_in_first && !chest_in_tag[MCH_TAG_BAD_BIT] &&
       (chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL);
@@ -129,6 +133,13 @@ module mch_chest_chk (
   ));
 
   // every burst that has finished its channel pass and not its output holds a block
+  // a good FULL window starts its burst with that burst's own record copy
+  a_full_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chest_in_take && chest_in_first && !chest_in_tag[MCH_TAG_BAD_BIT] &&
+    chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL |->
+    copy_ready && copy_ctx == chest_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BLOCKS);
 

@@ -33,8 +33,11 @@ module mch_chest (
     chest_pat_set,
     chest_pat_addr,
     chest_pat_data,
-    chest_ctx_id,
-    chest_ctx_rec,
+    chest_rec_req,
+    chest_rec_ctx,
+    chest_rec_grant,
+    chest_rec_valid,
+    chest_rec_data,
     chest_go_valid,
     chest_go_ctx,
     chest_fine_valid,
@@ -109,8 +112,14 @@ module mch_chest (
   output wire chest_pat_set;
   output wire [MCH_TBL_PAT_AW-1:0] chest_pat_addr;
   input wire [MCH_PAT_W-1:0] chest_pat_data;
-  output wire [MCH_CTX_W-1:0] chest_ctx_id;
-  input wire [MCH_CTX_REC_W-1:0] chest_ctx_rec;
+  output wire chest_rec_req;
+  output wire [MCH_CTX_W-1:0] chest_rec_ctx;
+  input wire chest_rec_grant;
+  input wire chest_rec_valid;
+  // only the fields of the copy below are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCH_CTX_REC_W-1:0] chest_rec_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg chest_go_valid;
   output reg [MCH_CTX_W-1:0] chest_go_ctx;
   output reg chest_fine_valid;
@@ -186,8 +195,6 @@ module mch_chest (
 
   reg next_parity_q;
   reg next_agc_q;
-  reg [MCH_CTX_REC_W-1:0] next_rec_q;
-  reg rec_grab_q;
 
   wire short_first = chest_in_take & in_short & chest_in_first;
   wire full_first = chest_in_take & in_full & chest_in_first & ~in_bad;
@@ -206,10 +213,77 @@ module mch_chest (
   wire [MCH_CHEST_BLK_W:0] in_blocks = blocks_of(in_nlog2_tag);
   wire blocks_short = (free_q < in_blocks);
 
-  assign chest_in_ready = rst_n & ~((in_short & chest_in_first & term_pend_q) |
-      (in_full & chest_in_first & (blocks_short | y_busy_q | term_pend_q)));
+  // burst fields: one copy of the record, taken at the SHORT window and used from the FULL one
+  localparam integer CopyNlog2 = 0;
+  localparam integer CopyCp = CopyNlog2 + MCH_NLOG2_W;
+  localparam integer CopyUsed = CopyCp + MCH_CP_W;
+  localparam integer CopyMask = CopyUsed + MCH_USED_W;
+  localparam integer CopyTset = CopyMask + MCH_CHAINS;
+  localparam integer CopyDf = CopyTset + 1;
+  localparam integer CopyPeriod = CopyDf + MCH_CHEST_DF_W;
+  localparam integer CopyThresh = CopyPeriod + MCH_DESC_PPERIOD_W;
+  localparam integer CopyC1 = CopyThresh + MCH_BIN_W;
+  localparam integer CopyC2 = CopyC1 + MCH_CHEST_TAP_W;
+  localparam integer CopyC3 = CopyC2 + MCH_CHEST_TAP_W;
+  localparam integer CopyShift = CopyC3 + MCH_CHEST_TAP_W;
+  localparam integer CopyBoost = CopyShift + MCH_CHEST_SHIFT_W;
+  localparam integer CopyMod = CopyBoost + MCH_CHEST_RHO_W;
+  localparam integer CopyScale = CopyMod + MCH_CHEST_MOD_W;
+  localparam integer CopyW = CopyScale + MCH_CHEST_SCALE_W;
 
-  assign chest_ctx_id = in_ctx;
+  wire [CopyW-1:0] copy_fields;
+  wire [CopyW-1:0] nrec;
+  wire copy_ready;
+  wire copy_full;
+
+  assign copy_fields[CopyNlog2+:MCH_NLOG2_W] = chest_rec_data[DESC+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
+  assign copy_fields[CopyCp+:MCH_CP_W] = chest_rec_data[DESC+MCH_DESC_CP_LSB+:MCH_CP_W];
+  assign copy_fields[CopyUsed+:MCH_USED_W] = chest_rec_data[DESC+MCH_DESC_USED_LSB+:MCH_USED_W];
+  assign copy_fields[CopyMask+:MCH_CHAINS] = chest_rec_data[DESC+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
+  assign copy_fields[CopyTset] = chest_rec_data[DESC+MCH_DESC_TSET_BIT];
+  assign copy_fields[CopyDf+:MCH_CHEST_DF_W] = chest_rec_data[DESC+MCH_DESC_PSPACE_LSB+:MCH_CHEST_DF_W];
+  assign copy_fields[CopyPeriod+:MCH_DESC_PPERIOD_W] =
+      chest_rec_data[DESC+MCH_DESC_PPERIOD_LSB+:MCH_DESC_PPERIOD_W];
+  assign copy_fields[CopyThresh+:MCH_BIN_W] = chest_rec_data[SHD+MCH_CHEST_THRESH_LSB+:MCH_BIN_W];
+  assign copy_fields[CopyC1+:MCH_CHEST_TAP_W] = chest_rec_data[SHD+MCH_CHEST_C1_LSB+:MCH_CHEST_TAP_W];
+  assign copy_fields[CopyC2+:MCH_CHEST_TAP_W] = chest_rec_data[SHD+MCH_CHEST_C2_LSB+:MCH_CHEST_TAP_W];
+  assign copy_fields[CopyC3+:MCH_CHEST_TAP_W] = chest_rec_data[SHD+MCH_CHEST_C3_LSB+:MCH_CHEST_TAP_W];
+  assign copy_fields[CopyShift+:MCH_CHEST_SHIFT_W] =
+      chest_rec_data[SHD+MCH_CHEST_UPDATE_LSB+:MCH_CHEST_SHIFT_W];
+  assign copy_fields[CopyBoost+:MCH_CHEST_RHO_W] = chest_rec_data[SHD+MCH_CHEST_BOOST_LSB+:MCH_CHEST_RHO_W];
+  assign copy_fields[CopyMod+:MCH_CHEST_MOD_W] = chest_rec_data[DESC+MCH_DESC_MOD_LSB+:MCH_CHEST_MOD_W];
+  assign copy_fields[CopyScale+:MCH_CHEST_SCALE_W] =
+      chest_rec_data[SHD+MCH_CHEST_SCALE_LSB+:MCH_CHEST_SCALE_W];
+
+  // A SHORT window whose burst never reached its FULL window leaves its copy, and the next SHORT
+  // window drops it as it takes its own.
+  mch_rec_client #(
+      .DEPTH  (1),
+      .FIELD_W(CopyW)
+  ) u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_take(short_first),
+      .rec_take_ctx(in_ctx),
+      .rec_req(chest_rec_req),
+      .rec_ctx(chest_rec_ctx),
+      .rec_grant(chest_rec_grant),
+      .rec_valid(chest_rec_valid),
+      .rec_fields(copy_fields),
+      .rec_ready(copy_ready),
+      .rec_head(nrec),
+      .rec_pop(full_first | (short_first & copy_full)),
+      .rec_full(copy_full),
+      // the burst's slot is known from its beats, and the queue of one never waits
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rec_head_ctx(),
+      .rec_empty(),
+      .rec_pending()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign chest_in_ready = rst_n & ~((in_short & chest_in_first & term_pend_q) |
+      (in_full & chest_in_first & (blocks_short | y_busy_q | term_pend_q | ~copy_ready)));
 
   // active burst, taken over at its full-band preamble
   reg [MCH_CTX_W-1:0] act_ctx_q;
@@ -237,7 +311,6 @@ module mch_chest (
   reg [MCH_CHEST_SCALE_W-1:0] act_scale_q;
   reg [2:0] bstate_q;
 
-  wire [MCH_CTX_REC_W-1:0] nrec = next_rec_q;
 
   // Per-burst state read by the output pass, kept by the burst's first channel-store block: a
   // burst holds its blocks until its last output bin, so no two live bursts share an entry.
@@ -324,14 +397,7 @@ module mch_chest (
       out_count_q <= {(MCH_CHEST_BLK_W + 1) {1'b0}};
       next_parity_q <= 1'b0;
       next_agc_q <= 1'b0;
-      next_rec_q <= {MCH_CTX_REC_W{1'b0}};
-      rec_grab_q <= 1'b0;
     end else begin
-      rec_grab_q <= short_first;
-      if (rec_grab_q) begin
-        next_rec_q <= chest_ctx_rec;
-      end
-
       if (short_first) begin
         next_parity_q <= parity_q;
         next_agc_q <= in_agc;
@@ -406,21 +472,21 @@ module mch_chest (
         act_full_agc_q <= in_agc;
         act_stored_q <= 1'b0;
         act_have_g_q <= 1'b0;
-        act_nlog2_q <= nrec[DESC+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W];
-        act_cp_q <= nrec[DESC+MCH_DESC_CP_LSB+:MCH_CP_W];
-        act_used_q <= nrec[DESC+MCH_DESC_USED_LSB+:MCH_USED_W];
-        act_mask_q <= nrec[DESC+MCH_DESC_CHAINS_LSB+:MCH_CHAINS];
-        act_tset_q <= nrec[DESC+MCH_DESC_TSET_BIT];
-        act_df_q <= nrec[DESC+MCH_DESC_PSPACE_LSB+:MCH_CHEST_DF_W];
-        act_period_q <= nrec[DESC+MCH_DESC_PPERIOD_LSB+:MCH_DESC_PPERIOD_W];
-        act_thresh_q <= nrec[SHD+MCH_CHEST_THRESH_LSB+:MCH_BIN_W];
-        act_c1_q <= nrec[SHD+MCH_CHEST_C1_LSB+:MCH_CHEST_TAP_W];
-        act_c2_q <= nrec[SHD+MCH_CHEST_C2_LSB+:MCH_CHEST_TAP_W];
-        act_c3_q <= nrec[SHD+MCH_CHEST_C3_LSB+:MCH_CHEST_TAP_W];
-        act_shift_q <= nrec[SHD+MCH_CHEST_UPDATE_LSB+:MCH_CHEST_SHIFT_W];
-        act_boost_q <= nrec[SHD+MCH_CHEST_BOOST_LSB+:MCH_CHEST_RHO_W];
-        act_mod_q <= nrec[DESC+MCH_DESC_MOD_LSB+:MCH_CHEST_MOD_W];
-        act_scale_q <= nrec[SHD+MCH_CHEST_SCALE_LSB+:MCH_CHEST_SCALE_W];
+        act_nlog2_q <= nrec[CopyNlog2+:MCH_NLOG2_W];
+        act_cp_q <= nrec[CopyCp+:MCH_CP_W];
+        act_used_q <= nrec[CopyUsed+:MCH_USED_W];
+        act_mask_q <= nrec[CopyMask+:MCH_CHAINS];
+        act_tset_q <= nrec[CopyTset];
+        act_df_q <= nrec[CopyDf+:MCH_CHEST_DF_W];
+        act_period_q <= nrec[CopyPeriod+:MCH_DESC_PPERIOD_W];
+        act_thresh_q <= nrec[CopyThresh+:MCH_BIN_W];
+        act_c1_q <= nrec[CopyC1+:MCH_CHEST_TAP_W];
+        act_c2_q <= nrec[CopyC2+:MCH_CHEST_TAP_W];
+        act_c3_q <= nrec[CopyC3+:MCH_CHEST_TAP_W];
+        act_shift_q <= nrec[CopyShift+:MCH_CHEST_SHIFT_W];
+        act_boost_q <= nrec[CopyBoost+:MCH_CHEST_RHO_W];
+        act_mod_q <= nrec[CopyMod+:MCH_CHEST_MOD_W];
+        act_scale_q <= nrec[CopyScale+:MCH_CHEST_SCALE_W];
       end
       if (full_last) begin
         act_stored_q <= 1'b1;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/mch_ram_sp.v
+rtl/ctrl/mch_rec_client.v
 rtl/ioff/mch_ioff.v
 rtl/common/mch_trig_rom.v
 rtl/chest/mch_chest_trig.v
@@ -14,4 +15,7 @@ dv/checkers/mch_ioff_chk.sv
 dv/checkers/mch_ioff_bind.sv
 dv/checkers/mch_chest_chk.sv
 dv/checkers/mch_chest_bind.sv
+dv/tb/mch_tb_rec_store.sv
 dv/unit/chest/tb_chest.sv
+dv/checkers/mch_rec_client_chk.sv
+dv/checkers/mch_rec_client_bind.sv

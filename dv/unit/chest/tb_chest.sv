@@ -46,15 +46,33 @@ module tb_chest;
   wire [MCH_TBL_PN_AW-1:0] pn_addr;
   wire pat_set;
   wire [MCH_TBL_PAT_AW-1:0] pat_addr;
-  wire [MCH_CTX_W-1:0] ioff_ctx_id;
-  wire [MCH_CTX_W-1:0] chest_ctx_id;
+  wire ioff_rec_req;
+  wire [MCH_CTX_W-1:0] ioff_rec_ctx;
+  wire chest_rec_req;
+  wire [MCH_CTX_W-1:0] chest_rec_ctx;
+  wire [1:0] rec_grant;
+  wire [1:0] rec_valid;
+  wire [MCH_CTX_REC_W-1:0] rec_data;
   reg [MCH_V_W-1:0] v_d1, v_d2;
   reg [1:0] x1_d1, x1_d2;
   reg [31:0] x2_d1, x2_d2;
   reg [31:0] pn_d1, pn_d2;
   reg [4:0] pat_d1, pat_d2;
-  reg [MCH_CTX_REC_W-1:0] ioff_rec;
-  reg [MCH_CTX_REC_W-1:0] chest_rec;
+
+  // the controller's record store, read by both units
+  mch_tb_rec_store #(
+      .READERS(2),
+      .CTX_W  (MCH_CTX_W),
+      .REC_W  (MCH_CTX_REC_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_req({chest_rec_req, ioff_rec_req}),
+      .rec_ctx({chest_rec_ctx, ioff_rec_ctx}),
+      .rec_grant(rec_grant),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data)
+  );
 
   // table ports: two cycles from address to data
   always @(posedge clk) begin
@@ -68,8 +86,6 @@ module tb_chest;
     pn_d2 <= pn_d1;
     pat_d1 <= pat_mem[pat_addr];
     pat_d2 <= pat_d1;
-    ioff_rec <= rec_mem[ioff_ctx_id];
-    chest_rec <= rec_mem[chest_ctx_id];
   end
 
   wire grid_en;
@@ -94,8 +110,11 @@ module tb_chest;
       .ioff_v_set(v_set),
       .ioff_v_addr(v_addr),
       .ioff_v_data(v_d2),
-      .ioff_ctx_id(ioff_ctx_id),
-      .ioff_ctx_rec(ioff_rec),
+      .ioff_rec_req(ioff_rec_req),
+      .ioff_rec_ctx(ioff_rec_ctx),
+      .ioff_rec_grant(rec_grant[0]),
+      .ioff_rec_valid(rec_valid[0]),
+      .ioff_rec_data(rec_data),
       .ioff_grid_rd_en(grid_en),
       .ioff_grid_rd_addr(grid_addr),
       .ioff_grid_rd_data(grid_data),
@@ -177,8 +196,11 @@ module tb_chest;
       .chest_pat_set(pat_set),
       .chest_pat_addr(pat_addr),
       .chest_pat_data(pat_d2),
-      .chest_ctx_id(chest_ctx_id),
-      .chest_ctx_rec(chest_rec),
+      .chest_rec_req(chest_rec_req),
+      .chest_rec_ctx(chest_rec_ctx),
+      .chest_rec_grant(rec_grant[1]),
+      .chest_rec_valid(rec_valid[1]),
+      .chest_rec_data(rec_data),
       .chest_go_valid(go_valid),
       .chest_go_ctx(go_ctx),
       .chest_fine_valid(fine_valid),
@@ -870,6 +892,7 @@ module tb_chest;
     fft_ptr = 0;
     cy_ptr = 0;
     repeat (4) @(posedge clk);
+    for (i = 0; i < MCH_CTX_NUM; i = i + 1) u_store.write_record(i, rec_mem[i]);
     rst_n = 1'b1;
     while ((got_out < n_out || fft_ptr < n_fft) && cycle < WATCHDOG) begin
       @(negedge clk);
