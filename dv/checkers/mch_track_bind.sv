@@ -25,5 +25,12 @@ bind mch_track mch_track_chk u_track_chk (
     .rec_count(u_out.rec_count),
     .rec_pop(rec_pop),
     .rec_empty(u_out.rec_empty),
-    .outstanding(u_est.outstanding)
+    .outstanding(u_est.outstanding),
+    .walk_start(u_walk.start_good | u_walk.start_bad),
+    .head_tag(track_head_tag),
+    .copy_ready(u_walk.copy_ready),
+    .copy_ctx(u_walk.u_copy.rec_head_ctx),
+    .copy_wait((u_walk.state_q == 3'd0) & track_head_valid & ~u_walk.copy_ready &
+               ~u_walk.walk_est_busy & (u_walk.head_bad ? (u_walk.inflight_q == 2'd0) :
+               (u_walk.snapshot_ok & (u_walk.inflight_q < 2'd2))))
 );

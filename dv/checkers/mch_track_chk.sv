@@ -25,7 +25,12 @@ module mch_track_chk (
     rec_count,
     rec_pop,
     rec_empty,
-    outstanding
+    outstanding,
+    walk_start,
+    head_tag,
+    copy_ready,
+    copy_ctx,
+    copy_wait
 );
 
   `include "mch_all.vh"
@@ -57,6 +62,11 @@ module mch_track_chk (
   input wire rec_pop;
   input wire rec_empty;
   input wire [MCH_TRK_EST_AW+1:0] outstanding;
+  input wire walk_start;
+  input wire [MCH_TAG_W-1:0] head_tag;
+  input wire copy_ready;
+  input wire [MCH_CTX_W-1:0] copy_ctx;
+  input wire copy_wait;
 
   // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
   // zero is in effect from the first edge on, and the reset checks start there.
@@ -123,5 +133,21 @@ module mch_track_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       track_cor_valid && sym_known[track_cor_ctx] && track_cor_sym != 0 |->
       track_cor_sym == next_sym[track_cor_ctx]);
+
+  // every walk runs on the record copy of its own burst
+  walk_on_own_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_start |-> copy_ready && copy_ctx == head_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+
+  // cycles in which only the record copy held a walk back
+  int copy_wait_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && copy_wait) copy_wait_cycles <= copy_wait_cycles + 1;
+  end
+
+  final begin
+    $display("track: walk waits for the record copy %0d cycles", copy_wait_cycles);
+  end
 
 endmodule

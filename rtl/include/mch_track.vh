@@ -10,6 +10,17 @@ localparam integer MCH_TRK_TSET_BIT = MCH_CTX_DESC_LSB + MCH_DESC_TSET_BIT;
 localparam integer MCH_TRK_LOOP_LSB = MCH_CTX_SHD_LSB + 32 * MCH_SHD_TRK_LOOP;
 localparam integer MCH_TRK_HYST_LSB = MCH_CTX_SHD_LSB + 32 * MCH_SHD_TRK_HYST;
 
+// per-burst copy of those fields, kept by the walk and read by the estimate pipeline
+localparam integer MCH_TRK_COPY_USED_LSB = 0;
+localparam integer MCH_TRK_COPY_PSPACE_LSB = MCH_TRK_COPY_USED_LSB + MCH_USED_W;
+localparam integer MCH_TRK_COPY_PPER_LSB = MCH_TRK_COPY_PSPACE_LSB + MCH_DESC_PSPACE_W;
+localparam integer MCH_TRK_COPY_CP_LSB = MCH_TRK_COPY_PPER_LSB + MCH_DESC_PPERIOD_W;
+localparam integer MCH_TRK_COPY_MASK_LSB = MCH_TRK_COPY_CP_LSB + MCH_CP_W;
+localparam integer MCH_TRK_COPY_TSET_BIT = MCH_TRK_COPY_MASK_LSB + MCH_CHAINS;
+localparam integer MCH_TRK_COPY_LOOP_LSB = MCH_TRK_COPY_TSET_BIT + 1;
+localparam integer MCH_TRK_COPY_HYST_LSB = MCH_TRK_COPY_LOOP_LSB + 16;
+localparam integer MCH_TRK_COPY_W = MCH_TRK_COPY_HYST_LSB + 8;
+
 // pilot lattice: m = floor(n R / 2^20) with R = ceil(2^20 / Df)
 localparam integer MCH_TRK_LRCP_W = 18;
 localparam integer MCH_TRK_LRCP_SHIFT = 20;

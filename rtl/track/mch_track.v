@@ -42,8 +42,11 @@ module mch_track (
     track_snap_odd,
     track_snap_idx,
     track_snap_data,
-    track_ctx_id,
-    track_ctx_rec,
+    track_rec_req,
+    track_rec_ctx,
+    track_rec_grant,
+    track_rec_valid,
+    track_rec_data,
     track_cy_valid,
     track_cy_ready,
     track_cy_data,
@@ -105,8 +108,11 @@ module mch_track (
   input wire track_snap_odd;
   input wire [MCH_LATTICE_W-1:0] track_snap_idx;
   input wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_snap_data;
-  output wire [MCH_CTX_W-1:0] track_ctx_id;
-  input wire [MCH_CTX_REC_W-1:0] track_ctx_rec;
+  output wire track_rec_req;
+  output wire [MCH_CTX_W-1:0] track_rec_ctx;
+  input wire track_rec_grant;
+  input wire track_rec_valid;
+  input wire [MCH_CTX_REC_W-1:0] track_rec_data;
   output wire track_cy_valid;
   input wire track_cy_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] track_cy_data;
@@ -149,6 +155,7 @@ module mch_track (
       (in_kind != MCH_KIND_DATA);
 
   // walk of the pilots out of the reorder buffer
+  wire [MCH_TRK_COPY_W-1:0] burst_copy;
   wire est_busy;
   wire est_ready;
   wire est_done;
@@ -181,8 +188,12 @@ module mch_track (
       .walk_snap_busy(track_snap_valid),
       .walk_clear_valid(clear_valid),
       .walk_clear_ctx(clear_ctx),
-      .walk_ctx_id(track_ctx_id),
-      .walk_ctx_rec(track_ctx_rec),
+      .walk_rec_req(track_rec_req),
+      .walk_rec_ctx(track_rec_ctx),
+      .walk_rec_grant(track_rec_grant),
+      .walk_rec_valid(track_rec_valid),
+      .walk_rec_data(track_rec_data),
+      .walk_copy(burst_copy),
       .walk_pat_set(track_pat_set),
       .walk_pat_addr(track_pat_addr),
       .walk_pat_data(track_pat_data),
@@ -214,7 +225,7 @@ module mch_track (
       .est_ev_bad(event_bad),
       .est_ev_ctx(track_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]),
       .est_ev_shift(track_in_tag[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W]),
-      .est_ctx_rec(track_ctx_rec),
+      .est_copy(burst_copy),
       .est_g_valid(track_g_valid),
       .est_g_ctx(track_g_ctx),
       .est_g(track_g),

@@ -20,7 +20,7 @@ module mch_track_est (
     est_ev_bad,
     est_ev_ctx,
     est_ev_shift,
-    est_ctx_rec,
+    est_copy,
     est_g_valid,
     est_g_ctx,
     est_g,
@@ -68,8 +68,8 @@ module mch_track_est (
   input wire [MCH_CTX_W-1:0] est_ev_ctx;
   input wire [MCH_SHIFT_W-1:0] est_ev_shift;
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the numerology, chain mask, table set and loop registers are used
-  input wire [MCH_CTX_REC_W-1:0] est_ctx_rec;
+  // the walk's copy of the burst's fields; the pattern period is the walk's alone
+  input wire [MCH_TRK_COPY_W-1:0] est_copy;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire est_g_valid;
   input wire [MCH_CTX_W-1:0] est_g_ctx;
@@ -228,9 +228,9 @@ module mch_track_est (
   wire ru_busy;
   wire rs_busy;
 
-  assign rec_used = est_ctx_rec[MCH_TRK_USED_LSB+:MCH_USED_W];
-  assign rec_spacing = est_ctx_rec[MCH_TRK_PSPACE_LSB+:MCH_DESC_PSPACE_W];
-  assign rec_cp = est_ctx_rec[MCH_TRK_CP_LSB+:MCH_CP_W];
+  assign rec_used = est_copy[MCH_TRK_COPY_USED_LSB+:MCH_USED_W];
+  assign rec_spacing = est_copy[MCH_TRK_COPY_PSPACE_LSB+:MCH_DESC_PSPACE_W];
+  assign rec_cp = est_copy[MCH_TRK_COPY_CP_LSB+:MCH_CP_W];
   assign nlog2_s1 = tag_s1[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
   assign rel_shift = tag_s1[MCH_TAG_SHIFT_LSB+:MCH_SHIFT_W] - ctx_full_shift[ctx_s1];
 
@@ -304,10 +304,10 @@ module mch_track_est (
   always @(posedge clk) begin
     if (start_s1) begin
       bank_nlog2[~sym_bank] <= nlog2_s1;
-      bank_tset[~sym_bank] <= est_ctx_rec[MCH_TRK_TSET_BIT];
+      bank_tset[~sym_bank] <= est_copy[MCH_TRK_COPY_TSET_BIT];
       bank_used[~sym_bank] <= rec_used;
       bank_spacing[~sym_bank] <= rec_spacing;
-      bank_mask[~sym_bank] <= est_ctx_rec[MCH_TRK_MASK_LSB+:MCH_CHAINS];
+      bank_mask[~sym_bank] <= est_copy[MCH_TRK_COPY_MASK_LSB+:MCH_CHAINS];
       bank_g[~sym_bank] <= ctx_g[ctx_s1];
       bank_shift[~sym_bank] <= rel_shift;
       bank_drift[~sym_bank] <= drift_used;
@@ -315,9 +315,9 @@ module mch_track_est (
       bank_base[~sym_bank] <= base_s1;
       bank_odd[~sym_bank] <= sym_s1[0];
       bank_cp[~sym_bank] <= rec_cp;
-      bank_kf[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+:4];
-      bank_kt[~sym_bank] <= est_ctx_rec[MCH_TRK_LOOP_LSB+8+:4];
-      bank_hyst[~sym_bank] <= est_ctx_rec[MCH_TRK_HYST_LSB+:8];
+      bank_kf[~sym_bank] <= est_copy[MCH_TRK_COPY_LOOP_LSB+:4];
+      bank_kt[~sym_bank] <= est_copy[MCH_TRK_COPY_LOOP_LSB+8+:4];
+      bank_hyst[~sym_bank] <= est_copy[MCH_TRK_COPY_HYST_LSB+:8];
     end
     if (pattern_fresh_s3) begin
       bank_offset[sym_bank] <= offset_now;

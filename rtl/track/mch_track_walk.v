@@ -2,7 +2,9 @@
 // estimator has reported the symbol's snapshot written, reads the lattice offset of the symbol
 // from the pattern table and requests the bins n = o, o + Df, ... below N. The answers come back
 // from the reorder buffer a fixed time later and are handed to the estimate pipeline together
-// with the symbol's marks. A bad record goes through as one beat and ends its burst.
+// with the symbol's marks. A bad record goes through as one beat and ends its burst. The first
+// record of a burst at the head takes one copy of the burst's fields from the record store, and
+// the copy is dropped after the walk of the burst's last record.
 module mch_track_walk (
     clk,
     rst_n,
@@ -18,8 +20,12 @@ module mch_track_walk (
     walk_snap_busy,
     walk_clear_valid,
     walk_clear_ctx,
-    walk_ctx_id,
-    walk_ctx_rec,
+    walk_rec_req,
+    walk_rec_ctx,
+    walk_rec_grant,
+    walk_rec_valid,
+    walk_rec_data,
+    walk_copy,
     walk_pat_set,
     walk_pat_addr,
     walk_pat_data,
@@ -65,11 +71,15 @@ module mch_track_walk (
   input wire walk_snap_busy;
   input wire walk_clear_valid;
   input wire [MCH_CTX_W-1:0] walk_clear_ctx;
-  output wire [MCH_CTX_W-1:0] walk_ctx_id;
+  output wire walk_rec_req;
+  output wire [MCH_CTX_W-1:0] walk_rec_ctx;
+  input wire walk_rec_grant;
+  input wire walk_rec_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the pilot fields and the table set are used
-  input wire [MCH_CTX_REC_W-1:0] walk_ctx_rec;
+  // only the fields of the copy are kept
+  input wire [MCH_CTX_REC_W-1:0] walk_rec_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  output wire [MCH_TRK_COPY_W-1:0] walk_copy;
   output wire walk_pat_set;
   output wire [MCH_TBL_PAT_AW-1:0] walk_pat_addr;
   input wire [MCH_PAT_W-1:0] walk_pat_data;
@@ -151,10 +161,59 @@ module mch_track_walk (
   wire [MCH_PAT_W:0] offset_3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign walk_ctx_id = (state_q == IDLE) ? head_ctx : tag_q[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  assign rec_period = walk_ctx_rec[MCH_TRK_PPER_LSB+:MCH_DESC_PPERIOD_W];
-  assign rec_spacing = walk_ctx_rec[MCH_TRK_PSPACE_LSB+:MCH_DESC_PSPACE_W];
-  assign walk_pat_set = walk_ctx_rec[MCH_TRK_TSET_BIT];
+  // burst fields: the copy of the burst at the walk head
+  wire copy_ready;
+  wire copy_full;
+  wire copy_take;
+  wire copy_drop;
+  wire [MCH_TRK_COPY_W-1:0] copy_fields;
+
+  assign copy_fields[MCH_TRK_COPY_USED_LSB+:MCH_USED_W] = walk_rec_data[MCH_TRK_USED_LSB+:MCH_USED_W];
+  assign copy_fields[MCH_TRK_COPY_PSPACE_LSB+:MCH_DESC_PSPACE_W] =
+      walk_rec_data[MCH_TRK_PSPACE_LSB+:MCH_DESC_PSPACE_W];
+  assign copy_fields[MCH_TRK_COPY_PPER_LSB+:MCH_DESC_PPERIOD_W] =
+      walk_rec_data[MCH_TRK_PPER_LSB+:MCH_DESC_PPERIOD_W];
+  assign copy_fields[MCH_TRK_COPY_CP_LSB+:MCH_CP_W] = walk_rec_data[MCH_TRK_CP_LSB+:MCH_CP_W];
+  assign copy_fields[MCH_TRK_COPY_MASK_LSB+:MCH_CHAINS] = walk_rec_data[MCH_TRK_MASK_LSB+:MCH_CHAINS];
+  assign copy_fields[MCH_TRK_COPY_TSET_BIT] = walk_rec_data[MCH_TRK_TSET_BIT];
+  assign copy_fields[MCH_TRK_COPY_LOOP_LSB+:16] = walk_rec_data[MCH_TRK_LOOP_LSB+:16];
+  assign copy_fields[MCH_TRK_COPY_HYST_LSB+:8] = walk_rec_data[MCH_TRK_HYST_LSB+:8];
+
+  // The copy is taken for the record at the head while the walk is idle and holds none, and it
+  // is dropped when the walk of a record that ends its burst has finished, so a slot used again
+  // by a later burst is read afresh.
+  assign copy_take = (state_q == IDLE) & walk_head_valid & ~copy_full;
+  assign copy_drop = (state_q == FINISH) & (age_q >= AGE_MIN) &
+      (tag_q[MCH_TAG_LAST_BIT] | tag_q[MCH_TAG_BAD_BIT]);
+
+  mch_rec_client #(
+      .DEPTH  (1),
+      .FIELD_W(MCH_TRK_COPY_W)
+  ) u_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_take(copy_take),
+      .rec_take_ctx(head_ctx),
+      .rec_req(walk_rec_req),
+      .rec_ctx(walk_rec_ctx),
+      .rec_grant(walk_rec_grant),
+      .rec_valid(walk_rec_valid),
+      .rec_fields(copy_fields),
+      .rec_ready(copy_ready),
+      .rec_head(walk_copy),
+      .rec_pop(copy_drop),
+      .rec_full(copy_full),
+      // the burst's slot is known from its beats, and the queue of one never waits
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rec_head_ctx(),
+      .rec_empty(),
+      .rec_pending()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign rec_period = walk_copy[MCH_TRK_COPY_PPER_LSB+:MCH_DESC_PPERIOD_W];
+  assign rec_spacing = walk_copy[MCH_TRK_COPY_PSPACE_LSB+:MCH_DESC_PSPACE_W];
+  assign walk_pat_set = walk_copy[MCH_TRK_COPY_TSET_BIT];
   assign head_nlog2 = (walk_head_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] < NLOG2_MIN) ? NLOG2_MIN :
       (walk_head_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W] > NLOG2_MAX) ? NLOG2_MAX :
       walk_head_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W];
@@ -164,9 +223,9 @@ module mch_track_walk (
 
   // A good symbol starts once its snapshot is written and the estimate of the symbol two before
   // is complete, so the drift it is predicted with is the one the specification names.
-  assign start_good = (state_q == IDLE) & walk_head_valid & ~head_bad & snapshot_ok &
+  assign start_good = (state_q == IDLE) & walk_head_valid & copy_ready & ~head_bad & snapshot_ok &
       ~walk_est_busy & (inflight_q < 2'd2);
-  assign start_bad = (state_q == IDLE) & walk_head_valid & head_bad & ~walk_est_busy &
+  assign start_bad = (state_q == IDLE) & walk_head_valid & copy_ready & head_bad & ~walk_est_busy &
       (inflight_q == 2'd0);
 
   // lattice offset: pattern entry mod Df

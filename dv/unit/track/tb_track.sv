@@ -54,7 +54,6 @@ module tb_track;
     pn_data <= pn_q1;
     pat_q1 <= pattern_entry(pat_addr);
     pat_data <= pat_q1;
-    ctx_rec <= ctx_table[ctx_id];
   end
 
   always @(posedge clk) begin
@@ -248,7 +247,7 @@ module tb_track;
       record[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:4] = 4'hF;
       record[MCH_CTX_SHD_LSB+32*MCH_SHD_TRK_LOOP+:32] = 32'h0000_0004;
       record[MCH_CTX_SHD_LSB+32*MCH_SHD_TRK_HYST+:32] = 32'h0000_0020;
-      ctx_table[ctx] = record;
+      u_store.write_record(ctx, record);
       g_valid = 1'b1;
       g_ctx = ctx;
       g_value = g_step;
@@ -267,7 +266,7 @@ module tb_track;
       for (int a = 0; a < abort_bursts; a++) begin
         int abort_ctx;
         abort_ctx = (ctx + 1 + a) % MCH_CTX_NUM;
-        ctx_table[abort_ctx] = record;
+        u_store.write_record(abort_ctx, record);
         aborted[abort_ctx] = 1'b1;
         send_window(abort_ctx, MCH_KIND_SHORT, 0, 1, 1);
       end

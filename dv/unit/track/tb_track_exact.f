@@ -12,10 +12,14 @@ rtl/track/mch_track_div.v
 rtl/common/mch_fifo.v
 rtl/track/mch_track_geom.v
 rtl/track/mch_track_loop.v
+rtl/ctrl/mch_rec_client.v
 rtl/track/mch_track_walk.v
 rtl/track/mch_track_est.v
 rtl/track/mch_track_out.v
 rtl/track/mch_track.v
+dv/tb/mch_tb_rec_store.sv
 dv/unit/track/tb_track_exact.sv
 dv/checkers/mch_track_chk.sv
 dv/checkers/mch_track_bind.sv
+dv/checkers/mch_rec_client_chk.sv
+dv/checkers/mch_rec_client_bind.sv

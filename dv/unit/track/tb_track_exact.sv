@@ -58,7 +58,6 @@ module tb_track_exact;
     pn_data <= pn_q1;
     pat_q1 <= tables[128+pat_addr][MCH_PAT_W-1:0];
     pat_data <= pat_q1;
-    ctx_rec <= ctx_table[ctx_id];
     #0.1 cy_ready = ($urandom % 100) >= cy_stall;
   end
 
@@ -152,7 +151,7 @@ module tb_track_exact;
       // the previous burst's symbols leave before this burst's bank is written
       while (symbols_done < b * nsym) @(posedge clk);
       #0.1;
-      ctx_table[ctx] = record;
+      u_store.write_record(ctx, record);
       burst_spacing = spacing;
       if (snap_per_symbol != 0) begin
         if (nsym > 16) $fatal(1, "TEST FAILED: at most 16 symbols with a snapshot per symbol");

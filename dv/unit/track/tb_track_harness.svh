@@ -38,9 +38,11 @@
   logic snap_odd;
   logic [MCH_LATTICE_W-1:0] snap_idx;
   logic [DATA_W-1:0] snap_data;
-  logic [MCH_CTX_W-1:0] ctx_id;
-  logic [MCH_CTX_REC_W-1:0] ctx_rec;
-  logic [MCH_CTX_REC_W-1:0] ctx_table[MCH_CTX_NUM];
+  logic rec_req;
+  logic [MCH_CTX_W-1:0] rec_ctx;
+  logic rec_grant;
+  logic rec_valid;
+  logic [MCH_CTX_REC_W-1:0] rec_data;
   logic cy_valid;
   logic cy_ready;
   logic cy_first;
@@ -188,6 +190,21 @@
     noise_data <= {$urandom, $urandom, $urandom, $urandom};
   end
 
+  // the controller's record store; the benches write a burst's record before its windows
+  mch_tb_rec_store #(
+      .READERS(1),
+      .CTX_W  (MCH_CTX_W),
+      .REC_W  (MCH_CTX_REC_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_req(rec_req),
+      .rec_ctx(rec_ctx),
+      .rec_grant(rec_grant),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data)
+  );
+
   mch_track dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -228,8 +245,11 @@
       .track_snap_odd(snap_valid ? snap_odd : noise_odd),
       .track_snap_idx(snap_valid ? snap_idx : noise_idx),
       .track_snap_data(snap_valid ? snap_data : noise_data),
-      .track_ctx_id(ctx_id),
-      .track_ctx_rec(ctx_rec),
+      .track_rec_req(rec_req),
+      .track_rec_ctx(rec_ctx),
+      .track_rec_grant(rec_grant),
+      .track_rec_valid(rec_valid),
+      .track_rec_data(rec_data),
       .track_cy_valid(cy_valid),
       .track_cy_ready(cy_ready),
       .track_cy_data(cy_data),
