@@ -113,31 +113,45 @@ module mch_core (
   input wire [MCH_CTX_W-1:0] core_done_ctx;
   input wire [MCH_SYM_W-1:0] core_done_nsym;
 
-  // context read ports
-  wire [MCH_CTXP_NUM*MCH_CTX_W-1:0] ctx_rd_id;
-  wire [MCH_CTXP_NUM*MCH_CTX_REC_W-1:0] ctx_rd_rec;
+  // record store port
+  wire [MCH_RECP_UNITS-1:0] rec_req;
+  wire [MCH_RECP_UNITS*MCH_CTX_W-1:0] rec_ctx;
+  wire [MCH_RECP_UNITS-1:0] rec_grant;
+  wire [MCH_RECP_UNITS-1:0] rec_valid;
+  wire [MCH_CTX_REC_W-1:0] rec_data;
 
-  wire [MCH_CTX_W-1:0] cdet_ctx_id;
-  wire [MCH_CTX_W-1:0] dcor_ctx_id;
-  wire [MCH_CTX_W-1:0] frac_ctx_id;
-  wire [MCH_CTX_W-1:0] bbuf_ctx_id;
-  wire [MCH_CTX_W-1:0] derot_ctx_id;
-  wire [MCH_CTX_W-1:0] reo_ctx_id;
-  wire [MCH_CTX_W-1:0] ioff_ctx_id;
-  wire [MCH_CTX_W-1:0] chest_ctx_id;
-  wire [MCH_CTX_W-1:0] track_ctx_id;
+  wire cdet_rec_req;
+  wire [MCH_CTX_W-1:0] cdet_rec_ctx;
+  wire dcor_rec_req;
+  wire [MCH_CTX_W-1:0] dcor_rec_ctx;
+  wire ioff_rec_req;
+  wire [MCH_CTX_W-1:0] ioff_rec_ctx;
+  wire chest_rec_req;
+  wire [MCH_CTX_W-1:0] chest_rec_ctx;
+  wire track_rec_req;
+  wire [MCH_CTX_W-1:0] track_rec_ctx;
 
-  assign ctx_rd_id[MCH_CTXP_CDET*MCH_CTX_W+:MCH_CTX_W] = cdet_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_DCOR*MCH_CTX_W+:MCH_CTX_W] = dcor_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_FRAC*MCH_CTX_W+:MCH_CTX_W] = frac_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_BBUF*MCH_CTX_W+:MCH_CTX_W] = bbuf_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_DEROT*MCH_CTX_W+:MCH_CTX_W] = derot_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_REORDER*MCH_CTX_W+:MCH_CTX_W] = reo_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_IOFF*MCH_CTX_W+:MCH_CTX_W] = ioff_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_CHEST*MCH_CTX_W+:MCH_CTX_W] = chest_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_TRACK*MCH_CTX_W+:MCH_CTX_W] = track_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_OUT*MCH_CTX_W+:MCH_CTX_W] = core_out_ctx_id;
-  assign core_out_ctx_rec = ctx_rd_rec[MCH_CTXP_OUT*MCH_CTX_REC_W+:MCH_CTX_REC_W];
+  assign rec_req[MCH_RECP_CDET] = cdet_rec_req;
+  assign rec_req[MCH_RECP_DCOR] = dcor_rec_req;
+  assign rec_req[MCH_RECP_IOFF] = ioff_rec_req;
+  assign rec_req[MCH_RECP_CHEST] = chest_rec_req;
+  assign rec_req[MCH_RECP_TRACK] = track_rec_req;
+  assign rec_ctx[MCH_RECP_CDET*MCH_CTX_W+:MCH_CTX_W] = cdet_rec_ctx;
+  assign rec_ctx[MCH_RECP_DCOR*MCH_CTX_W+:MCH_CTX_W] = dcor_rec_ctx;
+  assign rec_ctx[MCH_RECP_IOFF*MCH_CTX_W+:MCH_CTX_W] = ioff_rec_ctx;
+  assign rec_ctx[MCH_RECP_CHEST*MCH_CTX_W+:MCH_CTX_W] = chest_rec_ctx;
+  assign rec_ctx[MCH_RECP_TRACK*MCH_CTX_W+:MCH_CTX_W] = track_rec_ctx;
+
+  wire cdet_rec_grant = rec_grant[MCH_RECP_CDET];
+  wire dcor_rec_grant = rec_grant[MCH_RECP_DCOR];
+  wire ioff_rec_grant = rec_grant[MCH_RECP_IOFF];
+  wire chest_rec_grant = rec_grant[MCH_RECP_CHEST];
+  wire track_rec_grant = rec_grant[MCH_RECP_TRACK];
+  wire cdet_rec_valid = rec_valid[MCH_RECP_CDET];
+  wire dcor_rec_valid = rec_valid[MCH_RECP_DCOR];
+  wire ioff_rec_valid = rec_valid[MCH_RECP_IOFF];
+  wire chest_rec_valid = rec_valid[MCH_RECP_CHEST];
+  wire track_rec_valid = rec_valid[MCH_RECP_TRACK];
 
   // controller outputs
   wire [MCH_CHAINS-1:0] ctrl_chain_en;
@@ -154,6 +168,14 @@ module mch_core (
   wire ctrl_job_valid;
   wire [MCH_CTX_W-1:0] ctrl_job_ctx;
   wire [MCH_TIME_W-1:0] ctrl_job_start;
+  wire [MCH_NLOG2_W-1:0] ctrl_job_nlog2;
+  wire [MCH_CP_W-1:0] ctrl_job_cp;
+  wire [MCH_SYM_W-1:0] ctrl_job_ndata;
+  wire [MCH_CHAINS-1:0] ctrl_job_chains;
+  wire [MCH_TIME_W-1:0] ctrl_job_wstart;
+  wire [31:0] ctrl_job_doppler;
+  wire [MCH_RAMP_W-1:0] ctrl_job_ramp;
+  wire [MCH_FRAC_W-1:0] ctrl_job_frac;
 
   // conditioner
   wire cond_out_valid;
@@ -354,6 +376,7 @@ module mch_core (
   wire [MCH_PEAK_W-1:0] dcor_dec_peak;
   wire [3*2*MCH_LAGACC_W-1:0] dcor_dec_lags;
   wire [MCH_FLAGS_W-1:0] dcor_dec_flags;
+  wire [MCH_FCFG_W-1:0] dcor_dec_cfg;
   wire frac_dec_valid;
   wire [MCH_CTX_W-1:0] frac_dec_ctx;
   wire [MCH_STATUS_W-1:0] frac_dec_status;
@@ -448,6 +471,14 @@ module mch_core (
       .ctrl_job_ready(ctrl_job_ready),
       .ctrl_job_ctx(ctrl_job_ctx),
       .ctrl_job_start(ctrl_job_start),
+      .ctrl_job_nlog2(ctrl_job_nlog2),
+      .ctrl_job_cp(ctrl_job_cp),
+      .ctrl_job_ndata(ctrl_job_ndata),
+      .ctrl_job_chains(ctrl_job_chains),
+      .ctrl_job_wstart(ctrl_job_wstart),
+      .ctrl_job_doppler(ctrl_job_doppler),
+      .ctrl_job_ramp(ctrl_job_ramp),
+      .ctrl_job_frac(ctrl_job_frac),
       .ctrl_rdone_valid(bbuf_done_valid),
       .ctrl_rdone_ctx(bbuf_done_ctx),
       .ctrl_rdone_nsym(bbuf_done_nsym),
@@ -469,8 +500,11 @@ module mch_core (
       .ctrl_odone_valid(core_done_valid),
       .ctrl_odone_ctx(core_done_ctx),
       .ctrl_odone_nsym(core_done_nsym),
-      .ctrl_ctx_id(ctx_rd_id),
-      .ctrl_ctx_rec(ctx_rd_rec),
+      .ctrl_rec_req(rec_req),
+      .ctrl_rec_ctx(rec_ctx),
+      .ctrl_rec_grant(rec_grant),
+      .ctrl_rec_valid(rec_valid),
+      .ctrl_rec_data(rec_data),
       .ctrl_v_set(ioff_v_set),
       .ctrl_v_addr(ioff_v_addr),
       .ctrl_v_data(ctrl_v_data),
@@ -533,6 +567,11 @@ module mch_core (
       .bbuf_job_ready(ctrl_job_ready),
       .bbuf_job_ctx(ctrl_job_ctx),
       .bbuf_job_start(ctrl_job_start),
+      .bbuf_job_nlog2(ctrl_job_nlog2),
+      .bbuf_job_cp(ctrl_job_cp),
+      .bbuf_job_ndata(ctrl_job_ndata),
+      .bbuf_job_chains(ctrl_job_chains),
+      .bbuf_job_wstart(ctrl_job_wstart),
       .bbuf_fine_valid(chest_res_valid),
       .bbuf_fine_ctx(chest_res_ctx),
       .bbuf_fine_delta(fine_rec_delta),
@@ -543,8 +582,6 @@ module mch_core (
       .bbuf_cor_slip(track_cor_slip),
       .bbuf_abort_valid(ctrl_abort_valid),
       .bbuf_abort_ctx(ctrl_abort_ctx),
-      .bbuf_ctx_id(bbuf_ctx_id),
-      .bbuf_ctx_rec(ctx_rd_rec[MCH_CTXP_BBUF*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .bbuf_rd_valid(bbuf_rd_valid),
       .bbuf_rd_ready(bbuf_rd_ready),
       .bbuf_rd_data(bbuf_rd_data),
@@ -619,8 +656,11 @@ module mch_core (
       .cdet_in_blank(cond_out_blank),
       .cdet_arm_valid(ctrl_arm_valid),
       .cdet_arm_ctx(ctrl_arm_ctx),
-      .cdet_ctx_id(cdet_ctx_id),
-      .cdet_ctx_rec(ctx_rd_rec[MCH_CTXP_CDET*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .cdet_rec_req(cdet_rec_req),
+      .cdet_rec_ctx(cdet_rec_ctx),
+      .cdet_rec_grant(cdet_rec_grant),
+      .cdet_rec_valid(cdet_rec_valid),
+      .cdet_rec_data(rec_data),
       .cdet_met_valid(cdet_met_valid),
       .cdet_met_time(cdet_met_time),
       .cdet_met_first(cdet_met_first),
@@ -642,8 +682,11 @@ module mch_core (
       .dcor_arm_late(ctrl_arm_late),
       .dcor_abort_valid(ctrl_abort_valid),
       .dcor_abort_ctx(ctrl_abort_ctx),
-      .dcor_ctx_id(dcor_ctx_id),
-      .dcor_ctx_rec(ctx_rd_rec[MCH_CTXP_DCOR*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .dcor_rec_req(dcor_rec_req),
+      .dcor_rec_ctx(dcor_rec_ctx),
+      .dcor_rec_grant(dcor_rec_grant),
+      .dcor_rec_valid(dcor_rec_valid),
+      .dcor_rec_data(rec_data),
       .dcor_hold_valid(dcor_hold_valid),
       .dcor_hold_ctx(dcor_hold_ctx),
       .dcor_dec_valid(dcor_dec_valid),
@@ -652,7 +695,8 @@ module mch_core (
       .dcor_dec_timing(dcor_dec_timing),
       .dcor_dec_peak(dcor_dec_peak),
       .dcor_dec_lags(dcor_dec_lags),
-      .dcor_dec_flags(dcor_dec_flags)
+      .dcor_dec_flags(dcor_dec_flags),
+      .dcor_dec_cfg(dcor_dec_cfg)
   );
 
   mch_frac u_frac (
@@ -665,8 +709,7 @@ module mch_core (
       .frac_in_peak(dcor_dec_peak),
       .frac_in_lags(dcor_dec_lags),
       .frac_in_flags(dcor_dec_flags),
-      .frac_ctx_id(frac_ctx_id),
-      .frac_ctx_rec(ctx_rd_rec[MCH_CTXP_FRAC*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .frac_in_cfg(dcor_dec_cfg),
       .frac_dec_valid(frac_dec_valid),
       .frac_dec_ctx(frac_dec_ctx),
       .frac_dec_status(frac_dec_status),

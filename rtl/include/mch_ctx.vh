@@ -11,19 +11,6 @@ localparam integer MCH_BIND_FLAGS_LSB = MCH_BIND_PEAK_LSB + MCH_PEAK_W;
 localparam integer MCH_BIND_VALID_BIT = MCH_BIND_FLAGS_LSB + MCH_FLAGS_W;
 localparam integer MCH_CTX_REC_W = MCH_BIND_VALID_BIT + 1;
 
-// context read ports, one per consumer, registered with one cycle of latency
-localparam integer MCH_CTXP_CDET = 0;
-localparam integer MCH_CTXP_DCOR = 1;
-localparam integer MCH_CTXP_FRAC = 2;
-localparam integer MCH_CTXP_BBUF = 3;
-localparam integer MCH_CTXP_DEROT = 4;
-localparam integer MCH_CTXP_REORDER = 5;
-localparam integer MCH_CTXP_IOFF = 6;
-localparam integer MCH_CTXP_CHEST = 7;
-localparam integer MCH_CTXP_TRACK = 8;
-localparam integer MCH_CTXP_OUT = 9;
-localparam integer MCH_CTXP_NUM = 10;
-
 // record store readers, in round-robin order; the first MCH_RECP_UNITS are ports of the controller
 localparam integer MCH_RECP_CDET = 0;
 localparam integer MCH_RECP_DCOR = 1;

@@ -118,8 +118,11 @@ module mch_ofdm_sync (
   wire core_out_last;
   wire [MCH_TAG_W-1:0] core_out_tag;
   wire [MCH_CHAINS-1:0] core_out_mask;
+  // The symbol output needs no modulation or LLR scale.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_CHEST_MOD_W-1:0] core_out_mod;
   wire [MCH_CHEST_SCALE_W-1:0] core_out_scale;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire core_done_valid;
   wire [MCH_CTX_W-1:0] core_done_ctx;
   wire [MCH_SYM_W-1:0] core_done_nsym;
