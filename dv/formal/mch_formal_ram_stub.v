@@ -1,4 +1,6 @@
-// Empty RAM wrappers: their read data is left undriven, so the prover treats it as free
+// Empty RAM wrappers: their read data is left undriven, so the prover treats it as free. The
+// single-port wrapper keeps its contents when it has at most 8 words, which at the proofs' slot
+// counts are only the controller's record RAMs, so the report's tag follows the descriptor.
 module mch_ram_sp (
     clk,
     ram_en,
@@ -18,6 +20,27 @@ module mch_ram_sp (
   input wire [AW-1:0] ram_addr;
   input wire [WIDTH-1:0] ram_wdata;
   output wire [WIDTH-1:0] ram_rdata;
+
+  generate
+    if (DEPTH <= 8) begin : g_small
+      reg [WIDTH-1:0] mem_array[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_s1;
+      reg [WIDTH-1:0] rdata_s2;
+
+      always @(posedge clk) begin
+        if (ram_en) begin
+          if (ram_we) begin
+            mem_array[ram_addr] <= ram_wdata;
+          end else begin
+            rdata_s1 <= mem_array[ram_addr];
+          end
+        end
+        rdata_s2 <= rdata_s1;
+      end
+
+      assign ram_rdata = rdata_s2;
+    end
+  endgenerate
 
 endmodule
 
