@@ -759,14 +759,14 @@ In every test the five unit readers ask for random live slots at random
 times, and each record returned is compared with the testbench's copy of
 that slot's descriptor, shadow words and binding.
 
-All tests pass with ``MCH_CTX_NUM`` = 32, the value in the shared
-definitions, and every simulation suite of the block passes at that value
-(``make test``). With local copies of the definitions at 8 and at 64 slots,
-basic, invalid, hold, tables, abort, reset, queue, errflags, errspan,
-random, readback and bufpeak also pass (run by hand, not part of CI). In Verilator's coverage build the tests
-reached all 340 line and branch points of the controller's RTL with the
-18 tests above at 32 slots (run by hand with Verilator's line coverage on
-the unit's file list, not part of CI). Toggle coverage has not been run.
-The queue, ordering and slot-ownership properties are proved to a bounded
-depth at 2 and 4 slots, as listed in
-``dv/formal/README.rst``.
+All tests pass with ``MCH_CTX_NUM`` = 56, the value in the shared
+definitions. The runs at 8 and 64 slots with local copies of the
+definitions, and the line and branch coverage of the controller (340 points
+reached at 32 slots), were made before the record store and have not been
+repeated. Toggle coverage has not been run. ``rec_client`` and
+``rec_client_fast`` (``dv/unit/ctrl/tb_rec_client.sv``) drive three clients
+of depths 1, 2 and 4 with random takes and pops against the port model of
+``dv/tb/mch_tb_rec_store.sv``, which also serves the unit testbenches, and
+check every copy against the record its slot held. The queue, ordering and
+slot-ownership properties are proved to a bounded depth at 2 and 4 slots, as
+listed in ``dv/formal/README.rst``.

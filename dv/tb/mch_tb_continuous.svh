@@ -92,7 +92,8 @@
         end
         check_count++;
       end else if (planned_status == MCH_STATUS_OK && (
-                   (allow_overflow && (status == MCH_STATUS_OVERFLOW || status == MCH_STATUS_LATE)) ||
+                   (allow_overflow && (status == MCH_STATUS_OVERFLOW
+                                       || (status == MCH_STATUS_LATE && !$test$plusargs("no_late")))) ||
                    (allow_abort && status == MCH_STATUS_ABORT))) begin
         cut_bursts++;
         if (i < first_cut) first_cut = i;
@@ -220,7 +221,7 @@
     string directory;
     longint unsigned first_time, samples, stall_time;
     longint abort_time;
-    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit;
+    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit, slots_max;
     int unsigned cut_bursts, first_cut, last_cut, tracking;
     bit exact, allow_overflow, allow_abort;
     bound_t bounds[$];
@@ -355,6 +356,9 @@
     $display("figure: %0d slips and stuffs reported", tracking);
     $display("figure: peak contexts in use %0d, peak descriptors queued %0d (STATUS read %0d times, every %0d cycles)",
              slots_peak, queued_peak, status_polls, poll_period);
+    if ($value$plusargs("slots_max=%d", slots_max))
+      check(slots_peak <= slots_max, $sformatf("continuous: %0d contexts in use, more than the %0d the controller document counts",
+                                               slots_peak, slots_max));
     output_lag(desc_word);
     peak_backlog(backlog_limit);
   endtask
