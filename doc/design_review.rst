@@ -494,7 +494,9 @@ specification was then fixed as the table says.
        the channel store's block count and says it must be worked again
        when the channel store changes. C8 is corrected.
      - ``top_b2b_slots_stall_rx`` (stall just short of overflow, no LATE
-       report, slot mark at most 54), ``top_b2b_overflow_rx``
+       report, slot mark at most 54), ``top_b2b_overflow_stall_rx`` (just
+       past it, OVERFLOW and no LATE; a known failure for a channel
+       estimator assertion after the overflow), ``top_b2b_overflow_rx``
    * - D3
      - The units keep per-slot state, not per-burst copies: the channel
        estimator about 100 bits per slot, tracking about 135 and the
@@ -502,9 +504,13 @@ specification was then fixed as the table says.
        of flops with 80-way multiplexers, and single arrays pass the
        4,096-bit limit on register arrays.
      - medium
-     - Open at the time of this table: the slot count is 56 (D2), and the
-       per-slot state of these units is still indexed by slot.
-     - none yet
+     - The slot count is 56 (D2). The channel estimator's output-pass
+       state is indexed by the burst's channel-store base block, 24
+       entries, the largest array 24 x 80 bits. Tracking's and the reorder
+       buffer's per-slot state is still indexed by slot, every array under
+       4,096 bits at 56 slots (the largest 56 x 16 bits).
+     - ``chest_*`` unit tests. The synthesis of ``mch_chest`` and
+       ``mch_track`` at 56 slots has not been run.
    * - D4
      - The fractional estimator's result must leave exactly 33 cycles
        after ``frac_in_valid``, and its pre-compensation needs the record
@@ -514,18 +520,22 @@ specification was then fixed as the table says.
        read at arming and passes them with the decision
        (``dcor_dec_cfg``). The estimator reads no record and keeps its
        latency.
-     - ``dcor_*`` unit tests (exact estimator latency), every top-level
-       test
+     - ``dcor_*`` unit tests (exact estimator latency), with
+       ``dcor_k2_slow_record`` and ``dcor_abort_slow_record`` granting the
+       port in about one cycle of three, every top-level test
    * - D5
      - Tracking's pilot walk of data symbol 0 needs U, Df, P and the table
        set before the symbol's first output bin, so a request raised at
        that bin leaves the walk waiting for fields never asked for, or
        using the copy of the slot's previous burst.
      - medium
-     - Tracking takes the burst at the first record of the burst at its
-       pilot walk, and the walk waits for the fields (tracking document).
-     - the track unit test of consecutive bursts in one slot with
-       different U, Df and P
+     - Tracking takes the burst when its pilot walk first shows a record of
+       the burst, the walk waits for the fields, and the copy is dropped
+       after the walk of the burst's last or bad record, so a reused slot
+       is read afresh (tracking document).
+     - ``track_exact_same_slot`` (four bursts in one slot with different
+       U, Df and P), ``track_exact_same_slot_slow`` (the port granting
+       rarely)
    * - D6
      - The budget left out the per-burst record waits: the job reached the
        burst buffer up to about 38 cycles after the decision, the
@@ -540,7 +550,8 @@ specification was then fixed as the table says.
        with its output. No record wait falls on the stream, and the job
        reaches the burst buffer at most 14 cycles after the decision,
        inside the detection budget's 192.
-     - ``top_b2b_*``, the core checker's FFT-wait assertion
+     - ``top_b2b_*``, the core checker's FFT-wait assertion, the
+       ``derot_*`` unit tests (job before or after the burst's end)
    * - D7
      - The hold's end time at the decision needs N, CP and ndata, which
        were neither kept in flops nor read by the controller's readers.

@@ -755,9 +755,12 @@ rec_arb_worst   Every unit reader asking all the time, a TIMEOUT decision
                 checked against its slot's record and the wait bound
 ==============  ===========================================================
 
-In every test the five unit readers ask for random live slots at random
-times, and each record returned is compared with the testbench's copy of
-that slot's descriptor, shadow words and binding.
+In every test the detector's and double correlator's readers read each
+armed slot in the cycle after ``ctrl_arm_valid``, and each of the other
+three unit readers reads a bound slot at its job handshake with a
+probability of one half. Every record returned is compared with the
+testbench's plan of that slot's descriptor, shadow words and binding, and
+the job outputs with the same plan.
 
 All tests pass with ``MCH_CTX_NUM`` = 56, the value in the shared
 definitions. The runs at 8 and 64 slots with local copies of the
