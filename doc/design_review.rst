@@ -548,7 +548,7 @@ specification was then fixed as the table says.
        at the job handshake and keeps two copies. The channel estimator
        passes the modulation, LLR_SCALE and chain mask to the last stage
        with its output. No record wait falls on the stream, and the job
-       reaches the burst buffer at most 14 cycles after the decision,
+       reaches the burst buffer at most 15 cycles after the decision,
        inside the detection budget's 192.
      - ``top_b2b_*``, the core checker's FFT-wait assertion, the
        ``derot_*`` unit tests (job before or after the burst's end)

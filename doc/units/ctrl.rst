@@ -160,7 +160,7 @@ position, the position lies at most W - 1 samples after the window start,
 and the decision and fractional estimate come at most max(span/2 + 93, 107)
 cycles after the sample at the window end plus the right span (double
 correlator and fractional estimator documents). The job reaches the burst
-buffer at most 14 cycles after the decision (see `Jobs`_), inside the
+buffer at most 15 cycles after the decision (see `Jobs`_), inside the
 192. Every term grows with
 its field. With N = 4,096, CP = 1,024, W = 2,048 and span = 3,072,
 B = 5,120 + 2,048 + 3,072 + 1,536 + 192 = 11,968 samples, which leaves 4,416
@@ -227,9 +227,9 @@ Output                 Value
 The burst buffer and the derotator take these fields with the job, so
 neither reads a record. The output holds valid and data until
 ``ctrl_job_ready``. A decision in cycle d pushes the job queue, its read is
-asked from d + 1, and ``ctrl_job_valid`` rises at the latest in d + 14 (the
-bound of `Read port`_ plus one cycle to load the register), or in d + 5
-when the port is idle. An accepted job is appended to the read queue, whose
+asked from d + 2 (the request is registered), and ``ctrl_job_valid`` rises
+at the latest in d + 15 (the bound of `Read port`_ plus one cycle to load
+the register), or in d + 6 when the port is idle. An accepted job is appended to the read queue, whose
 head is the burst being read. Each ``ctrl_rdone_valid`` pops the read queue,
 so the burst buffer must finish its jobs in the order it accepted them.
 
@@ -280,8 +280,9 @@ empty and no report read is outstanding, the controller's report reader
 asks the record store for the head's record. In the cycle the record
 arrives the report is built from it and from the slot's results, the slot
 leaves the slot-order queue, and the report shows on ``m_rpt_tdata`` in the
-next cycle. So a report shows 4 to 13 cycles after its slot became DONE, and the
-next report can be asked for in the cycle after an acceptance. The slot
+next cycle. The read is asked with a registered request, so a report shows
+5 to 14 cycles after its slot became DONE, and the next report can be asked
+for in the second cycle after an acceptance. The slot
 stays DONE until its report is accepted (``m_rpt_tvalid`` and
 ``m_rpt_tready``) and is FREE from the next cycle.
 
@@ -637,11 +638,13 @@ Signal                 Dir   Meaning
 A request may stay high after its grant with the next slot of the same
 reader. The arbiter grants at most one request per cycle, round robin over
 the seven readers in index order, starting after the reader granted last.
-The granted slot is read from both RAMs in the grant cycle, the wrapper
-returns the words two cycles later, and they are registered once more into
-``ctrl_rec_data``. No request is granted in a cycle in which either RAM is
-written, that is in a capture cycle or in any cycle with
-``ctrl_dec_valid`` (the decision's own check is kept off the grant path).
+The granted slot is registered as the RAMs' address, both RAMs are read in
+the next cycle, and their output registers drive ``ctrl_rec_data`` three
+cycles after the grant. A capture or a decision is registered in the same
+way and writes the RAMs in the next cycle, so no request is granted in a
+capture cycle or in any cycle with ``ctrl_dec_valid`` (the decision's own
+check is kept off the grant path), and a read granted after a write sees
+the written record.
 
 A request raised in cycle r is granted at the latest in r + 9 and its data
 arrives at the latest in r + 12. The round robin lets each of the six other
@@ -688,8 +691,8 @@ Cost
 At 56 slots the two RAMs hold 56 x 896 bits, 49 kbit, tiled by the wrapper
 from fakeram7_256x32 macros: 24 for the descriptor part and 4 for the
 binding part, each using 56 of its 256 rows. The flop records and the ten
-registered read ports with their multiplexers go, and one 881-bit response
-register and an arbiter of seven requests take their place. The per-burst
+registered read ports with their multiplexers go, and an arbiter of seven
+requests and the 881-bit write register take their place. The per-burst
 copies in the units hold only the fields each unit uses.
 
 Verification

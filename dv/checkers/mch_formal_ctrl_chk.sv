@@ -169,7 +169,7 @@ module mch_formal_ctrl_chk #(
 
   // The oldest slot's report is built from its record read: it shows in the cycle after the read
   // returns, and at most REPORT_WAIT cycles after the slot is DONE with the report register empty.
-  localparam int REPORT_WAIT = 13;
+  localparam int REPORT_WAIT = 14;
   int head_wait;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) head_wait <= 0;

@@ -569,11 +569,15 @@ module mch_ctrl (
   reg [MCH_FRAC_W-1:0] job_frac_q;
 
   // The head's record is read while the output register is empty, and loads it when it arrives.
+  // The request is registered and falls after its grant.
+  reg job_req_q;
+  reg [MCH_CTX_W-1:0] job_req_ctx_q;
+
   wire job_load = rd_valid[MCH_RECP_JOB];
   wire job_accept = job_valid_q & ctrl_job_ready;
 
-  assign job_rd_req = ~jobq_empty & ~job_valid_q & ~job_wait_q;
-  assign job_rd_ctx = jobq_head;
+  assign job_rd_req = job_req_q;
+  assign job_rd_ctx = job_req_ctx_q;
 
   mch_ctrl_fifo #(
       .WIDTH(MCH_CTX_W),
@@ -594,9 +598,13 @@ module mch_ctrl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_valid_q <= 1'b0;
-      job_wait_q  <= 1'b0;
+      job_wait_q <= 1'b0;
+      job_req_q <= 1'b0;
+      job_req_ctx_q <= {MCH_CTX_W{1'b0}};
     end else begin
       job_valid_q <= job_load | (job_valid_q & ~ctrl_job_ready);
+      job_req_q <= ~jobq_empty & ~job_valid_q & ~job_wait_q & ~rd_grant[MCH_RECP_JOB];
+      job_req_ctx_q <= jobq_head;
       if (rd_grant[MCH_RECP_JOB]) begin
         job_wait_q <= 1'b1;
       end else if (job_load) begin

@@ -1,8 +1,9 @@
 // Record store of the burst controller: the records of all slots in two single-port RAMs, one
 // read port shared by the readers through a round-robin arbiter, and the few per-slot fields that
-// the controller needs for every slot at once. A grant reads both RAMs in its own cycle, and the
-// record leaves the response register MCH_REC_LAT cycles later. Writes take the RAMs' only port,
-// so no request is granted in a capture cycle or in any decision cycle.
+// the controller needs for every slot at once. The granted slot is registered as the RAMs' address
+// and read in the next cycle, so the record leaves the RAMs' output registers MCH_REC_LAT cycles
+// after the grant. Writes are registered the same way and take the RAMs' only port, so no request
+// is granted in a capture cycle or in any decision cycle.
 module mch_ctrl_ctx (
     clk,
     rst_n,
@@ -94,7 +95,42 @@ module mch_ctrl_ctx (
     end
   end
 
-  wire [MCH_CTX_W-1:0] read_slot = ctx_rd_ctx[grant_idx*MCH_CTX_W+:MCH_CTX_W];
+  wire [MCH_CTX_W-1:0] grant_slot = ctx_rd_ctx[grant_idx*MCH_CTX_W+:MCH_CTX_W];
+
+  // RAM accesses, one cycle after their grant, capture or decision
+  reg read_s1;
+  reg [MCH_CTX_W-1:0] read_slot_s1;
+  reg desc_write_s1;
+  reg bind_write_s1;
+  reg [MCH_CTX_W-1:0] write_slot_s1;
+  reg [MCH_REC_DESC_W-1:0] desc_word_s1;
+  reg [BIND_USED_W-1:0] bind_word_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1 <= 1'b0;
+      desc_write_s1 <= 1'b0;
+      bind_write_s1 <= 1'b0;
+    end else begin
+      read_s1 <= grant_any;
+      desc_write_s1 <= ctx_cap_valid;
+      bind_write_s1 <= ctx_cap_valid | ctx_bind_valid;
+    end
+  end
+
+  // The binding is cleared at the capture. A capture and a counted decision never meet, because a
+  // decision counts only for an armed window and a capture only when no window is open.
+  always @(posedge clk) begin
+    read_slot_s1 <= grant_slot;
+    if (ctx_cap_valid) begin
+      write_slot_s1 <= ctx_cap_slot;
+      desc_word_s1  <= {ctx_cap_shd, ctx_cap_desc};
+      bind_word_s1  <= {BIND_USED_W{1'b0}};
+    end else if (ctx_bind_valid) begin
+      write_slot_s1 <= ctx_bind_slot;
+      bind_word_s1  <= {ctx_bind_ok, ctx_bind_flags, ctx_bind_peak, ctx_bind_frac, ctx_bind_timing};
+    end
+  end
 
   // descriptor and shadow words
   wire [MCH_REC_DESC_W-1:0] desc_rdata;
@@ -105,18 +141,14 @@ module mch_ctrl_ctx (
       .AW(RamAw)
   ) u_desc_ram (
       .clk(clk),
-      .ram_en(ctx_cap_valid | grant_any),
-      .ram_we(ctx_cap_valid),
-      .ram_addr(ctx_cap_valid ? ctx_cap_slot : read_slot),
-      .ram_wdata({ctx_cap_shd, ctx_cap_desc}),
+      .ram_en(desc_write_s1 | read_s1),
+      .ram_we(desc_write_s1),
+      .ram_addr(desc_write_s1 ? write_slot_s1 : read_slot_s1),
+      .ram_wdata(desc_word_s1),
       .ram_rdata(desc_rdata)
   );
 
-  // binding, cleared at the capture
-  wire bind_write = ctx_cap_valid | ctx_bind_valid;
-  wire [MCH_CTX_W-1:0] bind_slot = ctx_cap_valid ? ctx_cap_slot : ctx_bind_slot;
-  wire [BIND_USED_W-1:0] bind_word = ctx_cap_valid ? {BIND_USED_W{1'b0}} :
-      {ctx_bind_ok, ctx_bind_flags, ctx_bind_peak, ctx_bind_frac, ctx_bind_timing};
+  // binding
   // The binding RAM's word is wider than the binding.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_REC_BIND_W-1:0] bind_rdata;
@@ -128,18 +160,17 @@ module mch_ctrl_ctx (
       .AW(RamAw)
   ) u_bind_ram (
       .clk(clk),
-      .ram_en(bind_write | grant_any),
-      .ram_we(bind_write),
-      .ram_addr(bind_write ? bind_slot : read_slot),
-      .ram_wdata({{(MCH_REC_BIND_W - BIND_USED_W) {1'b0}}, bind_word}),
+      .ram_en(bind_write_s1 | read_s1),
+      .ram_we(bind_write_s1),
+      .ram_addr(bind_write_s1 ? write_slot_s1 : read_slot_s1),
+      .ram_wdata({{(MCH_REC_BIND_W - BIND_USED_W) {1'b0}}, bind_word_s1}),
       .ram_rdata(bind_rdata)
   );
 
-  // response
-  reg [ MCH_RECP_NUM-1:0] grant_s1;
-  reg [ MCH_RECP_NUM-1:0] grant_s2;
-  reg [ MCH_RECP_NUM-1:0] valid_s3;
-  reg [MCH_CTX_REC_W-1:0] data_s3;
+  // response, from the RAMs' output registers
+  reg [MCH_RECP_NUM-1:0] grant_s1;
+  reg [MCH_RECP_NUM-1:0] grant_s2;
+  reg [MCH_RECP_NUM-1:0] valid_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,14 +184,8 @@ module mch_ctrl_ctx (
     end
   end
 
-  always @(posedge clk) begin
-    if (|grant_s2) begin
-      data_s3 <= {bind_rdata[BIND_USED_W-1:0], desc_rdata};
-    end
-  end
-
   assign ctx_rd_valid = valid_s3;
-  assign ctx_rd_data  = data_s3;
+  assign ctx_rd_data  = {bind_rdata[BIND_USED_W-1:0], desc_rdata};
 
   // per-slot fields kept in flops
   reg [MCH_CTX_NUM-1:0] tset_q;

@@ -122,21 +122,31 @@ module mch_ctrl_report (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCH_CTX_W-1:0] order_head;
 
-  // record read of the head, asked while the report register is empty
+  // Record read of the head, asked while the report register is empty. The request is registered
+  // to keep the head's slot search off the arbiter's path, and it falls after its grant.
+  reg rd_req_q;
+  reg [MCH_CTX_W-1:0] rd_ctx_q;
   reg rd_wait_q;
 
   wire rpt_load = rpt_rd_valid;
-  assign rpt_rd_req = ~orderq_empty & rpt_slot_done[order_head] & ~rpt_valid_q & ~rd_wait_q;
-  assign rpt_rd_ctx = order_head;
+  wire rd_want = ~orderq_empty & rpt_slot_done[order_head] & ~rpt_valid_q & ~rd_wait_q;
+  assign rpt_rd_req = rd_req_q;
+  assign rpt_rd_ctx = rd_ctx_q;
   assign rpt_accept = rpt_valid_q & m_rpt_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd_req_q  <= 1'b0;
+      rd_ctx_q  <= {MCH_CTX_W{1'b0}};
       rd_wait_q <= 1'b0;
-    end else if (rpt_rd_grant) begin
-      rd_wait_q <= 1'b1;
-    end else if (rpt_rd_valid) begin
-      rd_wait_q <= 1'b0;
+    end else begin
+      rd_req_q <= rd_want & ~rpt_rd_grant;
+      rd_ctx_q <= order_head;
+      if (rpt_rd_grant) begin
+        rd_wait_q <= 1'b1;
+      end else if (rpt_rd_valid) begin
+        rd_wait_q <= 1'b0;
+      end
     end
   end
 
