@@ -695,6 +695,12 @@ registered read ports with their multiplexers go, and an arbiter of seven
 requests and the 881-bit write register take their place. The per-burst
 copies in the units hold only the fields each unit uses.
 
+Synthesized alone at the slow corner (``make synth UNIT=mch_ctrl``), the
+controller with the record store at 56 slots has 132,876 cells
+(36,588 um^2, the 28 macros included), against 339,554 cells (58,241 um^2)
+with the flop records at 32 slots, and synthesis's estimate meets the
+2,222 ps clock by 2 ps. The synthesis document lists both runs.
+
 Verification
 ------------
 
