@@ -112,11 +112,13 @@ and a burst of size N takes max(1, N/512) consecutive blocks in ring order
 first block B is its base, and its word w (bins 4w to 4w + 3) lies in block
 (B + w div 128) mod 24 at address w mod 128. The per-burst state of the
 output passes (N, pilot spacing and pattern, the pilot reciprocal, the update
-shift, the noise variances, the table set, and the chain mask, modulation and
-LS for the last stage) is kept in 24 entries indexed by B. A burst keeps its
-blocks until its last output pass ends, so no two bursts in flight share an
-entry. Only the parity and B itself are kept per context slot, and each bin
-on ``chest_cy`` finds its burst's entry through B of its context.
+shift, the noise variances, and the chain mask, modulation and LS for the
+last stage) is kept in 24 entries indexed by B. A burst keeps its blocks
+until its last output pass ends, so no two bursts in flight share an entry.
+Only the parity, the table set and B itself are kept per context slot, and
+each bin on ``chest_cy`` finds its burst's entry through B of its context.
+The table set stays per slot because it addresses the PN table in the bin's
+own cycle.
 
 Blocks are freed in burst order when the burst's last output pass ends, so
 the free blocks always follow the allocation pointer and one count of free
