@@ -321,7 +321,9 @@ module mch_chest (
   reg [MCH_CHEST_BLOCKS*MCH_CHEST_RHO_W-1:0] slot_rho_q;
   reg [MCH_CHEST_BLOCKS*MCH_CHEST_SHIFT_W-1:0] slot_shift_q;
   reg [MCH_CHEST_BLOCKS*MCH_CHAINS*MCH_NV_W-1:0] slot_nv_q;
-  reg [MCH_CHEST_BLOCKS-1:0] slot_tset_q;
+  // The table set stays per context: the PN read address leaves the unit in the bin's own cycle,
+  // and a lookup through the base block would put two selects on that path.
+  reg [MCH_CTX_NUM-1:0] slot_tset_q;
   reg [MCH_CHEST_BLOCKS*MCH_CHAINS-1:0] slot_mask_q;
   reg [MCH_CHEST_BLOCKS*MCH_CHEST_MOD_W-1:0] slot_mod_q;
   reg [MCH_CHEST_BLOCKS*MCH_CHEST_SCALE_W-1:0] slot_scale_q;
@@ -629,7 +631,7 @@ module mch_chest (
       slot_rho_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_RHO_W) {1'b0}};
       slot_shift_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_SHIFT_W) {1'b0}};
       slot_nv_q <= {(MCH_CHEST_BLOCKS * MCH_CHAINS * MCH_NV_W) {1'b0}};
-      slot_tset_q <= {MCH_CHEST_BLOCKS{1'b0}};
+      slot_tset_q <= {MCH_CTX_NUM{1'b0}};
       slot_mask_q <= {(MCH_CHEST_BLOCKS * MCH_CHAINS) {1'b0}};
       slot_mod_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_MOD_W) {1'b0}};
       slot_scale_q <= {(MCH_CHEST_BLOCKS * MCH_CHEST_SCALE_W) {1'b0}};
@@ -662,7 +664,7 @@ module mch_chest (
             slot_pattern_q[act_base_q*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W] <= pattern;
             slot_rho_q[act_base_q*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W] <= setup_rho;
             slot_shift_q[act_base_q*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W] <= act_shift_q;
-            slot_tset_q[act_base_q] <= act_tset_q;
+            slot_tset_q[act_ctx_q] <= act_tset_q;
             slot_mask_q[act_base_q*MCH_CHAINS+:MCH_CHAINS] <= act_mask_q;
             slot_mod_q[act_base_q*MCH_CHEST_MOD_W+:MCH_CHEST_MOD_W] <= act_mod_q;
             slot_scale_q[act_base_q*MCH_CHEST_SCALE_W+:MCH_CHEST_SCALE_W] <= act_scale_q;

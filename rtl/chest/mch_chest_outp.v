@@ -96,7 +96,7 @@ module mch_chest_outp (
   input wire [MCH_CHEST_BLOCKS*MCH_CHEST_RHO_W-1:0] outp_slot_rho;
   input wire [MCH_CHEST_BLOCKS*MCH_CHEST_SHIFT_W-1:0] outp_slot_shift;
   input wire [MCH_CHEST_BLOCKS*MCH_CHAINS*MCH_NV_W-1:0] outp_slot_nv;
-  input wire [MCH_CHEST_BLOCKS-1:0] outp_slot_tset;
+  input wire [MCH_CTX_NUM-1:0] outp_slot_tset;
   input wire [MCH_CHEST_BLOCKS*MCH_CHAINS-1:0] outp_slot_mask;
   input wire [MCH_CHEST_BLOCKS*MCH_CHEST_MOD_W-1:0] outp_slot_mod;
   input wire [MCH_CHEST_BLOCKS*MCH_CHEST_SCALE_W-1:0] outp_slot_scale;
@@ -211,7 +211,7 @@ module mch_chest_outp (
   assign outp_h_slot = rd_word ? in_slot : wb_slot_q;
   assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
   assign outp_h_wdata = wb_data_q;
-  assign outp_pn_set = outp_slot_tset[in_slot];
+  assign outp_pn_set = outp_slot_tset[in_ctx];
   assign outp_pn_addr = outp_cy_bin[MCH_BIN_W-1:5];
 
   // pipeline shift
