@@ -35,5 +35,9 @@ bind mch_chest mch_chest_chk u_chest_chk (
     .outp_snap_valid(outp_snap_valid),
     .out_count(out_count_q),
     .copy_ready(copy_ready),
-    .copy_ctx(u_copy.rec_head_ctx)
+    .copy_ctx(u_copy.rec_head_ctx),
+    .end_valid(outp_end_valid),
+    .end_slot(outp_end_slot),
+    .pass_open(y_busy_q),
+    .pass_base(act_base_q)
 );

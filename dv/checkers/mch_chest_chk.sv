@@ -35,7 +35,11 @@ module mch_chest_chk (
     outp_snap_valid,
     out_count,
     copy_ready,
-    copy_ctx
+    copy_ctx,
+    end_valid,
+    end_slot,
+    pass_open,
+    pass_base
 );
 
   `include "mch_all.vh"
@@ -77,6 +81,10 @@ module mch_chest_chk (
   input wire [MCH_CHEST_BLK_W:0] out_count;
   input wire copy_ready;
   input wire [MCH_CTX_W-1:0] copy_ctx;
+  input wire end_valid;
+  input wire [MCH_CHEST_BLK_W-1:0] end_slot;
+  input wire pass_open;
+  input wire [MCH_CHEST_BLK_W-1:0] pass_base;
 
   wire in_full_first = chest_in_take && chest_in_first && !chest_in_tag[MCH_TAG_BAD_BIT] &&
       (chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL);
@@ -139,6 +147,10 @@ module mch_chest_chk (
     chest_in_take && chest_in_first && !chest_in_tag[MCH_TAG_BAD_BIT] &&
     chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL |->
     copy_ready && copy_ctx == chest_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+
+  // an output pass never ends the burst whose channel pass still writes its blocks
+  a_end_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !(pass_open && end_slot == pass_base));
 
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BLOCKS);

@@ -225,8 +225,11 @@ module mch_track_walk (
   // is complete, so the drift it is predicted with is the one the specification names.
   assign start_good = (state_q == IDLE) & walk_head_valid & copy_ready & ~head_bad & snapshot_ok &
       ~walk_est_busy & (inflight_q < 2'd2);
+  // A bad record also waits for its burst's first snapshot-done notice: its single beat ends the
+  // burst in the channel estimator's output pass and frees the burst's blocks there, which must not
+  // happen while the burst's channel pass still writes them.
   assign start_bad = (state_q == IDLE) & walk_head_valid & copy_ready & head_bad & ~walk_est_busy &
-      (inflight_q == 2'd0);
+      (inflight_q == 2'd0) & sdone_valid_q[head_ctx];
 
   // lattice offset: pattern entry mod Df
   assign offset_1 = ({1'b0, walk_pat_data} >= {1'b0, spacing_q[MCH_PAT_W-1:0]} && spacing_q <= 6'd31) ?
