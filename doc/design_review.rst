@@ -495,8 +495,7 @@ specification was then fixed as the table says.
        when the channel store changes. C8 is corrected.
      - ``top_b2b_slots_stall_rx`` (stall just short of overflow, no LATE
        report, slot mark at most 54), ``top_b2b_overflow_stall_rx`` (just
-       past it, OVERFLOW and no LATE; a known failure for a channel
-       estimator assertion after the overflow), ``top_b2b_overflow_rx``
+       past it, OVERFLOW and no LATE), ``top_b2b_overflow_rx``
    * - D3
      - The units keep per-slot state, not per-burst copies: the channel
        estimator about 100 bits per slot, tracking about 135 and the
