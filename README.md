@@ -51,8 +51,9 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   256-QAM (full build), or per-chain symbols and estimates (sync-only build).
 - Per-burst numerology (FFT size, CP from L(N) = 16, 16, 24, 32, 56 up to
   N/4, chain mask, modulation, pilots) bound at detection, with shadowed
-  registers, two software-loaded table sets that read back, 32 burst
-  contexts and a peak-backlog register.
+  registers, two software-loaded table sets that read back, 56 burst
+  contexts whose records sit in two RAMs behind one arbitrated read port,
+  and a peak-backlog register.
 - Every stream between units registered on valid and ready, with skid stages
   where a consumer's ready is combinational.
 
@@ -105,7 +106,7 @@ their versions, are described in `tools/README.rst`.
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 109 cycles in the worst test | span/2 + 64 (110) | `make test` (`dcor_*`) |
-| Synthesis at the slow corner, 2,222 ps, per unit | every unit meets by the estimate (controller +26 ps at 339,554 cells with 32 contexts, channel estimator +4 ps) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Synthesis at the slow corner, 2,222 ps, per unit | every unit meets by the estimate (controller +2 ps at 132,876 cells with 56 contexts in the record store, against 339,554 cells with 32 flop records; channel estimator +4 ps) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level top-level test from X | `top_noiseless` passes on both synthesized builds (840,852 and 813,424 cells) | | `make gatesim` |
 | Line and branch coverage, unit suites | 99.4 % of line points, 99.2 % of branch points | 90 % | `make coverage` (unit half) |
@@ -126,21 +127,19 @@ These are open. Each is also described where it arises.
 - After an output stall that overflows one burst, the next burst's report
   differs from the model by 2 in its peak field, and in the sync-only build
   about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
-  past overflow with short bursts, burst 63 differs (`top_b2b_overflow_*`);
-  after an abort, the next burst's noise variances differ by one LSB
+  past overflow with short bursts, burst 63 differed in both builds, and the
+  full build's `top_b2b_overflow_rx` passes since the record store, while
+  `top_b2b_overflow_sync` (long suite) has not been run again; after an abort, the next burst's noise variances differ by one LSB
   (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
   by one step (`top_b2b_s3_*`). Not yet diagnosed between the RTL and the
   model.
 - With DC removal on (its reset value), the 30 dB chain of
   `est_noise_4ch_*` reports a noise variance 1.1 dB above the truth, against
   the ±0.5 dB bound; with DC removal off it meets the bound.
-- 32 context slots cover the buffer with the earlier pipeline, but with the
-  48-block reorder store a long output stall needs about 77, so short bursts
-  get LATE reports before the buffer overflows. The planned fix keeps the
-  records in a RAM behind a registered read port that each unit reads once
-  per burst, with about 80 slots.
-- The context records are flop arrays read by ten ports (the controller is
-  339,554 cells at 32 slots).
+- The slot count of 56 rests on the channel store's 24 blocks, which bound
+  the bursts past their FULL window during an output stall; it must be
+  worked again whenever the channel store changes. Tracking's and the
+  reorder buffer's per-burst state is still indexed by slot.
 - The pilot update is a staircase (each bin takes the delta of the pilot at
   or below it), so over long bursts with a clock offset the estimate drifts:
   90-symbol bursts at 20 ppm reach only about -11 dB EVM in both models.
