@@ -11,7 +11,9 @@ module mch_ioff_chk (
     grid_own_read,
     grid_lend_read,
     own_held,
-    lent_held
+    lent_held,
+    copy_ready,
+    copy_ctx
 );
 
   `include "mch_all.vh"
@@ -28,6 +30,8 @@ module mch_ioff_chk (
   input wire grid_lend_read;
   input wire own_held;
   input wire lent_held;
+  input wire copy_ready;
+  input wire [MCH_CTX_W-1:0] copy_ctx;
 
   wire in_short = (ioff_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT);
 
@@ -38,6 +42,13 @@ module mch_ioff_chk (
   // a short preamble never overwrites a lent bank
   a_short_waits :
   assert property (@(posedge clk) disable iff (!rst_n) (ioff_in_take && in_short) |-> !own_held);
+
+  // a good FULL window is searched with its own burst's record copy
+  a_full_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ioff_in_take && ioff_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL &&
+    !ioff_in_tag[MCH_TAG_BAD_BIT] |->
+    copy_ready && copy_ctx == ioff_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
 
   // the channel estimator reads only while a bank is lent
   a_lend_read :

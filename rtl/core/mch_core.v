@@ -42,8 +42,9 @@ module mch_core (
     core_out_first,
     core_out_last,
     core_out_tag,
-    core_out_ctx_id,
-    core_out_ctx_rec,
+    core_out_mask,
+    core_out_mod,
+    core_out_scale,
     core_done_valid,
     core_done_ctx,
     core_done_nsym
@@ -52,6 +53,7 @@ module mch_core (
   parameter SYNC_ONLY = 0;
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -104,37 +106,52 @@ module mch_core (
   output wire core_out_first;
   output wire core_out_last;
   output wire [MCH_TAG_W-1:0] core_out_tag;
-  input wire [MCH_CTX_W-1:0] core_out_ctx_id;
-  output wire [MCH_CTX_REC_W-1:0] core_out_ctx_rec;
+  output wire [MCH_CHAINS-1:0] core_out_mask;
+  output wire [MCH_CHEST_MOD_W-1:0] core_out_mod;
+  output wire [MCH_CHEST_SCALE_W-1:0] core_out_scale;
   input wire core_done_valid;
   input wire [MCH_CTX_W-1:0] core_done_ctx;
   input wire [MCH_SYM_W-1:0] core_done_nsym;
 
-  // context read ports
-  wire [MCH_CTXP_NUM*MCH_CTX_W-1:0] ctx_rd_id;
-  wire [MCH_CTXP_NUM*MCH_CTX_REC_W-1:0] ctx_rd_rec;
+  // record store port
+  wire [MCH_RECP_UNITS-1:0] rec_req;
+  wire [MCH_RECP_UNITS*MCH_CTX_W-1:0] rec_ctx;
+  wire [MCH_RECP_UNITS-1:0] rec_grant;
+  wire [MCH_RECP_UNITS-1:0] rec_valid;
+  wire [MCH_CTX_REC_W-1:0] rec_data;
 
-  wire [MCH_CTX_W-1:0] cdet_ctx_id;
-  wire [MCH_CTX_W-1:0] dcor_ctx_id;
-  wire [MCH_CTX_W-1:0] frac_ctx_id;
-  wire [MCH_CTX_W-1:0] bbuf_ctx_id;
-  wire [MCH_CTX_W-1:0] derot_ctx_id;
-  wire [MCH_CTX_W-1:0] reo_ctx_id;
-  wire [MCH_CTX_W-1:0] ioff_ctx_id;
-  wire [MCH_CTX_W-1:0] chest_ctx_id;
-  wire [MCH_CTX_W-1:0] track_ctx_id;
+  wire cdet_rec_req;
+  wire [MCH_CTX_W-1:0] cdet_rec_ctx;
+  wire dcor_rec_req;
+  wire [MCH_CTX_W-1:0] dcor_rec_ctx;
+  wire ioff_rec_req;
+  wire [MCH_CTX_W-1:0] ioff_rec_ctx;
+  wire chest_rec_req;
+  wire [MCH_CTX_W-1:0] chest_rec_ctx;
+  wire track_rec_req;
+  wire [MCH_CTX_W-1:0] track_rec_ctx;
 
-  assign ctx_rd_id[MCH_CTXP_CDET*MCH_CTX_W+:MCH_CTX_W] = cdet_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_DCOR*MCH_CTX_W+:MCH_CTX_W] = dcor_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_FRAC*MCH_CTX_W+:MCH_CTX_W] = frac_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_BBUF*MCH_CTX_W+:MCH_CTX_W] = bbuf_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_DEROT*MCH_CTX_W+:MCH_CTX_W] = derot_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_REORDER*MCH_CTX_W+:MCH_CTX_W] = reo_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_IOFF*MCH_CTX_W+:MCH_CTX_W] = ioff_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_CHEST*MCH_CTX_W+:MCH_CTX_W] = chest_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_TRACK*MCH_CTX_W+:MCH_CTX_W] = track_ctx_id;
-  assign ctx_rd_id[MCH_CTXP_OUT*MCH_CTX_W+:MCH_CTX_W] = core_out_ctx_id;
-  assign core_out_ctx_rec = ctx_rd_rec[MCH_CTXP_OUT*MCH_CTX_REC_W+:MCH_CTX_REC_W];
+  assign rec_req[MCH_RECP_CDET] = cdet_rec_req;
+  assign rec_req[MCH_RECP_DCOR] = dcor_rec_req;
+  assign rec_req[MCH_RECP_IOFF] = ioff_rec_req;
+  assign rec_req[MCH_RECP_CHEST] = chest_rec_req;
+  assign rec_req[MCH_RECP_TRACK] = track_rec_req;
+  assign rec_ctx[MCH_RECP_CDET*MCH_CTX_W+:MCH_CTX_W] = cdet_rec_ctx;
+  assign rec_ctx[MCH_RECP_DCOR*MCH_CTX_W+:MCH_CTX_W] = dcor_rec_ctx;
+  assign rec_ctx[MCH_RECP_IOFF*MCH_CTX_W+:MCH_CTX_W] = ioff_rec_ctx;
+  assign rec_ctx[MCH_RECP_CHEST*MCH_CTX_W+:MCH_CTX_W] = chest_rec_ctx;
+  assign rec_ctx[MCH_RECP_TRACK*MCH_CTX_W+:MCH_CTX_W] = track_rec_ctx;
+
+  wire cdet_rec_grant = rec_grant[MCH_RECP_CDET];
+  wire dcor_rec_grant = rec_grant[MCH_RECP_DCOR];
+  wire ioff_rec_grant = rec_grant[MCH_RECP_IOFF];
+  wire chest_rec_grant = rec_grant[MCH_RECP_CHEST];
+  wire track_rec_grant = rec_grant[MCH_RECP_TRACK];
+  wire cdet_rec_valid = rec_valid[MCH_RECP_CDET];
+  wire dcor_rec_valid = rec_valid[MCH_RECP_DCOR];
+  wire ioff_rec_valid = rec_valid[MCH_RECP_IOFF];
+  wire chest_rec_valid = rec_valid[MCH_RECP_CHEST];
+  wire track_rec_valid = rec_valid[MCH_RECP_TRACK];
 
   // controller outputs
   wire [MCH_CHAINS-1:0] ctrl_chain_en;
@@ -151,6 +168,14 @@ module mch_core (
   wire ctrl_job_valid;
   wire [MCH_CTX_W-1:0] ctrl_job_ctx;
   wire [MCH_TIME_W-1:0] ctrl_job_start;
+  wire [MCH_NLOG2_W-1:0] ctrl_job_nlog2;
+  wire [MCH_CP_W-1:0] ctrl_job_cp;
+  wire [MCH_SYM_W-1:0] ctrl_job_ndata;
+  wire [MCH_CHAINS-1:0] ctrl_job_chains;
+  wire [MCH_TIME_W-1:0] ctrl_job_wstart;
+  wire [31:0] ctrl_job_doppler;
+  wire [MCH_RAMP_W-1:0] ctrl_job_ramp;
+  wire [MCH_FRAC_W-1:0] ctrl_job_frac;
 
   // conditioner
   wire cond_out_valid;
@@ -295,6 +320,9 @@ module mch_core (
   wire chest_out_first;
   wire chest_out_last;
   wire [MCH_TAG_W-1:0] chest_out_tag;
+  wire [MCH_CHAINS-1:0] chest_out_mask;
+  wire [MCH_CHEST_MOD_W-1:0] chest_out_mod;
+  wire [MCH_CHEST_SCALE_W-1:0] chest_out_scale;
   wire chest_res_valid;
   wire [MCH_CTX_W-1:0] chest_res_ctx;
   wire [MCH_FINE_W-1:0] chest_res_fine;
@@ -348,6 +376,7 @@ module mch_core (
   wire [MCH_PEAK_W-1:0] dcor_dec_peak;
   wire [3*2*MCH_LAGACC_W-1:0] dcor_dec_lags;
   wire [MCH_FLAGS_W-1:0] dcor_dec_flags;
+  wire [MCH_FCFG_W-1:0] dcor_dec_cfg;
   wire frac_dec_valid;
   wire [MCH_CTX_W-1:0] frac_dec_ctx;
   wire [MCH_STATUS_W-1:0] frac_dec_status;
@@ -442,6 +471,14 @@ module mch_core (
       .ctrl_job_ready(ctrl_job_ready),
       .ctrl_job_ctx(ctrl_job_ctx),
       .ctrl_job_start(ctrl_job_start),
+      .ctrl_job_nlog2(ctrl_job_nlog2),
+      .ctrl_job_cp(ctrl_job_cp),
+      .ctrl_job_ndata(ctrl_job_ndata),
+      .ctrl_job_chains(ctrl_job_chains),
+      .ctrl_job_wstart(ctrl_job_wstart),
+      .ctrl_job_doppler(ctrl_job_doppler),
+      .ctrl_job_ramp(ctrl_job_ramp),
+      .ctrl_job_frac(ctrl_job_frac),
       .ctrl_rdone_valid(bbuf_done_valid),
       .ctrl_rdone_ctx(bbuf_done_ctx),
       .ctrl_rdone_nsym(bbuf_done_nsym),
@@ -463,8 +500,11 @@ module mch_core (
       .ctrl_odone_valid(core_done_valid),
       .ctrl_odone_ctx(core_done_ctx),
       .ctrl_odone_nsym(core_done_nsym),
-      .ctrl_ctx_id(ctx_rd_id),
-      .ctrl_ctx_rec(ctx_rd_rec),
+      .ctrl_rec_req(rec_req),
+      .ctrl_rec_ctx(rec_ctx),
+      .ctrl_rec_grant(rec_grant),
+      .ctrl_rec_valid(rec_valid),
+      .ctrl_rec_data(rec_data),
       .ctrl_v_set(ioff_v_set),
       .ctrl_v_addr(ioff_v_addr),
       .ctrl_v_data(ctrl_v_data),
@@ -527,6 +567,11 @@ module mch_core (
       .bbuf_job_ready(ctrl_job_ready),
       .bbuf_job_ctx(ctrl_job_ctx),
       .bbuf_job_start(ctrl_job_start),
+      .bbuf_job_nlog2(ctrl_job_nlog2),
+      .bbuf_job_cp(ctrl_job_cp),
+      .bbuf_job_ndata(ctrl_job_ndata),
+      .bbuf_job_chains(ctrl_job_chains),
+      .bbuf_job_wstart(ctrl_job_wstart),
       .bbuf_fine_valid(chest_res_valid),
       .bbuf_fine_ctx(chest_res_ctx),
       .bbuf_fine_delta(fine_rec_delta),
@@ -537,8 +582,6 @@ module mch_core (
       .bbuf_cor_slip(track_cor_slip),
       .bbuf_abort_valid(ctrl_abort_valid),
       .bbuf_abort_ctx(ctrl_abort_ctx),
-      .bbuf_ctx_id(bbuf_ctx_id),
-      .bbuf_ctx_rec(ctx_rd_rec[MCH_CTXP_BBUF*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .bbuf_rd_valid(bbuf_rd_valid),
       .bbuf_rd_ready(bbuf_rd_ready),
       .bbuf_rd_data(bbuf_rd_data),
@@ -572,6 +615,9 @@ module mch_core (
       })
   );
 
+  // the derotator takes its burst fields from the reader's job handshake
+  wire derot_job_valid = ctrl_job_valid & ctrl_job_ready;
+
   mch_derot u_derot (
       .clk(clk),
       .rst_n(rst_n),
@@ -583,8 +629,12 @@ module mch_core (
       .derot_in_last(derot_in_last),
       .derot_in_tag(derot_in_tag),
       .derot_in_freq(derot_in_freq),
-      .derot_ctx_id(derot_ctx_id),
-      .derot_ctx_rec(ctx_rd_rec[MCH_CTXP_DEROT*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .derot_job_valid(derot_job_valid),
+      .derot_job_ctx(ctrl_job_ctx),
+      .derot_job_doppler(ctrl_job_doppler),
+      .derot_job_ramp(ctrl_job_ramp),
+      .derot_job_nlog2(ctrl_job_nlog2),
+      .derot_job_frac(ctrl_job_frac),
       .derot_out_valid(derot_out_valid),
       .derot_out_ready(derot_out_ready),
       .derot_out_data(derot_out_data),
@@ -606,8 +656,11 @@ module mch_core (
       .cdet_in_blank(cond_out_blank),
       .cdet_arm_valid(ctrl_arm_valid),
       .cdet_arm_ctx(ctrl_arm_ctx),
-      .cdet_ctx_id(cdet_ctx_id),
-      .cdet_ctx_rec(ctx_rd_rec[MCH_CTXP_CDET*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .cdet_rec_req(cdet_rec_req),
+      .cdet_rec_ctx(cdet_rec_ctx),
+      .cdet_rec_grant(cdet_rec_grant),
+      .cdet_rec_valid(cdet_rec_valid),
+      .cdet_rec_data(rec_data),
       .cdet_met_valid(cdet_met_valid),
       .cdet_met_time(cdet_met_time),
       .cdet_met_first(cdet_met_first),
@@ -629,8 +682,11 @@ module mch_core (
       .dcor_arm_late(ctrl_arm_late),
       .dcor_abort_valid(ctrl_abort_valid),
       .dcor_abort_ctx(ctrl_abort_ctx),
-      .dcor_ctx_id(dcor_ctx_id),
-      .dcor_ctx_rec(ctx_rd_rec[MCH_CTXP_DCOR*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .dcor_rec_req(dcor_rec_req),
+      .dcor_rec_ctx(dcor_rec_ctx),
+      .dcor_rec_grant(dcor_rec_grant),
+      .dcor_rec_valid(dcor_rec_valid),
+      .dcor_rec_data(rec_data),
       .dcor_hold_valid(dcor_hold_valid),
       .dcor_hold_ctx(dcor_hold_ctx),
       .dcor_dec_valid(dcor_dec_valid),
@@ -639,7 +695,8 @@ module mch_core (
       .dcor_dec_timing(dcor_dec_timing),
       .dcor_dec_peak(dcor_dec_peak),
       .dcor_dec_lags(dcor_dec_lags),
-      .dcor_dec_flags(dcor_dec_flags)
+      .dcor_dec_flags(dcor_dec_flags),
+      .dcor_dec_cfg(dcor_dec_cfg)
   );
 
   mch_frac u_frac (
@@ -652,8 +709,7 @@ module mch_core (
       .frac_in_peak(dcor_dec_peak),
       .frac_in_lags(dcor_dec_lags),
       .frac_in_flags(dcor_dec_flags),
-      .frac_ctx_id(frac_ctx_id),
-      .frac_ctx_rec(ctx_rd_rec[MCH_CTXP_FRAC*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .frac_in_cfg(dcor_dec_cfg),
       .frac_dec_valid(frac_dec_valid),
       .frac_dec_ctx(frac_dec_ctx),
       .frac_dec_status(frac_dec_status),
@@ -738,8 +794,6 @@ module mch_core (
       .reo_walk_pop(track_walk_pop),
       .reo_walk_data(reo_walk_data),
       .reo_credit(track_credit),
-      .reo_ctx_id(reo_ctx_id),
-      .reo_ctx_rec(ctx_rd_rec[MCH_CTXP_REORDER*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
       .reo_out_valid(reo_out_valid),
       .reo_out_ready(reo_out_ready),
       .reo_out_data(reo_out_data),
@@ -781,8 +835,11 @@ module mch_core (
       .ioff_v_set(ioff_v_set),
       .ioff_v_addr(ioff_v_addr),
       .ioff_v_data(ctrl_v_data),
-      .ioff_ctx_id(ioff_ctx_id),
-      .ioff_ctx_rec(ctx_rd_rec[MCH_CTXP_IOFF*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .ioff_rec_req(ioff_rec_req),
+      .ioff_rec_ctx(ioff_rec_ctx),
+      .ioff_rec_grant(ioff_rec_grant),
+      .ioff_rec_valid(ioff_rec_valid),
+      .ioff_rec_data(rec_data),
       .ioff_grid_rd_en(chest_grid_rd_en),
       .ioff_grid_rd_addr(chest_grid_rd_addr),
       .ioff_grid_rd_data(ioff_grid_rd_data),
@@ -822,8 +879,11 @@ module mch_core (
       .chest_pat_set(chest_pat_set),
       .chest_pat_addr(chest_pat_addr),
       .chest_pat_data(ctrl_chest_pat_data),
-      .chest_ctx_id(chest_ctx_id),
-      .chest_ctx_rec(ctx_rd_rec[MCH_CTXP_CHEST*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .chest_rec_req(chest_rec_req),
+      .chest_rec_ctx(chest_rec_ctx),
+      .chest_rec_grant(chest_rec_grant),
+      .chest_rec_valid(chest_rec_valid),
+      .chest_rec_data(rec_data),
       .chest_go_valid(chest_go_valid),
       .chest_go_ctx(chest_go_ctx),
       .chest_fine_valid(chest_fine_valid),
@@ -857,6 +917,9 @@ module mch_core (
       .chest_out_first(chest_out_first),
       .chest_out_last(chest_out_last),
       .chest_out_tag(chest_out_tag),
+      .chest_out_mask(chest_out_mask),
+      .chest_out_mod(chest_out_mod),
+      .chest_out_scale(chest_out_scale),
       .chest_res_valid(chest_res_valid),
       .chest_res_ctx(chest_res_ctx),
       .chest_res_fine(chest_res_fine),
@@ -866,7 +929,7 @@ module mch_core (
   // END demod-est
 
   localparam integer OUT_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CHAINS * MCH_NV_W + MCH_CLASS_W +
-      MCH_BIN_W + 2 + MCH_TAG_W;
+      MCH_BIN_W + 2 + MCH_TAG_W + MCH_CHAINS + MCH_CHEST_MOD_W + MCH_CHEST_SCALE_W;
 
   mch_skid #(
       .WIDTH(OUT_W)
@@ -876,6 +939,9 @@ module mch_core (
       .skid_in_valid(chest_out_valid),
       .skid_in_ready(chest_out_ready),
       .skid_in_data({
+        chest_out_scale,
+        chest_out_mod,
+        chest_out_mask,
         chest_out_tag,
         chest_out_first,
         chest_out_last,
@@ -888,6 +954,9 @@ module mch_core (
       .skid_out_valid(core_out_valid),
       .skid_out_ready(core_out_ready),
       .skid_out_data({
+        core_out_scale,
+        core_out_mod,
+        core_out_mask,
         core_out_tag,
         core_out_first,
         core_out_last,
@@ -957,8 +1026,11 @@ module mch_core (
       .track_snap_odd(chest_snap_odd),
       .track_snap_idx(chest_snap_idx),
       .track_snap_data(chest_snap_data),
-      .track_ctx_id(track_ctx_id),
-      .track_ctx_rec(ctx_rd_rec[MCH_CTXP_TRACK*MCH_CTX_REC_W+:MCH_CTX_REC_W]),
+      .track_rec_req(track_rec_req),
+      .track_rec_ctx(track_rec_ctx),
+      .track_rec_grant(track_rec_grant),
+      .track_rec_valid(track_rec_valid),
+      .track_rec_data(rec_data),
       .track_cy_valid(track_cy_valid),
       .track_cy_ready(track_cy_ready),
       .track_cy_data(track_cy_data),
