@@ -99,6 +99,7 @@ module mch_ram_tb_shape #(
     integer op;
     integer address;
     reg [WIDTH-1:0] value;
+    reg [WIDTH+31:0] random_bits;
     for (op = 0; op < OPS; op = op + 1) begin
       @(negedge clk);
       address = $urandom_range(DEPTH - 1, 0);
@@ -106,9 +107,12 @@ module mch_ram_tb_shape #(
       ram_en = ($urandom_range(3, 0) != 0);
       ram_we = (op < 64) || ($urandom_range(1, 0) == 1);
       ram_addr = address[AW-1:0];
+      // Fill a wider word and truncate it: a 32-bit part-select that runs past the top of value
+      // left Verilator's upper storage bits set, so equal words compared unequal.
       for (int bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 32) begin
-        value[bit_index+:32] = $urandom;
+        random_bits[bit_index+:32] = $urandom;
       end
+      value = random_bits[WIDTH-1:0];
       ram_wdata = value;
       @(posedge clk);
       read_s1 <= ram_en && !ram_we;
