@@ -48,8 +48,16 @@ module mch_skid_chk #(
     end
   end
 
+  // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time
+  // zero is in effect from the first edge on, and the reset check starts there.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !skid_in_ready && !skid_out_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !skid_in_ready && !skid_out_valid);
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
