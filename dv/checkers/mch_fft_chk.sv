@@ -180,9 +180,10 @@ module mch_fft_chk (
   a_tagq_push_tag :
   assert property (@(posedge clk) disable iff (!rst_n) tagq_push |-> tagq_push_tag == window_tag_next);
 
+  // bad bit first seen on a beat after the window's first
   c_bad_mid_window :
   cover property (@(posedge clk) disable iff (!rst_n)
-    tagq_push && win_open && tagq_push_tag[MCH_TAG_BAD_BIT] && !window_tag[MCH_TAG_BAD_BIT]);
+    accept && win_open && fft_in_tag[MCH_TAG_BAD_BIT] && !window_tag[MCH_TAG_BAD_BIT]);
 
   c_size_change :
   cover property (@(posedge clk) disable iff (!rst_n)
