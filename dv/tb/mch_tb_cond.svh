@@ -839,14 +839,24 @@
     repeat (6000) @(posedge clk);
     d = desc_default(16'h0D00, now_time() + 30000);
     d.preset = 1;
-    d.gain = 8'h50;
     d.chains = 4'b0011;
     d.window = 16;
+    for (int c = 0; c < MCH_CHAINS; c++) initial_word[c] = agc_gain[8*c +: 8];
+
+    // The loop's word depends on the idle noise, which differs between simulators, so the preset
+    // word is taken at least 16 codes from every chain's word to keep its landing visible.
+    d.gain = 8'h50;
+    for (int k = 0; k < 3; k++) begin
+      bit near = 0;
+      for (int c = 0; c < MCH_CHAINS; c++) begin
+        if ((initial_word[c] > d.gain ? initial_word[c] - d.gain : d.gain - initial_word[c]) < 8'd16) near = 1;
+      end
+      if (near) d.gain = (k == 0) ? 8'h30 : 8'h70;
+    end
     for (int c = 0; c < MCH_CHAINS; c++) begin
       rise[c] = 0;
       landed[c] = 0;
       fall[c] = 0;
-      initial_word[c] = agc_gain[8*c +: 8];
       if (c < 2) adc.preset_word[c] = d.gain;
     end
     check(initial_word[0] != d.gain && initial_word[1] != d.gain, "preset_hold: the loop already sits at the preset word");
