@@ -95,6 +95,17 @@ def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None
     return dict(seed=seed, tables_seed=29, registers=registers, bursts=bursts)
 
 
+def opposite_drift_case(seed, nlog2, cp, ndata, loop):
+    """Two long bursts with opposite clock offsets, so that one of them slips and the other stuffs."""
+    bursts = []
+    for ppm, ramp_error, offset, mod in ((-100.0, -4e-5, 7.3, 3), (100.0, 4e-5, -3.1, 2)):
+        bursts.append(four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, ndata=ndata, mod=mod,
+                                       snr_db=30.0, offset=offset, ppm=ppm, ramp_error=ramp_error,
+                                       **SHORT_WINDOW)))
+    bursts[1]["gap"] = 32
+    return dict(seed=seed, tables_seed=29, registers=dict(CUT_SPAN, TRK_LOOP=loop), bursts=bursts)
+
+
 CASES = {
     "s3": case_s3,
     "a3": case_a3,
@@ -104,6 +115,8 @@ CASES = {
     "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5, loop=0x0204),
     "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4, loop=0x0304),
     "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4, loop=0x0204),
+    "track256_plus100ppm": lambda: tracking_case(48, 8, 32, 120, 100.0, 4e-5, loop=0x0204),
+    "track256_both": lambda: opposite_drift_case(47, 8, 32, 120, 0x0204),
     # a second burst follows, so that records the first one leaves behind would show in its data
     "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32), loop=0x0204),
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
