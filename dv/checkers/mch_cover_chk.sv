@@ -116,8 +116,6 @@ module mch_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n) report_q && status_q == MCH_STATUS_OVERFLOW);
 
   // report flags
-  cover_late_open :
-  cover property (@(posedge clk) disable iff (!rst_n) ok_q && flags_q[MCH_FLAG_LATE_OPEN]);
   cover_agc_step :
   cover property (@(posedge clk) disable iff (!rst_n) ok_q && flags_q[MCH_FLAG_AGC_STEP]);
   cover_fine_shift :

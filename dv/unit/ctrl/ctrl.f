@@ -13,6 +13,8 @@ rtl/ctrl/mch_ctrl.v
 dv/checkers/mch_ctrl_chk.sv
 dv/checkers/mch_ctrl_fifo_chk.sv
 dv/checkers/mch_ctrl_bind.sv
+dv/checkers/mch_cover_ctrl_chk.sv
+dv/checkers/mch_cover_ctrl_bind.sv
 dv/checkers/mch_formal_ctrl_chk.sv
 dv/checkers/mch_formal_ctrl_fifo_chk.sv
 dv/checkers/mch_formal_ctrl_bind.sv
