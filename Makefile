@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 MUTANT_JOBS ?= $(shell nproc)
 
-all: lint test elab formal mutants
+all: lint test elab coverage formal mutants
 
 lint:
 	@for top in $(BUILDS); do \
@@ -38,8 +38,8 @@ formal:
 mutants:
 	@MCH_SIM=$(MCH_SIM) python3 dv/mutants/run.py -j $(MUTANT_JOBS) --build $(BUILD_DIR)/mutants
 
-# line, branch and cover-point coverage of every suite, in Verilator
-COVERAGE_JOBS ?= 4
+# line, branch and cover-point coverage of the tests in dv/coverage/tests.txt, in Verilator
+COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:
 	@python3 dv/coverage/run.py -j $(COVERAGE_JOBS) --build $(BUILD_DIR)/coverage

@@ -15,13 +15,38 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402  (one parser of the suites and the pass rule)
 
 GOAL = 90.0
-EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
+HERE = os.path.join(ROOT, "dv", "coverage")
+EXCLUSIONS = os.path.join(HERE, "exclusions.txt")
+TEST_LIST = os.path.join(HERE, "tests.txt")
+SHIPPED = ("rtl/mch_ofdm_rx.f", "rtl/mch_ofdm_sync.f")
 COMPILE_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user", "-Wno-fatal",
                    "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
                    # the tracking bench calls a task that has no timing control from a function
                    "-Wno-FUNCTIMECTL",
-                   # the top-level models are large, so their C++ is compiled at -O1 rather than the default
-                   "-CFLAGS", "-O1"]
+                   # The cold code holds one function with a call per coverage point (about 30,000 in a
+                   # top-level bench), which the C++ compiler takes over 15 minutes to optimize, so it is
+                   # compiled without optimization. The evaluation code keeps -O1.
+                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+SIM_TIMEOUT = 1800
+
+
+def execute(command, timeout=None, **options):
+    """Run a command to its end; return its exit code (None on a time-out) and the CPU seconds that
+    it and its children used."""
+    process = subprocess.Popen(command, **options)
+    deadline = time.time() + timeout if timeout else None
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline and time.time() > deadline:
+            process.kill()
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -9
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.05)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
 
 
 def uses_all_checkers(test):
@@ -30,6 +55,60 @@ def uses_all_checkers(test):
 
 def compile_key(test):
     return (test["filelist"], test["top"], uses_all_checkers(test))
+
+
+def is_top(test):
+    return test["filelist"].startswith("dv/tb/")
+
+
+def read_test_list():
+    """Names of the tests that coverage runs, one a line; a line may be a suite file (dv/...tests)."""
+    names = []
+    for number, line in enumerate(open(TEST_LIST), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        if line.endswith(".tests"):
+            path = os.path.join(ROOT, line)
+            if not os.path.exists(path):
+                sys.exit(f"{TEST_LIST}:{number}: no suite {line}")
+            names += [test["name"] for test in run_tests.read_suites(set(), [path])]
+        else:
+            names.append(line)
+    return names
+
+
+class Pool:
+    """Runs tasks on a budget of job slots. A build may take several slots; the waiting task with the
+    lowest rank that fits starts first."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.waiting = []
+        self.running = {}
+        self.executor = concurrent.futures.ThreadPoolExecutor(max_workers=slots)
+
+    def add(self, rank, want, work, done):
+        self.waiting.append((rank, len(self.waiting), want, work, done))
+
+    def run(self):
+        while self.waiting or self.running:
+            self.waiting.sort(key=lambda item: item[:2])
+            for item in list(self.waiting):
+                if self.free == 0:
+                    break
+                rank, order, want, work, done = item
+                given = min(want, self.free)
+                self.free -= given
+                self.waiting.remove(item)
+                self.running[self.executor.submit(work, given)] = (given, done)
+            finished, _ = concurrent.futures.wait(self.running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                given, done = self.running.pop(future)
+                self.free += given
+                done(future.result())
+        self.executor.shutdown()
 
 
 def compile_build(key, folder, threads):
@@ -43,55 +122,63 @@ def compile_build(key, folder, threads):
                 handle.write(os.path.relpath(path, ROOT) + "\n")
         command += ["-f", checkers]
     command += ["--top-module", top, "-Mdir", os.path.join(folder, "obj"), "-o", "vtb", "-j", str(threads)]
+    start = time.time()
     with open(os.path.join(folder, "build.log"), "w") as log:
-        result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        code, cpu = execute(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     binary = os.path.join(folder, "obj", "vtb")
-    return binary if result.returncode == 0 and os.path.exists(binary) else None
+    ok = code == 0 and os.path.exists(binary)
+    return (binary if ok else None), time.time() - start, threads, cpu
 
 
-def run_test(test, binary, folder):
+def generate(test, folder):
     out = os.path.join(folder, test["name"])
     os.makedirs(out, exist_ok=True)
+    for stale in ("coverage.dat", "passed", "run.log", "gen.log"):
+        if os.path.exists(os.path.join(out, stale)):
+            os.remove(os.path.join(out, stale))
+    start = time.time()
+    if test["gen"] == "-":
+        return True, 0.0, 0.0
+    # one thread per job slot for the model's NumPy
+    env = dict(os.environ, OMP_NUM_THREADS="1", OPENBLAS_NUM_THREADS="1", MKL_NUM_THREADS="1")
+    with open(os.path.join(out, "gen.log"), "w") as log:
+        code, cpu = execute(test["gen"].replace("{out}", out), shell=True, cwd=ROOT, stdout=log,
+                            stderr=subprocess.STDOUT, env=env)
+    return code == 0, time.time() - start, cpu
+
+
+def simulate(test, binary, folder):
+    out = os.path.join(folder, test["name"])
     data = os.path.join(out, "coverage.dat")
-    passed = os.path.join(out, "passed")
-    for stale in (data, passed):
-        if os.path.exists(stale):
-            os.remove(stale)
     log_path = os.path.join(out, "run.log")
+    # the checkers are compiled in, so the test's own list of them is dropped
+    plusargs = []
+    arguments = iter(test["plusargs"])
+    for argument in arguments:
+        if argument == "-f":
+            next(arguments, None)
+            continue
+        plusargs.append(argument.replace("{out}", out))
+    command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
+               f"+verilator+coverage+file+{data}"] + plusargs
+    start = time.time()
     with open(log_path, "w") as log:
-        if test["gen"] != "-":
-            gen = subprocess.run(test["gen"].replace("{out}", out), shell=True, cwd=ROOT, stdout=log,
-                                 stderr=subprocess.STDOUT)
-            if gen.returncode != 0:
-                return False, "vector generation failed", log_path, None
-        # the checkers are compiled in, so the test's own list of them is dropped
-        plusargs = []
-        arguments = iter(test["plusargs"])
-        for argument in arguments:
-            if argument == "-f":
-                next(arguments, None)
-                continue
-            plusargs.append(argument.replace("{out}", out))
-        command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
-                   f"+verilator+coverage+file+{data}"] + plusargs
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, timeout=1800)
-        except subprocess.TimeoutExpired:
-            return False, "wall-clock time-out", log_path, None
-        log.write(result.stdout)
-    text = open(log_path).read()
-    if result.returncode != 0:
-        return False, f"exit {result.returncode}", log_path, None
+        code, cpu = execute(command, timeout=SIM_TIMEOUT, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    took = time.time() - start
+    if code is None:
+        return False, "wall-clock time-out", took, cpu
+    text = open(log_path, errors="replace").read()
+    if code != 0:
+        return False, f"exit {code}", took, cpu
     if run_tests.PASS_LINE not in text:
-        return False, "no pass line", log_path, None
+        return False, "no pass line", took, cpu
     for word in run_tests.FAIL_WORDS:
         if word in text:
-            return False, f"log contains '{word}'", log_path, None
+            return False, f"log contains '{word}'", took, cpu
     if not os.path.exists(data):
-        return False, "no coverage file", log_path, None
-    open(passed, "w").close()
-    return True, "", log_path, data
+        return False, "no coverage file", took, cpu
+    open(os.path.join(out, "passed"), "w").close()
+    return True, "", took, cpu
 
 
 def read_exclusions():
@@ -116,6 +203,25 @@ def read_exclusions():
             sys.exit(f"{EXCLUSIONS}:{rule['where']}: the text is found on {len(rule['lines'])} lines of "
                      f"{rule['path']}, not on exactly one")
     return rules
+
+
+def shipped_sources():
+    """RTL source files of both builds, from their file lists."""
+    sources = set()
+
+    def walk(listing):
+        for line in open(os.path.join(ROOT, listing)):
+            line = line.split("//", 1)[0].strip()
+            if not line or line.startswith("+"):
+                continue
+            if line.startswith("-f "):
+                walk(line[3:].strip())
+            elif line.endswith(".v") or line.endswith(".sv"):
+                sources.add(line)
+
+    for listing in SHIPPED:
+        walk(listing)
+    return sources
 
 
 def read_points(paths):
@@ -152,9 +258,10 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
-    parser.add_argument("-j", "--jobs", type=int, default=4)
-    parser.add_argument("--suites", choices=("all", "unit", "top"), default="all",
-                        help="unit: the suites under dv/unit; top: the top-level suites under dv/tb")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--suites", choices=("list", "all", "unit", "top"), default="list",
+                        help="list: the tests of dv/coverage/tests.txt (make coverage); all: every suite; "
+                             "unit, top: the suites of the unit benches or of the top-level bench")
     parser.add_argument("--merge", nargs="+", metavar="FOLDER",
                         help="run nothing: report the passed tests' coverage files under these build folders")
     parser.add_argument("names", nargs="*")
@@ -168,60 +275,153 @@ def main():
                             for path in glob.glob(os.path.join(os.path.abspath(folder), "*", "*", "coverage.dat"))
                             if os.path.exists(os.path.join(os.path.dirname(path), "passed")))
         print(f"{len(data_files)} coverage files of passed tests")
-        report(build, rules, data_files, 0, start, start, start)
+        report(build, rules, data_files, [], None, True)
         return
-    tests = run_tests.read_suites(set(args.names))
-    if args.suites != "all":
-        tests = [test for test in tests if test["filelist"].startswith("dv/tb/") == (args.suites == "top")]
+
+    tests = run_tests.read_suites(set())
+    names = [test["name"] for test in tests]
+    doubled = sorted({name for name in names if names.count(name) > 1})
+    if doubled:
+        sys.exit("tests named more than once: " + " ".join(doubled))
+    wanted = list(args.names)
+    if not wanted and args.suites == "list":
+        wanted = read_test_list()
+    missing = sorted(set(wanted) - set(names))
+    if missing:
+        sys.exit("no such tests: " + " ".join(missing))
+    if wanted:
+        tests = [test for test in tests if test["name"] in set(wanted)]
+    if args.suites in ("unit", "top"):
+        tests = [test for test in tests if is_top(test) == (args.suites == "top")]
     if not tests:
         sys.exit("no tests found")
     known = run_tests.read_known_failures()
 
-    # one model per file list and top, built two at a time
-    keys = sorted({compile_key(test) for test in tests})
+    # one model per file list and top, each test's vectors written while the models build
+    keys = sorted({compile_key(test) for test in tests}, key=lambda key: (not key[0].startswith("dv/tb/"), key))
     folders = {key: os.path.join(build, f"{key[1]}_{os.path.basename(key[0]).replace('.f', '')}") for key in keys}
-    threads = max(1, args.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-        binaries = dict(zip(keys, pool.map(lambda key: compile_build(key, folders[key], threads), keys)))
-    built = time.time()
+    state = {key: dict(binary=None, built=False, waiting=[]) for key in keys}
+    generated = {}
+    outcome = {}
+    times = []
+    cpu_used = collections.Counter()
+    pool = Pool(args.jobs)
 
-    def one(test):
+    def start_sim(test):
         key = compile_key(test)
-        if binaries[key] is None:
-            return test, False, f"build failed, log {folders[key]}/build.log", None, None
-        ok, why, log_path, data = run_test(test, binaries[key], folders[key])
-        return test, ok, why, log_path, data
+        binary = state[key]["binary"]
+        if binary is None:
+            outcome[test["name"]] = (False, f"build failed, log {folders[key]}/build.log")
+            return
+        pool.add(1, 1, lambda _given: simulate(test, binary, folders[key]),
+                 lambda result: sim_done(test, result))
 
-    failed = 0
-    data_files = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, ok, why, log_path, data in pool.map(one, tests):
-            if ok:
-                data_files.append(data)
-                print(f"PASS  {test['name']}")
-            elif test["name"] in known:
-                print(f"KNOWN {test['name']} ({why}; listed: {known[test['name']]}) log {log_path}")
-            else:
-                failed += 1
-                print(f"FAIL  {test['name']} ({why}) log {log_path}")
+    def sim_done(test, result):
+        ok, why, took, cpu = result
+        outcome[test["name"]] = (ok, why)
+        _, gen_took, gen_cpu = generated[test["name"]]
+        cpu_used["vectors"] += gen_cpu
+        cpu_used["simulations"] += cpu
+        times.append((took + gen_took, f"test  {test['name']}: vectors {gen_took:.0f} s ({gen_cpu:.0f} s CPU), "
+                      f"simulation {took:.0f} s ({cpu:.0f} s CPU)"))
+
+    def gen_done(test, result):
+        generated[test["name"]] = result
+        if not result[0]:
+            outcome[test["name"]] = (False, "vector generation failed")
+            return
+        key = compile_key(test)
+        if state[key]["built"]:
+            start_sim(test)
+        else:
+            state[key]["waiting"].append(test)
+
+    def build_done(key, result):
+        binary, took, threads, cpu = result
+        state[key]["binary"] = binary
+        state[key]["built"] = True
+        cpu_used["builds"] += cpu
+        times.append((took * threads, f"build {os.path.basename(folders[key])}: {took:.0f} s on {threads} "
+                      f"job slots ({cpu:.0f} s CPU){'' if binary else ', FAILED'}"))
+        for test in state[key]["waiting"]:
+            start_sim(test)
+        state[key]["waiting"] = []
+
+    # The two top-level builds and their tests are the longest chain, so they go first: the builds
+    # on half the slots each, then simulations as soon as they can run, then the vectors of the
+    # top-level tests, and the unit benches fill the gaps.
+    for key in keys:
+        top = key[0].startswith("dv/tb/")
+        pool.add(0 if top else 3, max(1, args.jobs // 2) if top else 1,
+                 lambda given, key=key: compile_build(key, folders[key], given),
+                 lambda result, key=key: build_done(key, result))
+    for test in tests:
+        pool.add(2 if is_top(test) else 4, 1, lambda _given, test=test: generate(test, build_folder(test)),
+                 lambda result, test=test: gen_done(test, result))
+
+    def build_folder(test):
+        return folders[compile_key(test)]
+
+    pool.run()
     ran = time.time()
-    report(build, rules, data_files, failed, start, built, ran)
+
+    failed = []
+    data_files = []
+    lines = []
+    for test in tests:
+        ok, why = outcome[test["name"]]
+        folder = os.path.join(build_folder(test), test["name"])
+        if ok:
+            data_files.append(os.path.join(folder, "coverage.dat"))
+            lines.append(f"PASS  {test['name']}")
+        elif test["name"] in known:
+            lines.append(f"KNOWN {test['name']} ({why}; listed: {known[test['name']]})")
+        else:
+            failed.append(test["name"])
+            lines.append(f"FAIL  {test['name']} ({why}) log {folder}")
+    with open(os.path.join(build, "tests.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(build, "times.txt"), "w") as handle:
+        handle.write("\n".join(text for _, text in sorted(times, reverse=True)) + "\n")
+    for line in lines:
+        if not line.startswith("PASS"):
+            print(line)
+    print(f"{len(data_files)} of {len(tests)} tests passed, {len(failed)} failed, "
+          f"{len(tests) - len(data_files) - len(failed)} known failures (list in {build}/tests.txt, "
+          f"times in {build}/times.txt)")
+    print(f"CPU time: builds {cpu_used['builds']:.0f} s, vectors {cpu_used['vectors']:.0f} s, "
+          f"simulations {cpu_used['simulations']:.0f} s; wall {ran - start:.0f} s at -j {args.jobs}")
+    report(build, rules, data_files, failed, (start, ran), not args.names and args.suites in ("list", "all"))
 
 
-def report(build, rules, data_files, failed, start, built, ran):
+def report(build, rules, data_files, failed, clock, whole):
+    problems = []
     if not data_files:
-        sys.exit("no coverage data")
+        sys.exit("COVERAGE FAILED: no coverage data")
 
     # merge, and keep the RTL's lines and branches
     merged = os.path.join(build, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + data_files, check=True, stdout=subprocess.DEVNULL)
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data_files, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        sys.exit(f"COVERAGE FAILED: verilator_coverage exit {result.returncode}\n{result.stdout[-2000:]}")
     points = read_points([merged])
+    for kind in ("line", "branch", "user"):
+        if not points[kind]:
+            problems.append(f"no {kind} points in the merged data")
     excluded = {(rule["path"], number) for rule in rules for number in rule["lines"]}
     for rule in rules:
         number = next(iter(rule["lines"]))
         if not any(key[0] == rule["path"] and key[1] == number
                    for kind in ("line", "branch") for key in points[kind]):
-            sys.exit(f"{EXCLUSIONS}:{rule['where']}: {rule['path']}:{number} has no coverage point")
+            problems.append(f"exclusion {rule['path']}:{number} has no coverage point")
+
+    # every file of the shipped builds that holds a process must be in the data of a full run
+    if whole:
+        measured = {key[0] for kind in ("line", "branch") for key in points[kind]}
+        for source in sorted(shipped_sources() - measured):
+            if re.search(r"\balways\b", open(os.path.join(ROOT, source)).read()):
+                problems.append(f"no coverage points in {source}")
 
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed = {"line": [], "branch": []}
@@ -234,7 +434,7 @@ def report(build, rules, data_files, failed, start, built, ran):
             units[unit][slot + 1] += 1
             units[unit][slot] += count > 0
             if count == 0:
-                missed[kind].append(f"{source}:{number} column {key[2]} {key[3]}")
+                missed[kind].append(f"{source}:{number} {key[2]} {key[3]}")
     with open(os.path.join(build, "missed.txt"), "w") as handle:
         handle.write("\n".join(["lines:"] + missed["line"] + ["branches:"] + missed["branch"]) + "\n")
 
@@ -248,29 +448,31 @@ def report(build, rules, data_files, failed, start, built, ran):
     branch_figure = percent(totals[2], totals[3])
     print(f"{'all':10} {totals[0]:6}/{totals[1]:<6} {line_figure:5.1f} % "
           f"{totals[2]:6}/{totals[3]:<6} {branch_figure:5.1f} %")
-    print(f"excluded lines: {len(excluded)} ({EXCLUSIONS}); missed points in {build}/missed.txt")
+    print(f"excluded lines: {len(excluded)} ({os.path.relpath(EXCLUSIONS, ROOT)}); "
+          f"missed points in {build}/missed.txt")
 
     # cover points, by checker file and label
     covers = collections.Counter()
     for key, count in points["user"].items():
         covers[(key[0], key[3])] += count
     unhit = sorted(key for key, count in covers.items() if count == 0)
-    print(f"\ncover points: {len(covers) - len(unhit)} of {len(covers)} hit")
-    for (source, name), count in sorted(covers.items()):
-        print(f"{'HIT ' if count else 'MISS'}  {name:28} {count:9}  {source}")
+    with open(os.path.join(build, "covers.txt"), "w") as handle:
+        for (source, name), count in sorted(covers.items()):
+            handle.write(f"{'HIT ' if count else 'MISS'}  {name:28} {count:9}  {source}\n")
+    print(f"cover points: {len(covers) - len(unhit)} of {len(covers)} hit (counts in {build}/covers.txt)")
+    for source, name in unhit:
+        print(f"MISS  {name}  {source}")
 
-    print(f"\nbuild {built - start:.0f} s, runs {ran - built:.0f} s, total {time.time() - start:.0f} s")
-    problems = []
+    if clock:
+        print(f"time: {time.time() - clock[0]:.0f} s")
     if failed:
-        problems.append(f"{failed} tests failed")
+        problems.append(f"{len(failed)} tests failed: " + " ".join(failed))
     if line_figure < GOAL:
         problems.append(f"line coverage {line_figure:.1f} % below {GOAL:.0f} %")
     if branch_figure < GOAL:
         problems.append(f"branch coverage {branch_figure:.1f} % below {GOAL:.0f} %")
     if unhit:
         problems.append(f"{len(unhit)} cover points not hit: " + " ".join(name for _, name in unhit))
-    if not covers:
-        problems.append("no cover points found")
     print("COVERAGE FAILED: " + "; ".join(problems) if problems else "COVERAGE PASSED")
     sys.exit(1 if problems else 0)
 
