@@ -59,6 +59,11 @@ checked there:
   since reset (core checker, which also prints the peak burst-buffer
   backlog of each top-level test).
 
+A check that nothing is offered or accepted in reset starts at the first
+clock edge at which reset has taken effect. A reset held low from time zero
+gives the flops no falling edge, so from a random start they are cleared only
+at that edge.
+
 Runs from an unknown register state (the ``xstart`` suite, ``+xstart``)
 check that reset leaves the latched burst configuration of the channel
 estimator and the integer offset unit known (``mch_reset_known_chk``), so
@@ -230,35 +235,66 @@ row of ``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test.
 Coverage
 --------
 
-``make coverage`` runs the suites in Verilator with line and branch
-coverage and the checkers' cover properties, merges the results of the
-tests that passed, and reports them per unit. Verilator counts a line point
-for every block of statements and a branch point for every arm of an
-``if``, ``case`` or ``?:``, so the figures below count points. Only points in
-``rtl/`` are counted. The target fails when either figure is below 90 %,
-when a cover point is not hit, or when a test fails under Verilator (a test
-listed in ``dv/known_failures.txt`` is reported but does not fail it). A
-line can be left out of the figures only through
-``dv/coverage/exclusions.txt``, one line each with its reason. No line is
-left out at present. The uncovered points are written to
-``build/coverage/missed.txt``.
+``make coverage`` runs the tests in Verilator with line and branch coverage
+and the checkers' cover properties, merges the results of the tests that
+passed, and reports them per unit. Verilator counts a line point for every
+block of statements and a branch point for every arm of an ``if``, ``case``
+or ``?:``, so the figures count points. Only points in ``rtl/`` are counted.
+Each test starts from random register values drawn from its seed, with every
+assertion on, and must pass by the rule of ``make test``.
 
-One model is built per file list and testbench, so the unit benches and the
-two top-level benches are compiled once each. ``python3 dv/coverage/run.py
---suites unit`` or ``--suites top`` runs one half, ``--merge FOLDER...``
-reports the passed tests of earlier runs together, and test names select
-single tests.
+The target fails when
+
+* line or branch points are below 90 %,
+* a cover point is not hit,
+* a test fails, unless it is listed in ``dv/known_failures.txt`` (a listed
+  test is reported, and its coverage is not counted),
+* a model does not build, a simulation crashes or times out, or the merge
+  fails,
+* the merged data has no line, branch or cover points, or a file of either
+  build that holds a process has none.
+
+A line can be left out of the figures only through
+``dv/coverage/exclusions.txt``, one line each with its reason, and a rule
+whose text no longer matches exactly one line fails the run. No line is left
+out at present. The missed points go to ``build/coverage/missed.txt``, the
+cover counts to ``covers.txt`` and the time of every build and test to
+``times.txt``.
+
+Tests and builds
+~~~~~~~~~~~~~~~~
+
+Coverage runs the tests listed in ``dv/coverage/tests.txt``. That is every
+suite of ``make test`` except two parts. The ``xstart`` suite is left out,
+because Verilator has no unknown values, so its tests cannot show what they
+check. Of the 20-burst target runs only ``target_timing_1ch_k5_rx`` runs,
+because it is the only test with five preamble pairs. The other two take
+about a minute each and reach no point that the rest miss.
+
+Each testbench is compiled once, with every bound checker, and all its tests
+run on that model: two top-level models and one per unit bench. The model's
+vectors of each test are written while the models compile. The C++ of the
+evaluation code is compiled at ``-O1``. The cold code is compiled without
+optimization, because it holds one function with a call per coverage point
+(about 30,000 in a top-level model), and at ``-O1`` that function alone took
+longer than 15 minutes to compile. ``python3 dv/coverage/run.py --suites
+unit`` or ``--suites top`` runs one half, ``--suites all`` runs every suite,
+``--merge FOLDER...`` reports the passed tests of earlier runs together, and
+test names select single tests.
+
+Cover points
+~~~~~~~~~~~~
 
 The plan's cover points are cover properties in ``mch_cover_chk``, bound to
-both tops and seen at the block's ports, together with the cover
-properties of the unit checkers:
+both tops and seen at the block's ports, together with the cover properties
+of the unit checkers:
 
 =============================  =================================================================
 Cover point                    Hit when
 =============================  =================================================================
 ``cover_ok``                   a report with status OK is accepted
 ``cover_timeout``, ...         a report with status TIMEOUT, INVALID, LATE, ABORT or OVERFLOW
-``cover_late_open``            an OK report has the late-open flag
+``cover_late_open``            an OK report has the late-open flag (``mch_cover_ctrl_chk``)
 ``cover_agc_step``             an OK report has the AGC-step flag
 ``cover_fine_shift``           an OK report has the fine-timing shift flag
 ``cover_slip``                 an OK report counts at least one slip
@@ -271,11 +307,21 @@ Cover point                    Hit when
 ``cover_desc_queue_full``      a descriptor waits on a full queue
 ``cover_report_stall``         a report waits on the sink
 ``cover_output_stall``         an output beat waits on the sink
-``c_bad_mid_window``,          the FFT checker: a bad window raised in mid-window, a size
-``c_size_change``              change between adjacent windows
-``c_all_banks_full``,          the reorder checker: all banks full, a window held when it
-``c_held_at_open``             opens
+``c_bad_mid_window``           the FFT checker: a bad bit first seen after a window's first beat
+``c_size_change``              the FFT checker: a size change between adjacent windows
+``c_store_full``               the reorder checker: a window's first beat waits on a full store
+``c_walk_and_out``             the reorder checker: walk, output and write in one cycle
+``c_full``                     the skid checker: both registers of a skid stage full
 =============================  =================================================================
+
+``cover_late_open`` is taken at the controller's report port, which is the
+block's report port, in ``mch_cover_ctrl_chk``. The reference model refuses
+a scenario in which a window opens after its start, because it cannot place
+the detectors' warm-up, so no top-level test can check such a burst. The
+controller's bench reaches the point with late windows whose decisions it
+drives itself (``ctrl_random`` and others). No top-level test loses a sample in
+mid-window, so ``c_bad_mid_window`` is reached only by the FFT's own bench
+(``fft_bad_mid_window``).
 
 The same checker asserts that every accepted report carries the tag of the
 oldest accepted descriptor that has no report yet, which is the top-level
@@ -284,48 +330,32 @@ form of the controller's order proof.
 Results
 ~~~~~~~
 
-=========================================  =======================  =======================
-Run                                        Line points              Branch points
-=========================================  =======================  =======================
-Unit suites                                3,042 of 3,061 (99.4 %)  1,476 of 1,488 (99.2 %)
-Unit suites without the constant tables    921 of 936 (98.4 %)      1,476 of 1,488 (99.2 %)
-=========================================  =======================  =======================
+=======================================  =======================  =======================  ============
+Run                                      Line points              Branch points            Cover points
+=======================================  =======================  =======================  ============
+``make coverage``                        3,162 of 3,179 (99.5 %)  1,628 of 1,638 (99.4 %)  34 of 34
+The same without the constant tables     1,041 of 1,054 (98.8 %)  1,628 of 1,638 (99.4 %)
+=======================================  =======================  =======================  ============
 
-These figures come from ``python3 dv/coverage/run.py --suites unit``, the
-script behind ``make coverage``, run on the suites of the unit benches only,
-with the tracking bench's tests run again once its build was fixed and the
-two runs merged with ``--merge``.
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
 ``mch_eqdm_seed``) hold 2,125 of the line points, so the second row leaves
-them out to show the logic alone. One unit test fails under Verilator, so
-its coverage is not counted: ``ram_macro``, whose scoreboard reports
-mismatches between values that it prints as equal. The tracking bench calls a
-task from a function, which Verilator accepts only with ``FUNCTIMECTL``
-waived, as the coverage build does.
+them out to show the logic alone. Of the 243 tests, 234 passed and 9 failed
+as listed in ``dv/known_failures.txt``, each with the first error that its
+listed reason describes, and none failed otherwise. A run of every suite of
+``make test`` (``--suites all``) gave the same line and branch figures, so the
+tests left out reach nothing more.
 
-The top-level half (``--suites top``) has not been measured yet. Its two
-models were built side by side on an 8-core machine that other work loaded
-to a load average of 55 to 75. At the default ``-Os`` each had compiled 11
-of its 36 C++ files after 52 minutes, and at ``-O1`` (as ``run.py`` now
-builds) the same 11 after 39 minutes, when both builds were stopped. Until
-that half runs, the figures above leave out the core and top files
-(``rtl/core``, ``rtl/top``), which only the top-level benches compile, and
-none of the cover points of ``mch_cover_chk`` has been measured, so ``make
-coverage`` cannot pass. The unit half took 25 minutes on
-the same machine (24 minutes of it compiling), which is already most of the
-half hour that CI aims at. For these reasons ``make coverage`` is not yet
-part of CI.
+The run took 27 minutes at ``-j 2`` on an 8-core machine that other work kept
+at a load average of 20 to 45. It used 2,240 CPU seconds: 1,337 to build the
+models (about 360 each for the two top-level ones), 441 for the model's
+vectors and 462 for the simulations. On an idle 8-core machine at the
+default ``-j $(nproc)`` that comes to about 6 minutes (an estimate from
+these CPU times, not a measurement), of which the first two or three are the
+top-level builds.
 
-Misses, which fail the target:
-
-* ``c_bad_mid_window`` is not hit by the unit suites under Verilator,
-  although ``fft_bad_mid_window`` was written for it. Why was not looked
-  into, and because the simulator does not report cover properties, whether
-  that test hits it there is not known.
-* ``cover_slip`` and ``cover_stuff`` are expected to be missed, because
-  they need bursts long enough for the sample-clock drift to move a window,
-  and the top-level suites had none when this was measured (the long
-tracking bursts, ``top_track_*``, now reach them). The tracking unit tests
-  (``track_drift_stuff``, ``track_exact_shift_slip``) reach slips and stuffs,
-  but these cover points are counted at the block's ports.
+Three checks needed changes to run under Verilator: the RAM wrapper's
+bench filled 48-bit words with a part-select past their top, which left
+Verilator's upper storage bits set; the preset-hold test chose a preset word
+that the loop can reach from Verilator's idle noise; and the skid checker's
+reset check fired at the first edge from a random start.
