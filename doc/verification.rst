@@ -276,8 +276,8 @@ run on that model: two top-level models and one per unit bench. The model's
 vectors of each test are written while the models compile. The C++ of the
 evaluation code is compiled at ``-O1``. The cold code is compiled without
 optimization, because it holds one function with a call per coverage point
-(about 30,000 in a top-level model), and at ``-O1`` that function alone took
-longer than 15 minutes to compile. ``python3 dv/coverage/run.py --suites
+(about 30,000 in a top-level model), and at ``-O1`` the C++ file that holds it
+was still compiling after 15 minutes. ``python3 dv/coverage/run.py --suites
 unit`` or ``--suites top`` runs one half, ``--suites all`` runs every suite,
 ``--merge FOLDER...`` reports the passed tests of earlier runs together, and
 test names select single tests.
