@@ -24,8 +24,8 @@ COMPILE_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--cov
                    # the tracking bench calls a task that has no timing control from a function
                    "-Wno-FUNCTIMECTL",
                    # The cold code holds one function with a call per coverage point (about 30,000 in a
-                   # top-level bench), which the C++ compiler takes over 15 minutes to optimize, so it is
-                   # compiled without optimization. The evaluation code keeps -O1.
+                   # top-level bench), and at -O1 its file was still compiling after 15 minutes, so the
+                   # cold code is compiled without optimization. The evaluation code keeps -O1.
                    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 SIM_TIMEOUT = 1800
 
