@@ -73,13 +73,6 @@ def case_long256():
                                          offset=5.3, **SHORT_WINDOW))])
 
 
-def case_short896():
-    draw = random.Random(34)
-    bursts = [four_chains(dict(nlog2=8, cp=32, used=200, pairs=1, ndata=1, mod=index % 4, gap=32,
-                               offset=round(draw.uniform(-30, 30), 3), **SHORT_WINDOW)) for index in range(90)]
-    return dict(seed=34, tables_seed=27, registers=dict(CUT_SPAN), bursts=bursts)
-
-
 def case_short896_dc_off():
     """The same bursts with DC removal off, for the stall past the buffer.
 
@@ -88,6 +81,13 @@ def case_short896_dc_off():
     of the bursts received after them.
     """
     return dict(base="cont_short896.json", cond_ctrl=defs.MCH_COND_RESET_CTRL & ~1)
+
+
+def case_short896():
+    draw = random.Random(34)
+    bursts = [four_chains(dict(nlog2=8, cp=32, used=200, pairs=1, ndata=1, mod=index % 4, gap=32,
+                               offset=round(draw.uniform(-30, 30), 3), **SHORT_WINDOW)) for index in range(90)]
+    return dict(seed=34, tables_seed=27, registers=dict(CUT_SPAN), bursts=bursts)
 
 
 def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None, loop=None):
