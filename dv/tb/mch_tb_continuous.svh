@@ -352,13 +352,15 @@
   task automatic test_continuous();
     string directory;
     longint unsigned first_time, samples, stall_time;
-    longint abort_time, report_release;
-    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit, rpt_hold;
+    longint abort_time;
+    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit;
     int unsigned cut_bursts, first_cut, last_cut, tracking;
     bit exact, allow_overflow, allow_abort;
     bound_t bounds[$];
     logic [255:0] desc_word[$];
     beat_list_t planned_outputs, planned_reports;
+    longint report_release;
+    int rpt_hold;
 
     if (!$value$plusargs("vectors=%s", directory)) begin
       fail("continuous: no +vectors=DIR given");
