@@ -397,7 +397,8 @@
     planned_outputs = out.expected;
     planned_reports = rpt.expected;
     // The slot a descriptor gets depends on when earlier reports were accepted, which the model only
-    // estimates; over long runs its estimate drifts, so the slot is not compared here.
+    // estimates; over long runs its estimate drifts, so check_ctx_slots holds the slot to the interface
+    // rules instead.
     foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: RPT_CTX_W] = '0;
     // +framing_only keeps order, framing, status and symbol counts, for a design ahead of the model
     if ($test$plusargs("framing_only")) begin
