@@ -24,6 +24,7 @@ module tb_track;
   int in_gap;
   int expect_stuffs;
   int bad_last;
+  int go_late;
   bit aborted[MCH_CTX_NUM];
   int abort_bursts;
   real tau0;
@@ -194,6 +195,7 @@ module tb_track;
     if (!$value$plusargs("expect_stuffs=%d", expect_stuffs)) expect_stuffs = 0;
     if (!$value$plusargs("bad_last=%d", bad_last)) bad_last = 0;
     if (!$value$plusargs("abort_bursts=%d", abort_bursts)) abort_bursts = 0;
+    if (!$value$plusargs("go_late=%d", go_late)) go_late = 0;
     if (!$value$plusargs("tau0=%f", tau0)) tau0 = 0.3;
     if (!$value$plusargs("tau_step=%f", tau_step)) tau_step = 0.0;
     if (!$value$plusargs("theta0=%f", theta0)) theta0 = 0.4;
@@ -255,12 +257,23 @@ module tb_track;
       #0.1 g_valid = 1'b0;
       send_window(ctx, MCH_KIND_SHORT, 0, 0, 0);
       send_window(ctx, MCH_KIND_FULL, 0, 0, 0);
-      go_valid = 1'b1;
-      go_ctx = ctx;
-      @(posedge clk);
-      #0.1 go_valid = 1'b0;
+      // With +go_late the data windows come before the channel pass's go, as they can when the
+      // channel pass is slow, and the go follows a while after them.
+      if (go_late == 0) begin
+        go_valid = 1'b1;
+        go_ctx = ctx;
+        @(posedge clk);
+        #0.1 go_valid = 1'b0;
+      end
       for (int j = 0; j < nsym; j++) begin
         send_window(ctx, MCH_KIND_DATA, j, j == nsym - 1, bad_last && j == nsym - 1);
+      end
+      if (go_late != 0) begin
+        repeat (200) @(posedge clk);
+        #0.1 go_valid = 1'b1;
+        go_ctx = ctx;
+        @(posedge clk);
+        #0.1 go_valid = 1'b0;
       end
       // a burst aborted in its SHORT window: no pass, no data, only the burst result
       for (int a = 0; a < abort_bursts; a++) begin
@@ -269,6 +282,26 @@ module tb_track;
         u_store.write_record(abort_ctx, record);
         aborted[abort_ctx] = 1'b1;
         send_window(abort_ctx, MCH_KIND_SHORT, 0, 1, 1);
+      end
+    end
+  end
+
+  // A bad data beat ends its burst in the channel estimator's output pass, so it must follow the
+  // burst's go, which the channel pass gives when it has finished with the burst's blocks.
+  bit go_since_short[MCH_CTX_NUM];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (go_since_short[i]) go_since_short[i] <= 1'b0;
+    end else begin
+      if (in_take && in_first && in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_SHORT)
+        go_since_short[in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]] <= 1'b0;
+      if (go_valid) go_since_short[go_ctx] <= 1'b1;
+      if (cy_valid && cy_ready && cy_tag[MCH_TAG_BAD_BIT] &&
+          cy_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_DATA &&
+          !go_since_short[cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]]) begin
+        errors++;
+        $display("bad data beat of context %0d before its burst's go", cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
       end
     end
   end
