@@ -4,11 +4,12 @@ bmc
 
 [options]
 prove: mode prove
+prove: depth 2
 bmc: mode bmc
 bmc: depth 24
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]

@@ -26,12 +26,12 @@ PROOFS = [
     ("ctrl_fifo.sby", ["depth3", "depth4", "depth8"]),
     ("fifo.sby", ["depth4", "depth8"]),
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
-    ("reorder.sby", ["bmc"]),
+    ("reorder.sby", ["prove"]),
     ("symout.sby", ["bmc"]),
 ]
 NAMED_ONLY = [
     ("ctrl.sby", ["prove"]),
-    ("reorder.sby", ["prove"]),
+    ("reorder.sby", ["bmc"]),
     ("symout.sby", ["prove"]),
 ]
 
