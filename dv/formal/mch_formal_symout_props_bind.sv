@@ -2,7 +2,10 @@
 bind mch_symout mch_formal_symout_props #(
     .CLASS_W(MCH_CLASS_W),
     .USER_W(MCH_OUT_USER_W),
-    .DRAIN(MCH_SYM_OUTQ_DEPTH + 4)
+    .DRAIN(MCH_SYM_OUTQ_DEPTH + 4),
+    .DEPTH(MCH_SYM_OUTQ_DEPTH),
+    .AW(MCH_SYM_OUTQ_AW),
+    .ENTRY_W(MCH_EQ_ITEM_W + OUT_W + MCH_EQ_USER_W + 2 + MCH_CTX_W + MCH_SYM_W)
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -20,5 +23,37 @@ bind mch_symout mch_formal_symout_props #(
     .m_sym_tuser(m_sym_tuser),
     .out_mark(m_sym_tdata[1:0]),
     .sym_done_valid(sym_done_valid),
-    .done_mark(sym_done_ctx[1:0])
+    .done_mark(sym_done_ctx[1:0]),
+    .r1_valid(u_frame.r1_valid),
+    .r1_new(u_frame.r1_new),
+    .r1_class(u_frame.r1_class),
+    .r1_last(u_frame.r1_last),
+    .r1_tag_last(u_frame.r1_tag[MCH_TAG_LAST_BIT]),
+    .r1_bad(u_frame.r1_tag[MCH_TAG_BAD_BIT]),
+    .r1_mark(u_frame.r1_payload[1:0]),
+    .r1_end_mark(u_frame.r1_tag[MCH_TAG_CTX_LSB+:2]),
+    .r1_side0(u_frame.r1_side_q[0]),
+    .held_valid(u_frame.held_valid),
+    .burst_fresh(u_frame.burst_fresh),
+    .held_mark(u_frame.held_payload[1:0]),
+    .held_side0(u_frame.held_side[0]),
+    .flush_valid(u_frame.flush_valid),
+    .flush_term(u_frame.flush_term),
+    .flush_mark(u_frame.flush_ctx[1:0]),
+    .item_valid(u_frame.frm_out_valid),
+    .item_kind(u_frame.frm_out_kind),
+    .item_mark(u_frame.frm_out_payload[1:0]),
+    .item_side0(u_frame.frm_out_side[0]),
+    .item_done(u_frame.frm_out_done),
+    .item_end_mark(u_frame.frm_out_ctx[1:0]),
+    .flight_count(u_outq.flight_count_q),
+    .queue_count(u_outq.u_queue.fifo_count),
+    .queue_wr(u_outq.u_queue.wr_ptr),
+    .queue_rd(u_outq.u_queue.rd_ptr),
+    .queue_mem({
+      u_outq.u_queue.fifo_mem[3],
+      u_outq.u_queue.fifo_mem[2],
+      u_outq.u_queue.fifo_mem[1],
+      u_outq.u_queue.fifo_mem[0]
+    })
 );
