@@ -29,6 +29,7 @@ PROOFS = [
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
     ("reorder.sby", ["prove"]),
     ("symout.sby", ["prove", "drain", "drain_cover"]),
+    ("chest.sby", ["prove", "cover"]),
 ]
 NAMED_ONLY = [
     ("ctrl.sby", ["prove"]),

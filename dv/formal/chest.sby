@@ -1,0 +1,49 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 48
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -I include --top mch_chest mch_formal_ram_stub.v mch_trig_rom.v mch_chest_trig.v mch_chest_setup.v mch_chest_lane.v mch_chest_pass.v mch_chest_cordic.v mch_chest_noise.v mch_chest_outp.v mch_chest.v mch_formal_chest_props.sv mch_formal_chest_props_bind.sv
+prep -top mch_chest
+flatten
+cutpoint w:setup_done w:setup_k_done w:setup_t_done w:cordic_done w:noise_done
+cutpoint w:pass_busy w:pass_done w:pass_h_wr_en w:pass_h_wr_addr
+cutpoint w:outp_h_en w:outp_h_we w:outp_h_slot w:outp_h_addr w:outp_end_valid w:outp_end_slot w:outp_term_ack
+delete -port o:*
+wreduce
+opt -full
+memory_map
+opt -full
+splitcells
+splitnets -driver
+opt -full
+select -set coi t:$check %ci*
+delete t:* @coi %d
+setundef -anyseq
+opt -full
+opt_clean
+
+[files]
+include ../../build/formal/include_ctx4
+mch_formal_ram_stub.v
+../../rtl/common/mch_trig_rom.v
+../../rtl/chest/mch_chest_trig.v
+../../rtl/chest/mch_chest_setup.v
+../../rtl/chest/mch_chest_lane.v
+../../rtl/chest/mch_chest_pass.v
+../../rtl/chest/mch_chest_cordic.v
+../../rtl/chest/mch_chest_noise.v
+../../rtl/chest/mch_chest_outp.v
+../../rtl/chest/mch_chest.v
+mch_formal_chest_props.sv
+mch_formal_chest_props_bind.sv

@@ -1,0 +1,262 @@
+// Channel-store block allocation for the prover, bound into mch_chest with its channel pass, output
+// pass and arithmetic units cut away. A ghost model follows which context holds which blocks, in
+// allocation order, and the properties check the ring against it: free count, release size,
+// blocks of different bursts apart, and every store access inside its own burst's blocks.
+module mch_formal_chest_props #(
+    parameter integer CTX_NUM = 4,
+    parameter integer CTX_W = 2,
+    parameter integer BLK_W = 5,
+    parameter integer BLOCKS = 24,
+    parameter integer BLK_AW = 7,
+    parameter integer STORE_AW = 10,
+    parameter integer NLOG2_W = 4,
+    parameter integer NLOG2_MIN = 8,
+    parameter integer NLOG2_MAX = 12,
+    parameter integer BLK_LOG2 = 9,
+    parameter integer STATE_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire in_take,
+    input wire in_ready,
+    input wire full_first,
+    input wire [CTX_W-1:0] in_ctx,
+    input wire [NLOG2_W-1:0] in_nlog2,
+    input wire [NLOG2_W-1:0] rec_nlog2,
+    input wire [BLK_W:0] in_blocks,
+    input wire [BLK_W:0] free_blocks,
+    input wire [BLK_W-1:0] alloc,
+    input wire [CTX_NUM*BLK_W-1:0] base_of_ctx,
+    input wire [CTX_NUM*NLOG2_W-1:0] slot_nlog2,
+    input wire y_busy,
+    input wire [STATE_W-1:0] bstate,
+    input wire result_now,
+    input wire [CTX_W-1:0] act_ctx,
+    input wire [BLK_W-1:0] act_base,
+    input wire [NLOG2_W-1:0] act_nlog2,
+    input wire pass_busy,
+    input wire pass_write,
+    input wire [STORE_AW-1:0] pass_addr,
+    input wire [BLK_W-1:0] pass_blk,
+    input wire outp_en,
+    input wire [CTX_W-1:0] outp_slot,
+    input wire [STORE_AW-1:0] outp_addr,
+    input wire [BLK_W-1:0] outp_blk,
+    input wire end_valid,
+    input wire [CTX_W-1:0] end_slot,
+    input wire [BLK_W:0] end_blocks
+);
+
+  localparam [STATE_W-1:0] BsIdle = 0;
+  localparam [STATE_W-1:0] BsKick = 1;
+  localparam [STATE_W-1:0] BsSlope = 2;
+  localparam [STATE_W-1:0] BsSmooth = 5;
+  localparam integer SEQ_W = CTX_W + 1;
+
+  function [BLK_W:0] blocks_of;
+    input [NLOG2_W-1:0] nlog2;
+    begin
+      blocks_of = (nlog2 <= BLK_LOG2) ? 1 : ({{BLK_W{1'b0}}, 1'b1} << (nlog2 - BLK_LOG2));
+    end
+  endfunction
+
+  // words of 4 bins a burst of size 2^n writes
+  function [STORE_AW:0] words_of;
+    input [NLOG2_W-1:0] nlog2;
+    begin
+      words_of = {{STORE_AW{1'b0}}, 1'b1} << (nlog2 - 2);
+    end
+  endfunction
+
+  function [BLK_W-1:0] ring_add;
+    input [BLK_W-1:0] base;
+    input [BLK_W:0] step;
+    reg [BLK_W+1:0] sum;
+    begin
+      sum = {2'b00, base} + {1'b0, step};
+      ring_add = (sum >= BLOCKS) ? sum - BLOCKS : sum;
+    end
+  endfunction
+
+  function in_region;
+    input [BLK_W-1:0] block;
+    input [BLK_W-1:0] base;
+    input [BLK_W:0] count;
+    reg [BLK_W:0] offset;
+    begin
+      offset = (block >= base) ? {1'b0, block - base} : {1'b0, block} + BLOCKS - {1'b0, base};
+      in_region = (offset < count);
+    end
+  endfunction
+
+  reg init_q = 1'b1;
+
+  always @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  // ghost: holders, their blocks and sizes, allocation order and finished channel passes
+  reg [CTX_NUM-1:0] held_q;
+  reg [CTX_NUM-1:0] result_q;
+  reg [BLK_W:0] count_q[0:CTX_NUM-1];
+  reg [NLOG2_W-1:0] size_q[0:CTX_NUM-1];
+  reg [SEQ_W-1:0] seq_q[0:CTX_NUM-1];
+  reg [SEQ_W-1:0] next_seq_q;
+  reg [SEQ_W-1:0] old_seq_q;
+  integer c;
+  integer d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {CTX_NUM{1'b0}};
+      result_q <= {CTX_NUM{1'b0}};
+      next_seq_q <= {SEQ_W{1'b0}};
+      old_seq_q <= {SEQ_W{1'b0}};
+    end else begin
+      if (end_valid) begin
+        held_q[end_slot] <= 1'b0;
+        old_seq_q <= old_seq_q + 1'b1;
+      end
+      if (result_now) begin
+        result_q[act_ctx] <= 1'b1;
+      end
+      if (full_first) begin
+        held_q[in_ctx] <= 1'b1;
+        result_q[in_ctx] <= 1'b0;
+        next_seq_q <= next_seq_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (full_first) begin
+      count_q[in_ctx] <= in_blocks;
+      size_q[in_ctx] <= in_nlog2;
+      seq_q[in_ctx] <= next_seq_q;
+    end
+  end
+
+  function [BLK_W-1:0] base_at;
+    input [CTX_W-1:0] ctx;
+    begin
+      base_at = base_of_ctx[ctx*BLK_W+:BLK_W];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Rules of the neighbours, asserted in simulation by mch_formal_chest_chk: the input keeps
+  // to its ready, a full-band preamble comes only for a context that holds no blocks and with
+  // the size of its record, the output pass ends bursts in allocation order and only after
+  // their channel pass, and both passes address only the words of their own burst.
+  always @(*) begin
+    if (init_q) begin
+      assume (!rst_n);
+    end
+    if (in_take) begin
+      assume (in_ready);
+    end
+    if (full_first) begin
+      assume (!held_q[in_ctx]);
+      assume (in_nlog2 >= NLOG2_MIN && in_nlog2 <= NLOG2_MAX);
+      assume (rec_nlog2 == in_nlog2);
+    end
+    if (end_valid) begin
+      assume (held_q[end_slot] && result_q[end_slot] && seq_q[end_slot] == old_seq_q);
+    end
+    if (outp_en) begin
+      assume (held_q[outp_slot] && result_q[outp_slot]);
+      assume ({1'b0, outp_addr} < words_of(size_q[outp_slot]));
+    end
+    if (pass_busy) begin
+      assume (y_busy && (bstate == BsSlope || bstate == BsSmooth));
+      if (pass_write) begin
+        assume ({1'b0, pass_addr} < words_of(act_nlog2));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // invariants of the ring
+  reg [BLK_W+2:0] held_sum;
+  reg [SEQ_W:0] held_num;
+  reg ring_ok;
+  reg [SEQ_W-1:0] age;
+  wire [SEQ_W-1:0] in_use = next_seq_q - old_seq_q;
+
+  always @(*) begin
+    held_sum = {(BLK_W + 3) {1'b0}};
+    held_num = {(SEQ_W + 1) {1'b0}};
+    ring_ok = 1'b1;
+    for (c = 0; c < CTX_NUM; c = c + 1) begin
+      if (held_q[c]) begin
+        held_sum = held_sum + {2'b00, count_q[c]};
+        held_num = held_num + 1'b1;
+        age = seq_q[c] - old_seq_q;
+        ring_ok = ring_ok && (age < in_use) && (base_at(c) < BLOCKS) &&
+            (count_q[c] == blocks_of(size_q[c])) && (size_q[c] >= NLOG2_MIN) &&
+            (size_q[c] <= NLOG2_MAX);
+        // the newest holder ends at the allocation pointer, the others where the next begins
+        if (seq_q[c] + 1'b1 == next_seq_q) begin
+          ring_ok = ring_ok && (alloc == ring_add(base_at(c), count_q[c]));
+        end
+        for (d = 0; d < CTX_NUM; d = d + 1) begin
+          if (d != c && held_q[d]) begin
+            ring_ok = ring_ok && (seq_q[d] != seq_q[c]);
+            if (seq_q[d] == seq_q[c] + 1'b1) begin
+              ring_ok = ring_ok && (base_at(d) == ring_add(base_at(c), count_q[c]));
+            end
+          end
+        end
+        // a finished channel pass has left the size for the release
+        if (result_q[c] || (y_busy && act_ctx == c && bstate != BsIdle && bstate != BsKick)) begin
+          ring_ok = ring_ok && (slot_nlog2[c*NLOG2_W+:NLOG2_W] == size_q[c]);
+        end
+      end
+    end
+  end
+
+  wire act_ok = !y_busy || (held_q[act_ctx] && !result_q[act_ctx] && act_base == base_at(act_ctx) &&
+      act_nlog2 == size_q[act_ctx]);
+
+  always @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      // free count and release size
+      assert (free_blocks <= BLOCKS);
+      assert ({2'b00, free_blocks} + held_sum == BLOCKS);
+      if (end_valid) begin
+        assert (end_blocks == count_q[end_slot]);
+      end
+
+      // every access inside its own burst's blocks, and the two passes apart
+      if (pass_busy && pass_write) begin
+        assert (in_region(pass_blk, act_base, count_q[act_ctx]));
+      end
+      if (outp_en) begin
+        assert (in_region(outp_blk, base_at(outp_slot), count_q[outp_slot]));
+      end
+      assert (!(pass_busy && pass_write && outp_en && pass_blk == outp_blk));
+
+      // holders lie end to end in allocation order, the channel pass serves a holder
+      assert (held_num == {1'b0, in_use});
+      assert (alloc < BLOCKS);
+      assert (ring_ok);
+      assert (act_ok);
+      assert (bstate == BsIdle || y_busy);
+    end
+  end
+
+  // a burst's blocks wrap around the ring end, the pass writes while the output pass works on
+  // another burst, and a burst is released
+  always @(posedge clk) begin
+    if (rst_n && !init_q) begin
+      cover (full_first);
+      cover (y_busy && bstate == BsKick);
+      cover (result_now);
+      cover (outp_en);
+      cover (full_first && {1'b0, alloc} + in_blocks > BLOCKS);
+      cover (pass_busy && pass_write && outp_en && held_num == 2);
+      cover (end_valid && held_num == 2);
+    end
+  end
+
+endmodule
