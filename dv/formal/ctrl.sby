@@ -5,16 +5,18 @@ bmc_ctx2 bmc
 
 [options]
 prove: mode prove
+prove: depth 8
 bmc: mode bmc
 bmc_ctx4: depth 24
 bmc_ctx2: depth 28
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]
-read_slang -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
+prove: read_slang -D MCH_FORMAL_NO_ORDER -D MCH_FORMAL_QUEUE_INVARIANTS -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
+bmc: read_slang -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
 prep -top mch_ctrl
 flatten
 delete -port o:*

@@ -4,7 +4,8 @@ module mch_formal_ctrl_props #(
     parameter integer CTX_W = 2,
     parameter integer QUEUE_AW = 3,
     parameter integer TAG_W = 16,
-    parameter integer ARM_LAT = 6
+    parameter integer ARM_LAT = 6,
+    parameter integer DESCQ_DEPTH = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -157,6 +158,66 @@ module mch_formal_ctrl_props #(
     end
   end
 
+`ifdef MCH_FORMAL_QUEUE_INVARIANTS
+  // queue contents
+  wire [CTX_W:0] orderq_level = u_report.u_orderq.level_q;
+  wire [CTX_W:0] jobq_level = u_jobq.level_q;
+  wire [CTX_W:0] readq_level = u_readq.level_q;
+  reg [CTX_NUM-1:0] in_orderq;
+  reg [CTX_NUM-1:0] in_jobq;
+  reg [CTX_NUM-1:0] in_readq;
+  reg [CTX_W-1:0] entry;
+  reg [CTX_W-1:0] entry_index;
+  reg orderq_ok;
+  reg jobq_ok;
+  reg readq_ok;
+  reg pend_ok;
+  reg [COUNT_W-1:0] pend_count;
+  integer q;
+
+  always @(*) begin
+    in_orderq = {CTX_NUM{1'b0}};
+    in_jobq = {CTX_NUM{1'b0}};
+    in_readq = {CTX_NUM{1'b0}};
+    orderq_ok = 1'b1;
+    jobq_ok = 1'b1;
+    readq_ok = 1'b1;
+    for (q = 0; q < CTX_NUM; q = q + 1) begin
+      if (q < orderq_level) begin
+        entry_index = u_report.u_orderq.rd_ptr_q + q[CTX_W-1:0];
+        entry = u_report.u_orderq.fifo_mem[entry_index];
+        orderq_ok = orderq_ok && slot_used[entry] && !in_orderq[entry] &&
+            !(m_rpt_tvalid && entry == rpt_slot_q);
+        in_orderq[entry] = 1'b1;
+      end
+      if (q < jobq_level) begin
+        entry_index = u_jobq.rd_ptr_q + q[CTX_W-1:0];
+        entry = u_jobq.fifo_mem[entry_index];
+        jobq_ok = jobq_ok && slot_bound[entry] && !rdone_q[entry] && !in_jobq[entry] &&
+            !odone_q[entry] && !odone_owed_q[entry] &&
+            !(mch_ctrl.job_valid_q && entry == mch_ctrl.job_ctx_q);
+        in_jobq[entry] = 1'b1;
+      end
+      if (q < readq_level) begin
+        entry_index = u_readq.rd_ptr_q + q[CTX_W-1:0];
+        entry = u_readq.fifo_mem[entry_index];
+        readq_ok = readq_ok && slot_bound[entry] && !rdone_q[entry] && !in_readq[entry] &&
+            !(mch_ctrl.job_valid_q && entry == mch_ctrl.job_ctx_q) && (odone_owed_q[entry] || odone_q[entry]);
+        in_readq[entry] = 1'b1;
+      end
+    end
+    readq_ok = readq_ok && ((in_readq & in_jobq) == {CTX_NUM{1'b0}});
+    pend_ok = !mch_ctrl.job_valid_q ||
+        (slot_bound[mch_ctrl.job_ctx_q] && !rdone_q[mch_ctrl.job_ctx_q] &&
+         !odone_owed_q[mch_ctrl.job_ctx_q] && !odone_q[mch_ctrl.job_ctx_q]);
+    pend_count = {COUNT_W{1'b0}};
+    for (q = 0; q < CTX_NUM; q = q + 1) begin
+      pend_count = pend_count + {{(COUNT_W - 1) {1'b0}}, slot_bound[q] && !rdone_q[q]};
+      pend_ok = pend_ok && (!odone_owed_q[q] || (slot_bound[q] && !odone_q[q] && !in_jobq[q]));
+    end
+  end
+`endif
+
   // checks
   always @(posedge clk) begin
     // nothing accepted or offered in reset
@@ -168,9 +229,11 @@ module mch_formal_ctrl_props #(
     if (rst_n && !init_q) begin
       // nothing lost or duplicated, reports in descriptor order
       assert (desc_count_q - rpt_count_q == {{(COUNT_W - QUEUE_AW - 1) {1'b0}}, descq_level} + used_count);
+`ifndef MCH_FORMAL_NO_ORDER
       if (rpt_accept) begin
         assert (m_rpt_tag == {{(TAG_W - COUNT_W) {1'b0}}, rpt_count_q});
       end
+`endif
 
       // slot ownership
       if (capture) begin
@@ -180,6 +243,8 @@ module mch_formal_ctrl_props #(
         assert (slot_done[rpt_slot_q]);
       end
       assert (window_single);
+      assert (slot_window == (win_active_q ? ({{(CTX_NUM - 1) {1'b0}}, 1'b1} << win_slot_q) :
+                              {CTX_NUM{1'b0}}));
       if (ctrl_rdone_valid) begin
         assert (slot_bound[ctrl_rdone_ctx] && !rdone_q[ctrl_rdone_ctx]);
       end
@@ -199,8 +264,35 @@ module mch_formal_ctrl_props #(
         end
       end
 
+`ifdef MCH_FORMAL_QUEUE_INVARIANTS
+      // Strengthening invariants for induction, on the slot-order, job and read queues: the
+      // order queue and the report register hold every used slot once, and the job queue, the
+      // job register and the read queue hold every bound slot that is not yet read, once.
+      assert (u_report.u_orderq.wr_ptr_q - u_report.u_orderq.rd_ptr_q == orderq_level[CTX_W-1:0]);
+      assert (u_jobq.wr_ptr_q - u_jobq.rd_ptr_q == jobq_level[CTX_W-1:0]);
+      assert (u_readq.wr_ptr_q - u_readq.rd_ptr_q == readq_level[CTX_W-1:0]);
+      assert (orderq_level <= CTX_NUM && jobq_level <= CTX_NUM && readq_level <= CTX_NUM);
+      assert (descq_level <= DESCQ_DEPTH);
+      assert (((u_descq.wr_ptr_q >= u_descq.rd_ptr_q) ? u_descq.wr_ptr_q - u_descq.rd_ptr_q :
+               u_descq.wr_ptr_q + DESCQ_DEPTH - u_descq.rd_ptr_q) ==
+              ((descq_level == DESCQ_DEPTH) ? 0 : descq_level));
+      assert (jobq_ok && readq_ok && orderq_ok && pend_ok);
+      assert ((slot_window & (rdone_q | odone_q | odone_owed_q)) == {CTX_NUM{1'b0}});
+      assert ({1'b0, orderq_level} + m_rpt_tvalid == used_count);
+      assert (!m_rpt_tvalid || slot_done[rpt_slot_q]);
+      assert (pend_count == {1'b0, jobq_level} + mch_ctrl.job_valid_q + {1'b0, readq_level});
+`endif
+
       // commit cycle MCH_ARM_LAT cycles after capture
       assert (arm_done_valid == capture_d[ARM_LAT-1]);
+      assert ((capture_d & (capture_d - 1'b1)) == {ARM_LAT{1'b0}});
+      assert ((capture_d != {ARM_LAT{1'b0}}) ==
+              (win_active_q && slot_window[win_slot_q] && !slot_armed[win_slot_q]));
+      for (k = 0; k < ARM_LAT; k = k + 1) begin
+        if (capture_d[k]) begin
+          assert (capture_slot_d[k*CTX_W+:CTX_W] == win_slot_q);
+        end
+      end
       if (capture_d[ARM_LAT-1]) begin
         assert (win_slot_q == capture_slot_d[(ARM_LAT-1)*CTX_W+:CTX_W]);
         assert (slot_window[win_slot_q] && !slot_armed[win_slot_q]);

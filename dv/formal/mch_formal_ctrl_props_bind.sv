@@ -4,7 +4,8 @@ bind mch_ctrl mch_formal_ctrl_props #(
     .CTX_W(MCH_CTX_W),
     .QUEUE_AW(MCH_DESCQ_AW),
     .TAG_W(MCH_DESC_TAG_W),
-    .ARM_LAT(MCH_ARM_LAT)
+    .ARM_LAT(MCH_ARM_LAT),
+    .DESCQ_DEPTH(MCH_DESCQ_DEPTH)
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),
