@@ -29,6 +29,7 @@ PROOFS = [
     ("reorder.sby", ["prove"]),
     ("symout.sby", ["prove", "drain", "drain_cover"]),
     ("chest.sby", ["prove", "cover"]),
+    ("outp.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("reorder.sby", ["bmc"]),
