@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run the SymbiYosys proofs in dv/formal and print one line per task."""
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -56,6 +57,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--timeout", type=int, default=600, help="seconds per task")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="tasks run at once")
     parser.add_argument("names", nargs="*", help="sby files or file:task to run (default all)")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
@@ -63,7 +65,7 @@ def main():
     # the sby files name this folder for the reduced include sets, whatever --build says
     write_small_includes(os.path.join(ROOT, "build", "formal"))
 
-    failed = 0
+    selected = []
     runs = [(sby, tasks, False) for sby, tasks in PROOFS] + [(sby, tasks, True) for sby, tasks in NAMED_ONLY]
     for sby, tasks, named_only in runs:
         for task in tasks:
@@ -72,25 +74,37 @@ def main():
                 continue
             if args.names and label not in args.names and sby not in args.names:
                 continue
-            prefix = os.path.join(build, sby[:-4])
-            start = time.time()
-            command = ["sby", "-f", "--prefix", prefix, sby, task]
-            # the solvers run in their own process group, so a time-out stops all of them
-            process = subprocess.Popen(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                       text=True, start_new_session=True)
-            try:
-                output, _ = process.communicate(timeout=args.timeout)
-                verdict = re.findall(r"DONE \((\w+), rc=\d+\)", output)
-                status = verdict[-1] if verdict else f"ERROR rc={process.returncode}"
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGTERM)
-                process.communicate()
-                status = "TIMEOUT"
-            took = time.time() - start
+            selected.append((sby, task))
+
+    def run_task(sby, task):
+        prefix = os.path.join(build, sby[:-4])
+        start = time.time()
+        command = ["sby", "-f", "--prefix", prefix, sby, task]
+        # the solvers run in their own process group, so a time-out stops all of them
+        process = subprocess.Popen(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, start_new_session=True)
+        try:
+            output, _ = process.communicate(timeout=args.timeout)
+            verdict = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+            status = verdict[-1] if verdict else f"ERROR rc={process.returncode}"
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.communicate()
+            status = "TIMEOUT"
+        return status, time.time() - start, f"{prefix}_{task}"
+
+    # tasks start in list order, and results print in that order
+    failed = 0
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_task, sby, task) for sby, task in selected]
+        for (sby, task), future in zip(selected, futures):
+            status, took, folder = future.result()
             # only a pass counts; a time-out or an undecided proof fails
             ok = status == "PASS"
             failed += not ok
-            print(f"{'PASS' if ok else 'FAIL'}  {label} ({status}, {took:.0f} s) {prefix}_{task}")
+            print(f"{'PASS' if ok else 'FAIL'}  {sby}:{task} ({status}, {took:.0f} s) {folder}", flush=True)
+    print(f"{len(selected) - failed} passed, {failed} failed, {time.time() - start:.0f} s")
     sys.exit(1 if failed else 0)
 
 
