@@ -193,8 +193,7 @@ module mch_formal_reorder_top (
 
   // ---------------------------------------------------------------------------------------
   // Strengthening invariants for induction. They tie the harness counters to the records,
-  // the block ring, the read pipelines and the output FIFO, so that every state that
-  // satisfies them is reachable in the sense of the properties above.
+  // the block ring, the read pipelines and the output FIFO, so that the induction step closes.
   localparam integer BLOCKS = 6;
   localparam integer RECS = 8;
   localparam integer REC_AW = 3;
