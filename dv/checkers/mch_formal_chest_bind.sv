@@ -33,6 +33,7 @@ bind mch_chest mch_formal_chest_chk #(
     .pass_addr(pass_h_wr_addr),
     .pass_blk(pass_blk),
     .outp_en(outp_h_en),
+    .outp_we(outp_h_we),
     .outp_slot(outp_h_slot),
     .outp_addr(outp_h_addr),
     .outp_blk(outp_blk),

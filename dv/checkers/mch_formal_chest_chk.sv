@@ -33,6 +33,7 @@ module mch_formal_chest_chk #(
     input logic [STORE_AW-1:0] pass_addr,
     input logic [BLK_W-1:0] pass_blk,
     input logic outp_en,
+    input logic outp_we,
     input logic [CTX_W-1:0] outp_slot,
     input logic [STORE_AW-1:0] outp_addr,
     input logic [BLK_W-1:0] outp_blk,
@@ -99,6 +100,20 @@ module mch_formal_chest_chk #(
     end
   end
 
+  // a burst released in the previous cycle, whose last write-back may still come
+  logic late_q;
+  logic [CTX_W-1:0] late_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+      late_slot_q <= '0;
+    end else begin
+      late_q <= end_valid;
+      late_slot_q <= end_slot;
+    end
+  end
+
   logic [BLK_W+SEQ_W:0] held_sum;
 
   always_comb begin
@@ -123,7 +138,8 @@ module mch_formal_chest_chk #(
       end_valid |-> held_q[end_slot] && result_q[end_slot] && seq_q[end_slot] == old_seq_q);
   a_outp_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outp_en |-> held_q[outp_slot] && result_q[outp_slot] &&
+      outp_en |-> (held_q[outp_slot] && result_q[outp_slot] ||
+      outp_we && late_q && outp_slot == late_slot_q) &&
       (STORE_AW + 1)'(outp_addr) < words_of(size_q[outp_slot]));
   a_pass_state :
   assert property (@(posedge clk) disable iff (!rst_n)

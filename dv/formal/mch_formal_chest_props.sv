@@ -39,6 +39,7 @@ module mch_formal_chest_props #(
     input wire [STORE_AW-1:0] pass_addr,
     input wire [BLK_W-1:0] pass_blk,
     input wire outp_en,
+    input wire outp_we,
     input wire [CTX_W-1:0] outp_slot,
     input wire [STORE_AW-1:0] outp_addr,
     input wire [BLK_W-1:0] outp_blk,
@@ -128,6 +129,26 @@ module mch_formal_chest_props #(
     end
   end
 
+  // a burst released in the previous cycle, whose last write-back may still come
+  reg late_q;
+  reg [CTX_W-1:0] late_slot_q;
+  reg [BLK_W-1:0] late_base_q;
+  reg [BLK_W:0] late_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= end_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    late_slot_q <= end_slot;
+    late_base_q <= base_of_ctx[end_slot*BLK_W+:BLK_W];
+    late_count_q <= count_q[end_slot];
+  end
+
   always @(posedge clk) begin
     if (full_first) begin
       count_q[in_ctx] <= in_blocks;
@@ -147,7 +168,8 @@ module mch_formal_chest_props #(
   // Rules of the neighbours, asserted in simulation by mch_formal_chest_chk: the input keeps
   // to its ready, a full-band preamble comes only for a context that holds no blocks and with
   // the size of its record, the output pass ends bursts in allocation order and only after
-  // their channel pass, and both passes address only the words of their own burst.
+  // their channel pass, and both passes address only the words of their own burst. The output
+  // pass's last write-back of a burst may come in the cycle after the burst's release.
   always @(*) begin
     if (init_q) begin
       assume (!rst_n);
@@ -164,7 +186,8 @@ module mch_formal_chest_props #(
       assume (held_q[end_slot] && result_q[end_slot] && seq_q[end_slot] == old_seq_q);
     end
     if (outp_en) begin
-      assume (held_q[outp_slot] && result_q[outp_slot]);
+      assume ((held_q[outp_slot] && result_q[outp_slot]) ||
+              (outp_we && late_q && outp_slot == late_slot_q));
       assume ({1'b0, outp_addr} < words_of(size_q[outp_slot]));
     end
     if (pass_busy) begin
@@ -195,6 +218,10 @@ module mch_formal_chest_props #(
         ring_ok = ring_ok && (age < in_use) && (base_at(c) < BLOCKS) &&
             (count_q[c] == blocks_of(size_q[c])) && (size_q[c] >= NLOG2_MIN) &&
             (size_q[c] <= NLOG2_MAX);
+        // a burst released in the previous cycle ends where the oldest holder begins
+        if (late_q && seq_q[c] == old_seq_q) begin
+          ring_ok = ring_ok && (base_at(c) == ring_add(late_base_q, late_count_q));
+        end
         // the newest holder ends at the allocation pointer, the others where the next begins
         if (seq_q[c] + 1'b1 == next_seq_q) begin
           ring_ok = ring_ok && (alloc == ring_add(base_at(c), count_q[c]));
@@ -214,6 +241,11 @@ module mch_formal_chest_props #(
       end
     end
   end
+
+  wire late_ok = !late_q || ((late_base_q < BLOCKS) && (late_count_q == count_q[late_slot_q]) &&
+      (late_base_q == base_at(late_slot_q)) && !held_q[late_slot_q] &&
+      ({2'b00, late_count_q} + held_sum <= BLOCKS) &&
+      (held_num != 0 || alloc == ring_add(late_base_q, late_count_q)));
 
   wire act_ok = !y_busy || (held_q[act_ctx] && !result_q[act_ctx] && act_base == base_at(act_ctx) &&
       act_nlog2 == size_q[act_ctx]);
@@ -240,6 +272,7 @@ module mch_formal_chest_props #(
       assert (held_num == {1'b0, in_use});
       assert (alloc < BLOCKS);
       assert (ring_ok);
+      assert (late_ok);
       assert (act_ok);
       assert (bstate == BsIdle || y_busy);
     end
