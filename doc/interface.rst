@@ -184,7 +184,7 @@ this rule: if any output beat of a burst came before the acceptance of the
 report of an earlier burst, the two reports carry different ``ctx`` values.
 For example, with bursts A and B in that order, B's first output beat in
 cycle 9,000 and A's report accepted in cycle 9,400, A and B were in flight at
-once and their slots differ. Every value is below ``MCH_CTX_NUM`` (32, also
+once and their slots differ. Every value is below ``MCH_CTX_NUM`` (56, also
 in ``BUILD``).
 
 ===  ==================  ====================================================
@@ -254,8 +254,11 @@ expected latency and blanks the settle period that follows a step, so a
 blanked sample never reaches the detector. ``agc_hold`` is high while the
 gain of the chain must not change: from the first coarse-metric threshold
 crossing in the last pass of a window (or from arming when the descriptor
-presets the gain, so the loop cannot undo the preset) until the burst's last sample has been written
-into the burst buffer, or the window's close without a detection. The holds
+presets the gain, so the loop cannot undo the preset) until the burst's end
+time, timing + N + (1 + ndata)(N + CP) from the bound timing, which window
+shifts made later do not move, or until its report is accepted if that comes
+first, as for a burst cut by an abort or an overflow, or until the window
+closes without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
@@ -368,11 +371,14 @@ Ni = 4,096 and 8 + 10 + 1 = 19 at Ni = 256, of 24. A FULL window therefore
 never waits for blocks. Tracking's snapshot store gives every 256 bins of
 channel store 64 entries, so it follows the same bound.
 
-**Other waits.** The integer offset search lends its grid store to the
-channel pass, which returns it within N/2 + 16 cycles of the FULL window's
-last beat, and the next SHORT window comes at least one data symbol (N
-cycles) later. The channel estimator's single preamble store is free for
-the same reason. Tracking never holds the FFT.
+**Other waits.** The integer offset search lends the grid-store bank that
+holds a burst's short preamble to the channel pass, which returns it with
+its second sweep, within P cycles of the FULL window's last beat. The next
+SHORT window can come one data symbol (N cycles) later, before that, so it
+is written into the search's other bank. The channel estimator's single
+preamble store is free in time, because the next FULL window comes at least
+N + 256 cycles after the last one, later than P. Tracking never holds the
+FFT.
 
 **Correction records.** The burst buffer applies the correction record of
 data symbol j to window j + D(N), and it waits for the record if the record

@@ -62,11 +62,13 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
    ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except while the chain's
    ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
-   but still subtracted). With DC_EN low, ``y = x`` and acc is cleared.
+   but still subtracted). In the slot where the hold rises, acc is instead
+   loaded with one of its own snapshots (see `DC estimate of a burst`_).
+   With DC_EN low, ``y = x`` and acc and its snapshots are cleared.
    The hold is sampled in the cycle after the sample's input cycle, when the
    sample is in the DC stage, so a hold that rises in cycle h freezes the
    estimate from the slot presented in cycle h - 1. A disabled chain keeps
-   acc cleared.
+   acc and its snapshots cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -83,6 +85,49 @@ within ``2^k * 2048`` of zero.
 
 Latency is 5 cycles: input register, DC stage, products, sums, then
 saturation and blanking into the output register.
+
+DC estimate of a burst
+----------------------
+
+The burst controller raises a chain's hold at the coarse detector's
+crossing, which comes about CP + N/2 samples after the start of the burst
+(672 samples at N = 1,024 and CP = 128). By then the loop has integrated
+several hundred samples of the preamble, mostly the short preamble's
+subcarrier nearest DC, and an estimate frozen at that point would be
+subtracted from the rest of the burst as a false DC offset. After
+derotation it lands on the transmitted bin at minus the carrier offset,
+inside the band, where the channel estimate cannot follow it and the noise
+variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
+variance by 1.5 dB and single bursts by up to 5 dB.
+
+We therefore freeze an estimate from before the burst. The unit counts
+slots modulo 1,024 from reset, the first slot after reset having count 0.
+Every chain keeps four snapshots of each accumulator, ``snap[0]`` (newest)
+to ``snap[3]`` (oldest), 28 bits each, and the number of snapshots taken
+since acc was last cleared, which saturates at 4 (call it ``taken``). Both
+are cleared with acc:
+
+* In a slot with count 1,023, the snapshots move one place older
+  (``snap[3]`` takes ``snap[2]`` and so on) and ``snap[0]`` takes acc as it
+  was before the slot. ``taken`` counts up.
+* A slot whose hold is high while the chain's hold in the previous slot was
+  low (or that is the first slot after reset) is a rise slot. It forms y
+  from the current acc as usual, and acc is then loaded with the oldest
+  snapshot taken, ``snap[taken - 1]``. With ``taken`` = 0 acc keeps its
+  value.
+
+Once four snapshots exist, the estimate loaded at a rise is between 3,072
+and 4,095 slots old. That is more than any crossing lies behind its burst's
+start at high SNR, where the false offset matters, for N = 4,096 with CP up
+to 512 (about 2,600 samples). With CP = 1,024 the crossing can come up to
+about 3,100 samples in, and at low SNR later still, so a few hundred
+samples of preamble can be left in the snapshot, which matters only against
+a small noise. Within 4,096 slots of reset, or of DC_EN being set, the
+oldest snapshot there is stands in, so an early burst takes a younger and
+less converged estimate. A gain step between the snapshot and the rise
+leaves the offset at the old gain. When bursts follow each other closely,
+the snapshot lies in an earlier burst's hold and carries the estimate that
+burst froze, and after each hold the loop restarts from that value.
 
 Power meter
 -----------
@@ -197,7 +242,8 @@ Hold and timing at the ports
 
 The hold is set by the burst controller (see the AGC hold section of its
 document). While a chain's ``cond_hold`` is high its DC estimate is frozen
-and its loop makes no update. Presets and a manual gain change still apply.
+at the snapshot loaded at the rise, and its loop makes no update. Presets
+and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -280,15 +326,18 @@ cond_edges                  Gain words driven into both clamps, IQ outputs into
                             16, and a chain with its meter off
 ==========================  ====================================================
 
-The four tests reach all 150 line and branch points of the conditioner's
+Every test also holds chain 3 for 600 of every 1,200 cycles, so its holds
+rise with none to four DC snapshots taken. Before the snapshots were added
+the four tests reached all 150 line and branch points of the conditioner's
 RTL in Verilator's coverage build (run by hand on the unit's file list, not
-part of CI).
+part of CI). That has not been measured again since.
 
 Reset
 -----
 
-Reset clears the pipeline, the DC accumulators, the meter and the AGC
-state, and sets every gain word to 64 (the ``CTRL.GAIN`` reset value). So
+Reset clears the pipeline, the DC accumulators, their snapshots, the
+slot count, the meter and the AGC state, and sets every gain word to 64
+(the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in
 the first cycle after its release, and keeps that value until the first
 step. The first slot after reset never raises ``cond_time_err``.

@@ -24,8 +24,11 @@ bind mch_chest mch_chest_chk u_chest_chk (
     .chest_fine_valid(chest_fine_valid),
     .free_blocks(free_q),
     .in_blocks(in_blocks),
-    .y_write(y_wr),
+    .y_write(g_ystore[0].y_wr_q),
     .y_read(pass_y_rd_en),
+    .y_read_slot(u_pass.slot_real),
+    .y_addr(pass_y_rd_addr),
+    .y_addr_slot(u_pass.rx_s[0][MCH_CHEST_STORE_AW-1:0] & u_pass.qmask),
     .pass_busy(pass_busy),
     .pass_write(pass_h_wr_en),
     .pass_blk(pass_blk),
@@ -33,5 +36,11 @@ bind mch_chest mch_chest_chk u_chest_chk (
     .outp_blk(outp_blk),
     .pass_snap_valid(pass_snap_valid),
     .outp_snap_valid(outp_snap_valid),
-    .out_count(out_count_q)
+    .out_count(out_count_q),
+    .copy_ready(copy_ready),
+    .copy_ctx(u_copy.rec_head_ctx),
+    .end_valid(outp_end_valid),
+    .end_slot(outp_end_slot),
+    .pass_open(y_busy_q),
+    .pass_base(act_base_q)
 );

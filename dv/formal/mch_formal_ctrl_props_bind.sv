@@ -4,7 +4,8 @@ bind mch_ctrl mch_formal_ctrl_props #(
     .CTX_W(MCH_CTX_W),
     .QUEUE_AW(MCH_DESCQ_AW),
     .TAG_W(MCH_DESC_TAG_W),
-    .ARM_LAT(MCH_ARM_LAT)
+    .ARM_LAT(MCH_ARM_LAT),
+    .DESCQ_DEPTH(MCH_DESCQ_DEPTH)
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -49,7 +50,8 @@ bind mch_ctrl mch_formal_ctrl_props #(
     .rdone_q(rdone_q),
     .odone_q(odone_q),
     .orderq_empty(u_report.orderq_empty),
-    .order_head(u_report.order_head)
+    .order_head(u_report.order_head),
+    .rpt_read_done(u_report.rpt_rd_valid)
 );
 
 bind mch_ctrl_fifo mch_formal_ctrl_fifo_use #(

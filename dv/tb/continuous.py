@@ -30,6 +30,8 @@ CUT_SPAN = dict(SPAN=64, BACKOFF=0x20000004, EDGE_X=0x4000, EDGE_Y=0x2666)
 FULL_SPAN = dict(SPAN=0, BACKOFF=defs.MCH_SHD_RESET_BACKOFF, EDGE_X=defs.MCH_SHD_RESET_EDGE_X,
                  EDGE_Y=defs.MCH_SHD_RESET_EDGE_Y)
 USED = {8: 200, 9: 400, 10: 800, 11: 1600, 12: 3200}
+# cycles from a burst abort to the acceptance of its report, well past the report's arrival
+ABORT_REPORT_DELAY = 10000
 
 
 def cp_low(nlog2):
@@ -71,6 +73,16 @@ def case_long256():
                                          offset=5.3, **SHORT_WINDOW))])
 
 
+def case_short896_dc_off():
+    """The same bursts with DC removal off, for the stall past the buffer.
+
+    Which bursts such a stall loses, and so which of them raise a hold that freezes the DC estimate,
+    depends on cycles that the specification leaves open, so the model could not know the DC estimate
+    of the bursts received after them.
+    """
+    return dict(base="cont_short896.json", cond_ctrl=defs.MCH_COND_RESET_CTRL & ~1)
+
+
 def case_short896():
     draw = random.Random(34)
     bursts = [four_chains(dict(nlog2=8, cp=32, used=200, pairs=1, ndata=1, mod=index % 4, gap=32,
@@ -92,19 +104,48 @@ def tracking_case(seed, nlog2, cp, ndata, ppm, ramp_error, extra=None):
     return dict(seed=seed, tables_seed=29, registers=registers, bursts=bursts)
 
 
+def case_abort_preamble():
+    """Short bursts one CP apart, one of them cut by a burst abort while its short preamble is read.
+
+    The aborted burst's full-band window is its terminating window, so the integer offset search keeps
+    that burst's short preamble without lending it, and the next bursts must still find their own. DC
+    removal is off, because the aborted burst's hold falls at its report's acceptance.
+    """
+    draw = random.Random(35)
+    bursts = [four_chains(dict(nlog2=8, cp=32, used=200, pairs=1, ndata=1, mod=index % 4, gap=32,
+                               offset=round(draw.uniform(-30, 30), 3), **SHORT_WINDOW)) for index in range(12)]
+    return dict(seed=35, tables_seed=29, registers=dict(CUT_SPAN), bursts=bursts,
+                cond_ctrl=defs.MCH_COND_RESET_CTRL & ~1)
+
+
+def opposite_drift_case(seed, nlog2, cp, ndata):
+    """Two long bursts with opposite clock offsets, so that one of them slips and the other stuffs."""
+    bursts = []
+    for ppm, ramp_error, offset, mod in ((-100.0, -4e-5, 7.3, 3), (100.0, 4e-5, -3.1, 2)):
+        bursts.append(four_chains(dict(nlog2=nlog2, cp=cp, used=USED[nlog2], pairs=1, ndata=ndata, mod=mod,
+                                       snr_db=30.0, offset=offset, ppm=ppm, ramp_error=ramp_error,
+                                       **SHORT_WINDOW)))
+    bursts[1]["gap"] = 32
+    return dict(seed=seed, tables_seed=29, registers=dict(CUT_SPAN), bursts=bursts)
+
+
 CASES = {
     "s3": case_s3,
     "a3": case_a3,
     "long256": case_long256,
     "short896": case_short896,
+    "short896_dc_off": case_short896_dc_off,
     "track256_20ppm": lambda: tracking_case(41, 8, 32, 420, 20.0, 2e-5),
     "track256_100ppm": lambda: tracking_case(42, 8, 32, 120, -100.0, -4e-5),
     "track1024_20ppm": lambda: tracking_case(43, 10, 128, 110, -20.0, 1e-4),
     "track1024_100ppm": lambda: tracking_case(44, 10, 128, 100, 100.0, -1e-4),
+    "track256_plus100ppm": lambda: tracking_case(48, 8, 32, 120, 100.0, 4e-5),
+    "track256_both": lambda: opposite_drift_case(47, 8, 32, 120),
     # a second burst follows, so that records the first one leaves behind would show in its data
     "track_cut_abort": lambda: tracking_case(45, 8, 32, 120, 100.0, 4e-5, dict(ndata=40, gap=32)),
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
     "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000)),
+    "abort_preamble": case_abort_preamble,
 }
 
 
@@ -160,6 +201,22 @@ def random_scenario(bursts, seed):
     return dict(seed=seed, tables_seed=seed % 97 + 3, lead=12000, tail=20000, registers=first, bursts=entries)
 
 
+def aborted(make, delay):
+    """A case whose first burst is aborted after its first slip or stuff, its report accepted `delay` later.
+
+    The fall of the aborted burst's hold, two cycles after that acceptance, sets the DC estimate that the
+    next burst starts from, so the test holds the report to the cycle the model is given.
+    """
+    def case():
+        scenario = make()
+        scenario["bursts"][0]["abort_after_slip"] = delay
+        return scenario
+    return case
+
+
+CASES["track_cut_abort"] = aborted(CASES["track_cut_abort"], ABORT_REPORT_DELAY)
+
+
 # ----------------------------------------------------------------------------
 # checks of the model's vectors before a simulation
 
@@ -208,10 +265,15 @@ def check_vectors(directory, require, abort_after_slip, stall_after_slip):
             symbol, shift, _step, start, _source = ends[0]
             n = 1 << meta_nlog2(directory)
             if abort_after_slip:
-                # with every sink ready the reader waits for the next window to be written, so the abort
-                # makes the window after the slipped one the terminating window
-                lines.append("abort_time=%d" % (start + n + n // 2))
-                print("abort after the shift %+d of data symbol %d (window start %d)" % (shift, symbol, start))
+                # the model places the abort, because the report's release drops the burst's hold
+                abort = first.get("abort")
+                if not abort or abort["symbol"] != symbol:
+                    problems.append("the model places no abort after the first slip or stuff")
+                else:
+                    lines.append("abort_time=%d" % abort["abort_time"])
+                    lines.append("report_release=%d" % abort["report_release"])
+                    print("abort after the shift %+d of data symbol %d (window start %d), report accepted in "
+                          "cycle %d" % (shift, symbol, start, abort["report_release"]))
             else:
                 lines.append("stall_time=%d" % (start + n))
                 lines.append("stall_cycles=%d" % stall_after_slip)

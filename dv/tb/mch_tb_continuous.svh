@@ -9,6 +9,37 @@
 
   localparam logic [15:0] REG_BUF_PEAK = 16'h0024;
 
+  // report acceptances and the output stream's bursts (beats up to tlast), by cycle
+  localparam int RPT_CTX_W = 32 - MCH_RPT_CTX_LSB;
+
+  typedef struct {
+    longint unsigned first;
+    int unsigned symbols;
+    bit cut;
+  } out_group_t;
+
+  longint unsigned rpt_accept_cycle[$];
+  out_group_t out_groups[$];
+  bit out_group_open = 0;
+
+  always @(posedge clk)
+    if (rst_n === 1'b1) begin
+      if (m_rpt_tvalid === 1'b1 && m_rpt_tready === 1'b1) rpt_accept_cycle.push_back(cycle);
+      if (m_out_tvalid === 1'b1 && m_out_tready === 1'b1) begin
+        if (!out_group_open) begin
+          out_group_t g;
+          g.first = cycle;
+          g.symbols = 0;
+          g.cut = 0;
+          out_groups.push_back(g);
+          out_group_open = 1;
+        end
+        if (m_out_tuser[MCH_OUT_USER_SYM_FIRST]) out_groups[$].symbols++;
+        if (m_out_tuser[MCH_OUT_USER_TERMINATOR]) out_groups[$].cut = 1;
+        if (m_out_tlast) out_group_open = 0;
+      end
+    end
+
   // context slots and queued descriptors seen in STATUS ([22:16] and [3:0])
   localparam int STATUS_SLOTS_LSB = 16;
   localparam int STATUS_SLOTS_W = 7;
@@ -92,7 +123,8 @@
         end
         check_count++;
       end else if (planned_status == MCH_STATUS_OK && (
-                   (allow_overflow && (status == MCH_STATUS_OVERFLOW || status == MCH_STATUS_LATE)) ||
+                   (allow_overflow && (status == MCH_STATUS_OVERFLOW
+                                       || (status == MCH_STATUS_LATE && !$test$plusargs("no_late")))) ||
                    (allow_abort && status == MCH_STATUS_ABORT))) begin
         cut_bursts++;
         if (i < first_cut) first_cut = i;
@@ -147,6 +179,95 @@
                                                           out.received.size(), OUT_NAME, next_received));
   endfunction
 
+  // Report ctx fields by the interface document's rules (Reports), where the model cannot place the slot.
+  // Uniqueness: a burst whose first output beat came before an earlier burst's report was accepted names
+  // a different slot. Lowest free slot: a burst is captured after the previous detected burst's decision,
+  // which comes after the sample at that burst's timing, so every slot below its own must have been held
+  // then by an earlier burst whose report was accepted no earlier than two cycles before that sample's
+  // cycle. The second rule is skipped where an earlier descriptor without a slot in its report (LATE,
+  // INVALID, TIMEOUT or a window abort) may still have held one.
+  function automatic void check_ctx_slots(longint unsigned first_time);
+    int group_of[$];
+    bit bound[$];
+    longint unsigned ctx[$];
+    longint unsigned earliest_capture;
+    int next_group, pairs, lowest_checked, lowest_skipped, bursts;
+    bit paced;
+    paced = adc.valid_percent >= 100;
+    next_group = 0;
+    bursts = 0;
+    check(rpt_accept_cycle.size() == rpt.received.size(), $sformatf("ctx: %0d report acceptances for %0d reports",
+                                                                    rpt_accept_cycle.size(), rpt.received.size()));
+    if (rpt_accept_cycle.size() != rpt.received.size()) return;
+    foreach (rpt.received[i]) begin
+      logic [255:0] r;
+      int unsigned status;
+      r = rpt.received[i].data;
+      status = rpt_status(r);
+      group_of.push_back(-1);
+      ctx.push_back(r[MCH_RPT_CTX_LSB +: RPT_CTX_W]);
+      // a window aborted before its detection reports no timing and no slot
+      bound.push_back(status == MCH_STATUS_OK || ((status == MCH_STATUS_OVERFLOW || status == MCH_STATUS_ABORT)
+                                                  && r[MCH_RPT_TIMING_LSB +: 64] != 0));
+      if (!bound[i]) begin
+        check(r[MCH_RPT_CTX_LSB +: RPT_CTX_W] == 0, $sformatf("ctx: report %0d (%s) names slot %0d", i,
+                                                              status_name(status), r[MCH_RPT_CTX_LSB +: RPT_CTX_W]));
+        continue;
+      end
+      bursts++;
+      check(ctx[i] < MCH_CTX_NUM, $sformatf("ctx: report %0d names slot %0d of %0d", i, ctx[i], MCH_CTX_NUM));
+      // its output group: an OK burst always has one, a cut one a prefix closed by a terminator or nothing
+      if (next_group < out_groups.size()) begin
+        out_group_t g;
+        g = out_groups[next_group];
+        if (status == MCH_STATUS_OK ? !g.cut : g.cut && g.symbols == r[MCH_RPT_NSYM_LSB +: MCH_SYM_W]) begin
+          group_of[i] = next_group;
+          next_group++;
+        end
+      end
+      check(status != MCH_STATUS_OK || group_of[i] >= 0, $sformatf("ctx: report %0d has no output beats", i));
+    end
+    check(next_group == out_groups.size(), $sformatf("ctx: %0d output bursts, %0d paired with reports",
+                                                     out_groups.size(), next_group));
+
+    pairs = 0;
+    lowest_checked = 0;
+    lowest_skipped = 0;
+    earliest_capture = 0;
+    foreach (rpt.received[j]) begin
+      if (!bound[j]) continue;
+      // uniqueness against every earlier burst still waiting for its report at the first beat
+      if (group_of[j] >= 0)
+        for (int i = 0; i < j; i++) begin
+          if (!bound[i] || out_groups[group_of[j]].first >= rpt_accept_cycle[i]) continue;
+          pairs++;
+          check(ctx[i] != ctx[j], $sformatf("ctx: reports %0d and %0d were in flight together and both name slot %0d",
+                                            i, j, ctx[j]));
+        end
+      // lowest free slot, from the earliest cycle the capture can have had
+      if (paced && earliest_capture > 0) begin
+        bit unknown, held[MCH_CTX_NUM];
+        unknown = 0;
+        foreach (held[s]) held[s] = 0;
+        for (int i = 0; i < j; i++) begin
+          if (rpt_accept_cycle[i] + 2 < earliest_capture) continue;
+          if (!bound[i]) unknown = 1;
+          else if (ctx[i] < MCH_CTX_NUM) held[ctx[i]] = 1;
+        end
+        if (unknown) lowest_skipped++;
+        else begin
+          lowest_checked++;
+          for (int s = 0; s < ctx[j] && s < MCH_CTX_NUM; s++)
+            check(held[s], $sformatf("ctx: report %0d names slot %0d, but slot %0d was free at its capture", j, ctx[j],
+                                     s));
+        end
+      end else lowest_skipped++;
+      earliest_capture = adc.first_file_cycle + (rpt.received[j].data[MCH_RPT_TIMING_LSB +: 64] - first_time);
+    end
+    $display("figure: ctx of %0d bursts: %0d pairs in flight together compared, lowest free slot checked for %0d, skipped for %0d",
+             bursts, pairs, lowest_checked, lowest_skipped);
+  endfunction
+
   // Lag from the sample that ends each data window to the acceptance of the symbol's first output beat, from the
   // report's timing and the descriptor's numerology (window shifts of a few samples are ignored). It bounds the
   // reader's backlog plus the constant latency after it, and is not the backlog itself.
@@ -189,7 +310,7 @@
   // continuous.txt: stall or abort times that the vector check derived from the model's slips
   function automatic void read_continuous_file(string directory, inout longint unsigned stall_time,
                                                inout int stall_cycles, inout longint abort_time,
-                                               inout int backlog_limit);
+                                               inout longint report_release, inout int backlog_limit);
     int fd;
     string line, key;
     longint value;
@@ -209,6 +330,7 @@
         "stall_time": stall_time = value;
         "stall_cycles": stall_cycles = int'(value);
         "abort_time": abort_time = value;
+        "report_release": report_release = value;
         "backlog_limit": backlog_limit = int'(value);
         default: fail($sformatf("continuous: unknown key %s in continuous.txt", key));
       endcase
@@ -216,16 +338,30 @@
     $fclose(fd);
   endfunction
 
+  // The aborted burst's report is held by its sink and accepted in the model's release cycle, counted from
+  // the cycle that presents the first sample, because the burst's hold falls two cycles after that.
+  task automatic release_report(longint release_cycle);
+    while (adc.cycle + 1 < adc.first_file_cycle + longint'(release_cycle)) @(negedge clk);
+    rpt.ready_percent = 100;
+    @(negedge clk);
+    check(m_rpt_tvalid === 1'b1 && m_rpt_tready === 1'b1 && rpt.received.size() == 0,
+          $sformatf("continuous: the aborted burst's report is not accepted in cycle %0d of the scenario (valid %b, ready %b, %0d reports before)",
+                    release_cycle, m_rpt_tvalid, m_rpt_tready, rpt.received.size()));
+    $display("continuous: aborted burst's report accepted in cycle %0d of the scenario", adc.cycle - adc.first_file_cycle);
+  endtask
+
   task automatic test_continuous();
     string directory;
     longint unsigned first_time, samples, stall_time;
     longint abort_time;
-    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit;
+    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit, slots_max;
     int unsigned cut_bursts, first_cut, last_cut, tracking;
     bit exact, allow_overflow, allow_abort;
     bound_t bounds[$];
     logic [255:0] desc_word[$];
     beat_list_t planned_outputs, planned_reports;
+    longint report_release;
+    int rpt_hold;
 
     if (!$value$plusargs("vectors=%s", directory)) begin
       fail("continuous: no +vectors=DIR given");
@@ -234,13 +370,15 @@
     stall_time = 0;
     stall_cycles = 0;
     abort_time = -1;
+    report_release = -1;
     backlog_limit = 0;
-    read_continuous_file(directory, stall_time, stall_cycles, abort_time, backlog_limit);
+    read_continuous_file(directory, stall_time, stall_cycles, abort_time, report_release, backlog_limit);
     void'($value$plusargs("stall_time=%d", stall_time));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     void'($value$plusargs("abort_time=%d", abort_time));
     // the budget's backlog bound holds only with every sink ready
-    if (stall_cycles > 0 || out.ready_percent < 100 || rpt.ready_percent < 100) backlog_limit = 0;
+    if (!$value$plusargs("rpt_hold=%d", rpt_hold)) rpt_hold = 0;
+    if (stall_cycles > 0 || rpt_hold > 0 || out.ready_percent < 100 || rpt.ready_percent < 100) backlog_limit = 0;
     if (!$value$plusargs("recover=%d", recover)) recover = 3;
     if (!$value$plusargs("poll=%d", poll_period)) poll_period = 200;
     allow_overflow = $test$plusargs("expect_overflow");
@@ -260,8 +398,9 @@
     planned_outputs = out.expected;
     planned_reports = rpt.expected;
     // The slot a descriptor gets depends on when earlier reports were accepted, which the model only
-    // estimates; over long runs its estimate drifts, so the slot is not compared here.
-    foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: 6] = '0;
+    // estimates; over long runs its estimate drifts, so check_ctx_slots holds the slot to the interface
+    // rules instead.
+    foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: RPT_CTX_W] = '0;
     // +framing_only keeps order, framing, status and symbol counts, for a design ahead of the model
     if ($test$plusargs("framing_only")) begin
       foreach (planned_outputs[i]) planned_outputs[i].mask = '0;
@@ -278,6 +417,13 @@
     out.checking = 0;
     rpt.checking = 0;
     if (adc.load({directory, "/adc.txt"}) <= 0) return;
+    // +check_agc compares agc_gain and agc_hold in every cycle with the model's, where it knows every hold
+    if ($test$plusargs("check_agc")) begin
+      if (!load_agc(directory)) return;
+      fork
+        agc_monitor();
+      join_none
+    end
     begin
       int fd;
       string line;
@@ -310,14 +456,22 @@
         $display("continuous: %s sink stalled for %0d cycles from sample %0d", OUT_NAME, stall_cycles, adc.next_time);
         out.stall(stall_cycles);
       end
+      // +rpt_hold holds the report sink from the first output beat, so that many bursts hold slots at once
+      if (rpt_hold > 0) begin
+        wait (out.received.size() > 0);
+        rpt.stall(rpt_hold);
+        $display("continuous: report sink held for %0d cycles from the first output beat", rpt_hold);
+      end
       if (abort_time >= 0) begin
         while (longint'(adc.next_time) < abort_time) @(posedge clk);
+        if (report_release >= 0) rpt.ready_percent = 0;
         $display("continuous: burst abort at sample %0d", adc.next_time);
         write_reg(MCH_REG_ABORT, 32'h2);
+        if (report_release >= 0) release_report(report_release);
       end
       begin
         longint unsigned budget;
-        budget = (last_report > first_time ? last_report - first_time : samples) * 3 + 20000 + stall_cycles;
+        budget = (last_report > first_time ? last_report - first_time : samples) * 3 + 20000 + stall_cycles + rpt_hold;
         wait_reports(descriptors, int'(budget));
         if (out.received.size() < outputs) begin
           bit arrived;
@@ -345,6 +499,8 @@
         bounds[i].status = rpt_status(rpt.received[i].data);
     end
     check_bounds(bounds);
+    check_ctx_slots(first_time);
+    if ($test$plusargs("check_agc")) check_agc_complete();
 
     tracking = 0;
     foreach (rpt.received[i]) begin
@@ -355,6 +511,9 @@
     $display("figure: %0d slips and stuffs reported", tracking);
     $display("figure: peak contexts in use %0d, peak descriptors queued %0d (STATUS read %0d times, every %0d cycles)",
              slots_peak, queued_peak, status_polls, poll_period);
+    if ($value$plusargs("slots_max=%d", slots_max))
+      check(slots_peak <= slots_max, $sformatf("continuous: %0d contexts in use, more than the %0d the controller document counts",
+                                               slots_peak, slots_max));
     output_lag(desc_word);
     peak_backlog(backlog_limit);
   endtask

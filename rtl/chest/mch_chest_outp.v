@@ -3,7 +3,9 @@
 // pilot delta. Beats then wait in a hold queue until the delta of the next pilot is
 // known, and the release side interpolates between the two deltas, updates H and
 // sends Y, H and the noise variances. The updated word is written back after its
-// fourth bin; a read wins the port and the write waits one cycle in a buffer.
+// fourth bin; a read wins the port and the write waits one cycle in a buffer. The
+// per-burst state is kept by the burst's first channel-store block, which the unit
+// gives with every bin.
 module mch_chest_outp (
     clk,
     rst_n,
@@ -15,6 +17,7 @@ module mch_chest_outp (
     outp_cy_first,
     outp_cy_last,
     outp_cy_tag,
+    outp_cy_base,
     outp_term_req,
     outp_term_tag,
     outp_term_ack,
@@ -29,6 +32,9 @@ module mch_chest_outp (
     outp_slot_shift,
     outp_slot_nv,
     outp_slot_tset,
+    outp_slot_mask,
+    outp_slot_mod,
+    outp_slot_scale,
     outp_h_en,
     outp_h_we,
     outp_h_slot,
@@ -59,7 +65,10 @@ module mch_chest_outp (
     outp_out_bin,
     outp_out_first,
     outp_out_last,
-    outp_out_tag
+    outp_out_tag,
+    outp_out_mask,
+    outp_out_mod,
+    outp_out_scale
 );
 
   `include "mch_all.vh"
@@ -76,23 +85,27 @@ module mch_chest_outp (
   input wire outp_cy_first;
   input wire outp_cy_last;
   input wire [MCH_TAG_W-1:0] outp_cy_tag;
+  input wire [MCH_CHEST_BLK_W-1:0] outp_cy_base;
   input wire outp_term_req;
   input wire [MCH_TAG_W-1:0] outp_term_tag;
   output wire outp_term_ack;
   input wire [MCH_CTX_NUM-1:0] outp_parity_of_ctx;
   input wire outp_init_valid;
-  input wire [MCH_CTX_W-1:0] outp_init_slot;
-  input wire [MCH_CTX_NUM*MCH_NLOG2_W-1:0] outp_slot_nlog2;
-  input wire [MCH_CTX_NUM*MCH_CHEST_DF_W-1:0] outp_slot_df;
-  input wire [MCH_CTX_NUM*MCH_DESC_PPERIOD_W-1:0] outp_slot_period;
-  input wire [MCH_CTX_NUM*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_slot_pattern;
-  input wire [MCH_CTX_NUM*MCH_CHEST_RHO_W-1:0] outp_slot_rho;
-  input wire [MCH_CTX_NUM*MCH_CHEST_SHIFT_W-1:0] outp_slot_shift;
-  input wire [MCH_CTX_NUM*MCH_CHAINS*MCH_NV_W-1:0] outp_slot_nv;
+  input wire [MCH_CHEST_BLK_W-1:0] outp_init_slot;
+  input wire [MCH_CHEST_BLOCKS*MCH_NLOG2_W-1:0] outp_slot_nlog2;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_DF_W-1:0] outp_slot_df;
+  input wire [MCH_CHEST_BLOCKS*MCH_DESC_PPERIOD_W-1:0] outp_slot_period;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] outp_slot_pattern;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_RHO_W-1:0] outp_slot_rho;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_SHIFT_W-1:0] outp_slot_shift;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHAINS*MCH_NV_W-1:0] outp_slot_nv;
   input wire [MCH_CTX_NUM-1:0] outp_slot_tset;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHAINS-1:0] outp_slot_mask;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_MOD_W-1:0] outp_slot_mod;
+  input wire [MCH_CHEST_BLOCKS*MCH_CHEST_SCALE_W-1:0] outp_slot_scale;
   output wire outp_h_en;
   output wire outp_h_we;
-  output wire [MCH_CTX_W-1:0] outp_h_slot;
+  output wire [MCH_CHEST_BLK_W-1:0] outp_h_slot;
   output wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   output wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
   input wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_rdata;
@@ -102,7 +115,7 @@ module mch_chest_outp (
   output wire outp_snap_next;
   output reg outp_snap_valid;
   output reg outp_snap_bank;
-  output reg [MCH_CTX_W-1:0] outp_snap_slot;
+  output reg [MCH_CHEST_BLK_W-1:0] outp_snap_slot;
   output reg outp_snap_odd;
   output reg [MCH_LATTICE_W-1:0] outp_snap_idx;
   output reg [MCH_CHAINS*MCH_CPLX_W-1:0] outp_snap_data;
@@ -110,7 +123,7 @@ module mch_chest_outp (
   output wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   output wire [MCH_SYM_W-1:0] outp_sdone_sym;
   output reg outp_end_valid;
-  output reg [MCH_CTX_W-1:0] outp_end_slot;
+  output reg [MCH_CHEST_BLK_W-1:0] outp_end_slot;
   output wire outp_out_valid;
   input wire outp_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_y;
@@ -121,6 +134,9 @@ module mch_chest_outp (
   output wire outp_out_first;
   output wire outp_out_last;
   output wire [MCH_TAG_W-1:0] outp_out_tag;
+  output wire [MCH_CHAINS-1:0] outp_out_mask;
+  output wire [MCH_CHEST_MOD_W-1:0] outp_out_mod;
+  output wire [MCH_CHEST_SCALE_W-1:0] outp_out_scale;
 
   localparam integer STAGES = 6;
   localparam integer YP_W = MCH_FFT_W + 1;
@@ -138,7 +154,7 @@ module mch_chest_outp (
   // taking side, stage 0 to 5
   reg vld_q[0:STAGES-1];
   reg bad_q[0:STAGES-1];
-  reg [MCH_CTX_W-1:0] slot_q[0:STAGES-1];
+  reg [MCH_CHEST_BLK_W-1:0] slot_q[0:STAGES-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] y_q[0:STAGES-1];
   reg [MCH_BIN_W-1:0] bin_q[0:STAGES-1];
   reg [MCH_CLASS_W-1:0] cls_q[0:STAGES-1];
@@ -154,6 +170,7 @@ module mch_chest_outp (
   wire in_bad = outp_cy_tag[MCH_TAG_BAD_BIT];
   wire [MCH_CTX_W-1:0] in_ctx = outp_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
   wire in_parity = outp_parity_of_ctx[in_ctx];
+  wire [MCH_CHEST_BLK_W-1:0] in_slot = outp_cy_base;
   wire term_take = rst_n & advance & outp_term_req;
   wire cy_take = outp_cy_ready & outp_cy_valid;
 
@@ -163,12 +180,12 @@ module mch_chest_outp (
   // lattice position and pattern pointer
   reg [MCH_CHEST_DF_W-1:0] lat_mod_q;
   reg [MCH_CHEST_IDX_W-1:0] lat_div_q;
-  reg [3:0] pat_ptr_q[0:MCH_CTX_NUM-1];
-  wire [MCH_CHEST_DF_W-1:0] in_df = outp_slot_df[in_ctx*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
+  reg [3:0] pat_ptr_q[0:MCH_CHEST_BLOCKS-1];
+  wire [MCH_CHEST_DF_W-1:0] in_df = outp_slot_df[in_slot*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
   wire [MCH_CHEST_DF_W-1:0] mod_now = outp_cy_first ? {MCH_CHEST_DF_W{1'b0}} : lat_mod_q;
   wire [MCH_CHEST_IDX_W-1:0] div_now = outp_cy_first ? {MCH_CHEST_IDX_W{1'b0}} : lat_div_q;
-  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_slot_pattern[in_ctx*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
-  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_ctx]*MCH_PAT_W+:MCH_PAT_W];
+  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_slot_pattern[in_slot*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
+  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_slot]*MCH_PAT_W+:MCH_PAT_W];
   wire in_snap = ~in_bad & (outp_cy_class != MCH_CLASS_NULL) & (mod_now == {1'b0, in_offset});
 
   always @(posedge clk or negedge rst_n) begin
@@ -189,13 +206,13 @@ module mch_chest_outp (
   // RAM and PN reads at stage 0
   wire rd_word = cy_take & ~in_bad & (outp_cy_bin[1:0] == 2'b00);
   reg wb_pend_q;
-  reg [MCH_CTX_W-1:0] wb_slot_q;
+  reg [MCH_CHEST_BLK_W-1:0] wb_slot_q;
   reg [MCH_CHEST_STORE_AW-1:0] wb_addr_q;
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_data_q;
 
   assign outp_h_en = rd_word | wb_pend_q;
   assign outp_h_we = ~rd_word;
-  assign outp_h_slot = rd_word ? in_ctx : wb_slot_q;
+  assign outp_h_slot = rd_word ? in_slot : wb_slot_q;
   assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
   assign outp_h_wdata = wb_data_q;
   assign outp_pn_set = outp_slot_tset[in_ctx];
@@ -207,7 +224,7 @@ module mch_chest_outp (
       for (st = 0; st < STAGES; st = st + 1) begin
         vld_q[st]   <= 1'b0;
         bad_q[st]   <= 1'b0;
-        slot_q[st]  <= {MCH_CTX_W{1'b0}};
+        slot_q[st]  <= {MCH_CHEST_BLK_W{1'b0}};
         first_q[st] <= 1'b0;
         last_q[st]  <= 1'b0;
         term_q[st]  <= 1'b0;
@@ -218,7 +235,8 @@ module mch_chest_outp (
     end else if (advance) begin
       vld_q[0]   <= cy_take | term_take;
       bad_q[0]   <= term_take | in_bad;
-      slot_q[0]  <= term_take ? outp_term_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W] : in_ctx;
+      // a terminator holds no block, and nothing reads its burst state
+      slot_q[0]  <= term_take ? {MCH_CHEST_BLK_W{1'b0}} : in_slot;
       first_q[0] <= term_take | outp_cy_first;
       last_q[0]  <= term_take | outp_cy_last;
       term_q[0]  <= term_take;
@@ -305,7 +323,7 @@ module mch_chest_outp (
   reg [1:0] sn_vld_q;
   reg [1:0] sn_lane_q[0:1];
   reg [1:0] sn_bank_q;
-  reg [MCH_CTX_W-1:0] sn_slot_q[0:1];
+  reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:1];
   reg [1:0] sn_odd_q;
   reg [MCH_LATTICE_W-1:0] sn_idx_q[0:1];
 
@@ -313,8 +331,8 @@ module mch_chest_outp (
     if (!rst_n) begin
       sn_vld_q <= 2'b00;
       sn_bank_q <= 2'b00;
-      sn_slot_q[0] <= {MCH_CTX_W{1'b0}};
-      sn_slot_q[1] <= {MCH_CTX_W{1'b0}};
+      sn_slot_q[0] <= {MCH_CHEST_BLK_W{1'b0}};
+      sn_slot_q[1] <= {MCH_CHEST_BLK_W{1'b0}};
       sn_odd_q <= 2'b00;
       sn_lane_q[0] <= 2'd0;
       sn_lane_q[1] <= 2'd0;
@@ -323,7 +341,7 @@ module mch_chest_outp (
     end else begin
       sn_vld_q <= {sn_vld_q[0], cy_take & in_snap};
       sn_bank_q <= {sn_bank_q[0], in_parity};
-      sn_slot_q[0] <= in_ctx;
+      sn_slot_q[0] <= in_slot;
       sn_slot_q[1] <= sn_slot_q[0];
       sn_odd_q <= {sn_odd_q[0], outp_cy_tag[MCH_TAG_SYM_LSB]};
       sn_lane_q[0] <= outp_cy_bin[1:0];
@@ -339,7 +357,7 @@ module mch_chest_outp (
     if (!rst_n) begin
       outp_snap_valid <= 1'b0;
       outp_snap_bank  <= 1'b0;
-      outp_snap_slot  <= {MCH_CTX_W{1'b0}};
+      outp_snap_slot  <= {MCH_CHEST_BLK_W{1'b0}};
       outp_snap_odd   <= 1'b0;
       outp_snap_idx   <= {MCH_LATTICE_W{1'b0}};
     end else begin
@@ -476,7 +494,7 @@ module mch_chest_outp (
   // hold queue: a beat waits until the delta of the pilot after it is known
   localparam integer HQ_DEPTH = MCH_CHEST_HOLD_DEPTH;
   localparam integer HQ_AW = MCH_CHEST_HOLD_AW;
-  localparam integer ENTRY_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CLASS_W + MCH_BIN_W + 5 + MCH_TAG_W + MCH_CTX_W;
+  localparam integer ENTRY_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CLASS_W + MCH_BIN_W + 5 + MCH_TAG_W + MCH_CHEST_BLK_W;
   localparam integer SLICE_W = 64;
   localparam integer SLICES = (ENTRY_W + SLICE_W - 1) / SLICE_W;
   localparam integer PF_DEPTH = 4;
@@ -666,7 +684,7 @@ module mch_chest_outp (
   wire head_term;
   wire head_has;
   wire [MCH_TAG_W-1:0] head_tag;
-  wire [MCH_CTX_W-1:0] head_slot;
+  wire [MCH_CHEST_BLK_W-1:0] head_slot;
 
   assign {head_y, head_hr, head_cls, head_bin, head_first, head_last, head_bad, head_term, head_has, head_tag,
           head_slot} = head;
@@ -675,7 +693,7 @@ module mch_chest_outp (
   // release side, stalls as a whole
   reg vb_q[0:BACK-1];
   reg bb_q[0:BACK-1];
-  reg [MCH_CTX_W-1:0] sb_q[0:BACK-1];
+  reg [MCH_CHEST_BLK_W-1:0] sb_q[0:BACK-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] yb_q[0:BACK-1];
   reg [MCH_CHAINS*MCH_CPLX_W-1:0] hb_q[0:BACK-1];
   reg [MCH_BIN_W-1:0] nb_q[0:BACK-1];
@@ -696,7 +714,7 @@ module mch_chest_outp (
       for (st = 0; st < BACK; st = st + 1) begin
         vb_q[st] <= 1'b0;
         bb_q[st] <= 1'b0;
-        sb_q[st] <= {MCH_CTX_W{1'b0}};
+        sb_q[st] <= {MCH_CHEST_BLK_W{1'b0}};
         nb_q[st] <= {MCH_BIN_W{1'b0}};
         cb_q[st] <= {MCH_CLASS_W{1'b0}};
         fb_q[st] <= 1'b0;
@@ -930,7 +948,7 @@ module mch_chest_outp (
   end
 
   wire leave = vb_q[BACK-1] & outp_out_ready;
-  wire [MCH_CTX_W-1:0] out_slot = sb_q[BACK-1];
+  wire [MCH_CHEST_BLK_W-1:0] out_slot = sb_q[BACK-1];
   wire [MCH_BIN_W-1:0] out_bin = nb_q[BACK-1];
   wire out_bad = bb_q[BACK-1];
   reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_d;
@@ -954,11 +972,11 @@ module mch_chest_outp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_pend_q <= 1'b0;
-      wb_slot_q <= {MCH_CTX_W{1'b0}};
+      wb_slot_q <= {MCH_CHEST_BLK_W{1'b0}};
       wb_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
       outp_end_valid <= 1'b0;
-      outp_end_slot <= {MCH_CTX_W{1'b0}};
-      for (st = 0; st < MCH_CTX_NUM; st = st + 1) begin
+      outp_end_slot <= {MCH_CHEST_BLK_W{1'b0}};
+      for (st = 0; st < MCH_CHEST_BLOCKS; st = st + 1) begin
         pat_ptr_q[st] <= 4'd0;
       end
     end else begin
@@ -974,10 +992,10 @@ module mch_chest_outp (
       outp_end_valid <= leave & lb_q[BACK-1] & ~xb_q[BACK-1] & (out_bad | tb_q[BACK-1][MCH_TAG_LAST_BIT]);
       outp_end_slot <= out_slot;
       if (cy_take & outp_cy_last & ~in_bad) begin
-        if ({1'b0, pat_ptr_q[in_ctx]} + 5'd1 == outp_slot_period[in_ctx*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
-          pat_ptr_q[in_ctx] <= 4'd0;
+        if ({1'b0, pat_ptr_q[in_slot]} + 5'd1 == outp_slot_period[in_slot*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
+          pat_ptr_q[in_slot] <= 4'd0;
         end else begin
-          pat_ptr_q[in_ctx] <= pat_ptr_q[in_ctx] + 4'd1;
+          pat_ptr_q[in_slot] <= pat_ptr_q[in_slot] + 4'd1;
         end
       end
       if (outp_init_valid) begin
@@ -1003,5 +1021,10 @@ module mch_chest_outp (
   assign outp_out_first = fb_q[BACK-1];
   assign outp_out_last = lb_q[BACK-1];
   assign outp_out_tag = tb_q[BACK-1];
+  assign outp_out_mask = out_bad ? {MCH_CHAINS{1'b0}} : outp_slot_mask[out_slot*MCH_CHAINS+:MCH_CHAINS];
+  assign outp_out_mod = out_bad ? {MCH_CHEST_MOD_W{1'b0}} :
+      outp_slot_mod[out_slot*MCH_CHEST_MOD_W+:MCH_CHEST_MOD_W];
+  assign outp_out_scale = out_bad ? {MCH_CHEST_SCALE_W{1'b0}} :
+      outp_slot_scale[out_slot*MCH_CHEST_SCALE_W+:MCH_CHEST_SCALE_W];
 
 endmodule

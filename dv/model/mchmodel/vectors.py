@@ -21,13 +21,19 @@ from .tablewrites import table_writes
 BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndata=4, mod=0, pspace=8, pper=1,
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
-                      present=True, overrides={}, agc_steps=[], registers={})
+                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None)
 FRAC_TOLERANCE = 0.05
 
 
 def load_scenario(path):
+    """A scenario file; ``base`` names another one, in the same folder, whose keys this file replaces."""
     with open(path) as handle:
-        return json.load(handle)
+        scenario = json.load(handle)
+    if "base" in scenario:
+        merged = load_scenario(os.path.join(os.path.dirname(path), scenario.pop("base")))
+        merged.update(scenario)
+        scenario = merged
+    return scenario
 
 
 class Built:
@@ -270,7 +276,13 @@ def run_model(built, arith, build_name="rx"):
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank)
             if result.status == defs.MCH_STATUS_OK:
-                own_hold[2] = result.ends - built.first_time + cond.HOLD_FALL_AFTER_END
+                own_hold[2] = hold_end(result, descriptor) - built.first_time + cond.HOLD_FALL_AFTER_END
+                if placement["spec"]["abort_after_slip"] is not None:
+                    placement["abort"] = burst_abort(result, descriptor, placement["spec"]["abort_after_slip"],
+                                                     built.first_time)
+                    # the slot is freed by the report's acceptance, and the hold falls two cycles after it
+                    release = placement["abort"]["report_release"]
+                    own_hold[2] = min(own_hold[2], release + REPORT_HOLD_FALL)
             else:
                 # held until the decision, whose cycle the model only estimates
                 own_hold[2] = decision_time(descriptor, registers, open_time) - built.first_time
@@ -281,6 +293,11 @@ def run_model(built, arith, build_name="rx"):
             if matter:
                 samples, blank = condition()
                 complex_samples = samples[..., 0] + 1j * samples[..., 1]
+                # windows shifted later than the end time reach past the fall, which the DC stage sees
+                # one cycle after the slot, so the burst's last samples change and it is received again
+                if result.status == defs.MCH_STATUS_OK and result.ends - built.first_time > own_hold[2] - 2:
+                    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                    arm, build_name, blank)
         if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
@@ -293,6 +310,36 @@ def run_model(built, arith, build_name="rx"):
         capture = decided + 1
     assign_slots(outcomes)
     return outcomes
+
+
+REPORT_HOLD_FALL = 2
+
+
+def burst_abort(result, descriptor, delay, first_time):
+    """The burst abort of a test that cuts a burst right after its first slip or stuff.
+
+    The abort is issued 1.5 N after the start of the first data window that a slip or stuff moved, at
+    least four symbols before the burst's end, and the testbench holds the report sink until
+    ``report_release``, in cycles from the one that presents the first sample, ``delay`` cycles later.
+    With every sink ready the reader waits for the next window to be written, so the window after the
+    moved one ends the burst.
+    """
+    moved = [a for a in result.applied if a[1] and a[4] == 1 and a[0] < result.nsym - 4]
+    if not moved:
+        raise ValueError("tag %d: no slip or stuff early enough to abort after" % descriptor.tag)
+    symbol, shift, _step, start, _source = moved[0]
+    abort_time = start + descriptor.n + descriptor.n // 2
+    return dict(symbol=int(symbol), shift=int(shift), window_start=int(start), abort_time=int(abort_time),
+                report_release=int(abort_time - first_time + delay))
+
+
+def hold_end(result, descriptor):
+    """The end time that releases a bound burst's hold, computed at the decision.
+
+    The controller takes it from the bound timing and the numerology alone, so the window shifts
+    that tracking and the fine timing make later do not move it, unlike ``result.ends``.
+    """
+    return result.timing + descriptor.n + (1 + descriptor.ndata) * (descriptor.n + descriptor.cp)
 
 
 def hold_levels(holds, count, reset=None):
@@ -552,7 +599,7 @@ def write(built, outcomes, out, arith, build_name):
                           fine=result.fine, exact=result.exact, ctx=outcome.ctx, ctx_certain=outcome.ctx_certain,
                           capture=outcome.capture, requests=[list(map(str, r)) for r in result.requests],
                           applied=[list(map(int, a)) for a in result.applied], slips=result.slips,
-                          stuffs=result.stuffs, nsym=result.nsym))
+                          stuffs=result.stuffs, nsym=result.nsym, abort=placement.get("abort")))
     with open(os.path.join(out, "truth.json"), "w") as handle:
         json.dump(truth, handle, indent=1)
 

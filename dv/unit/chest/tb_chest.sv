@@ -3,6 +3,7 @@
 module tb_chest;
 
   `include "mch_all.vh"
+  `include "mch_chest.vh"
 
   localparam integer MAX_FFT = 65536;
   localparam integer MAX_CY = 65536;
@@ -45,15 +46,33 @@ module tb_chest;
   wire [MCH_TBL_PN_AW-1:0] pn_addr;
   wire pat_set;
   wire [MCH_TBL_PAT_AW-1:0] pat_addr;
-  wire [MCH_CTX_W-1:0] ioff_ctx_id;
-  wire [MCH_CTX_W-1:0] chest_ctx_id;
+  wire ioff_rec_req;
+  wire [MCH_CTX_W-1:0] ioff_rec_ctx;
+  wire chest_rec_req;
+  wire [MCH_CTX_W-1:0] chest_rec_ctx;
+  wire [1:0] rec_grant;
+  wire [1:0] rec_valid;
+  wire [MCH_CTX_REC_W-1:0] rec_data;
   reg [MCH_V_W-1:0] v_d1, v_d2;
   reg [1:0] x1_d1, x1_d2;
   reg [31:0] x2_d1, x2_d2;
   reg [31:0] pn_d1, pn_d2;
   reg [4:0] pat_d1, pat_d2;
-  reg [MCH_CTX_REC_W-1:0] ioff_rec;
-  reg [MCH_CTX_REC_W-1:0] chest_rec;
+
+  // the controller's record store, read by both units
+  mch_tb_rec_store #(
+      .READERS(2),
+      .CTX_W  (MCH_CTX_W),
+      .REC_W  (MCH_CTX_REC_W)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_req({chest_rec_req, ioff_rec_req}),
+      .rec_ctx({chest_rec_ctx, ioff_rec_ctx}),
+      .rec_grant(rec_grant),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data)
+  );
 
   // table ports: two cycles from address to data
   always @(posedge clk) begin
@@ -67,8 +86,6 @@ module tb_chest;
     pn_d2 <= pn_d1;
     pat_d1 <= pat_mem[pat_addr];
     pat_d2 <= pat_d1;
-    ioff_rec <= rec_mem[ioff_ctx_id];
-    chest_rec <= rec_mem[chest_ctx_id];
   end
 
   wire grid_en;
@@ -93,8 +110,11 @@ module tb_chest;
       .ioff_v_set(v_set),
       .ioff_v_addr(v_addr),
       .ioff_v_data(v_d2),
-      .ioff_ctx_id(ioff_ctx_id),
-      .ioff_ctx_rec(ioff_rec),
+      .ioff_rec_req(ioff_rec_req),
+      .ioff_rec_ctx(ioff_rec_ctx),
+      .ioff_rec_grant(rec_grant[0]),
+      .ioff_rec_valid(rec_valid[0]),
+      .ioff_rec_data(rec_data),
       .ioff_grid_rd_en(grid_en),
       .ioff_grid_rd_addr(grid_addr),
       .ioff_grid_rd_data(grid_data),
@@ -138,6 +158,9 @@ module tb_chest;
   wire out_first;
   wire out_last;
   wire [MCH_TAG_W-1:0] out_tag;
+  wire [MCH_CHAINS-1:0] out_mask;
+  wire [MCH_CHEST_MOD_W-1:0] out_mod;
+  wire [MCH_CHEST_SCALE_W-1:0] out_scale;
   wire res_valid;
   wire [MCH_CTX_W-1:0] res_ctx;
   wire [MCH_FINE_W-1:0] res_fine;
@@ -173,8 +196,11 @@ module tb_chest;
       .chest_pat_set(pat_set),
       .chest_pat_addr(pat_addr),
       .chest_pat_data(pat_d2),
-      .chest_ctx_id(chest_ctx_id),
-      .chest_ctx_rec(chest_rec),
+      .chest_rec_req(chest_rec_req),
+      .chest_rec_ctx(chest_rec_ctx),
+      .chest_rec_grant(rec_grant[1]),
+      .chest_rec_valid(rec_valid[1]),
+      .chest_rec_data(rec_data),
       .chest_go_valid(go_valid),
       .chest_go_ctx(go_ctx),
       .chest_fine_valid(fine_valid),
@@ -208,6 +234,9 @@ module tb_chest;
       .chest_out_first(out_first),
       .chest_out_last(out_last),
       .chest_out_tag(out_tag),
+      .chest_out_mask(out_mask),
+      .chest_out_mod(out_mod),
+      .chest_out_scale(out_scale),
       .chest_res_valid(res_valid),
       .chest_res_ctx(res_ctx),
       .chest_res_fine(res_fine),
@@ -256,6 +285,7 @@ module tb_chest;
   integer g_cycle[0:MCH_CTX_NUM-1];
   integer full_end_cycle[0:MCH_CTX_NUM-1];
   integer pass_from;
+  integer fields_checked = 0;
   // snapshots-done notices: due cycle of each data symbol's notice, last write per bank and parity
   integer sdone_due[int];
   integer last_snap_cycle[0:3];
@@ -733,6 +763,18 @@ module tb_chest;
         if (got_out == first_out_left - 1) first_end_cycle = cycle;
         got_out = got_out + 1;
       end
+      // the last stage's fields of the beat's own record, zero on a bad beat
+      if (out_valid && out_ready) begin : last_stage_fields
+        reg [MCH_CTX_REC_W-1:0] out_rec;
+        out_rec = rec_mem[out_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]];
+        if (out_tag[MCH_TAG_BAD_BIT] ? ({out_mask, out_mod, out_scale} !== 0) :
+            (out_mask !== out_rec[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS] ||
+             out_mod !== out_rec[MCH_CTX_DESC_LSB+MCH_DESC_MOD_LSB+:MCH_CHEST_MOD_W] ||
+             out_scale !== out_rec[MCH_CTX_SHD_LSB+MCH_CHEST_SCALE_LSB+:MCH_CHEST_SCALE_W]))
+          fail($sformatf("output beat %0d: mask %h mod %0d scale %h do not match the record",
+                         got_out, out_mask, out_mod, out_scale));
+        fields_checked = fields_checked + 1;
+      end
       if (out_valid && out_ready && truth_mode == 0) begin
         if (got_out >= n_out) fail("extra output beat");
         else if (out_bin !== e_bin[got_out] || out_class !== e_class[got_out] || out_y !== e_y[got_out] ||
@@ -850,6 +892,7 @@ module tb_chest;
     fft_ptr = 0;
     cy_ptr = 0;
     repeat (4) @(posedge clk);
+    for (i = 0; i < MCH_CTX_NUM; i = i + 1) u_store.write_record(i, rec_mem[i]);
     rst_n = 1'b1;
     while ((got_out < n_out || fft_ptr < n_fft) && cycle < WATCHDOG) begin
       @(negedge clk);
@@ -966,6 +1009,7 @@ module tb_chest;
         );
     end
     $display("%0d output beats, %0d snapshots, %0d cycles", got_out, snap_seen, cycle);
+    if (fields_checked == 0) fail("no output beat to check the last stage's fields on");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;

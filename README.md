@@ -51,8 +51,9 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   256-QAM (full build), or per-chain symbols and estimates (sync-only build).
 - Per-burst numerology (FFT size, CP from L(N) = 16, 16, 24, 32, 56 up to
   N/4, chain mask, modulation, pilots) bound at detection, with shadowed
-  registers, two software-loaded table sets that read back, 32 burst
-  contexts and a peak-backlog register.
+  registers, two software-loaded table sets that read back, 56 burst
+  contexts whose records sit in two RAMs behind one arbitrated read port,
+  and a peak-backlog register.
 - Every stream between units registered on valid and ready, with skid stages
   where a consumer's ready is combinational.
 
@@ -101,12 +102,12 @@ their versions, are described in `tools/README.rst`.
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
 | Mean noise variance against the truth, -3 to 30 dB | +0.03 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
-| FFT output waits with every sink ready | 0 cycles in every top-level test but the long-then-short pattern (1,216 cycles, see known issues) | none | `make test` (core checker) |
+| FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Decision after the window end plus right span | at most 109 cycles in the worst test | span/2 + 64 (110) | `make test` (`dcor_*`) |
-| Synthesis at the slow corner, 2,222 ps, per unit | every unit meets by the estimate (controller +26 ps at 339,554 cells with 32 contexts, channel estimator +4 ps) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Synthesis at the slow corner, 2,222 ps, per unit | every unit meets by the estimate (controller +2 ps at 132,876 cells with 56 contexts in the record store, against 339,554 cells with 32 flop records; channel estimator +4 ps) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level top-level test from X | `top_noiseless` passes on both synthesized builds (840,852 and 813,424 cells) | | `make gatesim` |
 | Line and branch coverage, unit suites | 99.4 % of line points, 99.2 % of branch points | 90 % | `make coverage` (unit half) |
@@ -126,27 +127,22 @@ With that loop at its old reset gain the model gave -2.47 against -0.45 dB
 
 These are open. Each is also described where it arises.
 
-- The long-then-short pattern (N = 4,096 then short N = 256 bursts, one CP
-  apart) makes the FFT output wait 1,216 cycles with every sink ready
-  (`top_b2b_long_short_*`), so the no-wait rule is not met there yet.
 - After an output stall that overflows one burst, the next burst's report
   differs from the model by 2 in its peak field, and in the sync-only build
   about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
-  past overflow with short bursts, burst 63 differs (`top_b2b_overflow_*`);
-  after an abort, the next burst's fractional offset and two of its noise
-  variances differ by one LSB (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
+  past overflow with short bursts, burst 63 differed in both builds, and the
+  full build's `top_b2b_overflow_rx` passes since the record store, while
+  `top_b2b_overflow_sync` (long suite) has not been run again; after an abort, the next burst's noise variances differ by one LSB
+  (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
   by one step (`top_b2b_s3_*`). Not yet diagnosed between the RTL and the
   model.
 - With DC removal on (its reset value), the 30 dB chain of
   `est_noise_4ch_*` reports a noise variance 1.1 dB above the truth, against
   the ±0.5 dB bound; with DC removal off it meets the bound.
-- 32 context slots cover the buffer with the earlier pipeline, but with the
-  48-block reorder store a long output stall needs about 77, so short bursts
-  get LATE reports before the buffer overflows. The planned fix keeps the
-  records in a RAM behind a registered read port that each unit reads once
-  per burst, with about 80 slots.
-- The context records are flop arrays read by ten ports (the controller is
-  339,554 cells at 32 slots).
+- The slot count of 56 rests on the channel store's 24 blocks, which bound
+  the bursts past their FULL window during an output stall; it must be
+  worked again whenever the channel store changes. Tracking's and the
+  reorder buffer's per-burst state is still indexed by slot.
 - The 1,000-burst target runs have not been repeated with the reset
   registers, and the EVM target covered 600 RTL bursts with the earlier
   smoother taps.
