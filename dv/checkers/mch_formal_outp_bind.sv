@@ -1,6 +1,6 @@
 // Channel estimator output pass checker binding
 bind mch_chest_outp mch_formal_outp_chk #(
-    .STAGES(STAGES),
+    .MAX_AGE(MCH_CHEST_HOLD_DEPTH + 20),
     .Y_W(MCH_CHAINS * MCH_CPLX_W)
 ) u_formal_outp_chk (
     .clk(clk),
@@ -12,5 +12,9 @@ bind mch_chest_outp mch_formal_outp_chk #(
     .out_valid(outp_out_valid),
     .out_ready(outp_out_ready),
     .out_y(outp_out_y),
-    .stage_valid({vld_q[7], vld_q[6], vld_q[5], vld_q[4], vld_q[3], vld_q[2], vld_q[1], vld_q[0]})
+    .in_flight(8'(vld_q[0]) + 8'(vld_q[1]) + 8'(vld_q[2]) + 8'(vld_q[3]) + 8'(vld_q[4]) + 8'(vld_q[5]) +
+               8'(7'(wr_ptr_q - rd_ptr_q)) + 8'(rd_pipe_q[0]) + 8'(rd_pipe_q[1]) + 8'(pf_count_q) +
+               8'(vb_q[0]) + 8'(vb_q[1]) + 8'(vb_q[2]) + 8'(vb_q[3]) + 8'(vb_q[4]) + 8'(vb_q[5])),
+    .waiting(8'(vld_q[0]) + 8'(vld_q[1]) + 8'(vld_q[2]) + 8'(vld_q[3]) + 8'(vld_q[4]) + 8'(vld_q[5]) +
+             8'(7'(wr_ptr_q - rel_ptr_q)))
 );

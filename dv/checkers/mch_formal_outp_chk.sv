@@ -1,6 +1,7 @@
-// Channel estimator output pass: every bin and terminator leaves once, in order, within its bound
+// Channel estimator output pass: every bin and terminator leaves once, in order, and within its bound
+// once the hold queue has released it
 module mch_formal_outp_chk #(
-    parameter integer STAGES = 8,
+    parameter integer MAX_AGE = 84,
     parameter integer Y_W = 128
 ) (
     input logic clk,
@@ -12,7 +13,8 @@ module mch_formal_outp_chk #(
     input logic out_valid,
     input logic out_ready,
     input logic [Y_W-1:0] out_y,
-    input logic [STAGES-1:0] stage_valid
+    input logic [7:0] in_flight,
+    input logic [7:0] waiting
 );
 
   typedef struct {
@@ -26,7 +28,8 @@ module mch_formal_outp_chk #(
   logic head_ok;
   logic ages_ok;
 
-  // model of the items in flight, with the output-ready cycles each has seen
+  // model of the items in flight, with the output-ready cycles each has seen since its release; the
+  // newest `waiting` items are still in the taking stages or held for the next pilot
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       items.delete();
@@ -35,7 +38,7 @@ module mch_formal_outp_chk #(
         void'(items.pop_front());
       end
       foreach (items[i]) begin
-        if (out_ready) items[i].ready_cycles++;
+        if (out_ready && (i < int'(items.size()) - int'(waiting))) items[i].ready_cycles++;
       end
       if (take) begin
         items.push_back('{y: cy_y, ready_cycles: 0});
@@ -49,21 +52,21 @@ module mch_formal_outp_chk #(
     head_ok = !leave || (items.size() != 0 && out_y == items[0].y);
     ages_ok = 1'b1;
     foreach (items[i]) begin
-      if (items[i].ready_cycles >= STAGES) ages_ok = 1'b0;
+      if (items[i].ready_cycles >= MAX_AGE) ages_ok = 1'b0;
     end
   end
 
-  // one item enters a cycle, and the pipeline holds exactly the items in flight
+  // one item enters a cycle, and the unit holds exactly the items in flight
   a_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !(take && term_ack));
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(stage_valid) == items.size());
+  assert property (@(posedge clk) disable iff (!rst_n) int'(in_flight) == items.size());
 
   // the next item to leave is the oldest, with its Y unchanged
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) head_ok);
 
-  // every item leaves no later than the STAGES-th cycle with the output ready
+  // a released item leaves before MAX_AGE output-ready cycles, the queue's depth and both pipelines
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ages_ok);
 

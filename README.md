@@ -143,6 +143,13 @@ These are open. Each is also described where it arises.
   the bursts past their FULL window during an output stall; it must be
   worked again whenever the channel store changes. Tracking's and the
   reorder buffer's per-burst state is still indexed by slot.
+- The output-pass proof (`dv/formal/outp.sby`) binds the eight-stage output
+  pass that preceded the channel estimator's hold queue, so it does not
+  elaborate and `make formal` fails on it until it is reworked for the queue.
+  Its simulation checker (`mch_formal_outp_chk`) has been reworked: it counts
+  the bins in the taking stages, the queue, the prefetch and the releasing
+  stages, and bounds a bin's wait only after the queue has released it
+  (84 output-ready cycles), because a held bin waits for the next pilot.
 - The 1,000-burst target runs have not been repeated with the reset
   registers, and the EVM target covered 600 RTL bursts with the earlier
   smoother taps.
