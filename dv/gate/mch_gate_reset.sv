@@ -1,5 +1,17 @@
-// Reset from unknown state: every control output of the sync build is known after reset
-module mch_gate_reset_sync;
+// Reset from unknown state: every control output of one build is known after reset
+//
+// The full build is checked by default. Define MCH_GATE_SYNC for the sync-only
+// build, whose output stream is m_sym_* (256 bits) in place of m_llr_*.
+
+`ifdef MCH_GATE_SYNC
+`define MCH_GATE_TOP mch_ofdm_sync
+`define MCH_GATE_OUT_WIDTH 256
+`else
+`define MCH_GATE_TOP mch_ofdm_rx
+`define MCH_GATE_OUT_WIDTH 48
+`endif
+
+module mch_gate_reset;
 
   logic clk;
   logic rst_n;
@@ -31,11 +43,11 @@ module mch_gate_reset_sync;
   logic [255:0] m_rpt_tdata;
   logic m_rpt_tvalid;
   logic m_rpt_tready;
-  logic [255:0] m_sym_tdata;
-  logic m_sym_tvalid;
-  logic m_sym_tready;
-  logic m_sym_tlast;
-  logic [7:0] m_sym_tuser;
+  logic [`MCH_GATE_OUT_WIDTH-1:0] m_out_tdata;
+  logic m_out_tvalid;
+  logic m_out_tready;
+  logic m_out_tlast;
+  logic [7:0] m_out_tuser;
   logic [31:0] agc_gain;
   logic [3:0] agc_hold;
   logic irq;
@@ -43,7 +55,7 @@ module mch_gate_reset_sync;
   int checks;
   int failures;
 
-  mch_ofdm_sync dut (
+  `MCH_GATE_TOP dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_adc_tdata(s_adc_tdata),
@@ -74,11 +86,19 @@ module mch_gate_reset_sync;
       .m_rpt_tdata(m_rpt_tdata),
       .m_rpt_tvalid(m_rpt_tvalid),
       .m_rpt_tready(m_rpt_tready),
-      .m_sym_tdata(m_sym_tdata),
-      .m_sym_tvalid(m_sym_tvalid),
-      .m_sym_tready(m_sym_tready),
-      .m_sym_tlast(m_sym_tlast),
-      .m_sym_tuser(m_sym_tuser),
+`ifdef MCH_GATE_SYNC
+      .m_sym_tdata(m_out_tdata),
+      .m_sym_tvalid(m_out_tvalid),
+      .m_sym_tready(m_out_tready),
+      .m_sym_tlast(m_out_tlast),
+      .m_sym_tuser(m_out_tuser),
+`else
+      .m_llr_tdata(m_out_tdata),
+      .m_llr_tvalid(m_out_tvalid),
+      .m_llr_tready(m_out_tready),
+      .m_llr_tlast(m_out_tlast),
+      .m_llr_tuser(m_out_tuser),
+`endif
       .agc_gain(agc_gain),
       .agc_hold(agc_hold),
       .irq(irq)
@@ -103,7 +123,7 @@ module mch_gate_reset_sync;
     s_desc_tdata = '0;
     s_desc_tvalid = 1'b0;
     m_rpt_tready = 1'b1;
-    m_sym_tready = 1'b1;
+    m_out_tready = 1'b1;
   end
 
   initial begin
@@ -123,14 +143,15 @@ module mch_gate_reset_sync;
       @(negedge clk);
       checks++;
       if ($isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
-                      s_desc_tready, m_rpt_tvalid, m_sym_tvalid, m_sym_tlast, agc_hold, irq})) begin
+                      s_desc_tready, m_rpt_tvalid, m_out_tvalid, m_out_tlast, m_out_tuser, agc_hold,
+                      irq})) begin
         failures++;
         if (failures <= 10) begin
           $display("cycle %0d after reset: awready %b wready %b bvalid %b arready %b rvalid %b desc_tready %b",
                    checks, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid,
                    s_desc_tready);
-          $display("  rpt_tvalid %b sym_tvalid %b sym_tlast %b agc_hold %b irq %b", m_rpt_tvalid,
-                   m_sym_tvalid, m_sym_tlast, agc_hold, irq);
+          $display("  rpt_tvalid %b out_tvalid %b out_tlast %b out_tuser %b agc_hold %b irq %b",
+                   m_rpt_tvalid, m_out_tvalid, m_out_tlast, m_out_tuser, agc_hold, irq);
         end
       end
     end
@@ -140,3 +161,6 @@ module mch_gate_reset_sync;
   end
 
 endmodule
+
+`undef MCH_GATE_TOP
+`undef MCH_GATE_OUT_WIDTH
