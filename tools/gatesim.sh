@@ -40,7 +40,9 @@ status=0
 reset_dir=$out_dir/reset
 mkdir -p "$reset_dir"
 echo "gatesim $build: reset from unknown state"
-poppy sim "${gate_files[@]}" "dv/gate/mch_gate_reset_$short.sv" --top "mch_gate_reset_$short" --seed 1 \
+reset_defines=()
+[[ $short == sync ]] && reset_defines=(-D MCH_GATE_SYNC)
+poppy sim "${reset_defines[@]}" "${gate_files[@]}" dv/gate/mch_gate_reset.sv --top mch_gate_reset --seed 1 \
   -nospecify --threads "$threads" --cache "$reset_dir/cache" >"$reset_dir/run.log" 2>&1
 reset_status=$?
 if [[ $reset_status -eq 0 ]] && grep -q "TEST PASSED" "$reset_dir/run.log" && ! grep -q "TEST FAILED" "$reset_dir/run.log"; then
