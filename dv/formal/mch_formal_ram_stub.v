@@ -1,6 +1,7 @@
 // Empty RAM wrappers: their read data is left undriven, so the prover treats it as free. The
-// single-port wrapper keeps its contents when it has at most 8 words, which at the proofs' slot
-// counts are only the controller's record RAMs, so the report's tag follows the descriptor.
+// single-port wrapper keeps the low 16 bits of each word when it has at most 8 words, which at the
+// proofs' slot counts are only the controller's record RAMs, so the report's tag follows the
+// descriptor while the rest of the record stays free.
 module mch_ram_sp (
     clk,
     ram_en,
@@ -23,14 +24,16 @@ module mch_ram_sp (
 
   generate
     if (DEPTH <= 8) begin : g_small
-      reg [WIDTH-1:0] mem_array[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_s1;
-      reg [WIDTH-1:0] rdata_s2;
+      localparam integer KeepW = (WIDTH < 16) ? WIDTH : 16;
+
+      reg [KeepW-1:0] mem_array[0:DEPTH-1];
+      reg [KeepW-1:0] rdata_s1;
+      reg [KeepW-1:0] rdata_s2;
 
       always @(posedge clk) begin
         if (ram_en) begin
           if (ram_we) begin
-            mem_array[ram_addr] <= ram_wdata;
+            mem_array[ram_addr] <= ram_wdata[KeepW-1:0];
           end else begin
             rdata_s1 <= mem_array[ram_addr];
           end
@@ -38,7 +41,7 @@ module mch_ram_sp (
         rdata_s2 <= rdata_s1;
       end
 
-      assign ram_rdata = rdata_s2;
+      assign ram_rdata[KeepW-1:0] = rdata_s2;
     end
   endgenerate
 
