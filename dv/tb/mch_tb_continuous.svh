@@ -353,13 +353,15 @@
   task automatic test_continuous();
     string directory;
     longint unsigned first_time, samples, stall_time;
-    longint abort_time, report_release;
-    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit, rpt_hold, slots_max;
+    longint abort_time;
+    int descriptors, outputs, reports, stall_cycles, recover, poll_period, backlog_limit, slots_max;
     int unsigned cut_bursts, first_cut, last_cut, tracking;
     bit exact, allow_overflow, allow_abort;
     bound_t bounds[$];
     logic [255:0] desc_word[$];
     beat_list_t planned_outputs, planned_reports;
+    longint report_release;
+    int rpt_hold;
 
     if (!$value$plusargs("vectors=%s", directory)) begin
       fail("continuous: no +vectors=DIR given");
@@ -396,7 +398,8 @@
     planned_outputs = out.expected;
     planned_reports = rpt.expected;
     // The slot a descriptor gets depends on when earlier reports were accepted, which the model only
-    // estimates; over long runs its estimate drifts, so the slot is not compared here.
+    // estimates; over long runs its estimate drifts, so check_ctx_slots holds the slot to the interface
+    // rules instead.
     foreach (planned_reports[i]) planned_reports[i].mask[MCH_RPT_CTX_LSB +: RPT_CTX_W] = '0;
     // +framing_only keeps order, framing, status and symbol counts, for a design ahead of the model
     if ($test$plusargs("framing_only")) begin
