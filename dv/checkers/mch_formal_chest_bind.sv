@@ -18,7 +18,7 @@ bind mch_chest mch_formal_chest_chk #(
     .full_first(full_first),
     .in_ctx(in_ctx),
     .in_nlog2(in_nlog2_tag),
-    .rec_nlog2(next_rec_q[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]),
+    .rec_nlog2(nrec[CopyNlog2+:MCH_NLOG2_W]),
     .in_blocks(in_blocks),
     .free_blocks(free_q),
     .base_of_ctx(base_of_ctx_q),

@@ -34,11 +34,11 @@ module mch_formal_chest_chk #(
     input logic [BLK_W-1:0] pass_blk,
     input logic outp_en,
     input logic outp_we,
-    input logic [CTX_W-1:0] outp_slot,
+    input logic [BLK_W-1:0] outp_slot,
     input logic [STORE_AW-1:0] outp_addr,
     input logic [BLK_W-1:0] outp_blk,
     input logic end_valid,
-    input logic [CTX_W-1:0] end_slot,
+    input logic [BLK_W-1:0] end_slot,
     input logic [BLK_W:0] end_blocks
 );
 
@@ -70,6 +70,29 @@ module mch_formal_chest_chk #(
   logic [SEQ_W-1:0] next_seq_q;
   logic [SEQ_W-1:0] old_seq_q;
 
+  // the output pass names a burst by its base block, so look up the holder with that base
+  logic [CTX_W-1:0] old_ctx;
+  logic old_found;
+  logic [CTX_W-1:0] outp_ctx;
+  logic outp_found;
+
+  always_comb begin
+    old_ctx = '0;
+    old_found = 1'b0;
+    outp_ctx = '0;
+    outp_found = 1'b0;
+    for (int c = 0; c < CTX_NUM; c++) begin
+      if (held_q[c] && seq_q[c] == old_seq_q) begin
+        old_ctx = CTX_W'(c);
+        old_found = 1'b1;
+      end
+      if (held_q[c] && base_of_ctx[c*BLK_W+:BLK_W] == outp_slot) begin
+        outp_ctx = CTX_W'(c);
+        outp_found = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
@@ -78,7 +101,7 @@ module mch_formal_chest_chk #(
       old_seq_q <= '0;
     end else begin
       if (end_valid) begin
-        held_q[end_slot] <= 1'b0;
+        held_q[old_ctx] <= 1'b0;
         old_seq_q <= old_seq_q + 1'b1;
       end
       if (result_now) begin
@@ -102,15 +125,21 @@ module mch_formal_chest_chk #(
 
   // a burst released in the previous cycle, whose last write-back may still come
   logic late_q;
-  logic [CTX_W-1:0] late_slot_q;
+  logic [BLK_W-1:0] late_base_q;
+  logic [BLK_W:0] late_count_q;
+  logic [NLOG2_W-1:0] late_size_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q <= 1'b0;
-      late_slot_q <= '0;
+      late_base_q <= '0;
+      late_count_q <= '0;
+      late_size_q <= '0;
     end else begin
       late_q <= end_valid;
-      late_slot_q <= end_slot;
+      late_base_q <= end_slot;
+      late_count_q <= count_q[old_ctx];
+      late_size_q <= size_q[old_ctx];
     end
   end
 
@@ -123,7 +152,10 @@ module mch_formal_chest_chk #(
     end
   end
 
-  wire [BLK_W-1:0] outp_base = base_of_ctx[outp_slot*BLK_W+:BLK_W];
+  // the burst of an output access, the one released last cycle only for its late write-back
+  wire outp_late = !(outp_found && result_q[outp_ctx]);
+  wire [BLK_W:0] outp_count = outp_late ? late_count_q : count_q[outp_ctx];
+  wire [NLOG2_W-1:0] outp_size = outp_late ? late_size_q : size_q[outp_ctx];
 
   // rules of the neighbours, which the proof assumes
   a_take_ready :
@@ -135,12 +167,11 @@ module mch_formal_chest_chk #(
       full_first |-> int'(in_nlog2) >= NLOG2_MIN && int'(in_nlog2) <= NLOG2_MAX && rec_nlog2 == in_nlog2);
   a_end_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid |-> held_q[end_slot] && result_q[end_slot] && seq_q[end_slot] == old_seq_q);
+      end_valid |-> old_found && result_q[old_ctx] && end_slot == base_of_ctx[old_ctx*BLK_W+:BLK_W]);
   a_outp_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outp_en |-> (held_q[outp_slot] && result_q[outp_slot] ||
-      outp_we && late_q && outp_slot == late_slot_q) &&
-      (STORE_AW + 1)'(outp_addr) < words_of(size_q[outp_slot]));
+      outp_en |-> (outp_found && result_q[outp_ctx] || outp_we && late_q && outp_slot == late_base_q) &&
+      (STORE_AW + 1)'(outp_addr) < words_of(outp_size));
   a_pass_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_busy |-> y_busy && (bstate == BsSlope || bstate == BsSmooth));
@@ -153,7 +184,7 @@ module mch_formal_chest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(free_blocks) + int'(held_sum) == BLOCKS);
   a_end_size :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_blocks == count_q[end_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_blocks == count_q[old_ctx]);
 
   // every store access inside its own burst's blocks, and the two passes apart
   a_pass_region :
@@ -161,7 +192,7 @@ module mch_formal_chest_chk #(
       pass_busy && pass_write |-> held_q[act_ctx] && in_region(pass_blk, act_base, count_q[act_ctx]));
   a_outp_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outp_en |-> in_region(outp_blk, outp_base, count_q[outp_slot]));
+      outp_en |-> in_region(outp_blk, outp_slot, outp_count));
   a_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pass_busy && pass_write && outp_en && pass_blk == outp_blk));

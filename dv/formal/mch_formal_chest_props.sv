@@ -27,7 +27,7 @@ module mch_formal_chest_props #(
     input wire [BLK_W:0] free_blocks,
     input wire [BLK_W-1:0] alloc,
     input wire [CTX_NUM*BLK_W-1:0] base_of_ctx,
-    input wire [CTX_NUM*NLOG2_W-1:0] slot_nlog2,
+    input wire [BLOCKS*NLOG2_W-1:0] slot_nlog2,
     input wire y_busy,
     input wire [STATE_W-1:0] bstate,
     input wire result_now,
@@ -40,11 +40,11 @@ module mch_formal_chest_props #(
     input wire [BLK_W-1:0] pass_blk,
     input wire outp_en,
     input wire outp_we,
-    input wire [CTX_W-1:0] outp_slot,
+    input wire [BLK_W-1:0] outp_slot,
     input wire [STORE_AW-1:0] outp_addr,
     input wire [BLK_W-1:0] outp_blk,
     input wire end_valid,
-    input wire [CTX_W-1:0] end_slot,
+    input wire [BLK_W-1:0] end_slot,
     input wire [BLK_W:0] end_blocks
 );
 
@@ -107,6 +107,31 @@ module mch_formal_chest_props #(
   integer c;
   integer d;
 
+  // The output pass names a burst by its base block, so the ghost finds the holder with that
+  // base, and the oldest holder for a release.
+  reg [CTX_W-1:0] old_ctx;
+  reg old_found;
+  reg [CTX_W-1:0] outp_ctx;
+  reg outp_found;
+  integer h;
+
+  always @(*) begin
+    old_ctx = {CTX_W{1'b0}};
+    old_found = 1'b0;
+    outp_ctx = {CTX_W{1'b0}};
+    outp_found = 1'b0;
+    for (h = 0; h < CTX_NUM; h = h + 1) begin
+      if (held_q[h] && seq_q[h] == old_seq_q) begin
+        old_ctx = h;
+        old_found = 1'b1;
+      end
+      if (held_q[h] && base_of_ctx[h*BLK_W+:BLK_W] == outp_slot) begin
+        outp_ctx = h;
+        outp_found = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {CTX_NUM{1'b0}};
@@ -115,7 +140,7 @@ module mch_formal_chest_props #(
       old_seq_q <= {SEQ_W{1'b0}};
     end else begin
       if (end_valid) begin
-        held_q[end_slot] <= 1'b0;
+        held_q[old_ctx] <= 1'b0;
         old_seq_q <= old_seq_q + 1'b1;
       end
       if (result_now) begin
@@ -134,6 +159,7 @@ module mch_formal_chest_props #(
   reg [CTX_W-1:0] late_slot_q;
   reg [BLK_W-1:0] late_base_q;
   reg [BLK_W:0] late_count_q;
+  reg [NLOG2_W-1:0] late_size_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,9 +170,10 @@ module mch_formal_chest_props #(
   end
 
   always @(posedge clk) begin
-    late_slot_q <= end_slot;
-    late_base_q <= base_of_ctx[end_slot*BLK_W+:BLK_W];
-    late_count_q <= count_q[end_slot];
+    late_slot_q <= old_ctx;
+    late_base_q <= end_slot;
+    late_count_q <= count_q[old_ctx];
+    late_size_q <= size_q[old_ctx];
   end
 
   always @(posedge clk) begin
@@ -163,6 +190,11 @@ module mch_formal_chest_props #(
       base_at = base_of_ctx[ctx*BLK_W+:BLK_W];
     end
   endfunction
+
+  // the burst of an output access, the one released last cycle only for its late write-back
+  wire outp_late = !(outp_found && result_q[outp_ctx]);
+  wire [BLK_W:0] outp_count = outp_late ? late_count_q : count_q[outp_ctx];
+  wire [NLOG2_W-1:0] outp_size = outp_late ? late_size_q : size_q[outp_ctx];
 
   // ---------------------------------------------------------------------------------------
   // Rules of the neighbours, asserted in simulation by mch_formal_chest_chk: the input keeps
@@ -183,12 +215,11 @@ module mch_formal_chest_props #(
       assume (rec_nlog2 == in_nlog2);
     end
     if (end_valid) begin
-      assume (held_q[end_slot] && result_q[end_slot] && seq_q[end_slot] == old_seq_q);
+      assume (old_found && result_q[old_ctx] && end_slot == base_at(old_ctx));
     end
     if (outp_en) begin
-      assume ((held_q[outp_slot] && result_q[outp_slot]) ||
-              (outp_we && late_q && outp_slot == late_slot_q));
-      assume ({1'b0, outp_addr} < words_of(size_q[outp_slot]));
+      assume ((outp_found && result_q[outp_ctx]) || (outp_we && late_q && outp_slot == late_base_q));
+      assume ({1'b0, outp_addr} < words_of(outp_size));
     end
     if (pass_busy) begin
       assume (y_busy && (bstate == BsSlope || bstate == BsSmooth));
@@ -236,13 +267,14 @@ module mch_formal_chest_props #(
         end
         // a finished channel pass has left the size for the release
         if (result_q[c] || (y_busy && act_ctx == c && bstate != BsIdle && bstate != BsKick)) begin
-          ring_ok = ring_ok && (slot_nlog2[c*NLOG2_W+:NLOG2_W] == size_q[c]);
+          ring_ok = ring_ok && (slot_nlog2[base_at(c)*NLOG2_W+:NLOG2_W] == size_q[c]);
         end
       end
     end
   end
 
   wire late_ok = !late_q || ((late_base_q < BLOCKS) && (late_count_q == count_q[late_slot_q]) &&
+      (late_size_q == size_q[late_slot_q]) &&
       (late_base_q == base_at(late_slot_q)) && !held_q[late_slot_q] &&
       ({2'b00, late_count_q} + held_sum <= BLOCKS) &&
       (held_num != 0 || alloc == ring_add(late_base_q, late_count_q)));
@@ -256,7 +288,7 @@ module mch_formal_chest_props #(
       assert (free_blocks <= BLOCKS);
       assert ({2'b00, free_blocks} + held_sum == BLOCKS);
       if (end_valid) begin
-        assert (end_blocks == count_q[end_slot]);
+        assert (end_blocks == count_q[old_ctx]);
       end
 
       // every access inside its own burst's blocks, and the two passes apart
@@ -264,7 +296,7 @@ module mch_formal_chest_props #(
         assert (in_region(pass_blk, act_base, count_q[act_ctx]));
       end
       if (outp_en) begin
-        assert (in_region(outp_blk, base_at(outp_slot), count_q[outp_slot]));
+        assert (in_region(outp_blk, outp_slot, outp_count));
       end
       assert (!(pass_busy && pass_write && outp_en && pass_blk == outp_blk));
 

@@ -5,7 +5,9 @@ module mch_formal_ctrl_props #(
     parameter integer QUEUE_AW = 3,
     parameter integer TAG_W = 16,
     parameter integer ARM_LAT = 6,
-    parameter integer DESCQ_DEPTH = 8
+    parameter integer DESCQ_DEPTH = 8,
+    parameter integer RECP_JOB = 5,
+    parameter integer RECP_REPORT = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -216,6 +218,25 @@ module mch_formal_ctrl_props #(
       pend_ok = pend_ok && (!odone_owed_q[q] || (slot_bound[q] && !odone_q[q] && !in_jobq[q]));
     end
   end
+
+  // record reads of the job and the report register, granted and not yet returned
+  wire [2:0] job_flight = {
+    u_ctx.valid_s3[RECP_JOB], u_ctx.grant_s2[RECP_JOB], u_ctx.grant_s1[RECP_JOB]
+  };
+  wire [2:0] rpt_flight = {
+    u_ctx.valid_s3[RECP_REPORT], u_ctx.grant_s2[RECP_REPORT], u_ctx.grant_s1[RECP_REPORT]
+  };
+  wire job_read_ok = ((job_flight & (job_flight - 1'b1)) == 3'b000) &&
+      (mch_ctrl.job_wait_q == (job_flight != 3'b000)) &&
+      (!mch_ctrl.job_wait_q || (!mch_ctrl.job_valid_q && !mch_ctrl.job_req_q && jobq_level != 0)) &&
+      (!mch_ctrl.job_req_q || (!mch_ctrl.job_valid_q && jobq_level != 0 &&
+                               mch_ctrl.job_req_ctx_q == mch_ctrl.jobq_head));
+  wire rpt_read_ok = ((rpt_flight & (rpt_flight - 1'b1)) == 3'b000) &&
+      (u_report.rd_wait_q == (rpt_flight != 3'b000)) &&
+      (!u_report.rd_wait_q || (!m_rpt_tvalid && !u_report.rd_req_q && !orderq_empty &&
+                               slot_done[order_head])) &&
+      (!u_report.rd_req_q || (!m_rpt_tvalid && !orderq_empty && u_report.rd_ctx_q == order_head &&
+                              slot_done[order_head]));
 `endif
 
   // checks
@@ -281,6 +302,8 @@ module mch_formal_ctrl_props #(
       assert ({1'b0, orderq_level} + m_rpt_tvalid == used_count);
       assert (!m_rpt_tvalid || slot_done[rpt_slot_q]);
       assert (pend_count == {1'b0, jobq_level} + mch_ctrl.job_valid_q + {1'b0, readq_level});
+      assert (job_read_ok);
+      assert (rpt_read_ok);
 `endif
 
       // commit cycle MCH_ARM_LAT cycles after capture

@@ -5,7 +5,9 @@ bind mch_ctrl mch_formal_ctrl_props #(
     .QUEUE_AW(MCH_DESCQ_AW),
     .TAG_W(MCH_DESC_TAG_W),
     .ARM_LAT(MCH_ARM_LAT),
-    .DESCQ_DEPTH(MCH_DESCQ_DEPTH)
+    .DESCQ_DEPTH(MCH_DESCQ_DEPTH),
+    .RECP_JOB(MCH_RECP_JOB),
+    .RECP_REPORT(MCH_RECP_REPORT)
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),

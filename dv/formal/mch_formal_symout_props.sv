@@ -34,7 +34,6 @@ module mch_formal_symout_props #(
     input wire [1:0] done_mark,
     // framer state
     input wire r1_valid,
-    input wire r1_new,
     input wire [CLASS_W-1:0] r1_class,
     input wire r1_last,
     input wire r1_tag_last,
@@ -233,7 +232,7 @@ module mch_formal_symout_props #(
   assign inv[0] = (queue_count <= DEPTH) && (queue_fill[AW-1:0] == queue_count[AW-1:0]);
   assign inv[1] = (flight_count == queue_count) && (queue_count + item_valid <= DEPTH);
   // chain 0 enabled wherever a data beat waits
-  assign inv[2] = !(r1_valid && !r1_new) || r1_side0;
+  assign inv[2] = !r1_valid || r1_side0;
   assign inv[3] = !held_valid || held_side0;
   assign inv[4] = !(item_valid && item_kind == MCH_EQ_ITEM_DATA) || item_side0;
   // mark bookkeeping
