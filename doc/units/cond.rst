@@ -100,34 +100,41 @@ inside the band, where the channel estimate cannot follow it and the noise
 variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
 variance by 1.5 dB and single bursts by up to 5 dB.
 
-We therefore freeze an estimate from before the burst. The unit counts
-slots modulo 1,024 from reset, the first slot after reset having count 0.
-Every chain keeps four snapshots of each accumulator, ``snap[0]`` (newest)
-to ``snap[3]`` (oldest), 28 bits each, and the number of snapshots taken
-since acc was last cleared, which saturates at 4 (call it ``taken``). Both
-are cleared with acc:
+We therefore freeze an estimate from before the burst. Every chain counts
+its slots whose hold is low, modulo 1,024 from reset (the first such slot
+has count 0), and keeps four snapshots of each accumulator, ``snap[0]``
+(newest) to ``snap[3]`` (oldest), 28 bits each, with the number of
+snapshots taken since acc was last cleared, which saturates at 4 (call it
+``taken``). The snapshots and ``taken`` are cleared with acc:
 
-* In a slot with count 1,023, the snapshots move one place older
-  (``snap[3]`` takes ``snap[2]`` and so on) and ``snap[0]`` takes acc as it
-  was before the slot. ``taken`` counts up.
+* In a slot whose hold is low and whose count is 1,023, the snapshots move
+  one place older (``snap[3]`` takes ``snap[2]`` and so on) and ``snap[0]``
+  takes acc as it was before the slot. ``taken`` counts up.
 * A slot whose hold is high while the chain's hold in the previous slot was
   low (or that is the first slot after reset) is a rise slot. It forms y
   from the current acc as usual, and acc is then loaded with the oldest
   snapshot taken, ``snap[taken - 1]``. With ``taken`` = 0 acc keeps its
   value.
 
-Once four snapshots exist, the estimate loaded at a rise is between 3,072
-and 4,095 slots old. That is more than any crossing lies behind its burst's
+Once four snapshots exist, the estimate loaded at a rise is the one from
+3,072 to 4,095 unheld slots earlier. Held slots do not count, because the
+loop learns nothing in them, so a burst keeps what the loop learned in the
+gaps between earlier bursts. Counting every slot instead would load, after
+bursts with short gaps, the estimate the previous burst froze, and a poor
+estimate from soon after reset would never improve. The unheld slots before
+a rise are at least the stretch from the burst's start to its crossing,
+and 3,072 is more than any crossing lies behind its burst's
 start at high SNR, where the false offset matters, for N = 4,096 with CP up
 to 512 (about 2,600 samples). With CP = 1,024 the crossing can come up to
 about 3,100 samples in, and at low SNR later still, so a few hundred
 samples of preamble can be left in the snapshot, which matters only against
-a small noise. Within 4,096 slots of reset, or of DC_EN being set, the
+a small noise. Within 4,096 unheld slots of reset, or of DC_EN being set, the
 oldest snapshot there is stands in, so an early burst takes a younger and
 less converged estimate. A gain step between the snapshot and the rise
 leaves the offset at the old gain. When bursts follow each other closely,
-the snapshot lies in an earlier burst's hold and carries the estimate that
-burst froze, and after each hold the loop restarts from that value.
+the gaps are too short to hold 3,072 unheld slots, and the snapshot then
+comes from the gaps and preambles of earlier bursts, whose preambles it
+partly contains, as the estimate did before the snapshots.
 
 Power meter
 -----------
