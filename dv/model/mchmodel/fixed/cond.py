@@ -16,7 +16,7 @@ UPDATE_SLOT = 16
 PERIOD_MIN = 32
 SINCE_MAX = (1 << 18) - 1
 DC_LIMIT = 1 << 27
-# the DC accumulators' snapshots: slots between them, and how many are kept
+# the DC accumulators' snapshots: unheld slots between them, and how many are kept
 DC_SNAPSHOT_PERIOD = 1024
 DC_SNAPSHOTS = 4
 GAIN_MAX = 255
@@ -54,6 +54,7 @@ def dc_removal(samples, shift, hold, state):
         accumulator = accumulators[part]
         snapshots = []
         was_held = False
+        count = 0
         values = samples[:, part].tolist()
         result = [0] * len(values)
         for index, x in enumerate(values):
@@ -67,9 +68,10 @@ def dc_removal(samples, shift, hold, state):
                 accumulator = before + result[index]
                 if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
                     accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
+                if count & last == last:
+                    snapshots = [before] + snapshots[:DC_SNAPSHOTS - 1]
+                count += 1
             was_held = held
-            if index & last == last:
-                snapshots = [before] + snapshots[:DC_SNAPSHOTS - 1]
         out[:, part] = result
         accumulators[part] = accumulator
     return out, tuple(accumulators)
@@ -82,8 +84,9 @@ class DcLoop:
         self.accumulator = accumulator
         self.snapshots = []          # newest first, only those taken
         self.held = False
+        self.count = 0               # slots with the hold low
 
-    def slot(self, x, shift, held, count):
+    def slot(self, x, shift, held):
         before = self.accumulator
         y = x - (before >> shift)
         if held and not self.held:
@@ -94,9 +97,10 @@ class DcLoop:
             if value >= DC_LIMIT or value < -DC_LIMIT:
                 value = ((value + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
             self.accumulator = value
+            if self.count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
+                self.snapshots = [before] + self.snapshots[:DC_SNAPSHOTS - 1]
+            self.count += 1
         self.held = held
-        if count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
-            self.snapshots = [before] + self.snapshots[:DC_SNAPSHOTS - 1]
         return y
 
 
@@ -286,8 +290,8 @@ def _chain_loop(samples, state, hold, presets, frontend):
         # DC removal, hold sampled at the DC stage (cycle t + 1)
         if dc_on:
             held_dc = bool(hold[t + 1])
-            y_i = state.dc_loops[0].slot(x_i, state.shift, held_dc, t)
-            y_q = state.dc_loops[1].slot(x_q, state.shift, held_dc, t)
+            y_i = state.dc_loops[0].slot(x_i, state.shift, held_dc)
+            y_q = state.dc_loops[1].slot(x_q, state.shift, held_dc)
         else:
             y_i, y_q = x_i, x_q
         i_out = max(-2048, min(2047, (a11 * y_i + a12 * y_q + 8192) >> 14))
