@@ -101,7 +101,8 @@ module mch_cond_chain (
   reg [YW-1:0] y_q_s2;
 
   // At the rise of the hold the accumulator goes back to its oldest snapshot, 3,072 to 4,095
-  // slots old, because by the crossing that raises the hold the loop has taken in the preamble.
+  // unheld slots old, because by the crossing that raises the hold the loop has taken in the
+  // preamble. Held slots are not counted, so that the loop keeps what it learns between bursts.
   reg [MCH_COND_DC_COUNT_W-1:0] dc_count_q;
   reg dc_held_q;
   reg [MCH_COND_DC_TAKEN_W-1:0] dc_taken_q;
@@ -182,8 +183,10 @@ module mch_cond_chain (
     end else begin
       valid_s2 <= chain_in_valid;
       if (chain_in_valid) begin
+        dc_held_q <= chain_hold;
+      end
+      if (chain_in_valid && !chain_hold) begin
         dc_count_q <= dc_count_q + 1'b1;
-        dc_held_q  <= chain_hold;
       end
 
       if (!dc_en_q || !chain_en) begin
@@ -206,7 +209,7 @@ module mch_cond_chain (
           acc_i_q <= acc_i_q + xa_i - da_i;
           acc_q_q <= acc_q_q + xa_q - da_q;
         end
-        if (dc_snap) begin
+        if (dc_snap && !chain_hold) begin
           snap3_i_q <= snap2_i_q;
           snap3_q_q <= snap2_q_q;
           snap2_i_q <= snap1_i_q;
