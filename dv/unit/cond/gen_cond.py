@@ -98,6 +98,7 @@ class Chain:
         self.acc = [0, 0]
         self.dc_snaps = [[0] * DC_SNAPSHOTS, [0] * DC_SNAPSHOTS]
         self.taken = 0
+        self.dc_count = 0
         self.held_dc = 0
         self.gain = 0x40
         self.pcount = 0
@@ -127,7 +128,6 @@ def expected(words, cycles):
             slots[cycle + LATENCY - 1] = cycle
     pending = [False] * 4
     pending_gain = [0] * 4
-    slot_count = -1
     for cycle in range(len(cycles) + 6):
         applied = [False] * 4
         if cycle in slots:
@@ -135,7 +135,6 @@ def expected(words, cycles):
             valid, data, sample_time = cycles[k][:3]
             record = out[cycle + 1]
             record.update(valid=1, time=sample_time, data=0, blank=0)
-            slot_count += 1
             for c, s in enumerate(chains):
                 on = (CHAIN_EN >> c) & 1
                 x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
@@ -154,17 +153,20 @@ def expected(words, cycles):
                         s.acc[part] = 0
                         s.dc_snaps[part] = [0] * DC_SNAPSHOTS
                         continue
+                    snapshot = not hold_dc and s.dc_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1
                     if rise:
                         if s.taken:
                             s.acc[part] = s.dc_snaps[part][s.taken - 1]
                     elif not hold_dc:
                         s.acc[part] = wrap(before + parts[part] - dc, 28)
-                    if slot_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
+                    if snapshot:
                         s.dc_snaps[part] = [before] + s.dc_snaps[part][:DC_SNAPSHOTS - 1]
                 if not dc_en or not on:
                     s.taken = 0
-                elif slot_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
+                elif not hold_dc and s.dc_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
                     s.taken = min(DC_SNAPSHOTS, s.taken + 1)
+                if not hold_dc:
+                    s.dc_count += 1
                 if iq_en:
                     a11, a12 = wrap(s.iq_a, 16), wrap(s.iq_a >> 16, 16)
                     a21, a22 = wrap(s.iq_b, 16), wrap(s.iq_b >> 16, 16)
