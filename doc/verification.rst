@@ -202,9 +202,9 @@ The same with the reset taps (128, 64, 32)                     one chain 1.22 dB
 Mean noise variance within ±0.5 dB of the truth, -3 to 30 dB   +0.01 dB at -3, 0, 10 and 20 dB, +0.06 dB at      ``mchmodel.estimation noise`` (200 bursts
                                                                30 dB, with DC removal on and a DC offset at the  per point)
                                                                input
-Four chains at 30, 22, 15 and 10 dB: mean reported noise       +0.23, -0.12, +0.10, -0.05 dB over six bursts     ``est_noise_4ch_rx``, ``est_noise_4ch_sync``
+Four chains at 30, 22, 15 and 10 dB: mean reported noise       +0.23, -0.11, +0.10, -0.06 dB over six bursts     ``est_noise_4ch_rx``, ``est_noise_4ch_sync``
 variance within ±0.5 dB of the truth
-Combining weights follow the noise variances                   EVM -28.02 dB with the reported ones, -28.02      model check on the ``est_noise_4ch``
+Combining weights follow the noise variances                   EVM -28.03 dB with the reported ones, -28.04      model check on the ``est_noise_4ch``
                                                                with the true ones, -20.41 with equal weights     scenario
 =============================================================  ================================================  ==========================================
 
