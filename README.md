@@ -41,12 +41,14 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
 - One radix-2^2 delay-feedback FFT per chain for 256 to 4,096 points with
   constant latency, so the size can change between adjacent symbols. Its
   output waits only for output backpressure: data symbols wait in a reorder
-  store of 48 blocks allocated by size, and the channel store is 24 blocks
-  of 512 bins allocated by size.
+  store of 48 blocks allocated by size, the channel store is 24 blocks of
+  512 bins allocated by size, and the integer offset search keeps its grid
+  bins in two banks, so a short preamble never waits for the channel pass.
 - Least-squares channel estimation on both preambles, smoothing with the
   ramp measured by fine timing removed, an unbiased noise-variance estimate
-  and pilot updates, and per-burst tracking of common phase, residual
-  frequency and sample clock.
+  (the DC removal's estimate is frozen for a burst from a snapshot taken
+  before it) and pilot updates, and per-burst tracking of common phase,
+  residual frequency and sample clock with a second-order drift loop.
 - MMSE combining over the enabled chains and max-log LLRs for QPSK to
   256-QAM (full build), or per-chain symbols and estimates (sync-only build).
 - Per-burst numerology (FFT size, CP from L(N) = 16, 16, 24, 32, 56 up to
@@ -67,7 +69,7 @@ is `sw/include/mch_ofdm_regs.h`.
 ## Build and test
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
@@ -75,9 +77,9 @@ make lint test elab formal mutants
 | `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/` and inline, each with its reason |
 | `test` | every simulation suite (`dv/**/*.tests`): unit testbenches and the top-level testbench of both builds against the reference model |
 | `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
-| `formal` | SymbiYosys proofs of the controller, reorder buffer, sync-only last stage and FIFOs (`dv/formal/README.rst`) |
+| `coverage` | line, branch and cover-point coverage in Verilator of the tests in `dv/coverage/tests.txt`; fails below 90 % of line or branch points, on any unhit cover point or on a failing test |
+| `formal` | SymbiYosys proofs of the controller, reorder buffer, channel-store allocation, output pass, sync-only last stage and FIFOs (`dv/formal/README.rst`) |
 | `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
-| `coverage` | line, branch and cover-point coverage in Verilator (outside CI for now, see known issues) |
 | `targets` | the 1,000-burst target measurements and the long continuous-reception runs (outside CI) |
 | `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
 | `pnr` | synthesis, layout and equivalence per unit (outside CI, `pnr/README.rst`) |
@@ -91,74 +93,93 @@ their versions, are described in `tools/README.rst`.
 
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
-| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` |
-| Timing inside the CP, -3 dB, one chain, five preambles | 994 of 1,000 (1) | 99 % | `make targets` |
-| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` |
-| Fractional RMS error, same bursts | 0.0250 spacings, floating-point model 0.0250 (1) | within 10 % of the model | `make targets` |
-| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error 0.0239 against 0.0239 spacings | | `make test` (`target_*`) |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -23.18 dB against -23.15 dB (200 bursts) and -22.80 against -22.77 dB (400 more); model -23.05 against -23.03 dB (1,000 bursts) (2) | within 0.5 dB of the model | `make targets` (EVM part); `mchmodel.targets evm` |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 1000`) |
+| Timing inside the CP, -3 dB, one chain, five preambles | 225 of 225, of the 1,000 planned (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5`) |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000`) |
+| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.02 dB, floating-point model -20.84 dB, 250 of the 1,000 planned bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -21.20 dB, floating-point model -21.34 dB (20 bursts, reset registers) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long`) |
+| Back-to-back, 100 random bursts one CP apart, both builds | every burst received bit-exact with a good report in order, peak backlog 7,934 samples, peak 6 contexts, FFT never waits (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100`) |
+| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error within the bound | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
-| Mean noise variance against the truth, -3 to 30 dB | +0.03 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
+| Mean noise variance against the truth, -3 to 30 dB, DC removal on | +0.01 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
+| Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
+| Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,558 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
-| Decision after the window end plus right span | at most 109 cycles in the worst test | span/2 + 64 (110) | `make test` (`dcor_*`) |
-| Synthesis at the slow corner, 2,222 ps, per unit | every unit meets by the estimate (controller +2 ps at 132,876 cells with 56 contexts in the record store, against 339,554 cells with 32 flop records; channel estimator +4 ps) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
-| Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
-| Gate-level top-level test from X | `top_noiseless` passes on both synthesized builds (840,852 and 813,424 cells) | | `make gatesim` |
-| Line and branch coverage, unit suites | 99.4 % of line points, 99.2 % of branch points | 90 % | `make coverage` (unit half) |
+| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits | 450 MHz | `make synth` (`syn/README.rst`) |
+| Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register) and the channel estimator alone (-141 ps, on a unit input path that a skid register drives in the core); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
+| Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
+| Line and branch coverage, with the plan's cover points | 99.5 % of line points, 99.4 % of branch points, 34 of 34 cover points, no exclusions (5) | 90 %, every cover point | `make coverage` |
+| Proofs | 15 tasks pass; every property unbounded by k-induction except the controller's report order (bounded at 24 and 28 cycles) | | `make formal` (`dv/formal/README.rst`) |
+| Planted faults | 30 rows: 25 killed, 1 proved equivalent by its own proof and 1 earlier, 2 waived, 2 listed survivors (M38, M42) | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
-(1) Measured before the back-off became per burst, with the old back-off
-register at CP/2. The 20-burst versions in CI run at the reset values; the
-1,000-burst runs have not been repeated at them.
-(2) Measured with the smoother taps (128, 64, 32), before their reset values
-became (146, 146, 146), and with 600 of the 1,000 bursts on the RTL.
+(1) Measured with the reset registers on the RTL before the conditioner's DC
+snapshots (which change the samples after each hold), in chunks of 25 to 100
+bursts on a loaded machine. The five-preamble timing run was stopped after
+225 bursts.
+(2) With the DC snapshots, in chunks of 25 bursts, stopped after 250. The
+scenarios carry the default DC offset and IQ imbalance from shortly after
+reset, so the first burst of each chunk sees a less settled DC estimate,
+which lowers the absolute figure for the RTL and the model alike.
+(3) Measured before the record store and the DC snapshots, with the second
+grid-store bank.
+(4) The router's figures for each unit are in `pnr/README.rst`; the other
+units have not been laid out.
+(5) Measured on the coverage suite before the record store, the second
+grid-store bank and the DC snapshots were merged; CI repeats the run on every
+landing with the same gate.
 
 ## Known issues
 
-These are open. Each is also described where it arises.
+The block is not yet at version 1.0: what is missing is listed here, and each
+item is also described where it arises.
 
-- After an output stall that overflows one burst, the next burst's report
-  differs from the model by 2 in its peak field, and in the sync-only build
-  about 150 of its symbol beats differ (`top_overflow_next_*`); after a stall
-  past overflow with short bursts, burst 63 differed in both builds, and the
-  full build's `top_b2b_overflow_rx` passes since the record store, while
-  `top_b2b_overflow_sync` (long suite) has not been run again; after an abort, the next burst's noise variances differ by one LSB
-  (`top_b2b_abort_slip_*`); one LLR or symbol word of the S3 case differs
-  by one step (`top_b2b_s3_*`). Not yet diagnosed between the RTL and the
-  model.
-- With DC removal on (its reset value), the 30 dB chain of
-  `est_noise_4ch_*` reports a noise variance 1.1 dB above the truth, against
-  the ±0.5 dB bound; with DC removal off it meets the bound.
+- After an output stall that loses short bursts to LATE reports, the first
+  bursts received after them can differ from the model
+  (`top_b2b_overflow_*`, DC removal on): a LATE window never raises
+  `agc_hold`, and which bursts are lost depends on slot timing that the
+  specification leaves open, so the model cannot place the DC estimate. With
+  the design's observed holds the model gives its reports exactly, and the
+  same stall with DC removal off passes bit-exact
+  (`top_b2b_overflow_dc_off_*`).
+- KNOWN_TEST_STATUS
+- The five-preamble timing target ran 225 and the EVM target 250 of their
+  1,000 bursts, and the timing and offset targets ran on the RTL before the
+  DC snapshots. In a 20-burst run after the DC snapshots and the record
+  store were merged, the short-burst EVM of the RTL and of the floating-point
+  model both fell from -20.6 to -19.9 dB; the cause is not diagnosed.
+- The pilot update is a staircase (each bin takes the delta of the pilot at
+  or below it). Over 90-symbol bursts at 20 ppm it costs about 1.1 dB
+  against a linear interpolation between pilots (model, -25.3 against
+  -26.5 dB); the interpolated update has been specified and reviewed but is
+  not in this release, because the output pass's proof would have to be
+  redone for its hold queue.
 - The slot count of 56 rests on the channel store's 24 blocks, which bound
   the bursts past their FULL window during an output stall; it must be
   worked again whenever the channel store changes. Tracking's and the
-  reorder buffer's per-burst state is still indexed by slot.
-- The pilot update is a staircase (each bin takes the delta of the pilot at
-  or below it), so over long bursts with a clock offset the estimate drifts:
-  90-symbol bursts at 20 ppm reach only about -11 dB EVM in both models.
-  With the reset loop gain the drift loop's slope estimate can wrap at
-  20 ppm (N = 1,024) and 100 ppm (N = 256); the long tests set a lower gain.
-- The 1,000-burst target runs have not been repeated with the reset
-  registers, and the EVM target covered 600 RTL bursts with the earlier
-  smoother taps.
-- `make coverage` is not in CI: its top-level half has not been measured
-  (its Verilator build did not finish on a loaded machine), `cover_slip`,
-  `cover_stuff` and the FFT's `c_bad_mid_window` are not hit, and
-  `ram_macro` fails under Verilator only.
-- Neither build has been synthesized since the queue changes; the whole-build
-  figures (+3 ps) come from earlier RTL with the array limit raised. The
-  address nets into the channel estimator's Y-store macros carry about 1 ns
-  of logic. The channel store's 96 block RAMs tile into 384 half-used
-  fakeram7_256x32 macros. Only five units have been laid out, and the
-  gate-level reset check has not been rerun since `tlast` and `tuser` were
-  gated.
-- The controller, reorder buffer and sync-only last-stage proofs are bounded
-  (12 to 28 cycles); the window and burst progress bounds, the channel-store
-  blocks and the path from the FFT output to the last stage are not proved.
+  reorder buffer's per-burst state is still indexed by slot (each array
+  under 4,096 bits).
+- Synthesis: the integer offset search misses by 1 ps register to register,
+  the channel estimator synthesized alone misses by 141 ps on an input path
+  that a skid register drives in the core, and the builds' netlist slack
+  before layout repair is -353 ps (FFT twiddle products). Only seven units
+  have been laid out.
+- The controller's report order is proved to 24 and 28 cycles only, and the
+  double correlator's decision bound and the time from binding to report are
+  checked in simulation, not proved.
+- `cover_late_open` and the FFT's `c_bad_mid_window` are reached only in the
+  controller's and the FFT's own testbenches; the estimator's terminator
+  order behind a running channel pass (design review row E2) has a unit test
+  only.
+- A burst within about 4,096 unheld samples of reset freezes a less settled
+  DC estimate, and with bursts close together the snapshot still holds part
+  of an earlier burst.
 - In a noiseless scene the DC residual after a burst is detected as a burst
   in an empty window (the normalised metric of a constant is 1.5); any noise
   floor prevents it.
