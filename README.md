@@ -113,7 +113,7 @@ their versions, are described in `tools/README.rst`.
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits | 450 MHz | `make synth` (`syn/README.rst`) |
 | Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register) and the channel estimator alone (-141 ps, on a unit input path that a skid register drives in the core); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
-| Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
+| Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points, 99.4 % of branch points, 34 of 34 cover points, no exclusions (5) | 90 %, every cover point | `make coverage` |
 | Proofs | 15 tasks pass; every property unbounded by k-induction except the controller's report order (bounded at 24 and 28 cycles) | | `make formal` (`dv/formal/README.rst`) |
@@ -168,8 +168,11 @@ item is also described where it arises.
 - Synthesis: the integer offset search misses by 1 ps register to register,
   the channel estimator synthesized alone misses by 141 ps on an input path
   that a skid register drives in the core, and the builds' netlist slack
-  before layout repair is -353 ps (FFT twiddle products). Only seven units
-  have been laid out.
+  before layout repair is -353 ps (FFT twiddle products). Nine units pass
+  layout; the FFT misses WC setup by 75 ps on its tag input, where hold
+  repair against the 20 ps minimum input delay put buffers on the port, and
+  the burst buffer, conditioner, channel estimator, tracking, controller and
+  sync-only last stage have not been laid out.
 - The controller's report order is proved to 24 and 28 cycles only, and the
   double correlator's decision bound and the time from binding to report are
   checked in simulation, not proved.
