@@ -111,7 +111,7 @@ their versions, are described in `tools/README.rst`.
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,558 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
-| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits | 450 MHz | `make synth` (`syn/README.rst`) |
+| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits (6) | 450 MHz | `make synth` (`syn/README.rst`) |
 | Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register) and the channel estimator alone (-141 ps, on a unit input path that a skid register drives in the core); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
@@ -134,21 +134,14 @@ units have not been laid out.
 (5) Measured on the coverage suite before the record store, the second
 grid-store bank and the DC snapshots were merged; CI repeats the run on every
 landing with the same gate.
+(6) Measured before the conditioner's DC snapshots; the conditioner alone was
+synthesized again after them (+14 ps).
 
 ## Known issues
 
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- After an output stall that loses short bursts to LATE reports, the first
-  bursts received after them can differ from the model
-  (`top_b2b_overflow_*`, DC removal on): a LATE window never raises
-  `agc_hold`, and which bursts are lost depends on slot timing that the
-  specification leaves open, so the model cannot place the DC estimate. With
-  the design's observed holds the model gives its reports exactly, and the
-  same stall with DC removal off passes bit-exact
-  (`top_b2b_overflow_dc_off_*`).
-- KNOWN_TEST_STATUS
 - The five-preamble timing target ran 225 and the EVM target 250 of their
   1,000 bursts, and the timing and offset targets ran on the RTL before the
   DC snapshots. In a 20-burst run after the DC snapshots and the record
