@@ -158,7 +158,8 @@ item is also described where it arises.
   worked again whenever the channel store changes. Tracking's and the
   reorder buffer's per-burst state is still indexed by slot (each array
   under 4,096 bits).
-- Synthesis: the integer offset search misses by 1 ps register to register,
+- Synthesis: the integer offset search misses by 1 ps register to register
+  (its layout meets with 33 ps to spare),
   the channel estimator synthesized alone misses by 141 ps on an input path
   that a skid register drives in the core, and the builds' netlist slack
   before layout repair is -353 ps (FFT twiddle products). Nine units pass
@@ -173,6 +174,10 @@ item is also described where it arises.
   controller's and the FFT's own testbenches; the estimator's terminator
   order behind a running channel pass (design review row E2) has a unit test
   only.
+- Two planted faults survive their tests (`dv/mutants/known_survivors.txt`):
+  M38 in the double correlator's divider reset and M42, a dropped top bit
+  of the channel estimator's tap-power sum that its range never reaches.
+  Both look equivalent, and neither has a proof yet.
 - A burst within about 4,096 unheld samples of reset freezes a less settled
   DC estimate, and with bursts close together the snapshot still holds part
   of an earlier burst.
