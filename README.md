@@ -117,7 +117,7 @@ their versions, are described in `tools/README.rst`.
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points, 99.4 % of branch points, 34 of 34 cover points, no exclusions (5) | 90 %, every cover point | `make coverage` |
 | Proofs | 15 tasks pass; every property unbounded by k-induction except the controller's report order (bounded at 24 and 28 cycles) | | `make formal` (`dv/formal/README.rst`) |
-| Planted faults | 30 rows: 25 killed, 1 proved equivalent by its own proof and 1 earlier, 2 waived, 2 listed survivors (M38, M42) | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
+| Planted faults | 30 rows: 24 killed, 2 proved equivalent (M32, M41), 2 waived (M17, M30), 2 listed survivors (M38, M42) | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on the RTL before the conditioner's DC
 snapshots (which change the samples after each hold), in chunks of 25 to 100
