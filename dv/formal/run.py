@@ -79,7 +79,9 @@ def main():
     def run_task(sby, task):
         prefix = os.path.join(build, sby[:-4])
         start = time.time()
-        command = ["sby", "-f", "--prefix", prefix, sby, task]
+        # one work folder per task with its own status database: tasks of one sby file run at once, and
+        # with --prefix they would share one database whose creation races
+        command = ["sby", "-f", "-d", f"{prefix}_{task}", sby, task]
         # the solvers run in their own process group, so a time-out stops all of them
         process = subprocess.Popen(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                    text=True, start_new_session=True)
@@ -91,7 +93,8 @@ def main():
             os.killpg(process.pid, signal.SIGTERM)
             process.communicate()
             status = "TIMEOUT"
-        return status, time.time() - start, f"{prefix}_{task}"
+            output = ""
+        return status, time.time() - start, f"{prefix}_{task}", output
 
     # tasks start in list order, and results print in that order
     failed = 0
@@ -99,11 +102,14 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_task, sby, task) for sby, task in selected]
         for (sby, task), future in zip(selected, futures):
-            status, took, folder = future.result()
+            status, took, folder, output = future.result()
             # only a pass counts; a time-out or an undecided proof fails
             ok = status == "PASS"
             failed += not ok
             print(f"{'PASS' if ok else 'FAIL'}  {sby}:{task} ({status}, {took:.0f} s) {folder}", flush=True)
+            if not ok and output:
+                # the tail of sby's output says why, in the CI log too
+                print("\n".join("    " + line for line in output.splitlines()[-15:]), flush=True)
     print(f"{len(selected) - failed} passed, {failed} failed, {time.time() - start:.0f} s")
     sys.exit(1 if failed else 0)
 
