@@ -426,6 +426,10 @@ and Hn, and then writes the word back. A beat therefore leaves ``chest_out``
 at most Df + 12 cycles later than it would with the delta of the pilot
 below alone, 44 cycles at Df = 32, and one beat per cycle still passes with
 every sink ready. ``chest_cy_ready`` falls only when the hold queue is full.
+Once released, a beat leaves ``chest_out`` by the 77th cycle with
+``chest_out_ready`` high. That covers the 63 beats that can be ahead of it in
+the queue, four in the prefetch, the six release stages and three cycles of
+read start-up.
 
 A burst's output ends with the beat whose ``last`` is set and whose tag has
 the last-symbol bit or the bad bit. Its blocks are then freed.
@@ -597,7 +601,11 @@ the queue fills and ``chest_cy_ready`` falls, one sends a bad data window
 right behind a good symbol, one sends bad SHORT and FULL windows while an
 earlier burst's output is still held, and one resets the unit while beats
 are held. The unit's bound checker asserts that the hold queue, its prefetch
-stages and the pilot-delta queue never overrun or underrun.
+stages and the pilot-delta queue never overrun or underrun, and that the
+entries still held are exactly the open segment, which the next pilot, a bad
+beat or the last bin of a half releases. The same rules, the order of the
+beats and the wait bound after release are also proved, at a hold queue of 8
+entries (``dv/formal/README.rst``, output pass).
 
 The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
