@@ -1,6 +1,6 @@
 // Channel estimator output pass checker binding
 bind mch_chest_outp mch_formal_outp_chk #(
-    .MAX_AGE(MCH_CHEST_HOLD_DEPTH + 20),
+    .MAX_AGE(MCH_CHEST_HOLD_DEPTH + 13),
     .Y_W(MCH_CHAINS * MCH_CPLX_W)
 ) u_formal_outp_chk (
     .clk(clk),

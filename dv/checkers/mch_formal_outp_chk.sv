@@ -1,7 +1,7 @@
 // Channel estimator output pass: every bin and terminator leaves once, in order, and within its bound
 // once the hold queue has released it
 module mch_formal_outp_chk #(
-    parameter integer MAX_AGE = 84,
+    parameter integer MAX_AGE = 77,
     parameter integer Y_W = 128
 ) (
     input logic clk,
@@ -66,7 +66,8 @@ module mch_formal_outp_chk #(
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) head_ok);
 
-  // a released item leaves before MAX_AGE output-ready cycles, the queue's depth and both pipelines
+  // a released item leaves by the MAX_AGE-th output-ready cycle: the queue's depth, the read
+  // pipeline's start-up and the release stages
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ages_ok);
 

@@ -1,6 +1,17 @@
-// Bind of the output pass's proof properties
+// Bind of the output pass's proof properties. It names the hold queue's 8 entries and 5 slices, the
+// shape of the queue in the proof's reduced configuration.
 bind mch_chest_outp mch_formal_outp_props #(
-    .STAGES(STAGES)
+    .HQ_DEPTH(HQ_DEPTH),
+    .HQ_AW(HQ_AW),
+    .ENTRY_W(ENTRY_W),
+    .WORD_W(SLICES * SLICE_W),
+    .PF_DEPTH(PF_DEPTH),
+    .DQ_DEPTH(DQ_DEPTH),
+    .DQ_AW(DQ_AW),
+    .DF_W(MCH_CHEST_DF_W),
+    .TAKE(STAGES),
+    .BACK(BACK),
+    .MAX_AGE(HQ_DEPTH + 13)
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -11,7 +22,40 @@ bind mch_chest_outp mch_formal_outp_props #(
     .out_valid(outp_out_valid),
     .out_ready(outp_out_ready),
     .out_mark(outp_out_y[1:0]),
-    .stage_valid({vld_q[7], vld_q[6], vld_q[5], vld_q[4], vld_q[3], vld_q[2], vld_q[1], vld_q[0]}),
-    .stage_mark({y_q[7][1:0], y_q[6][1:0], y_q[5][1:0], y_q[4][1:0], y_q[3][1:0], y_q[2][1:0], y_q[1][1:0],
-                 y_q[0][1:0]})
+    .tk_valid({vld_q[5], vld_q[4], vld_q[3], vld_q[2], vld_q[1], vld_q[0]}),
+    .tk_mark({y_q[5][1:0], y_q[4][1:0], y_q[3][1:0], y_q[2][1:0], y_q[1][1:0], y_q[0][1:0]}),
+    .push(push),
+    .push_bad(bad_q[5]),
+    .push_pilot(is_pilot5),
+    .push_half_end(half_end),
+    .hq_full(hq_full),
+    .wr_ptr(wr_ptr_q),
+    .rel_ptr(rel_ptr_q),
+    .rd_ptr(rd_ptr_q),
+    .seg_open(seg_open_q),
+    .seg_dist(seg_dist_q),
+    .rd_issue(rd_issue),
+    .q_words({
+        {g_slice[4].u_hold.mem_array[7], g_slice[3].u_hold.mem_array[7], g_slice[2].u_hold.mem_array[7], g_slice[1].u_hold.mem_array[7], g_slice[0].u_hold.mem_array[7]},
+        {g_slice[4].u_hold.mem_array[6], g_slice[3].u_hold.mem_array[6], g_slice[2].u_hold.mem_array[6], g_slice[1].u_hold.mem_array[6], g_slice[0].u_hold.mem_array[6]},
+        {g_slice[4].u_hold.mem_array[5], g_slice[3].u_hold.mem_array[5], g_slice[2].u_hold.mem_array[5], g_slice[1].u_hold.mem_array[5], g_slice[0].u_hold.mem_array[5]},
+        {g_slice[4].u_hold.mem_array[4], g_slice[3].u_hold.mem_array[4], g_slice[2].u_hold.mem_array[4], g_slice[1].u_hold.mem_array[4], g_slice[0].u_hold.mem_array[4]},
+        {g_slice[4].u_hold.mem_array[3], g_slice[3].u_hold.mem_array[3], g_slice[2].u_hold.mem_array[3], g_slice[1].u_hold.mem_array[3], g_slice[0].u_hold.mem_array[3]},
+        {g_slice[4].u_hold.mem_array[2], g_slice[3].u_hold.mem_array[2], g_slice[2].u_hold.mem_array[2], g_slice[1].u_hold.mem_array[2], g_slice[0].u_hold.mem_array[2]},
+        {g_slice[4].u_hold.mem_array[1], g_slice[3].u_hold.mem_array[1], g_slice[2].u_hold.mem_array[1], g_slice[1].u_hold.mem_array[1], g_slice[0].u_hold.mem_array[1]},
+        {g_slice[4].u_hold.mem_array[0], g_slice[3].u_hold.mem_array[0], g_slice[2].u_hold.mem_array[0], g_slice[1].u_hold.mem_array[0], g_slice[0].u_hold.mem_array[0]}
+    }),
+    .rd_pipe(rd_pipe_q),
+    .rd_word_s1({g_slice[4].u_hold.ram_rdata_s1, g_slice[3].u_hold.ram_rdata_s1, g_slice[2].u_hold.ram_rdata_s1, g_slice[1].u_hold.ram_rdata_s1, g_slice[0].u_hold.ram_rdata_s1}),
+    .rd_word_s2({g_slice[4].u_hold.ram_rdata_s2, g_slice[3].u_hold.ram_rdata_s2, g_slice[2].u_hold.ram_rdata_s2, g_slice[1].u_hold.ram_rdata_s2, g_slice[0].u_hold.ram_rdata_s2}),
+    .pf_count(pf_count_q),
+    .pf_rd(pf_rd_q),
+    .pf_wr(pf_wr_q),
+    .pf_entries({pf_mem[3], pf_mem[2], pf_mem[1], pf_mem[0]}),
+    .pf_pop(pf_pop),
+    .take_pilot(take_pilot),
+    .dq_wr(dq_wr_q),
+    .dq_rd(dq_rd_q),
+    .bk_valid({vb_q[5], vb_q[4], vb_q[3], vb_q[2], vb_q[1], vb_q[0]}),
+    .bk_mark({yb_q[5][1:0], yb_q[4][1:0], yb_q[3][1:0], yb_q[2][1:0], yb_q[1][1:0], yb_q[0][1:0]})
 );

@@ -19,6 +19,8 @@ SMALL_CONFIGS = {
     "include_ctx4": {"mch_defs.vh": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2}},
     "include_ctx4_n4": {"mch_defs.vh": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2, "MCH_NLOG2_MIN": 2, "MCH_NLOG2_MAX": 3}},
     "include_symq4": {"mch_eqdm.vh": {"MCH_SYM_OUTQ_DEPTH": 4, "MCH_SYM_OUTQ_AW": 2}},
+    "include_ctx4_hq8": {"mch_defs.vh": {"MCH_CTX_NUM": 4, "MCH_CTX_W": 2},
+                         "mch_chest.vh": {"MCH_CHEST_HOLD_DEPTH": 8, "MCH_CHEST_HOLD_AW": 3}},
 }
 
 # sby file and its tasks, in the order they run. The bounded reorder and last-stage tasks are
@@ -30,7 +32,7 @@ PROOFS = [
     ("reorder.sby", ["prove"]),
     ("symout.sby", ["prove", "drain", "drain_cover"]),
     ("chest.sby", ["prove", "cover"]),
-    ("outp.sby", ["prove"]),
+    ("outp.sby", ["prove", "cover"]),
 ]
 NAMED_ONLY = [
     ("reorder.sby", ["bmc"]),
