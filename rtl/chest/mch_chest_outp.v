@@ -184,9 +184,6 @@ module mch_chest_outp (
   wire [MCH_CHEST_DF_W-1:0] in_df = outp_slot_df[in_slot*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
   wire [MCH_CHEST_DF_W-1:0] mod_now = outp_cy_first ? {MCH_CHEST_DF_W{1'b0}} : lat_mod_q;
   wire [MCH_CHEST_IDX_W-1:0] div_now = outp_cy_first ? {MCH_CHEST_IDX_W{1'b0}} : lat_div_q;
-  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] in_pattern = outp_slot_pattern[in_slot*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
-  wire [MCH_PAT_W-1:0] in_offset = in_pattern[pat_ptr_q[in_slot]*MCH_PAT_W+:MCH_PAT_W];
-  wire in_snap = ~in_bad & (outp_cy_class != MCH_CLASS_NULL) & (mod_now == {1'b0, in_offset});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,16 +317,30 @@ module mch_chest_outp (
   // beat was taken, so every write of a symbol ends three cycles after its last
   // beat was taken, whatever the output backpressure. The word is still on the
   // RAM output then, because the next read is issued one beat later at the earliest.
-  reg [1:0] sn_vld_q;
+  //
+  // A beat's block comes from chest_cy_tag, a unit port with a full input delay,
+  // so the take only registers it, and the pattern lookup runs a cycle later. The
+  // pattern pointer steps a cycle late too, so a beat still sees the pointer
+  // before its own step.
+  reg sn_cand_q;
+  reg [MCH_CHEST_DF_W-1:0] sn_mod_q;
+  reg pp_step_q;
+  reg sn_vld_q;
   reg [1:0] sn_lane_q[0:1];
   reg [1:0] sn_bank_q;
   reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:1];
   reg [1:0] sn_odd_q;
   reg [MCH_LATTICE_W-1:0] sn_idx_q[0:1];
+  wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] sn_pattern = outp_slot_pattern[sn_slot_q[0]*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
+  wire [MCH_PAT_W-1:0] sn_offset = sn_pattern[pat_ptr_q[sn_slot_q[0]]*MCH_PAT_W+:MCH_PAT_W];
+  wire sn_hit = sn_cand_q & (sn_mod_q == {1'b0, sn_offset});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sn_vld_q <= 2'b00;
+      sn_cand_q <= 1'b0;
+      sn_mod_q <= {MCH_CHEST_DF_W{1'b0}};
+      pp_step_q <= 1'b0;
+      sn_vld_q <= 1'b0;
       sn_bank_q <= 2'b00;
       sn_slot_q[0] <= {MCH_CHEST_BLK_W{1'b0}};
       sn_slot_q[1] <= {MCH_CHEST_BLK_W{1'b0}};
@@ -339,7 +350,10 @@ module mch_chest_outp (
       sn_idx_q[0] <= {MCH_LATTICE_W{1'b0}};
       sn_idx_q[1] <= {MCH_LATTICE_W{1'b0}};
     end else begin
-      sn_vld_q <= {sn_vld_q[0], cy_take & in_snap};
+      sn_cand_q <= cy_take & ~in_bad & (outp_cy_class != MCH_CLASS_NULL);
+      sn_mod_q <= mod_now;
+      pp_step_q <= cy_take & outp_cy_last & ~in_bad;
+      sn_vld_q <= sn_hit;
       sn_bank_q <= {sn_bank_q[0], in_parity};
       sn_slot_q[0] <= in_slot;
       sn_slot_q[1] <= sn_slot_q[0];
@@ -351,7 +365,7 @@ module mch_chest_outp (
     end
   end
 
-  assign outp_snap_next = sn_vld_q[1];
+  assign outp_snap_next = sn_vld_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -991,11 +1005,11 @@ module mch_chest_outp (
       // A terminator holds no channel-store blocks, so it frees nothing.
       outp_end_valid <= leave & lb_q[BACK-1] & ~xb_q[BACK-1] & (out_bad | tb_q[BACK-1][MCH_TAG_LAST_BIT]);
       outp_end_slot <= out_slot;
-      if (cy_take & outp_cy_last & ~in_bad) begin
-        if ({1'b0, pat_ptr_q[in_slot]} + 5'd1 == outp_slot_period[in_slot*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
-          pat_ptr_q[in_slot] <= 4'd0;
+      if (pp_step_q) begin
+        if ({1'b0, pat_ptr_q[sn_slot_q[0]]} + 5'd1 == outp_slot_period[sn_slot_q[0]*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
+          pat_ptr_q[sn_slot_q[0]] <= 4'd0;
         end else begin
-          pat_ptr_q[in_slot] <= pat_ptr_q[in_slot] + 4'd1;
+          pat_ptr_q[sn_slot_q[0]] <= pat_ptr_q[sn_slot_q[0]] + 4'd1;
         end
       end
       if (outp_init_valid) begin
