@@ -56,6 +56,10 @@ module mch_formal_outp_chk #(
     end
   end
 
+  // nothing is taken or offered in reset
+  a_reset :
+  assert property (@(posedge clk) !rst_n |-> !cy_ready && !term_ack && !out_valid);
+
   // one item enters a cycle, and the unit holds exactly the items in flight
   a_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !(take && term_ack));
