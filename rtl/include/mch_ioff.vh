@@ -22,6 +22,11 @@ localparam integer MCH_IOFF_CODE_W = 2;
 localparam [MCH_IOFF_CODE_W-1:0] MCH_IOFF_TURN_0 = 2'd0;
 localparam [MCH_IOFF_CODE_W-1:0] MCH_IOFF_TURN_1 = 2'd1;
 localparam [MCH_IOFF_CODE_W-1:0] MCH_IOFF_TURN_2 = 2'd2;
+localparam [MCH_IOFF_CODE_W-1:0] MCH_IOFF_TURN_3 = 2'd3;
+
+// one-hot quarter turn, bit c set for code c
+localparam integer MCH_IOFF_TURNS = 4;
+localparam [MCH_IOFF_TURNS-1:0] MCH_IOFF_TURN_ONE = 4'b0001;
 
 // total offset frac + 4g, in spacings with MCH_FRAC_FRAC fraction bits, against +-34
 localparam integer MCH_IOFF_TOTAL_W = MCH_FRAC_W + 5;

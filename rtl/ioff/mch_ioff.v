@@ -350,7 +350,7 @@ module mch_ioff (
 
   // stage 7: Z = sum >> 6
   reg vld_s7;
-  reg [MCH_V_W-1:0] v_s7;
+  reg [MCH_IOFF_HYP*MCH_IOFF_TURNS-1:0] turn_s7;
   reg signed [MCH_IOFF_Z_W-1:0] zre_s7;
   reg signed [MCH_IOFF_Z_W-1:0] zim_s7;
   // The low bits fall away in the shift to 29 bits.
@@ -367,8 +367,12 @@ module mch_ioff (
     end
   end
 
+  // The V codes are decoded one stage early, so that the decode and its fanout
+  // of 58 bits per hypothesis stay off the accumulators' carry chains.
   always @(posedge clk) begin
-    v_s7   <= v_s6;
+    for (c = 0; c < MCH_IOFF_HYP; c = c + 1) begin
+      turn_s7[c*MCH_IOFF_TURNS+:MCH_IOFF_TURNS] <= MCH_IOFF_TURN_ONE << v_s6[c*MCH_IOFF_CODE_W+:MCH_IOFF_CODE_W];
+    end
     zre_s7 <= zre_full[MCH_IOFF_PAIR_W-1:MCH_IOFF_Z_SHIFT];
     zim_s7 <= zim_full[MCH_IOFF_PAIR_W-1:MCH_IOFF_Z_SHIFT];
   end
@@ -382,29 +386,15 @@ module mch_ioff (
   genvar hyp;
   generate
     for (hyp = 0; hyp < MCH_IOFF_HYP; hyp = hyp + 1) begin : g_hyp
-      reg [MCH_IOFF_Z_W-1:0] rot_re;
-      reg [MCH_IOFF_Z_W-1:0] rot_im;
-
-      always @(*) begin
-        case (v_s7[MCH_IOFF_CODE_W*hyp+:MCH_IOFF_CODE_W])
-          MCH_IOFF_TURN_0: begin
-            rot_re = zre_s7;
-            rot_im = zim_s7;
-          end
-          MCH_IOFF_TURN_1: begin
-            rot_re = zim_s7;
-            rot_im = neg_zre;
-          end
-          MCH_IOFF_TURN_2: begin
-            rot_re = neg_zre;
-            rot_im = neg_zim;
-          end
-          default: begin
-            rot_re = neg_zim;
-            rot_im = zre_s7;
-          end
-        endcase
-      end
+      wire [MCH_IOFF_TURNS-1:0] turn = turn_s7[hyp*MCH_IOFF_TURNS+:MCH_IOFF_TURNS];
+      wire [MCH_IOFF_Z_W-1:0] rot_re = ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_0]}} & zre_s7) |
+          ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_1]}} & zim_s7) |
+          ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_2]}} & neg_zre) |
+          ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_3]}} & neg_zim);
+      wire [MCH_IOFF_Z_W-1:0] rot_im = ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_0]}} & zim_s7) |
+          ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_1]}} & neg_zre) |
+          ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_2]}} & neg_zim) |
+          ({MCH_IOFF_Z_W{turn[MCH_IOFF_TURN_3]}} & zre_s7);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
