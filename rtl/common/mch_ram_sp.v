@@ -48,7 +48,6 @@ module mch_ram_sp (
       wire [RowsPad*PadW-1:0] rdata_rows;
       wire [TileAw-1:0] tile_addr;
       wire [RowW-1:0] row_sel;
-      reg [RowW-1:0] row_sel_s1;
       reg read_s1;
 
       assign wdata_pad = {{(PadW - WIDTH) {1'b0}}, ram_wdata};
@@ -64,9 +63,6 @@ module mch_ram_sp (
 
       always @(posedge clk) begin
         read_s1 <= ram_en && !ram_we;
-        if (ram_en && !ram_we) begin
-          row_sel_s1 <= row_sel;
-        end
       end
 
       genvar row;
@@ -105,9 +101,25 @@ module mch_ram_sp (
       end
 
       // output register, loaded only after a read because an idle macro drives no data
-      always @(posedge clk) begin
-        if (read_s1) begin
-          ram_rdata_s2 <= rdata_rows[row_sel_s1*PadW+:WIDTH];
+      if (Rows > 1) begin : g_row_read
+        reg [RowW-1:0] row_sel_s1;
+
+        always @(posedge clk) begin
+          if (ram_en && !ram_we) begin
+            row_sel_s1 <= row_sel;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (read_s1) begin
+            ram_rdata_s2 <= rdata_rows[row_sel_s1*PadW+:WIDTH];
+          end
+        end
+      end else begin : g_one_row_read
+        always @(posedge clk) begin
+          if (read_s1) begin
+            ram_rdata_s2 <= rdata_rows[WIDTH-1:0];
+          end
         end
       end
     end else begin : g_array
