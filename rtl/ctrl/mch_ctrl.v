@@ -434,6 +434,10 @@ module mch_ctrl (
     end
   end
 
+  // flags by ctx code, zero past the last slot
+  wire [MCH_CTX_CODES-1:0] armed_of_ctx = {{(MCH_CTX_CODES - MCH_CTX_NUM) {1'b0}}, slot_armed};
+  wire [MCH_CTX_CODES-1:0] bound_of_ctx = {{(MCH_CTX_CODES - MCH_CTX_NUM) {1'b0}}, slot_bound};
+
   // lowest free slot, registered to keep the search off the capture path
   reg free_any;
   reg free_any_q;
@@ -516,9 +520,9 @@ module mch_ctrl (
   assign ctrl_arm_ctx = win_slot_q;
 
   // decision and window abort
-  assign dec_hit = ctrl_dec_valid & slot_armed[ctrl_dec_ctx];
+  assign dec_hit = ctrl_dec_valid & armed_of_ctx[ctrl_dec_ctx];
 
-  wire abort_win_fire = regs_abort_window & win_active_q & slot_armed[win_slot_q] & ~dec_hit;
+  wire abort_win_fire = regs_abort_window & win_active_q & armed_of_ctx[win_slot_q] & ~dec_hit;
   wire win_close = (arm_done_valid & ~arm_done_fire) | dec_hit | abort_win_fire;
 
   always @(posedge clk or negedge rst_n) begin
@@ -694,11 +698,11 @@ module mch_ctrl (
   assign ctrl_abort_ctx   = abort_ctx_q;
 
   // results of bound bursts
-  wire g_hit = ctrl_g_valid & slot_bound[ctrl_g_ctx];
-  wire chres_hit = ctrl_chres_valid & slot_bound[ctrl_chres_ctx];
-  wire trres_hit = ctrl_trres_valid & slot_bound[ctrl_trres_ctx];
-  wire rdone_hit = ctrl_rdone_valid & slot_bound[ctrl_rdone_ctx];
-  wire odone_hit = ctrl_odone_valid & slot_bound[ctrl_odone_ctx];
+  wire g_hit = ctrl_g_valid & bound_of_ctx[ctrl_g_ctx];
+  wire chres_hit = ctrl_chres_valid & bound_of_ctx[ctrl_chres_ctx];
+  wire trres_hit = ctrl_trres_valid & bound_of_ctx[ctrl_trres_ctx];
+  wire rdone_hit = ctrl_rdone_valid & bound_of_ctx[ctrl_rdone_ctx];
+  wire odone_hit = ctrl_odone_valid & bound_of_ctx[ctrl_odone_ctx];
   wire err_tvalid = |ctrl_tvalid_err;
 
   wire [MCH_CTX_W-1:0] rpt_slot_q;

@@ -70,6 +70,13 @@ module mch_ctrl_ctx (
 
   wire write_now = ctx_cap_valid | ctx_dec_valid;
 
+  // requests and slots by reader code, zero past the last reader
+  localparam integer ReaderCodes = 1 << MCH_RECP_W;
+  localparam integer PadReaders = ReaderCodes - MCH_RECP_NUM;
+
+  wire [ReaderCodes-1:0] req_of_reader = {{PadReaders{1'b0}}, ctx_rd_req};
+  wire [ReaderCodes*MCH_CTX_W-1:0] ctx_of_reader = {{(PadReaders * MCH_CTX_W) {1'b0}}, ctx_rd_ctx};
+
   always @(*) begin
     ctx_rd_grant = {MCH_RECP_NUM{1'b0}};
     grant_idx = {MCH_RECP_W{1'b0}};
@@ -79,7 +86,7 @@ module mch_ctrl_ctx (
       if (reader >= MCH_RECP_NUM) begin
         reader = reader - MCH_RECP_NUM;
       end
-      if (!grant_any && ctx_rd_req[reader] && !write_now) begin
+      if (!grant_any && req_of_reader[reader[MCH_RECP_W-1:0]] && !write_now) begin
         ctx_rd_grant[reader] = 1'b1;
         grant_idx = reader[MCH_RECP_W-1:0];
         grant_any = 1'b1;
@@ -95,7 +102,7 @@ module mch_ctrl_ctx (
     end
   end
 
-  wire [MCH_CTX_W-1:0] grant_slot = ctx_rd_ctx[grant_idx*MCH_CTX_W+:MCH_CTX_W];
+  wire [MCH_CTX_W-1:0] grant_slot = ctx_of_reader[grant_idx*MCH_CTX_W+:MCH_CTX_W];
 
   // RAM accesses, one cycle after their grant, capture or decision
   reg read_s1;

@@ -64,7 +64,16 @@ module mch_ctrl_fifo (
     end
   end
 
-  assign fifo_head  = fifo_mem[rd_ptr_q];
+  // The read pointer never passes the last entry. Below a power of two the
+  // read is guarded anyway, so that the index is provably inside the array.
+  generate
+    if (DEPTH < (1 << AW)) begin : g_guard
+      assign fifo_head = (rd_ptr_q > LAST_INDEX) ? {WIDTH{1'b0}} : fifo_mem[rd_ptr_q];
+    end else begin : g_full
+      assign fifo_head = fifo_mem[rd_ptr_q];
+    end
+  endgenerate
+
   assign fifo_empty = (level_q == {(AW + 1) {1'b0}});
   assign fifo_full  = (level_q == DEPTH_COUNT);
   assign fifo_level = level_q;

@@ -187,6 +187,9 @@ module mch_ctrl_hold (
 
   wire [MCH_CHAINS-1:0] preset_fire = preset_pend_q & ~other_hold;
 
+  // clears by ctx code, zero past the last slot
+  wire [MCH_CTX_CODES-1:0] clear_of_ctx = {{(MCH_CTX_CODES - MCH_CTX_NUM) {1'b0}}, hold_clear};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_q <= {MCH_CHAINS{1'b0}};
@@ -201,7 +204,7 @@ module mch_ctrl_hold (
         preset_pend_q <= hold_preset_mask;
         hold_preset_slot_q <= hold_preset_slot;
         preset_gain_q <= hold_preset_gain;
-      end else if (hold_clear[hold_preset_slot_q]) begin
+      end else if (clear_of_ctx[hold_preset_slot_q]) begin
         preset_pend_q <= {MCH_CHAINS{1'b0}};
       end else begin
         preset_pend_q <= preset_pend_q & ~preset_fire;

@@ -128,8 +128,33 @@ module mch_ctrl_report (
   reg [MCH_CTX_W-1:0] rd_ctx_q;
   reg rd_wait_q;
 
+  // The order queue holds slot numbers only. The slot vectors are padded to
+  // every ctx code, and the reads of the per-slot registers are guarded, so
+  // that every read by the head is provably in range.
+  localparam integer LastSlot = MCH_CTX_NUM - 1;
+  localparam [MCH_CTX_W-1:0] LAST_SLOT = LastSlot[MCH_CTX_W-1:0];
+  localparam integer PadSlots = MCH_CTX_CODES - MCH_CTX_NUM;
+
+  wire [MCH_CTX_CODES-1:0] done_of_ctx = {{PadSlots{1'b0}}, rpt_slot_done};
+  wire [MCH_CTX_CODES-1:0] bound_of_ctx = {{PadSlots{1'b0}}, rpt_bound};
+  wire [MCH_CTX_CODES*MCH_STATUS_W-1:0] status_of_ctx = {
+    {(PadSlots * MCH_STATUS_W) {1'b0}}, rpt_status
+  };
+  wire [MCH_CTX_CODES*MCH_FLAGS_W-1:0] flags_of_ctx = {
+    {(PadSlots * MCH_FLAGS_W) {1'b0}}, rpt_flags
+  };
+  wire [MCH_G_W-1:0] head_g = (order_head > LAST_SLOT) ? {MCH_G_W{1'b0}} : g_q[order_head];
+  wire [MCH_FINE_W-1:0] head_fine = (order_head > LAST_SLOT) ? {MCH_FINE_W{1'b0}} : fine_q[order_head];
+  wire [MCH_SYM_W-1:0] head_nsym = (order_head > LAST_SLOT) ? {MCH_SYM_W{1'b0}} : nsym_q[order_head];
+  wire [MCH_RPT_COUNT_W-1:0] head_slips = (order_head > LAST_SLOT) ?
+      {MCH_RPT_COUNT_W{1'b0}} : slips_q[order_head];
+  wire [MCH_RPT_COUNT_W-1:0] head_stuffs = (order_head > LAST_SLOT) ?
+      {MCH_RPT_COUNT_W{1'b0}} : stuffs_q[order_head];
+  wire [MCH_CHAINS*MCH_NV_W-1:0] head_nv = (order_head > LAST_SLOT) ?
+      {(MCH_CHAINS * MCH_NV_W) {1'b0}} : nv_q[order_head];
+
   wire rpt_load = rpt_rd_valid;
-  wire rd_want = ~orderq_empty & rpt_slot_done[order_head] & ~rpt_valid_q & ~rd_wait_q;
+  wire rd_want = ~orderq_empty & done_of_ctx[order_head] & ~rpt_valid_q & ~rd_wait_q;
   assign rpt_rd_req = rd_req_q;
   assign rpt_rd_ctx = rd_ctx_q;
   assign rpt_accept = rpt_valid_q & m_rpt_tready;
@@ -172,8 +197,8 @@ module mch_ctrl_report (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCH_CTX_REC_W-1:0] head_rec = rpt_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MCH_STATUS_W-1:0] head_status = rpt_status[order_head*MCH_STATUS_W+:MCH_STATUS_W];
-  wire head_bound = rpt_bound[order_head];
+  wire [MCH_STATUS_W-1:0] head_status = status_of_ctx[order_head*MCH_STATUS_W+:MCH_STATUS_W];
+  wire head_bound = bound_of_ctx[order_head];
   wire head_timeout = ~head_bound & (head_status == MCH_STATUS_TIMEOUT);
 
   reg [MCH_RPT_W-1:0] rpt_build;
@@ -187,15 +212,15 @@ module mch_ctrl_report (
     end
     if (head_bound) begin
       rpt_build[MCH_RPT_CTX_LSB+:MCH_CTX_W] = order_head;
-      rpt_build[MCH_RPT_FLAGS_LSB+:MCH_FLAGS_W] = rpt_flags[order_head*MCH_FLAGS_W+:MCH_FLAGS_W];
-      rpt_build[MCH_RPT_G_LSB+:MCH_G_W] = g_q[order_head];
+      rpt_build[MCH_RPT_FLAGS_LSB+:MCH_FLAGS_W] = flags_of_ctx[order_head*MCH_FLAGS_W+:MCH_FLAGS_W];
+      rpt_build[MCH_RPT_G_LSB+:MCH_G_W] = head_g;
       rpt_build[MCH_RPT_TIMING_LSB+:MCH_TIME_W] = head_rec[MCH_BIND_TIMING_LSB+:MCH_TIME_W];
       rpt_build[MCH_RPT_FRAC_LSB+:MCH_FRAC_W] = head_rec[MCH_BIND_FRAC_LSB+:MCH_FRAC_W];
-      rpt_build[MCH_RPT_FINE_LSB+:MCH_FINE_W] = fine_q[order_head];
-      rpt_build[MCH_RPT_NSYM_LSB+:MCH_SYM_W] = nsym_q[order_head];
-      rpt_build[MCH_RPT_SLIPS_LSB+:MCH_RPT_COUNT_W] = slips_q[order_head];
-      rpt_build[MCH_RPT_STUFFS_LSB+:MCH_RPT_COUNT_W] = stuffs_q[order_head];
-      rpt_build[MCH_RPT_NV_LSB+:MCH_CHAINS*MCH_NV_W] = nv_q[order_head];
+      rpt_build[MCH_RPT_FINE_LSB+:MCH_FINE_W] = head_fine;
+      rpt_build[MCH_RPT_NSYM_LSB+:MCH_SYM_W] = head_nsym;
+      rpt_build[MCH_RPT_SLIPS_LSB+:MCH_RPT_COUNT_W] = head_slips;
+      rpt_build[MCH_RPT_STUFFS_LSB+:MCH_RPT_COUNT_W] = head_stuffs;
+      rpt_build[MCH_RPT_NV_LSB+:MCH_CHAINS*MCH_NV_W] = head_nv;
     end
   end
 

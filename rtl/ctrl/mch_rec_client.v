@@ -107,11 +107,24 @@ module mch_rec_client (
     end
   end
 
-  assign rec_req = (asks_q != {CW{1'b0}});
-  assign rec_ctx = ctx_q[ask_q];
+  assign rec_req   = (asks_q != {CW{1'b0}});
   assign rec_ready = (filled_q != {CW{1'b0}});
-  assign rec_head = fields_q[head_q];
-  assign rec_head_ctx = ctx_q[head_q];
+
+  // The pointers never pass the last entry. Below a power of two (DEPTH = 1
+  // included) the reads are guarded anyway, so that the index is provably
+  // inside the arrays.
+  generate
+    if (DEPTH < (1 << AW)) begin : g_guard
+      assign rec_ctx = (ask_q > LAST_INDEX) ? {MCH_CTX_W{1'b0}} : ctx_q[ask_q];
+      assign rec_head = (head_q > LAST_INDEX) ? {FIELD_W{1'b0}} : fields_q[head_q];
+      assign rec_head_ctx = (head_q > LAST_INDEX) ? {MCH_CTX_W{1'b0}} : ctx_q[head_q];
+    end else begin : g_full
+      assign rec_ctx = ctx_q[ask_q];
+      assign rec_head = fields_q[head_q];
+      assign rec_head_ctx = ctx_q[head_q];
+    end
+  endgenerate
+
   assign rec_full = (total == DEPTH_COUNT);
   assign rec_empty = (total == {CW{1'b0}});
   assign rec_pending = (asks_q != {CW{1'b0}}) | (flight_q != {CW{1'b0}});

@@ -75,6 +75,7 @@ localparam integer MCH_FB_DELAY_4096 = 4;
 // contexts
 localparam integer MCH_CTX_NUM = 56;
 localparam integer MCH_CTX_W = 6;
+localparam integer MCH_CTX_CODES = 1 << MCH_CTX_W;
 
 // RAM wrapper read latency (macro plus output register)
 localparam integer MCH_RAM_LAT = 2;
