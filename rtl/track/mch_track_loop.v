@@ -37,6 +37,8 @@ module mch_track_loop (
 
   localparam integer REC_W = MCH_TRK_ANG_W + MCH_TRK_RAMP_W + MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;
   localparam integer CTXN = MCH_CTX_NUM;
+  localparam integer LastSlot = MCH_CTX_NUM - 1;
+  localparam [MCH_CTX_W-1:0] LAST_SLOT = LastSlot[MCH_CTX_W-1:0];
   localparam integer DM_W = 18;
   localparam integer ERR_W = DM_W + 1;
   localparam integer STEP_W = ERR_W + 8;
@@ -91,9 +93,20 @@ module mch_track_loop (
   reg [MCH_RPT_COUNT_W-1:0] ctx_slips[0:CTXN-1];
   reg [MCH_RPT_COUNT_W-1:0] ctx_stuffs[0:CTXN-1];
 
+  // Tags carry slot numbers only. A ctx is clamped to a slot where it enters,
+  // so that every read of the per-slot state is provably in range.
+  function [MCH_CTX_W-1:0] slot_of;
+    input [MCH_CTX_W-1:0] ctx;
+    begin
+      slot_of = (ctx > LAST_SLOT) ? {MCH_CTX_W{1'b0}} : ctx;
+    end
+  endfunction
+
+  wire [MCH_CTX_W-1:0] event_ctx = slot_of(lp_event_ctx);
+
   // the drift a new symbol is predicted with: formed at the update of the symbol two before
-  assign lp_drift_used = (ctx_upd_any[lp_event_ctx] && (ctx_upd_sym[lp_event_ctx] == lp_query_sym - 1'b1)) ?
-      ctx_pred_old[lp_event_ctx] : ctx_pred[lp_event_ctx];
+  assign lp_drift_used = (ctx_upd_any[event_ctx] && (ctx_upd_sym[event_ctx] == lp_query_sym - 1'b1)) ?
+      ctx_pred_old[event_ctx] : ctx_pred[event_ctx];
 
   // symbol parameters of both banks
   wire [MCH_TAG_W-1:0] bank_tag[0:1];
@@ -281,7 +294,7 @@ module mch_track_loop (
   wire freq_hold;
   wire slip_hold;
 
-  assign loop_ctx = loop_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
+  assign loop_ctx = slot_of(loop_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
   assign loop_sym = loop_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
   assign loop_epoch = loop_tag[MCH_TAG_EPOCH_LSB+:MCH_EPOCH_W];
   assign loop_shift = bank_shift[loop_bank];
@@ -426,17 +439,17 @@ module mch_track_loop (
       end
     end else begin
       if (lp_short_start) begin
-        ctx_drift[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
-        ctx_rate[lp_event_ctx] <= {MCH_TRK_RATE_W{1'b0}};
-        ctx_pred[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
-        ctx_pred_old[lp_event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
-        ctx_upd_any[lp_event_ctx] <= 1'b0;
-        ctx_has_prev[lp_event_ctx] <= 1'b0;
-        ctx_freq_pend[lp_event_ctx] <= 1'b0;
-        ctx_slip_pend[lp_event_ctx] <= 1'b0;
-        ctx_fine[lp_event_ctx] <= {MCH_SHIFT_W{1'b0}};
-        ctx_slips[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
-        ctx_stuffs[lp_event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
+        ctx_drift[event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_rate[event_ctx] <= {MCH_TRK_RATE_W{1'b0}};
+        ctx_pred[event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_pred_old[event_ctx] <= {MCH_TRK_DRIFT_W{1'b0}};
+        ctx_upd_any[event_ctx] <= 1'b0;
+        ctx_has_prev[event_ctx] <= 1'b0;
+        ctx_freq_pend[event_ctx] <= 1'b0;
+        ctx_slip_pend[event_ctx] <= 1'b0;
+        ctx_fine[event_ctx] <= {MCH_SHIFT_W{1'b0}};
+        ctx_slips[event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
+        ctx_stuffs[event_ctx] <= {MCH_RPT_COUNT_W{1'b0}};
       end
       if (loop_write) begin
         ctx_drift[loop_ctx] <= drift_next;
@@ -540,8 +553,8 @@ module mch_track_loop (
       end
       lp_res_valid <= loop_res | (bad_res_pend & ~loop_res);
       lp_res_ctx <= loop_res ? loop_ctx : bad_res_ctx;
-      lp_res_slips <= loop_res ? slips_next : ctx_slips[bad_res_ctx];
-      lp_res_stuffs <= loop_res ? stuffs_next : ctx_stuffs[bad_res_ctx];
+      lp_res_slips <= loop_res ? slips_next : ctx_slips[slot_of(bad_res_ctx)];
+      lp_res_stuffs <= loop_res ? stuffs_next : ctx_stuffs[slot_of(bad_res_ctx)];
     end
   end
 
