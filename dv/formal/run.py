@@ -30,6 +30,7 @@ PROOFS = [
     ("reorder.sby", ["prove"]),
     ("symout.sby", ["prove", "drain", "drain_cover"]),
     ("chest.sby", ["prove", "cover"]),
+    ("chest_setup.sby", ["prove"]),
     ("outp.sby", ["prove"]),
 ]
 NAMED_ONLY = [
