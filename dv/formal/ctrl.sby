@@ -1,5 +1,6 @@
 [tasks]
-prove
+prove_ctx4 prove
+prove_ctx2 prove
 bmc_ctx4 bmc
 bmc_ctx2 bmc
 
@@ -15,7 +16,7 @@ prove: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]
-prove: read_slang -D MCH_FORMAL_NO_ORDER -D MCH_FORMAL_QUEUE_INVARIANTS -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
+prove: read_slang -D MCH_FORMAL_QUEUE_INVARIANTS -D MCH_FORMAL_ORDER_INVARIANTS -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
 bmc: read_slang -I include --top mch_ctrl mch_formal_ram_stub.v mch_ctrl_fifo.v mch_ctrl_regs.v mch_ctrl_tables.v mch_ctrl_ctx.v mch_ctrl_arm.v mch_ctrl_hold.v mch_ctrl_report.v mch_ctrl.v mch_formal_ctrl_props.sv mch_formal_ctrl_fifo_use.sv mch_formal_ctrl_props_bind.sv
 prep -top mch_ctrl
 flatten
@@ -35,7 +36,9 @@ opt -full
 opt_clean
 
 [files]
-~bmc_ctx2: include ../../build/formal/include_ctx4
+prove_ctx4: include ../../build/formal/include_ctx4
+bmc_ctx4: include ../../build/formal/include_ctx4
+prove_ctx2: include ../../build/formal/include_ctx2
 bmc_ctx2: include ../../build/formal/include_ctx2
 mch_formal_ram_stub.v
 ../../rtl/ctrl/mch_ctrl_fifo.v

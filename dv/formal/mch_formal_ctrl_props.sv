@@ -239,6 +239,61 @@ module mch_formal_ctrl_props #(
                               slot_done[order_head]));
 `endif
 
+`ifdef MCH_FORMAL_ORDER_INVARIANTS
+  // Tags in flight, oldest first: the report register, the records of the slot-order queue's
+  // slots, then the descriptor queue. A captured slot's record is written in the cycle after the
+  // capture, so until then its tag is the one in the record store's write register.
+  function [TAG_W-1:0] tag_of;
+    input [COUNT_W-1:0] count;
+    begin
+      tag_of = {{(TAG_W - COUNT_W) {1'b0}}, count};
+    end
+  endfunction
+
+  wire [COUNT_W-1:0] next_tag = rpt_count_q + {{(COUNT_W - 1) {1'b0}}, m_rpt_tvalid};
+  reg [TAG_W-1:0] slot_tag[0:CTX_NUM-1];
+  reg [CTX_W-1:0] order_index;
+  reg [CTX_W-1:0] order_slot;
+  reg [QUEUE_AW-1:0] desc_index;
+  reg order_tags_ok;
+  reg desc_tags_ok;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < CTX_NUM; t = t + 1) begin
+      if (u_ctx.desc_write_s1 && u_ctx.write_slot_s1 == t) begin
+        slot_tag[t] = u_ctx.desc_word_s1[TAG_W-1:0];
+      end else begin
+        slot_tag[t] = u_ctx.u_desc_ram.g_small.mem_array[t];
+      end
+    end
+    order_tags_ok = 1'b1;
+    order_slot = {CTX_W{1'b0}};
+    for (t = 0; t < CTX_NUM; t = t + 1) begin
+      if (t < u_report.u_orderq.level_q) begin
+        order_index = u_report.u_orderq.rd_ptr_q + t[CTX_W-1:0];
+        order_slot = u_report.u_orderq.fifo_mem[order_index];
+        order_tags_ok = order_tags_ok && (slot_tag[order_slot] == tag_of(next_tag + t[COUNT_W-1:0]));
+      end
+    end
+    desc_tags_ok = 1'b1;
+    for (t = 0; t < DESCQ_DEPTH; t = t + 1) begin
+      if (t < descq_level) begin
+        desc_index = u_descq.rd_ptr_q + t[QUEUE_AW-1:0];
+        desc_tags_ok = desc_tags_ok && (u_descq.fifo_mem[desc_index][TAG_W-1:0] ==
+            tag_of(next_tag + {{(COUNT_W - CTX_W - 1) {1'b0}}, u_report.u_orderq.level_q} + t[COUNT_W-1:0]));
+      end
+    end
+  end
+
+  // the report's record read returns the oldest tag
+  wire rpt_tag_ok = (!(|u_ctx.grant_s1) || !u_ctx.desc_write_s1) &&
+      (!u_ctx.grant_s1[RECP_REPORT] || u_ctx.read_slot_s1 == order_head) &&
+      (!u_ctx.grant_s2[RECP_REPORT] || u_ctx.u_desc_ram.g_small.rdata_s1 == tag_of(rpt_count_q)) &&
+      (!u_ctx.valid_s3[RECP_REPORT] || u_ctx.u_desc_ram.g_small.rdata_s2 == tag_of(rpt_count_q)) &&
+      (!m_rpt_tvalid || m_rpt_tag == tag_of(rpt_count_q));
+`endif
+
   // checks
   always @(posedge clk) begin
     // nothing accepted or offered in reset
@@ -250,11 +305,9 @@ module mch_formal_ctrl_props #(
     if (rst_n && !init_q) begin
       // nothing lost or duplicated, reports in descriptor order
       assert (desc_count_q - rpt_count_q == {{(COUNT_W - QUEUE_AW - 1) {1'b0}}, descq_level} + used_count);
-`ifndef MCH_FORMAL_NO_ORDER
       if (rpt_accept) begin
         assert (m_rpt_tag == {{(TAG_W - COUNT_W) {1'b0}}, rpt_count_q});
       end
-`endif
 
       // slot ownership
       if (capture) begin
@@ -304,6 +357,11 @@ module mch_formal_ctrl_props #(
       assert (pend_count == {1'b0, jobq_level} + mch_ctrl.job_valid_q + {1'b0, readq_level});
       assert (job_read_ok);
       assert (rpt_read_ok);
+`endif
+`ifdef MCH_FORMAL_ORDER_INVARIANTS
+      assert (order_tags_ok);
+      assert (desc_tags_ok);
+      assert (rpt_tag_ok);
 `endif
 
       // commit cycle MCH_ARM_LAT cycles after capture

@@ -21,12 +21,12 @@ SMALL_CONFIGS = {
     "include_symq4": {"mch_eqdm.vh": {"MCH_SYM_OUTQ_DEPTH": 4, "MCH_SYM_OUTQ_AW": 2}},
 }
 
-# sby file and its tasks, in the order they run. The bounded reorder and last-stage tasks are
-# covered by their unbounded ones, so they run only when named.
+# sby file and its tasks, in the order they run. The bounded controller, reorder and last-stage
+# tasks are covered by their unbounded ones, so they run only when named.
 PROOFS = [
     ("ctrl_fifo.sby", ["depth3", "depth4", "depth8"]),
     ("fifo.sby", ["depth4", "depth8"]),
-    ("ctrl.sby", ["prove", "bmc_ctx4", "bmc_ctx2"]),
+    ("ctrl.sby", ["prove_ctx4", "prove_ctx2"]),
     ("reorder.sby", ["prove"]),
     ("symout.sby", ["prove", "drain", "drain_cover"]),
     ("chest.sby", ["prove", "cover"]),
@@ -34,6 +34,7 @@ PROOFS = [
     ("outp.sby", ["prove"]),
 ]
 NAMED_ONLY = [
+    ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
     ("reorder.sby", ["bmc"]),
     ("symout.sby", ["bmc"]),
 ]
