@@ -238,10 +238,12 @@ noise at the ADC exceeded about 128 LSB RMS, and read -6 dB at 0 dB SNR and
 Formal proofs and planted faults
 --------------------------------
 
-``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``:
-the FIFOs are proved without a bound, the controller, the reorder buffer and
-the sync-only last stage to a bounded depth. ``make mutants`` applies each
-row of ``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test.
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``.
+Every property it proves holds without a bound, at reduced sizes for the
+controller, the reorder buffer and the channel estimator (its README gives the
+sizes, and the sync-only last stage's drain check in two steps). The older
+bounded tasks run only when named. ``make mutants`` applies each row of
+``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test.
 
 Coverage
 --------
