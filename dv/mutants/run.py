@@ -185,7 +185,7 @@ def run_baseline(test, build, sim, timeout, keep):
     return None
 
 
-def run_mutant(row, test, build, sim, timeout, jobs, keep):
+def run_mutant(row, test, build, sim, timeout, proof_timeout, jobs, keep):
     folder = os.path.join(build, row["id"])
     start = time.time()
     problem = prepare(folder, row)
@@ -201,7 +201,7 @@ def run_mutant(row, test, build, sim, timeout, jobs, keep):
         return "killed", detail, took
     if verdict == "pass":
         # a survivor passes only through a proof that it cannot be told apart from the design
-        proved, proof = prove(row, folder, jobs, timeout)
+        proved, proof = prove(row, folder, jobs, proof_timeout)
         return ("equivalent" if proved else "survived"), proof, time.time() - start
     return "no verdict", detail, took
 
@@ -212,6 +212,9 @@ def main():
     parser.add_argument("--ids", default="", help="comma-separated mutant ids")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per simulation")
+    # eqy starts one yosys run per partition, so a proof takes far longer than a simulation (M41 needs
+    # about 220 s on one job)
+    parser.add_argument("--proof-timeout", type=int, default=900, help="wall-clock seconds per equivalence proof")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--record", action="store_true", help="write the results into the status column")
     parser.add_argument("--test", default="", help="run the selected rows against this test instead")
@@ -259,7 +262,7 @@ def main():
                 results[row["id"]] = ("no verdict", baseline[row["test"]], 0.0)
             else:
                 futures[row["id"]] = pool.submit(run_mutant, row, test, build, sim, args.timeout,
-                                                 max(1, args.jobs // 2), args.keep)
+                                                 args.proof_timeout, max(1, args.jobs // 2), args.keep)
         for key, future in futures.items():
             results[key] = future.result()
 
