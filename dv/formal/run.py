@@ -32,6 +32,7 @@ PROOFS = [
     ("chest.sby", ["prove", "cover"]),
     ("chest_setup.sby", ["prove"]),
     ("outp.sby", ["prove"]),
+    ("dcor_div.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
