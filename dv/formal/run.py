@@ -33,6 +33,7 @@ PROOFS = [
     ("chest_setup.sby", ["prove"]),
     ("outp.sby", ["prove"]),
     ("dcor_div.sby", ["prove"]),
+    ("derot.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
