@@ -62,10 +62,14 @@ def v_words_as_written(tables, nlog2):
     return [tables.v_word(index, written) for index in range((1 << nlog2) // 4)]
 
 
-def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx", blank=None):
+def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx", blank=None,
+            metric_time=None):
     """Receive one legal descriptor's window from conditioned samples (chains, T, 2).
 
     blank: bool (chains, T) settle-blanking flags of the samples, or None.
+    arm_time is the controller's arm time T, which places the opening.
+    metric_time is the first sample of the detector's configuration (every
+    earlier sample counts as zero), arm_time when None.
     """
     shadow = registers.shadow
     n = descriptor.n
@@ -80,10 +84,12 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         return result
 
     # acquisition
-    begin = arm_time - first_time
+    if metric_time is None:
+        metric_time = arm_time
+    begin = metric_time - first_time
     metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains,
                                             None if blank is None else blank[:, begin:])
-    decision = dcor.decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs,
+    decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, descriptor.win, pairs,
                            descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
                            shadow["THRESH"], late)
     result.decision = decision

@@ -21,7 +21,7 @@ from .tablewrites import table_writes
 BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndata=4, mod=0, pspace=8, pper=1,
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
-                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None)
+                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None)
 FRAC_TOLERANCE = 0.05
 
 
@@ -239,7 +239,14 @@ def run_model(built, arith, build_name="rx"):
                 built.timed_writes.append((when, registers.shadow_address(name), int(value)))
         previous_capture = capture
         tables = built.tables[descriptor.tset]
+        offered = placement["spec"]["offer"]
+        if offered is not None:
+            # the testbench offers the descriptor once this sample has been presented
+            offered = descriptor.start - int(offered)
+            placement["offered"] = offered
+            capture = max(capture, offered)
         arm = capture + ARM_LATENCY
+        metric_from = arm
         if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
             result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_INVALID)
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
@@ -252,7 +259,16 @@ def run_model(built, arith, build_name="rx"):
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
             capture += ARM_LATENCY + 1
             continue
-        if late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
+        if late and offered is not None:
+            # a window offered late opens a warm-up after its arm time, and the arming cycle is only
+            # known to a few cycles, so the result is taken at nominal values and must hold for all of them
+            arm = capture + OFFER_ARM
+            metric_from = arm + OFFER_METRIC
+            late, open_time, nothing_left = ctrl.opening(arm, descriptor)
+            if nothing_left or not late:
+                raise ValueError("tag %d: offered so close to the opening that it may open late or not"
+                                 % descriptor.tag)
+        elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
         # the bit-true chain places the holds, which the floating twin's samples carry as well
@@ -261,7 +277,7 @@ def run_model(built, arith, build_name="rx"):
             own_hold = preset_window(built, descriptor, arm - built.first_time)
             samples, blank = condition()
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                        build_name, blank)
+                                        build_name, blank, metric_from)
         crossing = result.decision["hold_index"] if result.decision else None
         matter = holds_matter(built.registers, descriptor.chains)
         if crossing is not None or own_hold is not None:
@@ -274,7 +290,7 @@ def run_model(built, arith, build_name="rx"):
                 if matter:
                     samples, blank = condition()
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank)
+                                                    arm, build_name, blank, metric_from)
             if result.status == defs.MCH_STATUS_OK:
                 own_hold[2] = hold_end(result, descriptor) - built.first_time + cond.HOLD_FALL_AFTER_END
                 if placement["spec"]["abort_after_slip"] is not None:
@@ -297,7 +313,10 @@ def run_model(built, arith, build_name="rx"):
                 # one cycle after the slot, so the burst's last samples change and it is received again
                 if result.status == defs.MCH_STATUS_OK and result.ends - built.first_time > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank)
+                                                    arm, build_name, blank, metric_from)
+        if late:
+            check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
+                              metric_from, build_name)
         if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
@@ -313,6 +332,39 @@ def run_model(built, arith, build_name="rx"):
 
 
 REPORT_HOLD_FALL = 2
+# A late window's arm time T against the offered sample, and the detector's first sample against T, as
+# the controller document gives them: the capture comes a few cycles after the offer and T is the
+# conditioner's output time then, and the detector's record arrives 9 to 16 cycles after the capture.
+OFFER_ARM = -3
+OFFER_METRIC = 14
+OFFER_ARM_RANGE = (-10, -6, -3, 0, 4)
+OFFER_METRIC_RANGE = (8, 11, 14, 17, 20)
+
+
+def decided_fields(result, pairs):
+    fields = (result.status, result.timing, result.frac, result.peak, result.flags, result.g, result.fine,
+              tuple(result.noise), result.nsym, result.slips, result.stuffs)
+    decision = result.decision
+    if decision and decision["hold_index"] is not None:
+        fields += (decision["base"] + (pairs - 1) * decision["delta"] + decision["hold_index"],)
+    return fields
+
+
+def check_late_window(result, samples, blank, first_time, descriptor, registers, tables, arm, metric_from,
+                      build_name):
+    """Refuse a late window whose result depends on the arming cycle within its uncertainty."""
+    pairs = min(max(descriptor.pairs, 1), 5)
+    want = decided_fields(result, pairs)
+    nominal = arm - OFFER_ARM
+    for arm_offset in OFFER_ARM_RANGE:
+        for metric_offset in OFFER_METRIC_RANGE:
+            other = receiver_fixed.receive(samples, first_time, descriptor, registers, tables,
+                                           nominal + arm_offset, build_name, blank,
+                                           nominal + arm_offset + metric_offset)
+            if decided_fields(other, pairs) != want:
+                raise ValueError("tag %d: the late window's result changes with the arming cycle (T at the "
+                                 "offer %+d, first metric sample T + %d); move the burst further into its "
+                                 "window" % (descriptor.tag, arm_offset, metric_offset))
 
 
 def burst_abort(result, descriptor, delay, first_time):
@@ -523,7 +575,7 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "desc.txt"), "w") as handle:
         handle.write("# time desc\n")
         for placement in built.placements:
-            handle.write("0 %s\n" % placement["descriptor"].hex())
+            handle.write("%d %s\n" % (placement.get("offered", 0), placement["descriptor"].hex()))
 
     exact = all(outcome.result.exact for outcome in outcomes) and arith == "fixed"
     with open(os.path.join(out, "rpt.txt"), "w") as handle:
