@@ -19,8 +19,7 @@ module mch_cover_ctrl_chk (
   wire [MCH_STATUS_W-1:0] rpt_status = m_rpt_tdata[MCH_RPT_STATUS_LSB+:MCH_STATUS_W];
   wire [MCH_FLAGS_W-1:0] rpt_flags = m_rpt_tdata[MCH_RPT_FLAGS_LSB+:MCH_FLAGS_W];
 
-  // A window that opens late can't be checked against the reference model at the top level, which
-  // refuses such scenarios, so this point is reached by the controller's own bench.
+  // window opened late, burst received
   cover_late_open :
   cover property (@(posedge clk) disable iff (!rst_n)
     rpt_take && rpt_status == MCH_STATUS_OK && rpt_flags[MCH_FLAG_LATE_OPEN]);
