@@ -129,6 +129,23 @@ def opposite_drift_case(seed, nlog2, cp, ndata):
     return dict(seed=seed, tables_seed=29, registers=dict(CUT_SPAN), bursts=bursts)
 
 
+def case_overflow_mid_window():
+    """Four bursts at N = 4,096 one CP apart, then one long after them.
+
+    Under an output stall the first three hold all 24 channel-store blocks, so the fourth one's
+    full-band window waits at the FFT output and the reader stops inside one of its windows. The
+    buffer then overflows in mid-window, and the fifth burst's short preamble is lost from its
+    first sample and reaches the channel estimator while the fourth one's channel pass runs.
+    """
+    draw = random.Random(36)
+    bursts = [four_chains(dict(nlog2=12, cp=256, used=USED[12], pspace=16, pairs=1, ndata=1, mod=index % 4,
+                               win=2048, early=1024, offset=round(draw.uniform(-30, 30), 3), gap=256))
+              for index in range(5)]
+    bursts.append(four_chains(dict(nlog2=12, cp=256, used=USED[12], pspace=16, pairs=1, ndata=2, mod=3,
+                                   win=2048, early=1024, offset=round(draw.uniform(-30, 30), 3), gap=60000)))
+    return dict(seed=36, tables_seed=31, lead=12000, tail=20000, bursts=bursts)
+
+
 CASES = {
     "s3": case_s3,
     "a3": case_a3,
@@ -146,6 +163,7 @@ CASES = {
     # the stall must outlast the buffer and, where the reorder store takes the symbols, the store too
     "track_cut_overflow": lambda: tracking_case(46, 8, 32, 250, 100.0, 4e-5, dict(ndata=40, gap=60000)),
     "abort_preamble": case_abort_preamble,
+    "overflow_mid_window": case_overflow_mid_window,
 }
 
 

@@ -484,7 +484,15 @@
 
     judge_stream(planned_outputs, planned_reports, allow_overflow, allow_abort, cut_bursts, first_cut, last_cut);
     if (allow_overflow) begin
+      int expected_cuts, expected_first;
       check(cut_bursts > 0, "continuous: the stall ended no burst with OVERFLOW");
+      // where the stall's outcome follows from the specification, the cut bursts are named
+      if ($value$plusargs("cuts=%d", expected_cuts))
+        check(cut_bursts == expected_cuts, $sformatf("continuous: %0d bursts cut, %0d expected", cut_bursts,
+                                                     expected_cuts));
+      if ($value$plusargs("first_cut=%d", expected_first))
+        check(first_cut == expected_first, $sformatf("continuous: the first cut burst is descriptor %0d, %0d expected",
+                                                     first_cut, expected_first));
       check(last_cut + recover < descriptors, $sformatf("continuous: no %0d received bursts after the last cut one",
                                                         recover));
     end else if (allow_abort) begin
