@@ -21,7 +21,8 @@ from .tablewrites import table_writes
 BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndata=4, mod=0, pspace=8, pper=1,
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
-                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None)
+                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None,
+                      abort_window=None)
 FRAC_TOLERANCE = 0.05
 
 
@@ -271,6 +272,18 @@ def run_model(built, arith, build_name="rx"):
         elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
+        if placement["spec"]["abort_window"] is not None:
+            # ABORT.WINDOW written while the window is armed and before any of its positions is searched,
+            # so no crossing or decision can meet it; the next capture waits for the abort guard
+            when = descriptor.start - int(placement["spec"]["abort_window"])
+            if when < arm + WINDOW_ABORT_MARGIN or when + WINDOW_ABORT_MARGIN > descriptor.start - span:
+                raise ValueError("tag %d: the window abort at %d must come after the arming near %d and before "
+                                 "the search from %d" % (descriptor.tag, when, arm, descriptor.start - span))
+            built.timed_writes.append((when, defs.MCH_REG_ABORT, 1))
+            result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
+            outcomes.append(Outcome(placement, result, capture, when + WINDOW_ABORT_MARGIN))
+            capture = when + WINDOW_ABORT_CAPTURE
+            continue
         # the bit-true chain places the holds, which the floating twin's samples carry as well
         own_hold = None
         if descriptor.preset:
@@ -332,6 +345,11 @@ def run_model(built, arith, build_name="rx"):
 
 
 REPORT_HOLD_FALL = 2
+# samples kept clear around a window abort's write, and from the write to the next capture, which is
+# at least the write's latency plus the abort guard (burst controller document, Abort)
+ABORT_GUARD = 128
+WINDOW_ABORT_MARGIN = 128
+WINDOW_ABORT_CAPTURE = ABORT_GUARD + 72
 # A late window's arm time T against the offered sample, and the detector's first sample against T, as
 # the controller document gives them: the capture comes a few cycles after the offer and T is the
 # conditioner's output time then, and the detector's record arrives 9 to 16 cycles after the capture.
@@ -569,7 +587,7 @@ def write(built, outcomes, out, arith, build_name):
 
     with open(os.path.join(out, "regs_timed.txt"), "w") as handle:
         handle.write("# time addr data\n")
-        for when, address, data in getattr(built, "timed_writes", []):
+        for when, address, data in sorted(getattr(built, "timed_writes", []), key=lambda entry: entry[0]):
             handle.write("%d %04x %08x\n" % (when, address, data))
 
     with open(os.path.join(out, "desc.txt"), "w") as handle:
