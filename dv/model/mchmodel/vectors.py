@@ -675,6 +675,8 @@ def write(built, outcomes, out, arith, build_name):
 
     if built.scenario.get("nv_check"):
         write_noise_check(built, outcomes, out)
+    if built.scenario.get("meter_check"):
+        write_meter_check(built, out)
     write_frontend(built, out)
     write_agc(built, out)
 
@@ -724,6 +726,57 @@ def write_agc(built, out):
         handle.write("# cycle chain kind value (samples %d)\n" % count)
         for event in events:
             handle.write("%d %d %s %d\n" % event)
+
+
+METER_WORDS = ("PWR", "I2", "Q2", "IQ")
+
+
+def meter_windows(out, log2len):
+    """PWR, I2, Q2 and IQ of every complete meter window of one chain's conditioned slots (T, 2)."""
+    length = 1 << log2len
+    count = out.shape[0] // length
+    parts = np.asarray(out[:count * length], dtype=np.int64).reshape(count, length, 2)
+    i, q = parts[..., 0], parts[..., 1]
+    shift = log2len - 8
+    words = []
+    for k in range(count):
+        s_i2 = int(np.sum(i[k] * i[k]))
+        s_q2 = int(np.sum(q[k] * q[k]))
+        s_iq = int(np.sum(i[k] * q[k]))
+        words.append(((s_i2 + s_q2) >> shift, s_i2 >> shift, s_q2 >> shift, (s_iq >> shift) & 0xFFFFFFFF))
+    return words
+
+
+def write_meter_check(built, out):
+    """Each chain's meter words read back in the middle of the window after the one they describe.
+
+    The meter windows run from the first slot after reset, which is the first sample of the scene, so
+    window k holds slots k 2^m to (k + 1) 2^m - 1 (conditioner document, Power meter). Disabled chains
+    read zero.
+    """
+    if built.reset is not None:
+        raise ValueError("meter_check: a reset restarts the meter windows")
+    lines = []
+    scene_out = built.scene["out"]
+    count = scene_out.shape[1]
+    for chain in range(defs.MCH_CHAINS):
+        words = built.registers.cond[chain]
+        if not words["CTRL"] & 8:
+            raise ValueError("meter_check: chain %d has its meter off" % chain)
+        log2len = min(max(words["METER"] & 0x1F, 8), 16)
+        length = 1 << log2len
+        for k, values in enumerate(meter_windows(scene_out[chain], log2len)):
+            read = (k + 1) * length + length // 2
+            if read + length // 2 > count:
+                break
+            lines.append((built.first_time + read, chain) + values)
+    if not lines:
+        raise ValueError("meter_check: no meter window completes inside the scene")
+    lines.sort()
+    with open(os.path.join(out, "meter_check.txt"), "w") as handle:
+        handle.write("# time chain pwr i2 q2 iq (hex)\n")
+        for entry in lines:
+            handle.write("%d %d %08x %08x %08x %08x\n" % entry)
 
 
 NOISE_BOUND_DB = 0.5
