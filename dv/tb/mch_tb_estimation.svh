@@ -36,3 +36,31 @@
     $fclose(fd);
     check(lines > 0, "vectors: nv_check.txt lists no chain");
   endfunction
+
+  // meter_check.txt: each line's four meter words of one chain, read once that sample time has passed
+  task automatic check_meter(string directory);
+    int fd, lines;
+    string line;
+    fd = open_vector(directory, "meter_check.txt");
+    if (fd == 0) return;
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      longint unsigned at;
+      int chain;
+      logic [31:0] want[4];
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%d %d %h %h %h %h", at, chain, want[0], want[1], want[2], want[3]) != 6 || chain < 0 ||
+          chain >= MCH_CHAINS) begin
+        fail($sformatf("vectors: unparsed line in meter_check.txt: %s", line));
+        continue;
+      end
+      while (adc.next_time <= at) @(posedge clk);
+      for (int word = 0; word < 4; word++)
+        expect_reg(MCH_REG_COND_BASE + MCH_REG_COND_STRIDE * 16'(chain) + 16'(4 * (MCH_COND_PWR_RO + word)), want[word],
+                   $sformatf("meter word %0d of chain %0d at sample %0d", word, chain, at));
+      lines++;
+    end
+    $fclose(fd);
+    check(lines > 0, "vectors: meter_check.txt lists no read");
+    $display("figure: %0d meter reads against the model", lines);
+  endtask
