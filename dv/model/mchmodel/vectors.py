@@ -162,6 +162,7 @@ def build(scenario):
         for offset, gain_db in placement["spec"]["agc_steps"]:
             scene.add_gain_step(placement["arrival"] + offset, gain_db)
     built.adc_i, built.adc_q = scene.digitize()
+    built.drops = apply_drops(built, scenario.get("drops", []))
     built.placements = placements
     return built
 
@@ -340,8 +341,59 @@ def run_model(built, arith, build_name="rx"):
             ready = decided
         outcomes.append(Outcome(placement, result, capture, ready))
         capture = decided + 1
+    flag_drops(built, outcomes)
     assign_slots(outcomes)
     return outcomes
+
+
+# samples kept between a dropped slot and the arming or read-done of a window, which the model only estimates
+DROP_MARGIN = 1500
+READ_DONE_LAG = 2500
+
+
+def apply_drops(built, drops):
+    """Enabled chains that miss a slot: the conditioner takes a zero sample for them (conditioner
+    document, Input checks). Each entry is [absolute sample time, chain mask]."""
+    result = []
+    for when, mask in drops:
+        index = int(when) - built.first_time
+        enabled = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+        if mask & enabled == enabled:
+            raise ValueError("drops: a slot needs one enabled chain that stays valid")
+        if not 0 <= index < built.length:
+            raise ValueError("drops: sample %d lies outside the scene" % when)
+        for chain in range(defs.MCH_CHAINS):
+            if not (mask >> chain) & 1:
+                continue
+            words = built.registers.cond[chain]
+            if words["CTRL"] & 4 or (words["CTRL"] >> 8) & 0xFF != cond.GAIN_RESET:
+                # the zero is taken after the front end's gain stage, which is unity only at the reset word
+                raise ValueError("drops: chain %d must keep its gain at the reset word" % chain)
+            built.adc_i[chain, index] = 0
+            built.adc_q[chain, index] = 0
+        result.append((index, int(mask)))
+    return result
+
+
+def flag_drops(built, outcomes):
+    """tvalid_err of every detected burst whose window was armed, or whose burst was not yet read, at a drop.
+
+    The error pulse hits a slot that is ARMED, or BOUND up to its read-done (burst controller document,
+    Results). A drop closer than the margins to an estimated arming or read-done is refused.
+    """
+    for index, _mask in getattr(built, "drops", []):
+        when = built.first_time + index
+        for outcome in outcomes:
+            result = outcome.result
+            if result.status in (defs.MCH_STATUS_INVALID, defs.MCH_STATUS_LATE):
+                continue
+            armed = outcome.capture + ARM_LATENCY
+            done = result.ends if result.status == defs.MCH_STATUS_OK else outcome.ready
+            if abs(when - armed) < DROP_MARGIN or done - DROP_MARGIN < when < done + READ_DONE_LAG:
+                raise ValueError("tag %d: the drop at %d is too close to its arming near %d or read-done near %d"
+                                 % (result.tag, when, armed, done))
+            if armed < when < done and result.status == defs.MCH_STATUS_OK:
+                result.flags |= 1 << defs.MCH_FLAG_TVALID_ERR
 
 
 REPORT_HOLD_FALL = 2
@@ -571,8 +623,10 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "adc.txt"), "w") as handle:
         handle.write("# time valid c0_i c0_q c1_i c1_q c2_i c2_q c3_i c3_q\n")
         valid = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+        dropped = dict(getattr(built, "drops", []))
         columns = np.stack([built.adc_i, built.adc_q], axis=1).reshape(2 * defs.MCH_CHAINS, -1).T
-        lines = ["%d %d %s\n" % (built.first_time + offset, valid, " ".join(str(v) for v in row))
+        lines = ["%d %d %s\n" % (built.first_time + offset, valid & ~dropped.get(offset, 0),
+                                  " ".join(str(v) for v in row))
                  for offset, row in enumerate(columns.tolist())]
         handle.writelines(lines)
 
