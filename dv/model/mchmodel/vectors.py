@@ -163,6 +163,12 @@ def build(scenario):
             scene.add_gain_step(placement["arrival"] + offset, gain_db)
     built.adc_i, built.adc_q = scene.digitize()
     built.drops = apply_drops(built, scenario.get("drops", []))
+    built.jump = None
+    if "time_jump" in scenario:
+        jump = scenario["time_jump"]
+        built.jump = (int(jump["time"]), int(jump["by"]))
+        if built.jump[1] <= 0 or not built.first_time < built.jump[0] < built.first_time + built.length:
+            raise ValueError("time_jump: a forward jump inside the scene is expected")
     built.placements = placements
     return built
 
@@ -342,6 +348,7 @@ def run_model(built, arith, build_name="rx"):
         outcomes.append(Outcome(placement, result, capture, ready))
         capture = decided + 1
     flag_drops(built, outcomes)
+    flag_jump(built, outcomes)
     assign_slots(outcomes)
     return outcomes
 
@@ -375,25 +382,53 @@ def apply_drops(built, drops):
     return result
 
 
-def flag_drops(built, outcomes):
-    """tvalid_err of every detected burst whose window was armed, or whose burst was not yet read, at a drop.
+def flag_pulse(outcomes, when, flag, what):
+    """Set a conditioner error flag on every detected burst whose window was armed, or whose burst was not
+    yet read, at sample time ``when``.
 
     The error pulse hits a slot that is ARMED, or BOUND up to its read-done (burst controller document,
-    Results). A drop closer than the margins to an estimated arming or read-done is refused.
+    Results). A pulse closer than the margins to an estimated arming or read-done is refused.
     """
+    for outcome in outcomes:
+        result = outcome.result
+        if result.status in (defs.MCH_STATUS_INVALID, defs.MCH_STATUS_LATE):
+            continue
+        armed = outcome.capture + ARM_LATENCY
+        done = result.ends if result.status == defs.MCH_STATUS_OK else outcome.ready
+        if abs(when - armed) < DROP_MARGIN or done - DROP_MARGIN < when < done + READ_DONE_LAG:
+            raise ValueError("tag %d: the %s at %d is too close to its arming near %d or read-done near %d"
+                             % (result.tag, what, when, armed, done))
+        if armed < when < done and result.status == defs.MCH_STATUS_OK:
+            result.flags |= 1 << flag
+
+
+def flag_drops(built, outcomes):
     for index, _mask in getattr(built, "drops", []):
-        when = built.first_time + index
-        for outcome in outcomes:
-            result = outcome.result
-            if result.status in (defs.MCH_STATUS_INVALID, defs.MCH_STATUS_LATE):
-                continue
-            armed = outcome.capture + ARM_LATENCY
-            done = result.ends if result.status == defs.MCH_STATUS_OK else outcome.ready
-            if abs(when - armed) < DROP_MARGIN or done - DROP_MARGIN < when < done + READ_DONE_LAG:
-                raise ValueError("tag %d: the drop at %d is too close to its arming near %d or read-done near %d"
-                                 % (result.tag, when, armed, done))
-            if armed < when < done and result.status == defs.MCH_STATUS_OK:
-                result.flags |= 1 << defs.MCH_FLAG_TVALID_ERR
+        flag_pulse(outcomes, built.first_time + index, defs.MCH_FLAG_TVALID_ERR, "drop")
+
+
+def flag_jump(built, outcomes):
+    """time_err of the bursts a sample-time jump hits. Every time from the jump on is written later by
+    the jump's size, and no burst may lie across it, so the model itself works in unbroken time."""
+    if built.jump is None:
+        return
+    at, _by = built.jump
+    for outcome in outcomes:
+        placement = outcome.placement
+        end = outcome.result.ends if outcome.result.status == defs.MCH_STATUS_OK else \
+            placement["arrival"] + placement["burst"].length
+        descriptor = placement["descriptor"]
+        begin = min(placement["arrival"], descriptor.start - descriptor.n // 2 - descriptor.cp) - DROP_MARGIN
+        if begin < at < end + READ_DONE_LAG:
+            raise ValueError("tag %d: the time jump at %d falls inside its burst" % (descriptor.tag, at))
+    flag_pulse(outcomes, at, defs.MCH_FLAG_TIME_ERR, "time jump")
+
+
+def later(built, time):
+    """An absolute sample time as the testbench presents it, after a time jump where there is one."""
+    if built.jump is not None and time >= built.jump[0]:
+        return time + built.jump[1]
+    return time
 
 
 REPORT_HOLD_FALL = 2
@@ -625,7 +660,7 @@ def write(built, outcomes, out, arith, build_name):
         valid = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
         dropped = dict(getattr(built, "drops", []))
         columns = np.stack([built.adc_i, built.adc_q], axis=1).reshape(2 * defs.MCH_CHAINS, -1).T
-        lines = ["%d %d %s\n" % (built.first_time + offset, valid & ~dropped.get(offset, 0),
+        lines = ["%d %d %s\n" % (later(built, built.first_time + offset), valid & ~dropped.get(offset, 0),
                                   " ".join(str(v) for v in row))
                  for offset, row in enumerate(columns.tolist())]
         handle.writelines(lines)
@@ -642,18 +677,23 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "regs_timed.txt"), "w") as handle:
         handle.write("# time addr data\n")
         for when, address, data in sorted(getattr(built, "timed_writes", []), key=lambda entry: entry[0]):
-            handle.write("%d %04x %08x\n" % (when, address, data))
+            handle.write("%d %04x %08x\n" % (later(built, when), address, data))
 
     with open(os.path.join(out, "desc.txt"), "w") as handle:
         handle.write("# time desc\n")
         for placement in built.placements:
-            handle.write("%d %s\n" % (placement.get("offered", 0), placement["descriptor"].hex()))
+            descriptor = copy.copy(placement["descriptor"])
+            descriptor.start = later(built, descriptor.start)
+            offered = placement.get("offered")
+            handle.write("%d %s\n" % (0 if offered is None else later(built, offered), descriptor.hex()))
 
     exact = all(outcome.result.exact for outcome in outcomes) and arith == "fixed"
     with open(os.path.join(out, "rpt.txt"), "w") as handle:
         handle.write("# report mask\n")
         for outcome in outcomes:
             report, mask = report_of(outcome)
+            if report.timing:
+                report.timing = later(built, report.timing)
             handle.write("%s %s\n" % (report.hex(), to_hex(mask)))
 
     checks = []
@@ -662,7 +702,7 @@ def write(built, outcomes, out, arith, build_name):
         descriptor = placement["descriptor"]
         result = outcome.result
         signal = placement["burst"]
-        true_window = placement["arrival"] + signal.last_short_window()
+        true_window = later(built, placement["arrival"] + signal.last_short_window())
         step, fraction = truth_split(placement["spec"]["offset"], result)
         if result.status == defs.MCH_STATUS_OK and placement["spec"]["present"]:
             checks.append("%d %d %d %d %d %d %.4f %.4f" % (
@@ -738,7 +778,7 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "meta.txt"), "w") as handle:
         handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
                      % (built.first_time, built.length, len(outcomes), build_name, int(exact),
-                        max([o.accepted for o in outcomes] + [last_time])))
+                        later(built, max([o.accepted for o in outcomes] + [last_time]))))
         if built.reset is not None:
             handle.write("reset_release=%d\nreset_cycles=%d\n" % (built.first_time + built.reset["release"],
                                                                   built.reset["cycles"]))
@@ -823,7 +863,7 @@ def write_meter_check(built, out):
             read = (k + 1) * length + length // 2
             if read + length // 2 > count:
                 break
-            lines.append((built.first_time + read, chain) + values)
+            lines.append((later(built, built.first_time + read), chain) + values)
     if not lines:
         raise ValueError("meter_check: no meter window completes inside the scene")
     lines.sort()
