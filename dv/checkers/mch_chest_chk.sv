@@ -159,6 +159,11 @@ module mch_chest_chk (
     chest_in_tag[MCH_TAG_KIND_LSB+:MCH_KIND_W] == MCH_KIND_FULL |->
     copy_ready && copy_ctx == chest_in_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
 
+  // a bad window arrives while another burst's channel pass runs, so its terminator must wait
+  c_bad_during_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    chest_in_take && chest_in_first && chest_in_tag[MCH_TAG_BAD_BIT] && pass_busy);
+
   // an output pass never ends the burst whose channel pass still writes its blocks
   a_end_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> !(pass_open && end_slot == pass_base));
