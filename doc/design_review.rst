@@ -632,9 +632,10 @@ before its RTL was committed.
      - The terminator also waits while a burst is in its channel pass.
        The specification already required it.
      - ``chest_agc_and_bad_windows`` (a bad short preamble within P of the
-       previous full-band window; it fails without the fix). A top-level
-       case does not exist yet, because the abort would have to land
-       between the reader taking B's job and B's first read.
+       previous full-band window; it fails without the fix), and at the top
+       level ``top_overflow_mid_window_rx`` and
+       ``top_overflow_mid_window_sync``, where an overflow rather than an
+       abort loses B's short preamble (cover point ``c_bad_during_pass``).
    * - E3
      - No test took the bank choice after a good short preamble whose
        full-band window is not lent (the full-band window ends its burst

@@ -136,7 +136,64 @@ Report context slot of bursts in flight together            ``top_ctx_rule_rx``,
                                                             together, the report sink held)
 Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
                                                             ``top_table_readback_sync`` (listed as failing)
+Window opened late, burst received in what is left of it    ``top_late_open_rx``, ``top_late_open_sync``
+                                                            (one and two preamble pairs)
+Window aborted while armed, next window after the guard     ``top_window_abort_rx``, ``top_window_abort_sync``
+Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
+behind another burst's channel pass                         ``top_overflow_mid_window_sync``
+A hold rising with a DC snapshot due in every held slot     ``top_dc_snapshot_hold_rx``,
+                                                            ``top_dc_snapshot_hold_sync``
+Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
+Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
+Sample-time jump while a window is armed                    ``top_time_jump_rx``, ``top_time_jump_sync``
+Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_rx``, ``top_offset_range_sync``
 ==========================================================  =============================================
+
+Every test in this table compares every output beat and report with the
+model, except where its entry says otherwise.
+
+The DC snapshot case needs a hold that rises when the count of unheld slots
+is at 1,023 (conditioner document, DC estimate of a burst). Then every held
+slot of that burst is one in which a snapshot is due, and a design that took
+snapshots in held slots loads the first burst's frozen estimate at the
+second burst's rise instead of the snapshot from 3,072 to 4,095 unheld slots
+earlier. ``dv/tb/dc_snapshot.py`` reads the model's ``agc.txt`` before the
+simulation and fails the test when the scenario no longer reaches that
+count. With the snapshot condition's hold term removed from a copy of the
+conditioner (``rtl/cond/mch_cond_chain.v``, ``if (dc_snap)`` for
+``if (dc_snap && !chain_hold)``), both tests fail from the second burst's
+first beat (LLR beat 700 of 1,400 in the full build), while
+``top_impairments_rx`` still passes on that copy.
+
+Top-level reach
+~~~~~~~~~~~~~~~
+
+Every feature and error case of the requirements is exercised by a
+top-level test that compares with the model, except the ones below. The
+second column gives the tests that cover them otherwise, and the last one
+what a bit-exact top-level test would need.
+
+====================================================  ==========================================  ==============================================
+Feature or error case                                 Covered by                                  What a bit-exact top-level test needs
+====================================================  ==========================================  ==============================================
+AGC preset of a window that no other burst holds      ``top_preset_hold_*`` (hold and preset      the model to place the commit cycle, which it
+                                                      word at the ports, no data), ``ctrl_hold``  only estimates, so it refuses such windows
+Window abort after the crossing's hold                ``top_preset_hold_*`` (the hold's fall),    the hold's fall two cycles after the abort,
+                                                      ``ctrl_abort``                              which the model cannot place
+TIMEOUT after a crossing with DC removal or AGC on    ``top_timeout_vectors_rx`` (reports, the    the decision cycle, which ends the hold and
+                                                      later bursts not exact)                     which the model only estimates
+DC removal or AGC with tvalid gaps on every chain     ``top_noiseless_gaps_*`` (DC and AGC off),  a model of the hold in cycles, not samples
+                                                      ``cond_*`` unit tests
+N = 4,096, CP = 1,024 with fine-timing shifts         ``est_noiseless_n4096_cp1024_rx`` (reports  the model to place the fine-timing shift of
+                                                      only)                                       those windows
+Gain status word (gain, hold, blanking, step count)   ``top_agc_loop_rx``,                        nothing in the model (``agc.txt`` has gain and
+read back during a burst                              ``top_input_errors_rx`` (directed),         hold), a bench task like the meter read-back
+                                                      ``cond_*`` unit tests
+Interrupt and sticky status from reports of a model   ``top_invalid_*``, ``top_timeout_*``,       nothing in the model, a bench task that reads
+run                                                   ``top_input_errors_rx`` (directed)          ``IRQ_STATUS`` after the run
+The 1,000-burst targets, the EVM target and 100       ``make targets`` only, with short           run time, not a model change
+random back-to-back bursts                            versions in CI
+====================================================  ==========================================  ==============================================
 
 Targets
 -------
@@ -319,6 +376,8 @@ Cover point                    Hit when
 ``cover_report_stall``         a report waits on the sink
 ``cover_output_stall``         an output beat waits on the sink
 ``c_bad_mid_window``           the FFT checker: a bad bit first seen after a window's first beat
+``c_bad_during_pass``          the channel estimator checker: a bad window's first beat taken while a
+                               channel pass runs, so that its terminator must wait (review row E2)
 ``c_size_change``              the FFT checker: a size change between adjacent windows
 ``c_store_full``               the reorder checker: a window's first beat waits on a full store
 ``c_walk_and_out``             the reorder checker: walk, output and write in one cycle
@@ -326,13 +385,29 @@ Cover point                    Hit when
 =============================  =================================================================
 
 ``cover_late_open`` is taken at the controller's report port, which is the
-block's report port, in ``mch_cover_ctrl_chk``. The reference model refuses
-a scenario in which a window opens after its start, because it cannot place
-the detectors' warm-up, so no top-level test can check such a burst. The
-controller's bench reaches the point with late windows whose decisions it
-drives itself (``ctrl_random`` and others). No top-level test loses a sample in
-mid-window, so ``c_bad_mid_window`` is reached only by the FFT's own bench
-(``fft_bad_mid_window``).
+block's report port, in ``mch_cover_ctrl_chk``. ``top_late_open_*`` reach it
+against the model: the testbench offers the descriptor after its arming
+time, and the model accepts the late window only when its result is the same
+for every arming cycle within the controller document's bounds (model
+README, ``offer``). The controller's bench reaches it too, with late windows
+whose decisions it drives itself (``ctrl_random`` and others).
+
+``top_overflow_mid_window_*`` reach ``c_bad_mid_window`` and
+``c_bad_during_pass`` at the top level. Four bursts at N = 4,096 run into an
+output stall, the first three hold all 24 channel-store blocks, the fourth
+one's full-band window waits at the FFT output, and the reader stops inside
+the fourth burst's data window until the buffer overflows there. The fifth
+burst's short preamble is then lost from its first sample and reaches the
+channel estimator while the fourth one's channel pass runs. The test names
+the outcome that the specification fixes for this stall (``+cuts=2
++first_cut=3``: the fourth and fifth bursts end with OVERFLOW and nothing
+sent), and the bursts before and after them are bit-exact.
+``top_b2b_overflow_dc_off_rx`` reaches both points as well, with no fixed
+outcome. A coverage run of the five tests ``top_late_open_rx``,
+``top_late_open_sync``, ``top_overflow_mid_window_rx``,
+``top_overflow_mid_window_sync`` and ``top_dc_snapshot_hold_rx``
+(``python3 dv/coverage/run.py -j 2 NAMES``) counted ``cover_late_open`` 4
+times and ``c_bad_mid_window`` and ``c_bad_during_pass`` twice each.
 
 The same checker asserts that every accepted report carries the tag of the
 oldest accepted descriptor that has no report yet, which is the top-level
@@ -347,6 +422,11 @@ Run                                      Line points              Branch points 
 ``make coverage``                        3,162 of 3,179 (99.5 %)  1,628 of 1,638 (99.4 %)  34 of 34
 The same without the constant tables     1,041 of 1,054 (98.8 %)  1,628 of 1,638 (99.4 %)
 =======================================  =======================  =======================  ============
+
+These figures were measured before ``c_bad_during_pass`` and the tests of
+the last eight rows of the corner-case table were added. ``make coverage``
+has not been run since, so the 35th cover point is counted only by the
+five-test run above.
 
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and

@@ -336,7 +336,9 @@ cond_edges                  Gain words driven into both clamps, IQ outputs into
 Every test also holds chain 3 for 600 of every 1,200 cycles, so its holds
 rise with none to four DC snapshots taken. A fault that lets a snapshot be
 taken in a held slot shows only when a hold rises with the count at exactly
-1,023, which no test reaches, so it goes unseen. Before the snapshots were added
+1,023, which no unit test reaches. The top-level tests
+``top_dc_snapshot_hold_rx`` and ``top_dc_snapshot_hold_sync`` reach it and
+fail on that fault (verification plan, Corner cases). Before the snapshots were added
 the four tests reached all 150 line and branch points of the conditioner's
 RTL in Verilator's coverage build (run by hand on the unit's file list, not
 part of CI). That has not been measured again since.
