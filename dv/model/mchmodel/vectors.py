@@ -773,6 +773,7 @@ def write(built, outcomes, out, arith, build_name):
         write_meter_check(built, out)
     write_frontend(built, out)
     write_agc(built, out)
+    write_sticky(built, outcomes, out)
 
     last_time = built.first_time + built.length
     with open(os.path.join(out, "meta.txt"), "w") as handle:
@@ -790,6 +791,35 @@ def write_frontend(built, out):
         handle.write("%d %d\n" % (built.frontend.latency, built.frontend.settle))
         for word, factor in enumerate(built.frontend.table):
             handle.write("%d %d\n" % (word, factor))
+
+
+# bits of IRQ_STATUS and CHAIN_ERR (registers document); status code s of a report sets IRQ_STATUS bit s
+IRQ_REPORT = 0
+IRQ_TVALID_ERR = 6
+IRQ_TIME_ERR = 7
+CHAIN_ERR_TIME = 8
+
+
+def write_sticky(built, outcomes, out):
+    """IRQ_STATUS and CHAIN_ERR once every report has been accepted, for a scenario without a reset."""
+    if built.reset is not None:
+        return
+    irq = 1 << IRQ_REPORT if outcomes else 0
+    for outcome in outcomes:
+        if outcome.result.status != defs.MCH_STATUS_OK:
+            irq |= 1 << outcome.result.status
+    enabled = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    chains = 0
+    for _index, mask in getattr(built, "drops", []):
+        chains |= mask & enabled
+    if chains:
+        irq |= 1 << IRQ_TVALID_ERR
+    if built.jump is not None:
+        irq |= 1 << IRQ_TIME_ERR
+        chains |= 1 << CHAIN_ERR_TIME
+    with open(os.path.join(out, "sticky.txt"), "w") as handle:
+        handle.write("# irq_status chain_err (hex), after the last report\n")
+        handle.write("%08x %08x\n" % (irq, chains))
 
 
 def write_agc(built, out):
