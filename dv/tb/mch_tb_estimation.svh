@@ -64,3 +64,26 @@
     check(lines > 0, "vectors: meter_check.txt lists no read");
     $display("figure: %0d meter reads against the model", lines);
   endtask
+
+  // sticky.txt: IRQ_STATUS and CHAIN_ERR once every report has been accepted
+  task automatic check_sticky(string directory);
+    int fd, lines;
+    string line;
+    fd = open_vector(directory, "sticky.txt");
+    if (fd == 0) return;
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      logic [31:0] irq_status, chain_err;
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%h %h", irq_status, chain_err) != 2) begin
+        fail($sformatf("vectors: unparsed line in sticky.txt: %s", line));
+        continue;
+      end
+      expect_reg(MCH_REG_IRQ_STATUS, irq_status, "after the last report");
+      expect_reg(MCH_REG_CHAIN_ERR, chain_err, "after the last report");
+      check(irq === 1'b0, "irq high with IRQ_ENABLE at its reset value");
+      lines++;
+    end
+    $fclose(fd);
+    check(lines == 1, "vectors: sticky.txt holds no line");
+  endtask

@@ -1115,6 +1115,7 @@
     else if ($value$plusargs("targets=%s", targets)) measure_targets(directory, targets);
     else check_bounds(bounds);
     if ($test$plusargs("nv_check")) check_noise_truth(directory);
+    if ($test$plusargs("sticky_check")) check_sticky(directory);
   endtask
 
   // One enabled chain outside the first burst's mask misses a slot inside its window. The burst's data is
