@@ -150,7 +150,10 @@ Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_
 ==========================================================  =============================================
 
 Every test in this table compares every output beat and report with the
-model, except where its entry says otherwise.
+model, except where its entry says otherwise. The tests of its last eight
+rows, ``top_pairs_*``, ``top_unsmoothed_*`` and ``top_late_vectors_rx`` also
+read ``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report (``+sticky_check``)
+against the model's ``sticky.txt``.
 
 The DC snapshot case needs a hold that rises when the count of unheld slots
 is at 1,023 (conditioner document, DC estimate of a burst). Then every held
@@ -189,8 +192,6 @@ N = 4,096, CP = 1,024 with fine-timing shifts         ``est_noiseless_n4096_cp10
 Gain status word (gain, hold, blanking, step count)   ``top_agc_loop_rx``,                        nothing in the model (``agc.txt`` has gain and
 read back during a burst                              ``top_input_errors_rx`` (directed),         hold), a bench task like the meter read-back
                                                       ``cond_*`` unit tests
-Interrupt and sticky status from reports of a model   ``top_invalid_*``, ``top_timeout_*``,       nothing in the model, a bench task that reads
-run                                                   ``top_input_errors_rx`` (directed)          ``IRQ_STATUS`` after the run
 The 1,000-burst targets, the EVM target and 100       ``make targets`` only, with short           run time, not a model change
 random back-to-back bursts                            versions in CI
 ====================================================  ==========================================  ==============================================
