@@ -150,10 +150,13 @@ Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_
 ==========================================================  =============================================
 
 Every test in this table compares every output beat and report with the
-model, except where its entry says otherwise. The tests of its last eight
-rows, ``top_pairs_*``, ``top_unsmoothed_*`` and ``top_late_vectors_rx`` also
-read ``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report (``+sticky_check``)
-against the model's ``sticky.txt``.
+model, except where its entry says otherwise. ``top_meter_*`` read every
+chain's power-meter words during their bursts and compare them with the
+model's (``+meter_check``). The tests of the last eight rows but
+``top_overflow_mid_window_*``, and ``top_meter_*``, ``top_pairs_*``,
+``top_unsmoothed_*`` and ``top_late_vectors_rx``, also read ``IRQ_STATUS``
+and ``CHAIN_ERR`` after the last report (``+sticky_check``) against the
+model's ``sticky.txt``.
 
 The DC snapshot case needs a hold that rises when the count of unheld slots
 is at 1,023 (conditioner document, DC estimate of a burst). Then every held
