@@ -154,7 +154,7 @@ model, except where its entry says otherwise. ``top_meter_*`` read every
 chain's power-meter words during their bursts and compare them with the
 model's (``+meter_check``). The tests of the last eight rows but
 ``top_overflow_mid_window_*``, and ``top_meter_*``, ``top_pairs_*``,
-``top_unsmoothed_*`` and ``top_late_vectors_rx``, also read ``IRQ_STATUS``
+``top_unsmoothed_*`` and ``top_late_vectors_*``, also read ``IRQ_STATUS``
 and ``CHAIN_ERR`` after the last report (``+sticky_check``) against the
 model's ``sticky.txt``.
 
