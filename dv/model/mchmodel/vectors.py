@@ -771,6 +771,8 @@ def write(built, outcomes, out, arith, build_name):
         write_noise_check(built, outcomes, out)
     if built.scenario.get("meter_check"):
         write_meter_check(built, out)
+    if built.scenario.get("gain_check"):
+        write_gain_check(built, out)
     write_frontend(built, out)
     write_agc(built, out)
     write_sticky(built, outcomes, out)
@@ -901,6 +903,50 @@ def write_meter_check(built, out):
         handle.write("# time chain pwr i2 q2 iq (hex)\n")
         for entry in lines:
             handle.write("%d %d %08x %08x %08x %08x\n" % entry)
+
+
+GAIN_QUIET = 300
+GAIN_READ_SPACING = 1500
+
+
+def write_gain_check(built, out):
+    """Each enabled chain's GAIN word (gain, hold, blanking, steps since reset), to be read at times
+    around which none of its parts changes for GAIN_QUIET samples either side (conditioner document,
+    Power meter, the read-only words)."""
+    if built.reset is not None:
+        raise ValueError("gain_check: a reset restarts the step count")
+    scene = built.scene
+    count = scene["gain"].shape[1]
+    levels = hold_levels(built.holds, count, built.reset)
+    enabled = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    lines = []
+    for chain in range(defs.MCH_CHAINS):
+        if not (enabled >> chain) & 1:
+            continue
+        steps = sorted(t for c, t, _word in scene["steps"] if c == chain)
+        gains = scene["gain"][chain]
+        blank = scene["blank"][chain]
+        hold = levels[chain]
+        last = -GAIN_READ_SPACING
+        for t in range(GAIN_QUIET + cond.LATENCY, count - GAIN_QUIET):
+            if t - last < GAIN_READ_SPACING:
+                continue
+            window = slice(t - GAIN_QUIET - cond.LATENCY, t + GAIN_QUIET)
+            if (np.any(gains[window] != gains[t]) or np.any(blank[window] != blank[t])
+                    or np.any(hold[window] != hold[t])):
+                continue
+            # the word shows on agc_gain five cycles after its slot, so slot t - LATENCY is on it at cycle t
+            taken = sum(1 for step in steps if step <= t)
+            word = (int(gains[t]) | int(hold[t]) << 8 | int(blank[t]) << 9 | (taken & 0xFFFF) << 16)
+            lines.append((later(built, built.first_time + t), chain, word))
+            last = t
+    if not lines:
+        raise ValueError("gain_check: no quiet time to read a GAIN word")
+    lines.sort()
+    with open(os.path.join(out, "gain_check.txt"), "w") as handle:
+        handle.write("# time chain gain_word (hex)\n")
+        for entry in lines:
+            handle.write("%d %d %08x\n" % entry)
 
 
 NOISE_BOUND_DB = 0.5
