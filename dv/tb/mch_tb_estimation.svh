@@ -87,3 +87,29 @@
     $fclose(fd);
     check(lines == 1, "vectors: sticky.txt holds no line");
   endtask
+
+  // gain_check.txt: a chain's GAIN word (gain, hold, blanking, step count), read once that sample time has passed
+  task automatic check_gain_words(string directory);
+    int fd, lines;
+    string line;
+    fd = open_vector(directory, "gain_check.txt");
+    if (fd == 0) return;
+    lines = 0;
+    while ($fgets(line, fd) > 0) begin
+      longint unsigned at;
+      int chain;
+      logic [31:0] want;
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%d %d %h", at, chain, want) != 3 || chain < 0 || chain >= MCH_CHAINS) begin
+        fail($sformatf("vectors: unparsed line in gain_check.txt: %s", line));
+        continue;
+      end
+      while (adc.next_time <= at) @(posedge clk);
+      expect_reg(MCH_REG_COND_BASE + MCH_REG_COND_STRIDE * 16'(chain) + 16'(4 * MCH_COND_GAIN_RO), want,
+                 $sformatf("GAIN word of chain %0d at sample %0d", chain, at));
+      lines++;
+    end
+    $fclose(fd);
+    check(lines > 0, "vectors: gain_check.txt lists no read");
+    $display("figure: %0d GAIN word reads against the model", lines);
+  endtask

@@ -1082,6 +1082,7 @@
       if (shadow_noise != 0) shadow_writes_in_flight(descriptors);
       if ($test$plusargs("drop_unused_chain")) drop_unused_chain(desc_word[0]);
       if ($test$plusargs("meter_check")) check_meter(directory);
+      if ($test$plusargs("gain_check")) check_gain_words(directory);
       if (stall_after >= 0) begin
         while (out.accepted < stall_after) @(posedge clk);
         $display("vectors: %s sink stalled for %0d cycles after %0d beats", OUT_NAME, stall_cycles, stall_after);
