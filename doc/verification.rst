@@ -152,8 +152,10 @@ Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_
 Every test in this table compares every output beat and report with the
 model, except where its entry says otherwise. ``top_meter_*`` read every
 chain's power-meter words during their bursts and compare them with the
-model's (``+meter_check``). The tests of the last eight rows but
-``top_overflow_mid_window_*``, and ``top_meter_*``, ``top_pairs_*``,
+model's (``+meter_check``), and ``top_gain_word_*`` read every chain's GAIN
+word (gain, hold, blanking and steps since reset) at 44 quiet times of the
+AGC-step scenario (``+gain_check``). The tests of the last eight rows but
+``top_overflow_mid_window_*``, and ``top_meter_*``, ``top_gain_word_*``, ``top_pairs_*``,
 ``top_unsmoothed_*`` and ``top_late_vectors_*``, also read ``IRQ_STATUS``
 and ``CHAIN_ERR`` after the last report (``+sticky_check``) against the
 model's ``sticky.txt``.
@@ -192,9 +194,6 @@ DC removal or AGC with tvalid gaps on every chain     ``top_noiseless_gaps_*`` (
                                                       ``cond_*`` unit tests
 N = 4,096, CP = 1,024 with fine-timing shifts         ``est_noiseless_n4096_cp1024_rx`` (reports  the model to place the fine-timing shift of
                                                       only)                                       those windows
-Gain status word (gain, hold, blanking, step count)   ``top_agc_loop_rx``,                        nothing in the model (``agc.txt`` has gain and
-read back during a burst                              ``top_input_errors_rx`` (directed),         hold), a bench task like the meter read-back
-                                                      ``cond_*`` unit tests
 The 1,000-burst targets, the EVM target and 100       ``make targets`` only, with short           run time, not a model change
 random back-to-back bursts                            versions in CI
 ====================================================  ==========================================  ==============================================
