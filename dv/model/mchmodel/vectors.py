@@ -280,12 +280,14 @@ def run_model(built, arith, build_name="rx"):
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
         if placement["spec"]["abort_window"] is not None:
-            # ABORT.WINDOW written while the window is armed and before any of its positions is searched,
-            # so no crossing or decision can meet it; the next capture waits for the abort guard
+            # ABORT.WINDOW written while the window is armed, either before any of its positions is searched
+            # or between the crossing's hold and the decision; the next capture waits for the abort guard
             when = descriptor.start - int(placement["spec"]["abort_window"])
-            if when < arm + WINDOW_ABORT_MARGIN or when + WINDOW_ABORT_MARGIN > descriptor.start - span:
-                raise ValueError("tag %d: the window abort at %d must come after the arming near %d and before "
-                                 "the search from %d" % (descriptor.tag, when, arm, descriptor.start - span))
+            if when < arm + WINDOW_ABORT_MARGIN:
+                raise ValueError("tag %d: the window abort at %d must come after the arming near %d"
+                                 % (descriptor.tag, when, arm))
+            if when + WINDOW_ABORT_MARGIN > descriptor.start - span:
+                held_abort(built, placement, samples, blank, registers, tables, arm, open_time, when, build_name)
             built.timed_writes.append((when, defs.MCH_REG_ABORT, 1))
             result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
             outcomes.append(Outcome(placement, result, capture, when + WINDOW_ABORT_MARGIN))
@@ -437,6 +439,38 @@ REPORT_HOLD_FALL = 2
 ABORT_GUARD = 128
 WINDOW_ABORT_MARGIN = 128
 WINDOW_ABORT_CAPTURE = ABORT_GUARD + 72
+# A held window's abort lowers agc_hold two cycles after the cycle the write is acted on, which follows
+# the write's issue by the register port's latency, so the fall is left unchecked for a while.
+ABORT_HOLD_FALL = 10
+ABORT_HOLD_FREE = 48
+
+
+def held_abort(built, placement, samples, blank, registers, tables, arm, open_time, when, build_name):
+    """A window aborted after its crossing raised the hold and before its decision.
+
+    The hold's fall is only known to within the register write's latency, so the window's chains must
+    have DC removal and the AGC off, where the hold does not change the samples.
+    """
+    descriptor = placement["descriptor"]
+    if holds_matter(built.registers, descriptor.chains):
+        raise ValueError("tag %d: a window aborted after its crossing needs DC removal and the AGC off"
+                         % descriptor.tag)
+    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm, build_name,
+                                    blank)
+    decision = result.decision
+    if decision is None or decision["hold_index"] is None:
+        raise ValueError("tag %d: the window abort at %d comes after the search began, but the window has no "
+                         "crossing" % (descriptor.tag, when))
+    pairs = min(max(descriptor.pairs, 1), 5)
+    beat = decision["base"] + (pairs - 1) * decision["delta"] + decision["hold_index"] - built.first_time
+    rise = beat + cond.HOLD_RISE_AFTER_BEAT
+    decided = decision_time(descriptor, registers, open_time)
+    if not rise + WINDOW_ABORT_MARGIN < when - built.first_time < decided - built.first_time - 2 * WINDOW_ABORT_MARGIN:
+        raise ValueError("tag %d: the window abort at %d must fall between the hold's rise at %d and the "
+                         "decision near %d" % (descriptor.tag, when, built.first_time + rise, decided))
+    fall = when - built.first_time + ABORT_HOLD_FALL
+    built.holds.append([descriptor.chains, rise, fall])
+    built.hold_free.append((descriptor.chains, when - built.first_time, None, ABORT_HOLD_FREE))
 # A late window's arm time T against the offered sample, and the detector's first sample against T, as
 # the controller document gives them: the capture comes a few cycles after the offer and T is the
 # conditioner's output time then, and the detector's record arrives 9 to 16 cycles after the capture.
