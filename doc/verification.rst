@@ -139,6 +139,9 @@ Table words read back, gaps inside a set, a set in use      ``top_table_readback
 Window opened late, burst received in what is left of it    ``top_late_open_rx``, ``top_late_open_sync``
                                                             (one and two preamble pairs)
 Window aborted while armed, next window after the guard     ``top_window_abort_rx``, ``top_window_abort_sync``
+                                                            (before the search), ``top_window_abort_held_rx``,
+                                                            ``top_window_abort_held_sync`` (after the
+                                                            crossing's hold, DC removal off)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A hold rising with a DC snapshot due in every held slot     ``top_dc_snapshot_hold_rx``,
@@ -186,8 +189,9 @@ Feature or error case                                 Covered by                
 ====================================================  ==========================================  ==============================================
 AGC preset of a window that no other burst holds      ``top_preset_hold_*`` (hold and preset      the model to place the commit cycle, which it
                                                       word at the ports, no data), ``ctrl_hold``  only estimates, so it refuses such windows
-Window abort after the crossing's hold                ``top_preset_hold_*`` (the hold's fall),    the hold's fall two cycles after the abort,
-                                                      ``ctrl_abort``                              which the model cannot place
+Window abort after the crossing's hold, with DC      ``top_window_abort_held_*`` (DC removal     the hold's fall two cycles after the abort,
+removal or the AGC on                                 off), ``top_preset_hold_*``, ``ctrl_abort`` which the model places only to within the
+                                                                                                  register write's latency
 TIMEOUT after a crossing with DC removal or AGC on    ``top_timeout_vectors_rx`` (reports, the    the decision cycle, which ends the hold and
                                                       later bursts not exact)                     which the model only estimates
 DC removal or AGC with tvalid gaps on every chain     ``top_noiseless_gaps_*`` (DC and AGC off),  a model of the hold in cycles, not samples
