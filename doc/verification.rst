@@ -189,9 +189,9 @@ Feature or error case                                 Covered by                
 ====================================================  ==========================================  ==============================================
 AGC preset of a window that no other burst holds      ``top_preset_hold_*`` (hold and preset      the model to place the commit cycle, which it
                                                       word at the ports, no data), ``ctrl_hold``  only estimates, so it refuses such windows
-Window abort after the crossing's hold, with DC      ``top_window_abort_held_*`` (DC removal     the hold's fall two cycles after the abort,
-removal or the AGC on                                 off), ``top_preset_hold_*``, ``ctrl_abort`` which the model places only to within the
-                                                                                                  register write's latency
+Window abort after the crossing's hold, with DC       ``top_window_abort_held_*`` (DC removal     the hold's fall two cycles after the abort,
+removal or the AGC on                                 off), ``top_preset_hold_*``,                which the model places only to within the
+                                                      ``ctrl_abort``                              register write's latency
 TIMEOUT after a crossing with DC removal or AGC on    ``top_timeout_vectors_rx`` (reports, the    the decision cycle, which ends the hold and
                                                       later bursts not exact)                     which the model only estimates
 DC removal or AGC with tvalid gaps on every chain     ``top_noiseless_gaps_*`` (DC and AGC off),  a model of the hold in cycles, not samples
