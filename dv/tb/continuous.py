@@ -130,7 +130,7 @@ def opposite_drift_case(seed, nlog2, cp, ndata):
 
 
 def case_overflow_mid_window():
-    """Four bursts at N = 4,096 one CP apart, then one long after them.
+    """Five bursts at N = 4,096 one CP apart, then a sixth long after them.
 
     Under an output stall the first three hold all 24 channel-store blocks, so the fourth one's
     full-band window waits at the FFT output and the reader stops inside one of its windows. The
