@@ -969,7 +969,7 @@ def write_gain_check(built, out):
             if (np.any(gains[window] != gains[t]) or np.any(blank[window] != blank[t])
                     or np.any(hold[window] != hold[t])):
                 continue
-            # the word shows on agc_gain five cycles after its slot, so slot t - LATENCY is on it at cycle t
+            # the quiet span reaches back over the five cycles from a slot to its word on agc_gain
             taken = sum(1 for step in steps if step <= t)
             word = (int(gains[t]) | int(hold[t]) << 8 | int(blank[t]) << 9 | (taken & 0xFFFF) << 16)
             lines.append((later(built, built.first_time + t), chain, word))
