@@ -148,20 +148,21 @@ A hold rising with a DC snapshot due in every held slot     ``top_dc_snapshot_ho
                                                             ``top_dc_snapshot_hold_sync``
 Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
+TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_rx``, ``top_timeout_held_sync``
+                                                            (DC removal off)
 Sample-time jump while a window is armed                    ``top_time_jump_rx``, ``top_time_jump_sync``
 Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_rx``, ``top_offset_range_sync``
 ==========================================================  =============================================
 
-Every test in this table compares every output beat and report with the
-model, except where its entry says otherwise. ``top_meter_*`` read every
-chain's power-meter words during their bursts and compare them with the
-model's (``+meter_check``), and ``top_gain_word_*`` read every chain's GAIN
-word (gain, hold, blanking and steps since reset) at 44 quiet times of the
-AGC-step scenario (``+gain_check``). The tests of the last eight rows but
-``top_overflow_mid_window_*``, and ``top_meter_*``, ``top_gain_word_*``, ``top_pairs_*``,
-``top_unsmoothed_*`` and ``top_late_vectors_*``, also read ``IRQ_STATUS``
-and ``CHAIN_ERR`` after the last report (``+sticky_check``) against the
-model's ``sticky.txt``.
+The tests of the last nine rows compare every output beat and report with
+the model. All of them but ``top_overflow_mid_window_*`` also read
+``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report against the model's
+``sticky.txt`` (``+sticky_check``), and so do ``top_meter_*``,
+``top_gain_word_*``, ``top_pairs_*``, ``top_unsmoothed_*`` and
+``top_late_vectors_*``. ``top_meter_*`` read every chain's power-meter words
+during their bursts (``+meter_check``), and ``top_gain_word_*`` read every
+chain's GAIN word (gain, hold, blanking and steps since reset) at 44 quiet
+times of the AGC-step scenario (``+gain_check``), both against the model.
 
 The DC snapshot case needs a hold that rises when the count of unheld slots
 is at 1,023 (conditioner document, DC estimate of a burst). Then every held
@@ -192,8 +193,8 @@ AGC preset of a window that no other burst holds      ``top_preset_hold_*`` (hol
 Window abort after the crossing's hold, with DC       ``top_window_abort_held_*`` (DC removal     the hold's fall two cycles after the abort,
 removal or the AGC on                                 off), ``top_preset_hold_*``,                which the model places only to within the
                                                       ``ctrl_abort``                              register write's latency
-TIMEOUT after a crossing with DC removal or AGC on    ``top_timeout_vectors_rx`` (reports, the    the decision cycle, which ends the hold and
-                                                      later bursts not exact)                     which the model only estimates
+TIMEOUT after a crossing with DC removal or AGC on    ``top_timeout_held_*`` (DC removal off)     the decision cycle, which ends the hold and
+                                                                                                  which the model only estimates
 DC removal or AGC with tvalid gaps on every chain     ``top_noiseless_gaps_*`` (DC and AGC off),  a model of the hold in cycles, not samples
                                                       ``cond_*`` unit tests
 N = 4,096, CP = 1,024 with fine-timing shifts         ``est_noiseless_n4096_cp1024_rx`` (reports  the model to place the fine-timing shift of
@@ -431,7 +432,7 @@ The same without the constant tables     1,041 of 1,054 (98.8 %)  1,628 of 1,638
 =======================================  =======================  =======================  ============
 
 These figures were measured before ``c_bad_during_pass`` and the tests of
-the last eight rows of the corner-case table were added. ``make coverage``
+the last nine rows of the corner-case table were added. ``make coverage``
 has not been run since, so the 35th cover point is counted only by the
 five-test run above.
 
