@@ -411,11 +411,13 @@ the outcome that the specification fixes for this stall (``+cuts=2
 +first_cut=3``: the fourth and fifth bursts end with OVERFLOW and nothing
 sent), and the bursts before and after them are bit-exact.
 ``top_b2b_overflow_dc_off_rx`` reaches both points as well, with no fixed
-outcome. A coverage run of the five tests ``top_late_open_rx``,
-``top_late_open_sync``, ``top_overflow_mid_window_rx``,
-``top_overflow_mid_window_sync`` and ``top_dc_snapshot_hold_rx``
-(``python3 dv/coverage/run.py -j 2 NAMES``) counted ``cover_late_open`` 4
-times and ``c_bad_mid_window`` and ``c_bad_during_pass`` twice each.
+outcome. A coverage run of the 28 tests that the last nine rows of the
+corner-case table and the meter, GAIN word, pair, unsmoothed and LATE
+vector tests held when it was made (``python3 dv/coverage/run.py -j 2
+NAMES``, ``top_timeout_held_*`` came later) passed all 28 and counted
+``cover_late_open`` 4 times and ``c_bad_mid_window`` and
+``c_bad_during_pass`` twice each. ``top_timeout_held_*`` were then run on
+the same Verilator models and passed.
 
 The same checker asserts that every accepted report carries the tag of the
 oldest accepted descriptor that has no report yet, which is the top-level
@@ -434,7 +436,7 @@ The same without the constant tables     1,041 of 1,054 (98.8 %)  1,628 of 1,638
 These figures were measured before ``c_bad_during_pass`` and the tests of
 the last nine rows of the corner-case table were added. ``make coverage``
 has not been run since, so the 35th cover point is counted only by the
-five-test run above.
+28-test run above.
 
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
