@@ -207,6 +207,7 @@ def run_model(built, arith, build_name="rx"):
     adc = np.stack([built.adc_i, built.adc_q], axis=-1)
     built.holds = []
     built.hold_free = []
+    built.gain_free = []
     built.presets = []
 
     def condition():
@@ -296,7 +297,10 @@ def run_model(built, arith, build_name="rx"):
         # the bit-true chain places the holds, which the floating twin's samples carry as well
         own_hold = None
         if descriptor.preset:
-            own_hold = preset_window(built, descriptor, arm - built.first_time)
+            if offered is not None:
+                own_hold = offered_preset(built, descriptor, capture - built.first_time, condition)
+            else:
+                own_hold = preset_window(built, descriptor, arm - built.first_time)
             samples, blank = condition()
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
                                         build_name, blank, metric_from)
@@ -572,6 +576,62 @@ def preset_window(built, descriptor, commit):
         built.presets.append((fall, 1 << chain, descriptor.gain))
     hold = [descriptor.chains, commit, None]
     built.holds.append(hold)
+    return hold
+
+
+# A descriptor offered once its sample has been presented is captured one to three cycles later and
+# committed six cycles after that; the preset pulse and the window's own hold come two cycles after the
+# commit (burst controller document, AGC hold).
+OFFER_COMMIT = 8
+OFFER_COMMIT_SPREAD = 4
+
+
+def offered_preset(built, descriptor, capture, condition):
+    """A preset window that no other burst holds, armed from a descriptor offered at a known sample.
+
+    The commit cycle is known only to within OFFER_COMMIT_SPREAD cycles, so the scene is conditioned for
+    every commit cycle in that range and must come out the same from some sample on, ahead of every
+    sample that the window's detector reads. The preset and the window's own hold are then placed at the
+    nominal commit, and agc.txt leaves the gain word and the hold free over the range.
+    """
+    nominal = capture + OFFER_COMMIT
+    count = built.adc_i.shape[1]
+    levels = hold_levels(built.holds, count, built.reset)
+    chains = [chain for chain in range(defs.MCH_CHAINS) if (descriptor.chains >> chain) & 1]
+    low = nominal - OFFER_COMMIT_SPREAD
+    high = nominal + OFFER_COMMIT_SPREAD
+    for chain in chains:
+        if levels[chain, max(low - PRESET_MARGIN, 0):high + PRESET_MARGIN].any():
+            raise ValueError("tag %d: an offered preset window must be armed while no burst holds its chains"
+                             % descriptor.tag)
+    scenes = []
+    for commit in range(low, high + 1):
+        hold = [descriptor.chains, commit + 2, None]
+        presets = [(commit + 2, 1 << chain, descriptor.gain) for chain in chains]
+        built.holds.append(hold)
+        built.presets.extend(presets)
+        condition()
+        scenes.append({key: built.scene[key].copy() for key in ("out", "blank", "gain")})
+        built.holds.remove(hold)
+        for preset in presets:
+            built.presets.remove(preset)
+    differ = np.zeros(count, dtype=bool)
+    for other in scenes[1:]:
+        for key in ("out", "blank", "gain"):
+            diff = other[key] != scenes[0][key]
+            differ |= diff.reshape(diff.shape[0], count, -1).any(axis=(0, 2))
+    settled = int(np.flatnonzero(differ)[-1]) + 1 if differ.any() else 0
+    span = ctrl.span_of(descriptor, built.registers.shadow["SPAN"])
+    needed = descriptor.start - span - descriptor.n - descriptor.cp - ctrl.WARMUP_EXTRA - built.first_time
+    if settled + SAFE_ARMING > needed:
+        raise ValueError("tag %d: the preset's commit cycle changes the samples up to %d, which the window "
+                         "reads from %d" % (descriptor.tag, built.first_time + settled, built.first_time + needed))
+    hold = [descriptor.chains, nominal + 2, None]
+    built.holds.append(hold)
+    built.presets.extend((nominal + 2, 1 << chain, descriptor.gain) for chain in chains)
+    width = 2 * OFFER_COMMIT_SPREAD + 2
+    built.hold_free.append((descriptor.chains, low + 2, None, width))
+    built.gain_free.append((descriptor.chains, low + 2 - 3 + cond.LATENCY, width))
     return hold
 
 
@@ -881,6 +941,10 @@ def write_agc(built, out):
         for chain in range(defs.MCH_CHAINS):
             if (mask >> chain) & 1:
                 events.append((int(rise), chain, "free", int(width)))
+    for mask, start, width in getattr(built, "gain_free", []):
+        for chain in range(defs.MCH_CHAINS):
+            if (mask >> chain) & 1:
+                events.append((int(start), chain, "gain_free", int(width)))
     events.sort()
     with open(os.path.join(out, "agc.txt"), "w") as handle:
         handle.write("# cycle chain kind value (samples %d)\n" % count)
