@@ -505,7 +505,7 @@
   // The model's vectors with the front end and the AGC ports as the model has them: the front end
   // applies the gain words with the model's table, latency and settle, and agc_gain and agc_hold are
   // compared in every cycle of the scenario with the model's (agc.txt), except where it marks a chain's
-  // hold as free because it only estimates that time.
+  // hold or gain word as free because it only estimates that time.
 
   typedef struct {
     longint unsigned at;
@@ -536,7 +536,7 @@
         fail($sformatf("vectors: unparsed line in agc.txt: %s", line));
         continue;
       end
-      e.kind = kind == "gain" ? 0 : kind == "hold" ? 1 : kind == "free" ? 2 : -1;
+      e.kind = kind == "gain" ? 0 : kind == "hold" ? 1 : kind == "free" ? 2 : kind == "gain_free" ? 3 : -1;
       if (e.kind < 0) fail($sformatf("vectors: unknown kind in agc.txt: %s", line));
       else agc_events.push_back(e);
     end
@@ -549,11 +549,13 @@
     logic [7:0] gain[MCH_CHAINS];
     bit hold[MCH_CHAINS];
     longint unsigned free_until[MCH_CHAINS];
+    longint unsigned gain_free_until[MCH_CHAINS];
     int next;
     for (int c = 0; c < MCH_CHAINS; c++) begin
       gain[c] = MCH_COND_RESET_CTRL[MCH_COND_CTRL_GAIN_LSB +: 8];
       hold[c] = 0;
       free_until[c] = 0;
+      gain_free_until[c] = 0;
     end
     next = 0;
     wait (adc.file_started);
@@ -563,17 +565,19 @@
         case (agc_events[next].kind)
           0: gain[agc_events[next].chain] = agc_events[next].value;
           1: hold[agc_events[next].chain] = agc_events[next].value != 0;
-          default: free_until[agc_events[next].chain] = k + agc_events[next].value;
+          2: free_until[agc_events[next].chain] = k + agc_events[next].value;
+          default: gain_free_until[agc_events[next].chain] = k + agc_events[next].value;
         endcase
         next++;
       end
       for (int c = 0; c < MCH_CHAINS; c++) begin
         agc_compared++;
-        if (agc_gain[8*c +: 8] !== gain[c] || (k >= free_until[c] && agc_hold[c] !== hold[c])) begin
+        if ((k >= gain_free_until[c] && agc_gain[8*c +: 8] !== gain[c]) || (k >= free_until[c] && agc_hold[c] !== hold[c])) begin
           agc_mismatches++;
           if (agc_mismatches <= 8)
             fail($sformatf("agc: cycle %0d of the scenario, chain %0d: agc_gain %0d hold %b, the model has %0d hold %b%s",
-                           k, c, agc_gain[8*c +: 8], agc_hold[c], gain[c], hold[c], k < free_until[c] ? " (free)" : ""));
+                           k, c, agc_gain[8*c +: 8], agc_hold[c], gain[c], hold[c],
+                           k < free_until[c] ? " (hold free)" : ""));
           else error_count++;
         end
       end
