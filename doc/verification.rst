@@ -150,11 +150,13 @@ Shadow registers away from reset, changed per burst         ``top_registers_rx``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
 TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_rx``, ``top_timeout_held_sync``
                                                             (DC removal off)
+Preset window that no other burst holds                     ``top_preset_alone_rx``, ``top_preset_alone_sync``
+                                                            (descriptor offered at a fixed sample, AGC on)
 Sample-time jump while a window is armed                    ``top_time_jump_rx``, ``top_time_jump_sync``
 Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_rx``, ``top_offset_range_sync``
 ==========================================================  =============================================
 
-The tests of the last nine rows compare every output beat and report with
+The tests of the last ten rows compare every output beat and report with
 the model. All of them but ``top_overflow_mid_window_*`` also read
 ``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report against the model's
 ``sticky.txt`` (``+sticky_check``), and so do ``top_meter_*``,
@@ -188,8 +190,10 @@ what a bit-exact top-level test would need.
 ====================================================  ==========================================  ==============================================
 Feature or error case                                 Covered by                                  What a bit-exact top-level test needs
 ====================================================  ==========================================  ==============================================
-AGC preset of a window that no other burst holds      ``top_preset_hold_*`` (hold and preset      the model to place the commit cycle, which it
-                                                      word at the ports, no data), ``ctrl_hold``  only estimates, so it refuses such windows
+AGC preset of a window that no other burst holds,     ``top_preset_alone_*`` (descriptor          the model to place the commit cycle, which it
+descriptor pushed at a time the bench does not fix    offered at a fixed sample),                 only estimates, so it refuses such windows
+                                                      ``top_preset_hold_*`` (hold and preset
+                                                      word at the ports, no data), ``ctrl_hold``
 Window abort after the crossing's hold, with DC       ``top_window_abort_held_*`` (DC removal     the hold's fall two cycles after the abort,
 removal or the AGC on                                 off), ``top_preset_hold_*``,                which the model places only to within the
                                                       ``ctrl_abort``                              register write's latency
@@ -414,10 +418,9 @@ the outcome that the specification fixes for this stall (``+cuts=2
 +first_cut=3``: the fourth and fifth bursts end with OVERFLOW and nothing
 sent), and the bursts before and after them are bit-exact.
 ``top_b2b_overflow_dc_off_rx`` reaches both points as well, with no fixed
-outcome. A coverage run of the 28 tests that the last nine rows of the
-corner-case table and the meter, GAIN word, pair, unsmoothed and LATE
-vector tests held when it was made (``python3 dv/coverage/run.py -j 2
-NAMES``, ``top_timeout_held_*`` came later) passed all 28 and counted
+outcome. A coverage run of 28 of the new tests, every one named in this
+plan but ``top_timeout_held_*`` and ``top_preset_alone_*``, which came later
+(``python3 dv/coverage/run.py -j 2 NAMES``), passed all 28 and counted
 ``cover_late_open`` 4 times and ``c_bad_mid_window`` and
 ``c_bad_during_pass`` twice each. ``top_timeout_held_*`` were then run on
 the same Verilator models and passed.
@@ -437,7 +440,7 @@ The same without the constant tables     1,041 of 1,054 (98.8 %)  1,628 of 1,638
 =======================================  =======================  =======================  ============
 
 These figures were measured before ``c_bad_during_pass`` and the tests of
-the last nine rows of the corner-case table were added. ``make coverage``
+the last ten rows of the corner-case table were added. ``make coverage``
 has not been run since, so the 35th cover point is counted only by the
 28-test run above.
 
