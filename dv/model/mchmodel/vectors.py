@@ -21,7 +21,8 @@ from .tablewrites import table_writes
 BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndata=4, mod=0, pspace=8, pper=1,
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
-                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None)
+                      present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None,
+                      abort_window=None)
 FRAC_TOLERANCE = 0.05
 
 
@@ -161,6 +162,13 @@ def build(scenario):
         for offset, gain_db in placement["spec"]["agc_steps"]:
             scene.add_gain_step(placement["arrival"] + offset, gain_db)
     built.adc_i, built.adc_q = scene.digitize()
+    built.drops = apply_drops(built, scenario.get("drops", []))
+    built.jump = None
+    if "time_jump" in scenario:
+        jump = scenario["time_jump"]
+        built.jump = (int(jump["time"]), int(jump["by"]))
+        if built.jump[1] <= 0 or not built.first_time < built.jump[0] < built.first_time + built.length:
+            raise ValueError("time_jump: a forward jump inside the scene is expected")
     built.placements = placements
     return built
 
@@ -199,6 +207,7 @@ def run_model(built, arith, build_name="rx"):
     adc = np.stack([built.adc_i, built.adc_q], axis=-1)
     built.holds = []
     built.hold_free = []
+    built.gain_free = []
     built.presets = []
 
     def condition():
@@ -239,7 +248,14 @@ def run_model(built, arith, build_name="rx"):
                 built.timed_writes.append((when, registers.shadow_address(name), int(value)))
         previous_capture = capture
         tables = built.tables[descriptor.tset]
+        offered = placement["spec"]["offer"]
+        if offered is not None:
+            # the testbench offers the descriptor once this sample has been presented
+            offered = descriptor.start - int(offered)
+            placement["offered"] = offered
+            capture = max(capture, offered)
         arm = capture + ARM_LATENCY
+        metric_from = arm
         if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
             result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_INVALID)
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
@@ -252,16 +268,42 @@ def run_model(built, arith, build_name="rx"):
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
             capture += ARM_LATENCY + 1
             continue
-        if late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
+        if late and offered is not None:
+            # a window offered late opens a warm-up after its arm time, and the arming cycle is only
+            # known to a few cycles, so the result is taken at nominal values and must hold for all of them
+            arm = capture + OFFER_ARM
+            metric_from = arm + OFFER_METRIC
+            late, open_time, nothing_left = ctrl.opening(arm, descriptor)
+            if nothing_left or not late:
+                raise ValueError("tag %d: offered so close to the opening that it may open late or not"
+                                 % descriptor.tag)
+        elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
+        if placement["spec"]["abort_window"] is not None:
+            # ABORT.WINDOW written while the window is armed, either before any of its positions is searched
+            # or between the crossing's hold and the decision; the next capture waits for the abort guard
+            when = descriptor.start - int(placement["spec"]["abort_window"])
+            if when < arm + WINDOW_ABORT_MARGIN:
+                raise ValueError("tag %d: the window abort at %d must come after the arming near %d"
+                                 % (descriptor.tag, when, arm))
+            if when + WINDOW_ABORT_MARGIN > descriptor.start - span:
+                held_abort(built, placement, samples, blank, registers, tables, arm, open_time, when, build_name)
+            built.timed_writes.append((when, defs.MCH_REG_ABORT, 1))
+            result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
+            outcomes.append(Outcome(placement, result, capture, when + WINDOW_ABORT_MARGIN))
+            capture = when + WINDOW_ABORT_CAPTURE
+            continue
         # the bit-true chain places the holds, which the floating twin's samples carry as well
         own_hold = None
         if descriptor.preset:
-            own_hold = preset_window(built, descriptor, arm - built.first_time)
+            if offered is not None:
+                own_hold = offered_preset(built, descriptor, capture - built.first_time, condition)
+            else:
+                own_hold = preset_window(built, descriptor, arm - built.first_time)
             samples, blank = condition()
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                        build_name, blank)
+                                        build_name, blank, metric_from)
         crossing = result.decision["hold_index"] if result.decision else None
         matter = holds_matter(built.registers, descriptor.chains)
         if crossing is not None or own_hold is not None:
@@ -274,7 +316,7 @@ def run_model(built, arith, build_name="rx"):
                 if matter:
                     samples, blank = condition()
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank)
+                                                    arm, build_name, blank, metric_from)
             if result.status == defs.MCH_STATUS_OK:
                 own_hold[2] = hold_end(result, descriptor) - built.first_time + cond.HOLD_FALL_AFTER_END
                 if placement["spec"]["abort_after_slip"] is not None:
@@ -297,7 +339,10 @@ def run_model(built, arith, build_name="rx"):
                 # one cycle after the slot, so the burst's last samples change and it is received again
                 if result.status == defs.MCH_STATUS_OK and result.ends - built.first_time > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank)
+                                                    arm, build_name, blank, metric_from)
+        if late:
+            check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
+                              metric_from, build_name)
         if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
@@ -308,11 +353,161 @@ def run_model(built, arith, build_name="rx"):
             ready = decided
         outcomes.append(Outcome(placement, result, capture, ready))
         capture = decided + 1
+    flag_drops(built, outcomes)
+    flag_jump(built, outcomes)
     assign_slots(outcomes)
     return outcomes
 
 
+# samples kept between a dropped slot and the arming or read-done of a window, which the model only estimates
+DROP_MARGIN = 1500
+READ_DONE_LAG = 2500
+
+
+def apply_drops(built, drops):
+    """Enabled chains that miss a slot: the conditioner takes a zero sample for them (conditioner
+    document, Input checks). Each entry is [absolute sample time, chain mask]."""
+    result = []
+    for when, mask in drops:
+        index = int(when) - built.first_time
+        enabled = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+        if mask & enabled == enabled:
+            raise ValueError("drops: a slot needs one enabled chain that stays valid")
+        if not 0 <= index < built.length:
+            raise ValueError("drops: sample %d lies outside the scene" % when)
+        for chain in range(defs.MCH_CHAINS):
+            if not (mask >> chain) & 1:
+                continue
+            words = built.registers.cond[chain]
+            if words["CTRL"] & 4 or (words["CTRL"] >> 8) & 0xFF != cond.GAIN_RESET:
+                # the zero is taken after the front end's gain stage, which is unity only at the reset word
+                raise ValueError("drops: chain %d must keep its gain at the reset word" % chain)
+            built.adc_i[chain, index] = 0
+            built.adc_q[chain, index] = 0
+        result.append((index, int(mask)))
+    return result
+
+
+def flag_pulse(outcomes, when, flag, what):
+    """Set a conditioner error flag on every detected burst whose window was armed, or whose burst was not
+    yet read, at sample time ``when``.
+
+    The error pulse hits a slot that is ARMED, or BOUND up to its read-done (burst controller document,
+    Results). A pulse closer than the margins to an estimated arming or read-done is refused.
+    """
+    for outcome in outcomes:
+        result = outcome.result
+        if result.status in (defs.MCH_STATUS_INVALID, defs.MCH_STATUS_LATE):
+            continue
+        armed = outcome.capture + ARM_LATENCY
+        done = result.ends if result.status == defs.MCH_STATUS_OK else outcome.ready
+        if abs(when - armed) < DROP_MARGIN or done - DROP_MARGIN < when < done + READ_DONE_LAG:
+            raise ValueError("tag %d: the %s at %d is too close to its arming near %d or read-done near %d"
+                             % (result.tag, what, when, armed, done))
+        if armed < when < done and result.status == defs.MCH_STATUS_OK:
+            result.flags |= 1 << flag
+
+
+def flag_drops(built, outcomes):
+    for index, _mask in getattr(built, "drops", []):
+        flag_pulse(outcomes, built.first_time + index, defs.MCH_FLAG_TVALID_ERR, "drop")
+
+
+def flag_jump(built, outcomes):
+    """time_err of the bursts a sample-time jump hits. Every time from the jump on is written later by
+    the jump's size, and no burst may lie across it, so the model itself works in unbroken time."""
+    if built.jump is None:
+        return
+    at, _by = built.jump
+    for outcome in outcomes:
+        placement = outcome.placement
+        end = outcome.result.ends if outcome.result.status == defs.MCH_STATUS_OK else \
+            placement["arrival"] + placement["burst"].length
+        descriptor = placement["descriptor"]
+        begin = min(placement["arrival"], descriptor.start - descriptor.n // 2 - descriptor.cp) - DROP_MARGIN
+        if begin < at < end + READ_DONE_LAG:
+            raise ValueError("tag %d: the time jump at %d falls inside its burst" % (descriptor.tag, at))
+    flag_pulse(outcomes, at, defs.MCH_FLAG_TIME_ERR, "time jump")
+
+
+def later(built, time):
+    """An absolute sample time as the testbench presents it, after a time jump where there is one."""
+    if built.jump is not None and time >= built.jump[0]:
+        return time + built.jump[1]
+    return time
+
+
 REPORT_HOLD_FALL = 2
+# samples kept clear around a window abort's write, and from the write to the next capture, which is
+# at least the write's latency plus the abort guard (burst controller document, Abort)
+ABORT_GUARD = 128
+WINDOW_ABORT_MARGIN = 128
+WINDOW_ABORT_CAPTURE = ABORT_GUARD + 72
+# A held window's abort lowers agc_hold two cycles after the cycle the write is acted on, which follows
+# the write's issue by the register port's latency, so the fall is left unchecked for a while.
+ABORT_HOLD_FALL = 10
+ABORT_HOLD_FREE = 48
+
+
+def held_abort(built, placement, samples, blank, registers, tables, arm, open_time, when, build_name):
+    """A window aborted after its crossing raised the hold and before its decision.
+
+    The hold's fall is only known to within the register write's latency, so the window's chains must
+    have DC removal and the AGC off, where the hold does not change the samples.
+    """
+    descriptor = placement["descriptor"]
+    if holds_matter(built.registers, descriptor.chains):
+        raise ValueError("tag %d: a window aborted after its crossing needs DC removal and the AGC off"
+                         % descriptor.tag)
+    result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm, build_name,
+                                    blank)
+    decision = result.decision
+    if decision is None or decision["hold_index"] is None:
+        raise ValueError("tag %d: the window abort at %d comes after the search began, but the window has no "
+                         "crossing" % (descriptor.tag, when))
+    pairs = min(max(descriptor.pairs, 1), 5)
+    beat = decision["base"] + (pairs - 1) * decision["delta"] + decision["hold_index"] - built.first_time
+    rise = beat + cond.HOLD_RISE_AFTER_BEAT
+    decided = decision_time(descriptor, registers, open_time)
+    if not rise + WINDOW_ABORT_MARGIN < when - built.first_time < decided - built.first_time - 2 * WINDOW_ABORT_MARGIN:
+        raise ValueError("tag %d: the window abort at %d must fall between the hold's rise at %d and the "
+                         "decision near %d" % (descriptor.tag, when, built.first_time + rise, decided))
+    fall = when - built.first_time + ABORT_HOLD_FALL
+    built.holds.append([descriptor.chains, rise, fall])
+    built.hold_free.append((descriptor.chains, when - built.first_time, None, ABORT_HOLD_FREE))
+# A late window's arm time T against the offered sample, and the detector's first sample against T, as
+# the controller document gives them: the capture comes a few cycles after the offer and T is the
+# conditioner's output time then, and the detector's record arrives 9 to 16 cycles after the capture.
+OFFER_ARM = -3
+OFFER_METRIC = 14
+OFFER_ARM_RANGE = (-10, -6, -3, 0, 4)
+OFFER_METRIC_RANGE = (8, 11, 14, 17, 20)
+
+
+def decided_fields(result, pairs):
+    fields = (result.status, result.timing, result.frac, result.peak, result.flags, result.g, result.fine,
+              tuple(result.noise), result.nsym, result.slips, result.stuffs)
+    decision = result.decision
+    if decision and decision["hold_index"] is not None:
+        fields += (decision["base"] + (pairs - 1) * decision["delta"] + decision["hold_index"],)
+    return fields
+
+
+def check_late_window(result, samples, blank, first_time, descriptor, registers, tables, arm, metric_from,
+                      build_name):
+    """Refuse a late window whose result depends on the arming cycle within its uncertainty."""
+    pairs = min(max(descriptor.pairs, 1), 5)
+    want = decided_fields(result, pairs)
+    nominal = arm - OFFER_ARM
+    for arm_offset in OFFER_ARM_RANGE:
+        for metric_offset in OFFER_METRIC_RANGE:
+            other = receiver_fixed.receive(samples, first_time, descriptor, registers, tables,
+                                           nominal + arm_offset, build_name, blank,
+                                           nominal + arm_offset + metric_offset)
+            if decided_fields(other, pairs) != want:
+                raise ValueError("tag %d: the late window's result changes with the arming cycle (T at the "
+                                 "offer %+d, first metric sample T + %d); move the burst further into its "
+                                 "window" % (descriptor.tag, arm_offset, metric_offset))
 
 
 def burst_abort(result, descriptor, delay, first_time):
@@ -381,6 +576,62 @@ def preset_window(built, descriptor, commit):
         built.presets.append((fall, 1 << chain, descriptor.gain))
     hold = [descriptor.chains, commit, None]
     built.holds.append(hold)
+    return hold
+
+
+# A descriptor offered once its sample has been presented is captured one to three cycles later and
+# committed six cycles after that; the preset pulse and the window's own hold come two cycles after the
+# commit (burst controller document, AGC hold).
+OFFER_COMMIT = 8
+OFFER_COMMIT_SPREAD = 4
+
+
+def offered_preset(built, descriptor, capture, condition):
+    """A preset window that no other burst holds, armed from a descriptor offered at a known sample.
+
+    The commit cycle is known only to within OFFER_COMMIT_SPREAD cycles, so the scene is conditioned for
+    every commit cycle in that range and must come out the same from some sample on, ahead of every
+    sample that the window's detector reads. The preset and the window's own hold are then placed at the
+    nominal commit, and agc.txt leaves the gain word and the hold free over the range.
+    """
+    nominal = capture + OFFER_COMMIT
+    count = built.adc_i.shape[1]
+    levels = hold_levels(built.holds, count, built.reset)
+    chains = [chain for chain in range(defs.MCH_CHAINS) if (descriptor.chains >> chain) & 1]
+    low = nominal - OFFER_COMMIT_SPREAD
+    high = nominal + OFFER_COMMIT_SPREAD
+    for chain in chains:
+        if levels[chain, max(low - PRESET_MARGIN, 0):high + PRESET_MARGIN].any():
+            raise ValueError("tag %d: an offered preset window must be armed while no burst holds its chains"
+                             % descriptor.tag)
+    scenes = []
+    for commit in range(low, high + 1):
+        hold = [descriptor.chains, commit + 2, None]
+        presets = [(commit + 2, 1 << chain, descriptor.gain) for chain in chains]
+        built.holds.append(hold)
+        built.presets.extend(presets)
+        condition()
+        scenes.append({key: built.scene[key].copy() for key in ("out", "blank", "gain")})
+        built.holds.remove(hold)
+        for preset in presets:
+            built.presets.remove(preset)
+    differ = np.zeros(count, dtype=bool)
+    for other in scenes[1:]:
+        for key in ("out", "blank", "gain"):
+            diff = other[key] != scenes[0][key]
+            differ |= diff.reshape(diff.shape[0], count, -1).any(axis=(0, 2))
+    settled = int(np.flatnonzero(differ)[-1]) + 1 if differ.any() else 0
+    span = ctrl.span_of(descriptor, built.registers.shadow["SPAN"])
+    needed = descriptor.start - span - descriptor.n - descriptor.cp - ctrl.WARMUP_EXTRA - built.first_time
+    if settled + SAFE_ARMING > needed:
+        raise ValueError("tag %d: the preset's commit cycle changes the samples up to %d, which the window "
+                         "reads from %d" % (descriptor.tag, built.first_time + settled, built.first_time + needed))
+    hold = [descriptor.chains, nominal + 2, None]
+    built.holds.append(hold)
+    built.presets.extend((nominal + 2, 1 << chain, descriptor.gain) for chain in chains)
+    width = 2 * OFFER_COMMIT_SPREAD + 2
+    built.hold_free.append((descriptor.chains, low + 2, None, width))
+    built.gain_free.append((descriptor.chains, low + 2 - 3 + cond.LATENCY, width))
     return hold
 
 
@@ -501,8 +752,10 @@ def write(built, outcomes, out, arith, build_name):
     with open(os.path.join(out, "adc.txt"), "w") as handle:
         handle.write("# time valid c0_i c0_q c1_i c1_q c2_i c2_q c3_i c3_q\n")
         valid = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+        dropped = dict(getattr(built, "drops", []))
         columns = np.stack([built.adc_i, built.adc_q], axis=1).reshape(2 * defs.MCH_CHAINS, -1).T
-        lines = ["%d %d %s\n" % (built.first_time + offset, valid, " ".join(str(v) for v in row))
+        lines = ["%d %d %s\n" % (later(built, built.first_time + offset), valid & ~dropped.get(offset, 0),
+                                  " ".join(str(v) for v in row))
                  for offset, row in enumerate(columns.tolist())]
         handle.writelines(lines)
 
@@ -517,19 +770,24 @@ def write(built, outcomes, out, arith, build_name):
 
     with open(os.path.join(out, "regs_timed.txt"), "w") as handle:
         handle.write("# time addr data\n")
-        for when, address, data in getattr(built, "timed_writes", []):
-            handle.write("%d %04x %08x\n" % (when, address, data))
+        for when, address, data in sorted(getattr(built, "timed_writes", []), key=lambda entry: entry[0]):
+            handle.write("%d %04x %08x\n" % (later(built, when), address, data))
 
     with open(os.path.join(out, "desc.txt"), "w") as handle:
         handle.write("# time desc\n")
         for placement in built.placements:
-            handle.write("0 %s\n" % placement["descriptor"].hex())
+            descriptor = copy.copy(placement["descriptor"])
+            descriptor.start = later(built, descriptor.start)
+            offered = placement.get("offered")
+            handle.write("%d %s\n" % (0 if offered is None else later(built, offered), descriptor.hex()))
 
     exact = all(outcome.result.exact for outcome in outcomes) and arith == "fixed"
     with open(os.path.join(out, "rpt.txt"), "w") as handle:
         handle.write("# report mask\n")
         for outcome in outcomes:
             report, mask = report_of(outcome)
+            if report.timing:
+                report.timing = later(built, report.timing)
             handle.write("%s %s\n" % (report.hex(), to_hex(mask)))
 
     checks = []
@@ -538,7 +796,7 @@ def write(built, outcomes, out, arith, build_name):
         descriptor = placement["descriptor"]
         result = outcome.result
         signal = placement["burst"]
-        true_window = placement["arrival"] + signal.last_short_window()
+        true_window = later(built, placement["arrival"] + signal.last_short_window())
         step, fraction = truth_split(placement["spec"]["offset"], result)
         if result.status == defs.MCH_STATUS_OK and placement["spec"]["present"]:
             checks.append("%d %d %d %d %d %d %.4f %.4f" % (
@@ -605,14 +863,19 @@ def write(built, outcomes, out, arith, build_name):
 
     if built.scenario.get("nv_check"):
         write_noise_check(built, outcomes, out)
+    if built.scenario.get("meter_check"):
+        write_meter_check(built, out)
+    if built.scenario.get("gain_check"):
+        write_gain_check(built, out)
     write_frontend(built, out)
     write_agc(built, out)
+    write_sticky(built, outcomes, out)
 
     last_time = built.first_time + built.length
     with open(os.path.join(out, "meta.txt"), "w") as handle:
         handle.write("first_time=%d\nsamples=%d\ndescriptors=%d\nbuild=%s\nexact=%d\nlast_report=%d\n"
                      % (built.first_time, built.length, len(outcomes), build_name, int(exact),
-                        max([o.accepted for o in outcomes] + [last_time])))
+                        later(built, max([o.accepted for o in outcomes] + [last_time]))))
         if built.reset is not None:
             handle.write("reset_release=%d\nreset_cycles=%d\n" % (built.first_time + built.reset["release"],
                                                                   built.reset["cycles"]))
@@ -624,6 +887,35 @@ def write_frontend(built, out):
         handle.write("%d %d\n" % (built.frontend.latency, built.frontend.settle))
         for word, factor in enumerate(built.frontend.table):
             handle.write("%d %d\n" % (word, factor))
+
+
+# bits of IRQ_STATUS and CHAIN_ERR (registers document); status code s of a report sets IRQ_STATUS bit s
+IRQ_REPORT = 0
+IRQ_TVALID_ERR = 6
+IRQ_TIME_ERR = 7
+CHAIN_ERR_TIME = 8
+
+
+def write_sticky(built, outcomes, out):
+    """IRQ_STATUS and CHAIN_ERR once every report has been accepted, for a scenario without a reset."""
+    if built.reset is not None:
+        return
+    irq = 1 << IRQ_REPORT if outcomes else 0
+    for outcome in outcomes:
+        if outcome.result.status != defs.MCH_STATUS_OK:
+            irq |= 1 << outcome.result.status
+    enabled = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    chains = 0
+    for _index, mask in getattr(built, "drops", []):
+        chains |= mask & enabled
+    if chains:
+        irq |= 1 << IRQ_TVALID_ERR
+    if built.jump is not None:
+        irq |= 1 << IRQ_TIME_ERR
+        chains |= 1 << CHAIN_ERR_TIME
+    with open(os.path.join(out, "sticky.txt"), "w") as handle:
+        handle.write("# irq_status chain_err (hex), after the last report\n")
+        handle.write("%08x %08x\n" % (irq, chains))
 
 
 def write_agc(built, out):
@@ -649,11 +941,110 @@ def write_agc(built, out):
         for chain in range(defs.MCH_CHAINS):
             if (mask >> chain) & 1:
                 events.append((int(rise), chain, "free", int(width)))
+    for mask, start, width in getattr(built, "gain_free", []):
+        for chain in range(defs.MCH_CHAINS):
+            if (mask >> chain) & 1:
+                events.append((int(start), chain, "gain_free", int(width)))
     events.sort()
     with open(os.path.join(out, "agc.txt"), "w") as handle:
         handle.write("# cycle chain kind value (samples %d)\n" % count)
         for event in events:
             handle.write("%d %d %s %d\n" % event)
+
+
+METER_WORDS = ("PWR", "I2", "Q2", "IQ")
+
+
+def meter_windows(out, log2len):
+    """PWR, I2, Q2 and IQ of every complete meter window of one chain's conditioned slots (T, 2)."""
+    length = 1 << log2len
+    count = out.shape[0] // length
+    parts = np.asarray(out[:count * length], dtype=np.int64).reshape(count, length, 2)
+    i, q = parts[..., 0], parts[..., 1]
+    shift = log2len - 8
+    words = []
+    for k in range(count):
+        s_i2 = int(np.sum(i[k] * i[k]))
+        s_q2 = int(np.sum(q[k] * q[k]))
+        s_iq = int(np.sum(i[k] * q[k]))
+        words.append(((s_i2 + s_q2) >> shift, s_i2 >> shift, s_q2 >> shift, (s_iq >> shift) & 0xFFFFFFFF))
+    return words
+
+
+def write_meter_check(built, out):
+    """Each chain's meter words read back in the middle of the window after the one they describe.
+
+    The meter windows run from the first slot after reset, which is the first sample of the scene, so
+    window k holds slots k 2^m to (k + 1) 2^m - 1 (conditioner document, Power meter). Disabled chains
+    read zero.
+    """
+    if built.reset is not None:
+        raise ValueError("meter_check: a reset restarts the meter windows")
+    lines = []
+    scene_out = built.scene["out"]
+    count = scene_out.shape[1]
+    for chain in range(defs.MCH_CHAINS):
+        words = built.registers.cond[chain]
+        if not words["CTRL"] & 8:
+            raise ValueError("meter_check: chain %d has its meter off" % chain)
+        log2len = min(max(words["METER"] & 0x1F, 8), 16)
+        length = 1 << log2len
+        for k, values in enumerate(meter_windows(scene_out[chain], log2len)):
+            read = (k + 1) * length + length // 2
+            if read + length // 2 > count:
+                break
+            lines.append((later(built, built.first_time + read), chain) + values)
+    if not lines:
+        raise ValueError("meter_check: no meter window completes inside the scene")
+    lines.sort()
+    with open(os.path.join(out, "meter_check.txt"), "w") as handle:
+        handle.write("# time chain pwr i2 q2 iq (hex)\n")
+        for entry in lines:
+            handle.write("%d %d %08x %08x %08x %08x\n" % entry)
+
+
+GAIN_QUIET = 300
+GAIN_READ_SPACING = 1500
+
+
+def write_gain_check(built, out):
+    """Each enabled chain's GAIN word (gain, hold, blanking, steps since reset), to be read at times
+    around which none of its parts changes for GAIN_QUIET samples either side (conditioner document,
+    Power meter, the read-only words)."""
+    if built.reset is not None:
+        raise ValueError("gain_check: a reset restarts the step count")
+    scene = built.scene
+    count = scene["gain"].shape[1]
+    levels = hold_levels(built.holds, count, built.reset)
+    enabled = (built.registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    lines = []
+    for chain in range(defs.MCH_CHAINS):
+        if not (enabled >> chain) & 1:
+            continue
+        steps = sorted(t for c, t, _word in scene["steps"] if c == chain)
+        gains = scene["gain"][chain]
+        blank = scene["blank"][chain]
+        hold = levels[chain]
+        last = -GAIN_READ_SPACING
+        for t in range(GAIN_QUIET + cond.LATENCY, count - GAIN_QUIET):
+            if t - last < GAIN_READ_SPACING:
+                continue
+            window = slice(t - GAIN_QUIET - cond.LATENCY, t + GAIN_QUIET)
+            if (np.any(gains[window] != gains[t]) or np.any(blank[window] != blank[t])
+                    or np.any(hold[window] != hold[t])):
+                continue
+            # the quiet span reaches back over the five cycles from a slot to its word on agc_gain
+            taken = sum(1 for step in steps if step <= t)
+            word = (int(gains[t]) | int(hold[t]) << 8 | int(blank[t]) << 9 | (taken & 0xFFFF) << 16)
+            lines.append((later(built, built.first_time + t), chain, word))
+            last = t
+    if not lines:
+        raise ValueError("gain_check: no quiet time to read a GAIN word")
+    lines.sort()
+    with open(os.path.join(out, "gain_check.txt"), "w") as handle:
+        handle.write("# time chain gain_word (hex)\n")
+        for entry in lines:
+            handle.write("%d %d %08x\n" % entry)
 
 
 NOISE_BOUND_DB = 0.5
