@@ -56,9 +56,17 @@ module mch_formal_outp_chk #(
     end
   end
 
+  // The flops take reset only at a clock edge or a falling rst_n, so from a random start the reset
+  // check begins once reset has been seen at an edge.
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_applied <= 1'b1;
+  end
+
   // nothing is taken or offered in reset
   a_reset :
-  assert property (@(posedge clk) !rst_n |-> !cy_ready && !term_ack && !out_valid);
+  assert property (@(posedge clk) !rst_n && reset_applied |-> !cy_ready && !term_ack && !out_valid);
 
   // one item enters a cycle, and the unit holds exactly the items in flight
   a_one_entry :
