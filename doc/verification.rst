@@ -188,14 +188,18 @@ run of ``make targets`` has not been repeated on the merged RTL.
 The long-burst EVM run (``targets.py run evm_long --bursts 20 --chunk 20``:
 20 bursts of 90 data symbols, 256-QAM, 30 dB, three taps, 20 ppm, every
 register at reset) compares the RTL's EVM with the floating twin's, which
-runs the same tracking loops. It gives -21.84 dB against -21.90 dB. With
-the staircase pilot update it gave -21.20 against -21.34 dB, and earlier RTL
+runs the same tracking loops. With the pilot update interpolated between
+pilots it gives -20.88 dB against -20.35 dB. Before the conditioner's DC
+snapshots it gave -21.84 against -21.90 dB, so the twin has lost more than
+the RTL since then, which is not diagnosed. With the staircase pilot update
+it gave -21.20 against -21.34 dB, and earlier RTL
 with the first-order loop at kt = 3 gave -11.37 against -10.17 dB, because
 the loop's lag biased the pilot estimates and the pilot update folded the
 bias into H (tracking document, Loops). The short EVM run
-(``targets.py run evm --bursts 20 --chunk 20``) gave -20.62 against
--20.62 dB with the second-order loop and the staircase update, and -20.59
-against -20.58 dB before either change.
+(``targets.py run evm --bursts 20 --chunk 20``) gives -20.76 against
+-20.76 dB with the interpolated update. Before the DC snapshots it gave
+-20.62 against -20.62 dB with the second-order loop and the staircase
+update, and -20.59 against -20.58 dB before either change.
 
 Estimation bounds
 -----------------

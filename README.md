@@ -98,7 +98,7 @@ their versions, are described in `tools/README.rst`.
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000`) |
 | Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.02 dB, floating-point model -20.84 dB, 250 of the 1,000 planned bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
-| Long-burst EVM, 90 data symbols, same conditions | RTL -21.20 dB, floating-point model -21.34 dB (20 bursts, reset registers) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.35 dB, pilot update interpolated between pilots (20 bursts, reset registers) (6) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
 | Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits (full build); the sync-only build the same (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error within the bound | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
@@ -134,6 +134,11 @@ bank.
 units have not been laid out.
 (5) Measured before the conditioner's DC snapshots; the conditioner alone was
 synthesized again after them (+14 ps).
+(6) With the staircase pilot update the same run gave -21.20 against
+-21.34 dB. The interpolated update gave -21.84 against -21.90 dB before the
+conditioner's DC snapshots. Since then the floating-point model has lost more
+than the RTL, which is now 0.53 dB better than it; the cause is not
+diagnosed.
 
 ## Known issues
 
@@ -144,7 +149,12 @@ item is also described where it arises.
   1,000 bursts, and the timing and offset targets ran on the RTL before the
   DC snapshots. In a 20-burst run after the DC snapshots and the record
   store were merged, the short-burst EVM of the RTL and of the floating-point
-  model both fell from -20.6 to -19.9 dB; the cause is not diagnosed.
+  model both fell from -20.6 to -19.9 dB with the staircase pilot update.
+  With the interpolated update the same run gives -20.76 dB for both
+  (`targets.py run evm --bursts 20`).
+- Over 90-symbol bursts the RTL's EVM is 0.53 dB better than the
+  floating-point model's (-20.88 against -20.35 dB), where the two agreed
+  within 0.06 dB before the DC snapshots; the cause is not diagnosed.
 - The slot count of 56 rests on the channel store's 24 blocks, which bound
   the bursts past their FULL window during an output stall; it must be
   worked again whenever the channel store changes. Tracking's and the
