@@ -116,7 +116,7 @@ their versions, are described in `tools/README.rst`.
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,186 of 3,202), 99.5 % of branch points (1,693 of 1,702), 34 of 34 cover points, no exclusions, 258 tests in 435 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 17 tasks pass in 115 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order included | | `make formal` (`dv/formal/README.rst`) |
+| Proofs | 18 tasks pass in 210 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order included | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on the RTL before the conditioner's DC
