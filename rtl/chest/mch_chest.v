@@ -908,7 +908,11 @@ module mch_chest (
   endgenerate
 
   // output pass, told the first block of each bin's burst
-  wire [MCH_CHEST_BLK_W-1:0] cy_base = base_of_ctx_q[chest_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W];
+  // Every ctx code has an entry, so the port's ctx field selects without a range check.
+  wire [MCH_CTX_CODES*MCH_CHEST_BLK_W-1:0] base_codes = {
+    {((MCH_CTX_CODES - MCH_CTX_NUM) * MCH_CHEST_BLK_W) {1'b0}}, base_of_ctx_q
+  };
+  wire [MCH_CHEST_BLK_W-1:0] cy_base = base_codes[chest_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]*MCH_CHEST_BLK_W+:MCH_CHEST_BLK_W];
   wire outp_snap_valid;
   wire outp_sdone_valid;
   wire [MCH_CTX_W-1:0] outp_sdone_ctx;

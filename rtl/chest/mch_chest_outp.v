@@ -169,7 +169,11 @@ module mch_chest_outp (
   // beat entering stage 0
   wire in_bad = outp_cy_tag[MCH_TAG_BAD_BIT];
   wire [MCH_CTX_W-1:0] in_ctx = outp_cy_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W];
-  wire in_parity = outp_parity_of_ctx[in_ctx];
+  wire [MCH_CTX_CODES-1:0] parity_codes = {
+    {(MCH_CTX_CODES - MCH_CTX_NUM) {1'b0}}, outp_parity_of_ctx
+  };
+  wire [MCH_CTX_CODES-1:0] tset_codes = {{(MCH_CTX_CODES - MCH_CTX_NUM) {1'b0}}, outp_slot_tset};
+  wire in_parity = parity_codes[in_ctx];
   wire [MCH_CHEST_BLK_W-1:0] in_slot = outp_cy_base;
   wire term_take = rst_n & advance & outp_term_req;
   wire cy_take = outp_cy_ready & outp_cy_valid;
@@ -212,7 +216,7 @@ module mch_chest_outp (
   assign outp_h_slot = rd_word ? in_slot : wb_slot_q;
   assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
   assign outp_h_wdata = wb_data_q;
-  assign outp_pn_set = outp_slot_tset[in_ctx];
+  assign outp_pn_set = tset_codes[in_ctx];
   assign outp_pn_addr = outp_cy_bin[MCH_BIN_W-1:5];
 
   // pipeline shift
