@@ -112,7 +112,7 @@ their versions, are described in `tools/README.rst`.
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits (5) | 450 MHz | `make synth` (`syn/README.rst`) |
-| Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register); the channel estimator alone meets by 2 ps with the hold queue (365,408 cells); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register); the channel estimator alone meets with 0 ps to spare with the hold queue (362,459 cells); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,186 of 3,202), 99.5 % of branch points (1,693 of 1,702), 34 of 34 cover points, no exclusions, 258 tests in 435 s at -j 8 | 90 %, every cover point | `make coverage` |
@@ -163,10 +163,10 @@ item is also described where it arises.
 - Synthesis: the integer offset search misses by 1 ps register to register
   (its layout meets with 33 ps to spare), and the builds' netlist slack
   before layout repair is -353 ps (FFT twiddle products). The channel
-  estimator synthesized alone meets by only 2 ps, on a path from its
+  estimator synthesized alone meets with 0 ps to spare, on a path from its
   `chest_cy_tag` port through to `chest_pn_set`, and the worst path of its
-  netlist before repair (-614 ps) runs from the same port into the channel
-  store's read selects. In the core a skid register drives that port. Nine units pass
+  netlist before repair (-680 ps) runs from the same port into the channel
+  store's read enables. In the core a skid register drives that port. Nine units pass
   layout; the FFT misses WC setup by 75 ps on its tag input, where hold
   repair against the 20 ps minimum input delay put buffers on the port, and
   the burst buffer, conditioner, channel estimator, tracking, controller and
