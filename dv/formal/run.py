@@ -29,6 +29,8 @@ PROOFS = [
     ("ctrl_fifo.sby", ["depth3", "depth4", "depth8"]),
     ("fifo.sby", ["depth4", "depth8"]),
     ("ctrl.sby", ["prove_ctx4", "prove_ctx2"]),
+    ("ctx_arb.sby", ["any_write", "spaced_write"]),
+    ("ctrl_tail.sby", ["prove_ctx4", "prove_ctx2"]),
     ("reorder.sby", ["prove"]),
     ("symout.sby", ["prove", "drain", "drain_cover"]),
     ("chest.sby", ["prove", "cover"]),
@@ -38,6 +40,8 @@ PROOFS = [
     ("derot.sby", ["prove"]),
 ]
 NAMED_ONLY = [
+    ("ctx_arb.sby", ["bmc"]),
+    ("ctrl_tail.sby", ["bmc_ctx4"]),
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),
     ("reorder.sby", ["bmc"]),
     ("symout.sby", ["bmc"]),
