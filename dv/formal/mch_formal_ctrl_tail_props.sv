@@ -87,6 +87,27 @@ module mch_formal_ctrl_tail_props #(
     end
   end
 
+  // The rules that the arbiter proof assumes and the controller must meet. The grant bound is
+  // assumed only while they have held, so that it cannot hide a cycle that breaks one.
+  reg rules_now;
+  reg rules_held_q;
+
+  always @(*) begin
+    rules_now = !(capture && ctrl_dec_valid) &&
+        (!capture || !captured_q || since_cap_q >= CaptureGap);
+    for (i = UNIT_READERS; i < READERS; i = i + 1) begin
+      rules_now = rules_now && (!held_q[i] || rd_req[i]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rules_held_q <= 1'b1;
+    end else if (!rules_now) begin
+      rules_held_q <= 1'b0;
+    end
+  end
+
   always @(*) begin
     if (rst_n && !init_q) begin
       // The unit readers hold their requests until the grant, and a decision comes only for an
@@ -103,7 +124,7 @@ module mch_formal_ctrl_tail_props #(
       end
 
       // the record store's grant bound (ctx_arb.sby), proved under the rules asserted below
-      if (rd_req[RECP_REPORT] && grant_wait_q == GrantWait) begin
+      if (rules_held_q && rules_now && rd_req[RECP_REPORT] && grant_wait_q == GrantWait) begin
         assume (rd_grant[RECP_REPORT]);
       end
 
@@ -125,6 +146,7 @@ module mch_formal_ctrl_tail_props #(
 
 `ifdef MCH_FORMAL_TAIL_INVARIANTS
       // strengthening invariants
+      assert (rules_held_q);
       assert (grant_wait_q <= GrantWait);
       assert (held_q[RECP_REPORT] || grant_wait_q == 4'd0);
       assert (!head_waits || rpt_req_q || rpt_wait_q || report_wait_q == 4'd0);
