@@ -1,4 +1,5 @@
-// Burst controller: a DONE head's report shows within 14 cycles once the report register is empty
+// Burst controller: a DONE head's report shows within 14 cycles once the report register is empty,
+// and decisions come only for an armed window or inside the abort guard
 module mch_formal_ctrl_tail_chk #(
     parameter int CTX_NUM = 56,
     parameter int CTX_W = 6
@@ -8,7 +9,10 @@ module mch_formal_ctrl_tail_chk #(
     input logic [CTX_NUM-1:0] slot_done,
     input logic orderq_empty,
     input logic [CTX_W-1:0] order_head,
-    input logic m_rpt_tvalid
+    input logic m_rpt_tvalid,
+    input logic ctrl_dec_valid,
+    input logic [CTX_NUM-1:0] slot_armed,
+    input logic guard_idle
 );
 
   localparam int ReportWait = 14;
@@ -26,5 +30,10 @@ module mch_formal_ctrl_tail_chk #(
   a_report_bound :
   assert property (@(posedge clk) disable iff (!rst_n) head_waits |-> report_wait < ReportWait)
   else $error("slot %0d DONE at the head for %0d cycles without its report", order_head, report_wait);
+
+  // the decision rule that the report proof assumes
+  a_decision_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_dec_valid |-> (|slot_armed) || !guard_idle)
+  else $error("decision with no armed window and no abort guard running");
 
 endmodule
