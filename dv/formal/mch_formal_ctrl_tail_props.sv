@@ -5,7 +5,6 @@ module mch_formal_ctrl_tail_props #(
     parameter integer CTX_W = 2,
     parameter integer READERS = 7,
     parameter integer UNIT_READERS = 5,
-    parameter integer RECP_JOB = 5,
     parameter integer RECP_REPORT = 6
 ) (
     input wire clk,

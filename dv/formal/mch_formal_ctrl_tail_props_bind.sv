@@ -4,7 +4,6 @@ bind mch_ctrl mch_formal_ctrl_tail_props #(
     .CTX_W(MCH_CTX_W),
     .READERS(MCH_RECP_NUM),
     .UNIT_READERS(MCH_RECP_UNITS),
-    .RECP_JOB(MCH_RECP_JOB),
     .RECP_REPORT(MCH_RECP_REPORT)
 ) u_formal_tail_props (
     .clk(clk),
