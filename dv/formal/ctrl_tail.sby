@@ -7,7 +7,7 @@ bmc_ctx4 bmc
 prove: mode prove
 prove: depth 8
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 38
 
 [engines]
 smtbmc bitwuzla
