@@ -28,5 +28,7 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 
-export POST_CTS_TCL = $(PNR_ROOT)/pnr/cts_hold.tcl
+# The stage's repair runs in the hook, once port delays count the clock tree.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/post_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl

@@ -1,0 +1,117 @@
+# Port delays on the built clock tree, then the timing repair of the stage
+
+# Ports of a unit face registers of other units that sit behind the same
+# clock tree, so every port delay is recounted from the clock arrival at one
+# of this unit's own registers. The late side of an input and the early side
+# of an output take the register with the latest arrival, the other two sides
+# the one with the earliest, so the skew of the tree counts against each check.
+# The flow's own repair in this stage is skipped (SKIP_CTS_REPAIR_TIMING) and
+# runs below, because it would otherwise pad inputs for a tree of zero delay.
+
+proc mch_register_extremes {} {
+  set latest ""
+  set earliest ""
+  foreach pin [all_registers -clock_pins] {
+    set late [get_property $pin arrival_max_rise]
+    set early [get_property $pin arrival_min_rise]
+    if {![string is double -strict $late] || ![string is double -strict $early]} {
+      continue
+    }
+    if {abs($late) >= 1e29 || abs($early) >= 1e29} {
+      continue
+    }
+    if {$latest eq "" || $late > $latest_arrival} {
+      set latest $pin
+      set latest_arrival $late
+    }
+    if {$earliest eq "" || $early < $earliest_arrival} {
+      set earliest $pin
+      set earliest_arrival $early
+    }
+  }
+  if {$latest eq ""} {
+    error "post_cts: no register clock pin with a timed clock arrival"
+  }
+  puts [format "post_cts: latest register clock %.1f ps at %s" $latest_arrival [get_full_name $latest]]
+  puts [format "post_cts: earliest register clock %.1f ps at %s" $earliest_arrival [get_full_name $earliest]]
+  return [list $latest $earliest]
+}
+
+proc mch_port_delay_lines {file} {
+  write_sdc -no_timestamp $file
+  set handle [open $file]
+  set lines {}
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^set_(input|output)_delay } $line]} {
+      lappend lines $line
+    }
+  }
+  close $handle
+  return $lines
+}
+
+proc mch_count_port_delays_on_tree {} {
+  set ideal_file $::env(OBJECTS_DIR)/4_port_delays_ideal.sdc
+  set tree_file $::env(OBJECTS_DIR)/4_port_delays_tree.sdc
+
+  lassign [mch_register_extremes] latest earliest
+  set latest_pin "\[get_pins {[get_full_name $latest]}\]"
+  set earliest_pin "\[get_pins {[get_full_name $earliest]}\]"
+
+  # remove the delays counted from the ideal clock
+  set lines [mch_port_delay_lines $ideal_file]
+  if {[llength $lines] == 0} {
+    error "post_cts: the constraints hold no port delay"
+  }
+  foreach line $lines {
+    if {![regexp {^set_(input|output)_delay \S+ -clock \[get_clocks \{([^\}]+)\}\]} $line -> direction clock]} {
+      error "post_cts: cannot read port delay: $line"
+    }
+    if {[regexp -- {-reference_pin} $line]} {
+      error "post_cts: port delay already has a reference pin: $line"
+    }
+    set clocks($direction,$clock) 1
+  }
+  foreach key [array names clocks] {
+    lassign [split $key ","] direction clock
+    if {$direction eq "input"} {
+      unset_input_delay -clock [get_clocks $clock] [all_inputs]
+    } else {
+      unset_output_delay -clock [get_clocks $clock] [all_outputs]
+    }
+  }
+
+  # the same delays, counted from a register clock pin
+  foreach line $lines {
+    if {![regexp {^set_(input|output)_delay .* -(min|max) } $line -> direction side]} {
+      error "post_cts: port delay without -min or -max: $line"
+    }
+    if {($direction eq "input") == ($side eq "max")} {
+      eval "$line -reference_pin $latest_pin"
+    } else {
+      eval "$line -reference_pin $earliest_pin"
+    }
+  }
+
+  # every port delay must now count from the tree
+  set counted [mch_port_delay_lines $tree_file]
+  set on_tree [llength [lsearch -all $counted {* -reference_pin *}]]
+  if {[llength $counted] != [llength $lines] || $on_tree != [llength $lines]} {
+    error "post_cts: [llength $lines] port delays before, [llength $counted] after, $on_tree on the tree"
+  }
+  puts "post_cts: [llength $lines] port delays counted from the clock tree"
+}
+
+mch_count_port_delays_on_tree
+
+# repair against the new port delays
+estimate_parasitics -placement
+repair_timing_helper
+
+# The fast corner's hold checks on macro pins take more buffers than the
+# default budget of 20 % of the cells, and a repair cut short leaves register
+# paths unfixed.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
+
+detailed_placement
+check_placement -verbose
