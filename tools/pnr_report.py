@@ -64,6 +64,16 @@ def check_unit(root, unit):
             elif slack < 0:
                 problems.append(f"negative {kind} slack at {corner}")
 
+    # every port delay counts from the clock tree of the unit
+    match = re.search(r"^port_delays (\d+) on_tree (\d+)$", signoff, re.M)
+    if match:
+        total, on_tree = int(match.group(1)), int(match.group(2))
+        fields.append(f"port delays {on_tree}/{total} on tree")
+        if total == 0 or on_tree != total:
+            problems.append("port delays not counted from the clock tree")
+    elif signoff:
+        problems.append("no port delay line")
+
     # equivalence: only exit 0 with its verdict line is a proof
     exit_text = read(os.path.join(base, "eq", "exit.txt"))
     output = read(os.path.join(base, "eq", "eqcheck.out")) or ""
