@@ -2,15 +2,14 @@
 
 # Ports of a unit face registers of other units that sit behind the same
 # clock tree, so every port delay is recounted from the clock arrival at one
-# of this unit's own registers. The late side of an input and the early side
-# of an output take the register with the latest arrival, the other two sides
-# the one with the earliest, so the skew of the tree counts against each check.
-# The flow's own repair in this stage is skipped (SKIP_CTS_REPAIR_TIMING) and
+# of this unit's own registers, the one with the median late arrival. One pin
+# serves both sides of every port, so a path from an input straight to an
+# output sees no skew, as between two neighbours at the same depth. The
+# flow's own repair in this stage is skipped (SKIP_CTS_REPAIR_TIMING) and
 # runs below, because it would otherwise pad inputs for a tree of zero delay.
 
-proc mch_register_extremes {} {
-  set latest ""
-  set earliest ""
+proc mch_median_register_clock {} {
+  set arrivals {}
   foreach pin [all_registers -clock_pins] {
     set late [get_property $pin arrival_max_rise]
     set early [get_property $pin arrival_min_rise]
@@ -20,21 +19,20 @@ proc mch_register_extremes {} {
     if {abs($late) >= 1e29 || abs($early) >= 1e29} {
       continue
     }
-    if {$latest eq "" || $late > $latest_arrival} {
-      set latest $pin
-      set latest_arrival $late
-    }
-    if {$earliest eq "" || $early < $earliest_arrival} {
-      set earliest $pin
-      set earliest_arrival $early
-    }
+    lappend arrivals [list $late $early $pin]
   }
-  if {$latest eq ""} {
+  if {[llength $arrivals] == 0} {
     error "post_cts: no register clock pin with a timed clock arrival"
   }
-  puts [format "post_cts: latest register clock %.1f ps at %s" $latest_arrival [get_full_name $latest]]
-  puts [format "post_cts: earliest register clock %.1f ps at %s" $earliest_arrival [get_full_name $earliest]]
-  return [list $latest $earliest]
+  set arrivals [lsort -real -index 0 $arrivals]
+  lassign [lindex $arrivals 0] first_late
+  lassign [lindex $arrivals end] last_late
+  lassign [lindex $arrivals [expr {[llength $arrivals] / 2}]] late early pin
+  puts [format "post_cts: %d register clock pins, late arrival %.1f to %.1f ps" \
+    [llength $arrivals] $first_late $last_late]
+  puts [format "post_cts: port reference %s, late %.1f ps, early %.1f ps" \
+    [get_full_name $pin] $late $early]
+  return $pin
 }
 
 proc mch_port_delay_lines {file} {
@@ -54,9 +52,7 @@ proc mch_count_port_delays_on_tree {} {
   set ideal_file $::env(OBJECTS_DIR)/4_port_delays_ideal.sdc
   set tree_file $::env(OBJECTS_DIR)/4_port_delays_tree.sdc
 
-  lassign [mch_register_extremes] latest earliest
-  set latest_pin "\[get_pins {[get_full_name $latest]}\]"
-  set earliest_pin "\[get_pins {[get_full_name $earliest]}\]"
+  set reference "\[get_pins {[get_full_name [mch_median_register_clock]]}\]"
 
   # remove the delays counted from the ideal clock
   set lines [mch_port_delay_lines $ideal_file]
@@ -81,16 +77,12 @@ proc mch_count_port_delays_on_tree {} {
     }
   }
 
-  # the same delays, counted from a register clock pin
+  # the same delays, counted from the reference pin
   foreach line $lines {
-    if {![regexp {^set_(input|output)_delay .* -(min|max) } $line -> direction side]} {
+    if {![regexp { -(min|max) } $line]} {
       error "post_cts: port delay without -min or -max: $line"
     }
-    if {($direction eq "input") == ($side eq "max")} {
-      eval "$line -reference_pin $latest_pin"
-    } else {
-      eval "$line -reference_pin $earliest_pin"
-    }
+    eval "$line -reference_pin $reference"
   }
 
   # every port delay must now count from the tree
