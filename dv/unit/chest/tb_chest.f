@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/common/mch_ram_sp.v
+rtl/common/mch_ram_tp.v
+rtl/track/mch_track_lrcp.v
 rtl/ctrl/mch_rec_client.v
 rtl/ioff/mch_ioff.v
 rtl/common/mch_trig_rom.v
@@ -15,6 +17,8 @@ dv/checkers/mch_ioff_chk.sv
 dv/checkers/mch_ioff_bind.sv
 dv/checkers/mch_chest_chk.sv
 dv/checkers/mch_chest_bind.sv
+dv/checkers/mch_chest_outp_chk.sv
+dv/checkers/mch_chest_outp_bind.sv
 dv/tb/mch_tb_rec_store.sv
 dv/unit/chest/tb_chest.sv
 dv/checkers/mch_rec_client_chk.sv
