@@ -34,6 +34,8 @@ PROOFS = [
     ("chest.sby", ["prove", "cover"]),
     ("chest_setup.sby", ["prove"]),
     ("outp.sby", ["prove", "cover"]),
+    ("dcor_div.sby", ["prove"]),
+    ("derot.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("ctrl.sby", ["bmc_ctx4", "bmc_ctx2"]),

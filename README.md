@@ -98,7 +98,7 @@ their versions, are described in `tools/README.rst`.
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000`) |
 | Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.02 dB, floating-point model -20.84 dB, 250 of the 1,000 planned bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
-| Long-burst EVM, 90 data symbols, same conditions | RTL -21.20 dB, floating-point model -21.34 dB (20 bursts, reset registers) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.35 dB, pilot update interpolated between pilots (20 bursts, reset registers) (6) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
 | Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits (full build); the sync-only build the same (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error within the bound | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
@@ -112,12 +112,12 @@ their versions, are described in `tools/README.rst`.
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits (5) | 450 MHz | `make synth` (`syn/README.rst`) |
-| Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register); the channel estimator alone meets by 2 ps with the hold queue (365,408 cells); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register); the channel estimator alone meets with 0 ps to spare with the hold queue (362,459 cells); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,186 of 3,202), 99.5 % of branch points (1,693 of 1,702), 34 of 34 cover points, no exclusions, 258 tests in 435 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 15 tasks pass; every property unbounded by k-induction except the controller's report order (bounded at 24 and 28 cycles) | | `make formal` (`dv/formal/README.rst`) |
-| Planted faults | 30 rows: 24 killed, 2 proved equivalent (M32, M41), 2 waived (M17, M30), 2 listed survivors (M38, M42) | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
+| Proofs | 18 tasks pass in 210 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order included | | `make formal` (`dv/formal/README.rst`) |
+| Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on the RTL before the conditioner's DC
 snapshots (which change the samples after each hold), in chunks of 25 to 100
@@ -134,6 +134,11 @@ bank.
 units have not been laid out.
 (5) Measured before the conditioner's DC snapshots; the conditioner alone was
 synthesized again after them (+14 ps).
+(6) With the staircase pilot update the same run gave -21.20 against
+-21.34 dB. The interpolated update gave -21.84 against -21.90 dB before the
+conditioner's DC snapshots. Since then the floating-point model has lost more
+than the RTL, which is now 0.53 dB better than it; the cause is not
+diagnosed.
 
 ## Known issues
 
@@ -144,7 +149,12 @@ item is also described where it arises.
   1,000 bursts, and the timing and offset targets ran on the RTL before the
   DC snapshots. In a 20-burst run after the DC snapshots and the record
   store were merged, the short-burst EVM of the RTL and of the floating-point
-  model both fell from -20.6 to -19.9 dB; the cause is not diagnosed.
+  model both fell from -20.6 to -19.9 dB with the staircase pilot update.
+  With the interpolated update the same run gives -20.76 dB for both
+  (`targets.py run evm --bursts 20`).
+- Over 90-symbol bursts the RTL's EVM is 0.53 dB better than the
+  floating-point model's (-20.88 against -20.35 dB), where the two agreed
+  within 0.06 dB before the DC snapshots; the cause is not diagnosed.
 - The slot count of 56 rests on the channel store's 24 blocks, which bound
   the bursts past their FULL window during an output stall; it must be
   worked again whenever the channel store changes. Tracking's and the
@@ -153,25 +163,20 @@ item is also described where it arises.
 - Synthesis: the integer offset search misses by 1 ps register to register
   (its layout meets with 33 ps to spare), and the builds' netlist slack
   before layout repair is -353 ps (FFT twiddle products). The channel
-  estimator synthesized alone meets by only 2 ps, on a path from its
+  estimator synthesized alone meets with 0 ps to spare, on a path from its
   `chest_cy_tag` port through to `chest_pn_set`, and the worst path of its
-  netlist before repair (-614 ps) runs from the same port into the channel
-  store's read selects. In the core a skid register drives that port. Nine units pass
+  netlist before repair (-680 ps) runs from the same port into the channel
+  store's read enables. In the core a skid register drives that port. Nine units pass
   layout; the FFT misses WC setup by 75 ps on its tag input, where hold
   repair against the 20 ps minimum input delay put buffers on the port, and
   the burst buffer, conditioner, channel estimator, tracking, controller and
   sync-only last stage have not been laid out.
-- The controller's report order is proved to 24 and 28 cycles only, and the
-  double correlator's decision bound and the time from binding to report are
-  checked in simulation, not proved.
+- The double correlator's decision bound and the time from binding to report
+  are checked in simulation, not proved (`dv/formal/README.rst`).
 - `cover_late_open` and the FFT's `c_bad_mid_window` are reached only in the
   controller's and the FFT's own testbenches; the estimator's terminator
   order behind a running channel pass (design review row E2) has a unit test
   only.
-- Two planted faults survive their tests (`dv/mutants/known_survivors.txt`):
-  M38 in the double correlator's divider reset and M42, a dropped top bit
-  of the channel estimator's tap-power sum that its range never reaches.
-  Both look equivalent, and neither has a proof yet.
 - A burst within about 4,096 unheld samples of reset freezes a less settled
   DC estimate, and with bursts close together the snapshot still holds part
   of an earlier burst.
