@@ -47,7 +47,7 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
 - Least-squares channel estimation on both preambles, smoothing with the
   ramp measured by fine timing removed, an unbiased noise-variance estimate
   (the DC removal's estimate is frozen for a burst from a snapshot taken
-  before it) and pilot updates, and per-burst tracking of common phase,
+  before it) and pilot updates interpolated between adjacent pilots, and per-burst tracking of common phase,
   residual frequency and sample clock with a second-order drift loop.
 - MMSE combining over the enabled chains and max-log LLRs for QPSK to
   256-QAM (full build), or per-chain symbols and estimates (sync-only build).
@@ -78,7 +78,7 @@ make lint test elab coverage formal mutants
 | `test` | every simulation suite (`dv/**/*.tests`): unit testbenches and the top-level testbench of both builds against the reference model |
 | `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
 | `coverage` | line, branch and cover-point coverage in Verilator of the tests in `dv/coverage/tests.txt`; fails below 90 % of line or branch points, on any unhit cover point or on a failing test |
-| `formal` | SymbiYosys proofs of the controller, reorder buffer, channel-store allocation, output pass, sync-only last stage and FIFOs (`dv/formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the controller and its record-store arbiter, reorder buffer, channel-store allocation, output pass and hold queue, tap-power range, divider, derotator job rule, sync-only last stage and FIFOs (`dv/formal/README.rst`) |
 | `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
 | `targets` | the 1,000-burst target measurements and the long continuous-reception runs (outside CI) |
 | `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
@@ -116,7 +116,7 @@ their versions, are described in `tools/README.rst`.
 | Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,186 of 3,202), 99.5 % of branch points (1,693 of 1,702), 34 of 34 cover points, no exclusions, 258 tests in 435 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 18 tasks pass in 210 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order included | | `make formal` (`dv/formal/README.rst`) |
+| Proofs | 22 tasks pass in 239 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order, the record store's grant bound (9 cycles) and the report bound after DONE (14 cycles) included | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on the RTL before the conditioner's DC
