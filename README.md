@@ -98,7 +98,7 @@ their versions, are described in `tools/README.rst`.
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000`) |
 | Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.02 dB, floating-point model -20.84 dB, 250 of the 1,000 planned bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
-| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.35 dB, pilot update interpolated between pilots (20 bursts, reset registers) (6) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.35 dB, pilot update interpolated between pilots (20 bursts, reset registers) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
 | Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits (full build); the sync-only build the same (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error within the bound | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
@@ -111,10 +111,10 @@ their versions, are described in `tools/README.rst`.
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,558 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
-| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,024,078 cells, +2 ps; sync-only build 974,187 cells, +7 ps; no array over 4,096 bits (5) | 450 MHz | `make synth` (`syn/README.rst`) |
-| Synthesis per unit | every unit meets but the integer offset search (-1 ps, register to register); the channel estimator alone meets with 0 ps to spare with the hold queue (362,459 cells); controller 132,876 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
-| Layout, 450 MHz, WC and BC | `mch_eqdm_recip`, `mch_cond_chain`, `mch_reorder`, `mch_frac`, `mch_dcor`, `mch_derot`, `mch_cdet`, `mch_ioff`, `mch_eqdm`: routed, no DRC, no negative setup or hold slack, equivalent to the RTL; `mch_fft` routed with no DRC but misses WC setup by 75 ps on its tag input (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
-| Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim` |
+| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,116,159 cells, +21 ps; sync-only build 1,068,296 cells, +3 ps; no array over 4,096 bits | 450 MHz | `make synth` (`syn/README.rst`) |
+| Synthesis per unit | every unit meets, the channel estimator (362,459 cells) and the double correlator with 0 ps to spare; controller 134,955 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Layout, 450 MHz, WC and BC | 15 of 16 runs pass (every unit but the channel estimator, and the conditioner chain and reciprocal alone): routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL; `mch_chest` misses WC setup by 272 ps on an unregistered input path into the channel store (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
+| Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,186 of 3,202), 99.5 % of branch points (1,693 of 1,702), 34 of 34 cover points, no exclusions, 258 tests in 435 s at -j 8 | 90 %, every cover point | `make coverage` |
 | Proofs | 22 tasks pass in 239 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order, the record store's grant bound (9 cycles) and the report bound after DONE (14 cycles) included | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
@@ -130,11 +130,9 @@ which lowers the absolute figure for the RTL and the model alike.
 (3) The sync-only build's run (peak backlog 7,934 samples) was measured
 before the record store and the DC snapshots, with the second grid-store
 bank.
-(4) The router's figures for each unit are in `pnr/README.rst`; the other
-units have not been laid out.
-(5) Measured before the conditioner's DC snapshots; the conditioner alone was
-synthesized again after them (+14 ps).
-(6) With the staircase pilot update the same run gave -21.20 against
+(4) The router's figures for each unit and both attempts at `mch_chest` are
+in `pnr/README.rst`.
+(5) With the staircase pilot update the same run gave -21.20 against
 -21.34 dB. The interpolated update gave -21.84 against -21.90 dB before the
 conditioner's DC snapshots. Since then the floating-point model has lost more
 than the RTL, which is now 0.53 dB better than it; the cause is not
