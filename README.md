@@ -158,26 +158,40 @@ item is also described where it arises.
   worked again whenever the channel store changes. Tracking's and the
   reorder buffer's per-burst state is still indexed by slot (each array
   under 4,096 bits).
-- Synthesis: the integer offset search misses by 1 ps register to register
-  (its layout meets with 33 ps to spare), and the builds' netlist slack
-  before layout repair is -353 ps (FFT twiddle products). The channel
-  estimator synthesized alone meets with 0 ps to spare, on a path from its
-  `chest_cy_tag` port through to `chest_pn_set`, and the worst path of its
-  netlist before repair (-680 ps) runs from the same port into the channel
-  store's read enables. In the core a skid register drives that port. Nine units pass
-  layout; the FFT misses WC setup by 75 ps on its tag input, where hold
-  repair against the 20 ps minimum input delay put buffers on the port, and
-  the burst buffer, conditioner, channel estimator, tracking, controller and
-  sync-only last stage have not been laid out.
-- The double correlator's decision bound and the time from binding to report
-  are checked in simulation, not proved (`dv/formal/README.rst`).
-- `cover_late_open` and the FFT's `c_bad_mid_window` are reached only in the
-  controller's and the FFT's own testbenches; the estimator's terminator
-  order behind a running channel pass (design review row E2) has a unit test
-  only.
+- Layout of the channel estimator fails, in both of its attempts. The output
+  pass takes an input beat straight into the channel store's read address,
+  and the block decode fans it out to 96 RAMs across the die with no register
+  on the way (WC setup -272 ps); the channel pass's write address reaches the
+  same macros through the same decode (-33 ps). A register stage there moves
+  the output pass's read, its snapshot writes and the snapshots-done notice
+  that tracking counts on by one cycle, so it needs the channel estimator
+  document, the model and tracking changed together. The unit also loses
+  12 ps of hold at both corners on inputs of the channel pass, where
+  detailed routing takes back what hold repair added.
+- Nothing repairs hold after detailed routing, which takes back up to about
+  36 ps at BC. Every other unit passes, some with little hold to spare
+  (`mch_bbuf` +1 ps, `mch_ctrl` +4 ps at BC). A unit's port delays count from
+  its median register's clock arrival, an estimate of its neighbours' clock.
+- Synthesis: the builds' netlist slack before layout repair is -328 ps (full
+  build) and -306 ps (sync-only build, the integer offset search's one-hot
+  selects). The channel estimator synthesized alone meets with nothing to
+  spare on a path from its `chest_cy_tag` port through to `chest_pn_set`,
+  and 13 of its reads by slot or block number still draw range warnings in
+  synthesis (the indices stay in range).
+- The double correlator's decision bound and the time from binding to a
+  burst's read and output are checked in simulation, not proved. The proofs
+  of the arbiter and report bounds assume the decision rules that the
+  simulation checkers assert, and the controller, reorder, channel-store and
+  output-pass proofs run at reduced sizes (`dv/formal/README.rst`).
+- A few top-level cases are not compared with the model yet: a window abort
+  or a TIMEOUT after the crossing's hold with DC removal or the AGC on, DC
+  removal or the AGC with input gaps on every chain, N = 4,096 with
+  CP = 1,024 and fine-timing shifts (`doc/verification.rst`, Top-level reach).
 - A burst within about 4,096 unheld samples of reset freezes a less settled
   DC estimate, and with bursts close together the snapshot still holds part
-  of an earlier burst.
+  of an earlier burst. With bursts 1,024 samples apart in a DC-only scene the
+  model's mean noise variance is about 12 % above that of an estimate frozen
+  at the hold's rise, and its EVM 0.13 to 0.45 dB lower.
 - In a noiseless scene the DC residual after a burst is detected as a burst
   in an empty window (the normalised metric of a constant is 1.5); any noise
   floor prevents it.
