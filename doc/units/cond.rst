@@ -136,6 +136,18 @@ the gaps are too short to hold 3,072 unheld slots, and the snapshot then
 comes from the gaps and preambles of earlier bursts, whose preambles it
 partly contains, as the estimate did before the snapshots.
 
+The short EVM run shows the difference (the 20 bursts of ``targets.py run
+evm --bursts 20``, 1,024 samples apart at N = 1,024, 30 dB, a DC offset of
+(23, -17) LSB on chain 0). With a count of every slot, all 20 rises load the
+estimate taken 1,023 slots after reset, which is 11 LSB off, and the EVM of
+the bit-true model and of the twin falls to -19.7 dB. Counting unheld slots,
+the first two rises are 11 LSB off and later ones 2 to 9 LSB, and the EVM is
+-20.58 dB. An estimate frozen at the rise, as before the snapshots, gives
+-20.62 dB on the same bursts, because its preamble content costs little EVM
+at this SNR. What it costs is the noise variance bias described above.
+Subtracting the true offset would give -21.00 dB. These figures come from
+the model, with the variants applied to a copy of its conditioner.
+
 Power meter
 -----------
 
@@ -340,6 +352,13 @@ taken in a held slot shows only when a hold rises with the count at exactly
 the four tests reached all 150 line and branch points of the conditioner's
 RTL in Verilator's coverage build (run by hand on the unit's file list, not
 part of CI). That has not been measured again since.
+
+The unit tests hold the RTL to this document but cannot show that the
+estimate is a good one. For that the model's
+``check_dc_estimate_converges_across_close_bursts`` runs twelve bursts
+1,024 samples apart after a DC offset of (120, -90) LSB. Its first rise
+loads an estimate about 55 LSB off, and the last six rises must average
+under 12 LSB. A count of every slot fails it with 55 LSB at every rise.
 
 Reset
 -----
