@@ -5,7 +5,7 @@ import random
 
 import numpy as np
 
-from mchmodel import registers as registers_module
+from mchmodel import registers as registers_module, vectors
 from mchmodel.fixed import cond
 
 UNIT_GENERATOR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "unit", "cond", "gen_cond.py")
@@ -91,3 +91,32 @@ def check_front_end_settles_in_integers():
     assert cond.FrontEnd.apply(1000, front.table[64]) == 1000
     assert cond.FrontEnd.apply(2047, front.table[76]) == 2047
     assert cond.FrontEnd.apply(-2048, front.table[76]) == -2048
+
+
+def check_dc_estimate_converges_across_close_bursts():
+    # Twelve bursts 1,024 samples apart after a DC offset of (120, -90) LSB. The first rise loads an
+    # estimate from the first slots after reset, about 55 LSB short. Later rises must load estimates
+    # learned in the gaps, which a snapshot count that also ran in held slots never reaches.
+    offset = complex(120.0, -90.0)
+    offsets = np.random.default_rng(11).uniform(-34.0, 34.0, 12)
+    scenario = dict(seed=11, tables_seed=7, impairments=dict(dc=[offset.real, offset.imag]),
+                    bursts=[dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, ndata=1, mod=0,
+                                 offset=round(float(value), 3)) for value in offsets])
+    built = vectors.build(scenario)
+    outcomes = vectors.run_model(built, "fixed", "sync")
+    assert all(outcome.result.status == 0 for outcome in outcomes)
+
+    # the estimate subtracted while a hold is high is x - y, constant over the held slots
+    count = built.adc_i.shape[1]
+    held = vectors.hold_levels(built.holds, count)[0, 1:count + 1]
+    rises = np.flatnonzero(held & ~np.concatenate([[False], held[:-1]]))
+    assert len(rises) == 12, rises
+    x = built.adc_i[0] + 1j * built.adc_q[0]
+    y = built.scene["out"][0, :, 0] + 1j * built.scene["out"][0, :, 1]
+    errors = []
+    for rise in rises:
+        estimate = x[rise:rise + 64] - y[rise:rise + 64]
+        assert np.all(estimate[1:] == estimate[1]), rise
+        errors.append(abs(estimate[1] - offset))
+    assert errors[0] > 40.0, errors
+    assert np.mean(errors[-6:]) < 12.0, errors
