@@ -24,8 +24,9 @@ KINDS = {
     "timing_4ch": dict(nlog2=10, cp=128, used=800, chains=15, snr_db=0.0, pairs=1, targets="t"),
     "timing_1ch_k5": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=5, space=2, targets="t"),
     "offset_1ch": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="gf"),
+    # make targets runs the EVM kinds on their own lines, so "run all" leaves them out
     "evm": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=6,
-                taps="3tap", ppm=20.0),
+                taps="3tap", ppm=20.0, in_all=False),
     # 90 data symbols drift 2.07 samples at 20 ppm
     "evm_long": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=90,
                      taps="3tap", ppm=20.0, in_all=False),
