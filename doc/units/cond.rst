@@ -140,13 +140,14 @@ The short EVM run shows the difference (the 20 bursts of ``targets.py run
 evm --bursts 20``, 1,024 samples apart at N = 1,024, 30 dB, a DC offset of
 (23, -17) LSB on chain 0). With a count of every slot, all 20 rises load the
 estimate taken 1,023 slots after reset, which is 11 LSB off, and the EVM of
-the bit-true model and of the twin falls to -19.7 dB. Counting unheld slots,
-the first two rises are 11 LSB off and later ones 2 to 9 LSB, and the EVM is
--20.58 dB. An estimate frozen at the rise, as before the snapshots, gives
--20.62 dB on the same bursts, because its preamble content costs little EVM
-at this SNR. What it costs is the noise variance bias described above.
-Subtracting the true offset would give -21.00 dB. These figures come from
-the model, with the variants applied to a copy of its conditioner.
+the bit-true model and of the twin falls to -19.88 dB. Counting unheld
+slots, the first two rises are 11 LSB off and later ones 2 to 9 LSB, and the
+EVM is -20.76 dB for the model, the twin and the RTL alike. An estimate
+frozen at the rise, as before the snapshots, gives -20.81 dB on the same
+bursts, because its preamble content costs little EVM at this SNR. What it
+costs is the noise variance bias described above. Subtracting the true
+offset would give -21.22 dB. The model figures come from variants applied to
+a copy of its conditioner.
 
 Power meter
 -----------
