@@ -144,23 +144,26 @@ Targets
 The targets are measured in simulation of the RTL on bursts from the
 generator, against the floating-point model on the same bursts. Short
 versions of 20 bursts run in CI (``dv/tb/targets.tests``) with every
-register at its reset value. The 1,000-burst runs are ``make targets``; the
-timing and offset rows below were measured before the back-off became per
-burst, with the old back-off register at CP/2, and have not been repeated at
-the reset values. The EVM runs of the RTL covered 600 of the 1,000 bursts
-(``dv/tb/targets.py run evm --bursts 200 --jobs 2`` and ``--bursts 400
---seed 3003 --jobs 4``), and the bit-true model with its twin covered 1,000
-(``python3 -m mchmodel.targets evm --bursts 1000 --jobs 3``), both with the
-smoother taps (128, 64, 32) that were the reset values then.
+register at its reset value. The 1,000-burst runs are ``make targets``. The
+five-preamble timing row and the first EVM row were measured with every
+register at reset, in chunks of 25 and 20 bursts (``targets.py run
+timing_1ch_k5 --chunk 25`` and ``targets.py run evm --chunk 20``). The
+timing run took the RTL before the integer offset unit's early decode and
+the interpolated pilot update, and the EVM run took it with both. The
+other timing and offset rows were measured before the back-off became per burst, with the old
+back-off register at CP/2, and have not been repeated at the reset values.
+The older EVM rows used the smoother taps (128, 64, 32) that were the reset
+values then, and a scene without DC offset or IQ imbalance.
 
 ====================================================================  ===============================================  ===========================
 Target                                                                Result                                           Measured by
 ====================================================================  ===============================================  ===========================
 Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                   ``make targets``
-The same at -3 dB, one chain, five preambles                          994 of 1,000                                     ``make targets``
+The same at -3 dB, one chain, five preambles                          1,000 of 1,000                                   ``make targets``
 Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                   ``make targets``
 Fractional RMS error within 10 % of the floating-point model          0.0250 against 0.0250 spacings                   ``make targets``
-EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -23.18 against -23.15 dB (RTL, 200 bursts)       ``make targets`` (EVM part)
+EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -21.33 against -21.15 dB (RTL, 1,000 bursts)     ``make targets`` (EVM part)
+                                                                      -23.18 against -23.15 dB (RTL, 200 bursts)       ``make targets`` (EVM part)
                                                                       -22.80 against -22.77 dB (RTL, 400 more bursts)  ``make targets`` (EVM part)
                                                                       -23.05 against -23.03 dB (model, 1,000 bursts)   ``mchmodel.targets evm``
 Back-to-back bursts of differing numerology at 450 Msps               see below                                        ``make test``
@@ -193,9 +196,26 @@ the staircase pilot update it gave -21.20 against -21.34 dB, and earlier RTL
 with the first-order loop at kt = 3 gave -11.37 against -10.17 dB, because
 the loop's lag biased the pilot estimates and the pilot update folded the
 bias into H (tracking document, Loops). The short EVM run
-(``targets.py run evm --bursts 20 --chunk 20``) gave -20.62 against
--20.62 dB with the second-order loop and the staircase update, and -20.59
-against -20.58 dB before either change.
+(``targets.py run evm --bursts 20 --chunk 20``) gives -20.76 against
+-20.76 dB. It gave -20.62 against -20.62 dB with the staircase update, and
+-20.59 against -20.58 dB before the second-order loop. A figure of -19.88 dB
+for both came from an earlier design of the DC snapshots that counted every
+slot (conditioner document, DC estimate of a burst).
+
+The EVM runs start each chunk from reset, so the first two bursts of a chunk
+take a DC estimate from 1,023 slots after reset, 11 LSB off the scene's
+(23, -17) offset. A burst among them whose carrier offset puts the residue
+on a preamble bin loses several dB. In the fourth chunk of the run above
+(seed 3004) the second burst, at -19.96 spacings, gives -15.48 dB in the
+bit-true model and -11.56 dB in the twin, against -23 dB with the true
+offset subtracted. Almost all of that error sits on the one bin where the
+residue lands, and there the twin's points are not limited as the RTL's
+saturated words are, so that chunk's RTL figure is 0.9 dB better than the
+twin's. The absolute level of these runs is also set by the scene's IQ
+imbalance, which stays uncorrected at the reset registers (``IQ_EN`` low)
+and costs about 1.5 dB (model, seed 3001: -20.76 dB against -22.31 dB without
+the imbalance). The twin sees the same conditioned samples as the RTL, so
+the target's comparison holds either way.
 
 Estimation bounds
 -----------------
