@@ -94,10 +94,10 @@ their versions, are described in `tools/README.rst`.
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
 | Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 1000`) |
-| Timing inside the CP, -3 dB, one chain, five preambles | 225 of 225, of the 1,000 planned (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5`) |
+| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000 (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5`) |
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000`) |
 | Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.02 dB, floating-point model -20.84 dB, 250 of the 1,000 planned bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.15 dB, 1,000 bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
 | Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.35 dB, pilot update interpolated between pilots (20 bursts, reset registers) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
 | Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits (full build); the sync-only build the same (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error within the bound | | `make test` (`target_*`) |
@@ -119,14 +119,17 @@ their versions, are described in `tools/README.rst`.
 | Proofs | 22 tasks pass in 239 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order, the record store's grant bound (9 cycles) and the report bound after DONE (14 cycles) included | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
-(1) Measured with the reset registers on the RTL before the conditioner's DC
-snapshots (which change the samples after each hold), in chunks of 25 to 100
-bursts on a loaded machine. The five-preamble timing run was stopped after
-225 bursts.
-(2) With the DC snapshots, in chunks of 25 bursts, stopped after 250. The
-scenarios carry the default DC offset and IQ imbalance from shortly after
-reset, so the first burst of each chunk sees a less settled DC estimate,
-which lowers the absolute figure for the RTL and the model alike.
+(1) Measured with the reset registers. The four-chain timing and the offset
+runs were taken on the RTL before the conditioner's DC snapshots (which
+change the samples after each hold), in chunks of 25 to 100 bursts. The
+five-preamble run was taken on the RTL with the DC snapshots, before the
+integer offset search's early decode and the interpolated pilot update, in
+chunks of 25 bursts.
+(2) On the RTL of this release, in chunks of 20 bursts that each start from
+reset, so the first two bursts of a chunk take a DC estimate 11 LSB off the
+scene's offset. The scene's IQ imbalance, uncorrected at the reset
+registers, lowers the absolute figure by about 1.5 dB for the RTL and the
+model alike (`doc/verification.rst`, Targets).
 (3) The sync-only build's run (peak backlog 7,934 samples) was measured
 before the record store and the DC snapshots, with the second grid-store
 bank.
@@ -134,25 +137,26 @@ bank.
 in `pnr/README.rst`.
 (5) With the staircase pilot update the same run gave -21.20 against
 -21.34 dB. The interpolated update gave -21.84 against -21.90 dB before the
-conditioner's DC snapshots. Since then the floating-point model has lost more
-than the RTL, which is now 0.53 dB better than it; the cause is not
-diagnosed.
+conditioner's DC snapshots. The RTL is now 0.53 dB better than the model
+because of one burst whose DC residue the RTL's saturated words limit (see
+the known issues).
 
 ## Known issues
 
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- The five-preamble timing target ran 225 and the EVM target 250 of their
-  1,000 bursts, and the timing and offset targets ran on the RTL before the
-  DC snapshots. In a 20-burst run after the DC snapshots and the record
-  store were merged, the short-burst EVM of the RTL and of the floating-point
-  model both fell from -20.6 to -19.9 dB with the staircase pilot update.
-  With the interpolated update the same run gives -20.76 dB for both
-  (`targets.py run evm --bursts 20`).
-- Over 90-symbol bursts the RTL's EVM is 0.53 dB better than the
-  floating-point model's (-20.88 against -20.35 dB), where the two agreed
-  within 0.06 dB before the DC snapshots; the cause is not diagnosed.
+- The four-chain timing and integer offset targets were last run over 1,000
+  bursts on the RTL before the DC snapshots, and the five-preamble timing
+  target before the last two RTL changes; the 20-burst versions in
+  `make test` pass on this release.
+- The floating-point model's equalized points are not limited as the RTL's
+  saturated words are. Where a DC residue lands on one bin (the first bursts
+  after reset), its error dominates a burst, and the RTL then looks better
+  than the model: over 90-symbol bursts the RTL is 0.53 dB better than the
+  model (-20.88 against -20.35 dB, one burst carrying the whole gap), outside
+  the 0.5 dB band in that direction. Limiting the model's points to the
+  output's range is not done yet.
 - The slot count of 56 rests on the channel store's 24 blocks, which bound
   the bursts past their FULL window during an output stall; it must be
   worked again whenever the channel store changes. Tracking's and the
