@@ -130,9 +130,11 @@ reset, so the first two bursts of a chunk take a DC estimate 11 LSB off the
 scene's offset. The scene's IQ imbalance, uncorrected at the reset
 registers, lowers the absolute figure by about 1.5 dB for the RTL and the
 model alike (`doc/verification.rst`, Targets).
-(3) The sync-only build's run (peak backlog 7,934 samples) was measured
-before the record store and the DC snapshots, with the second grid-store
-bank.
+(3) The full build's run was measured with the record store and the DC
+snapshots, before the interpolated pilot update and the slot-number clamps;
+the sync-only build's run (peak backlog 7,934 samples) before the record
+store and the DC snapshots, with the second grid-store bank. The ten-burst
+version in `make test` (`top_b2b_random10_*`) passes on this release.
 (4) The router's figures for each unit and both attempts at `mch_chest` are
 in `pnr/README.rst`.
 (5) With the staircase pilot update the same run gave -21.20 against
