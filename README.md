@@ -125,7 +125,8 @@ change the samples after each hold), in chunks of 25 to 100 bursts. The
 five-preamble run was taken on the RTL with the DC snapshots, before the
 integer offset search's early decode and the interpolated pilot update, in
 chunks of 25 bursts.
-(2) On the RTL of this release, in chunks of 20 bursts that each start from
+(2) On the RTL of this release (all but the channel estimator's padded
+context selects, which change no result), in chunks of 20 bursts that each start from
 reset, so the first two bursts of a chunk take a DC estimate 11 LSB off the
 scene's offset. The scene's IQ imbalance, uncorrected at the reset
 registers, lowers the absolute figure by about 1.5 dB for the RTL and the
