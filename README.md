@@ -168,13 +168,14 @@ item is also described where it arises.
 - Layout of the channel estimator fails, in both of its attempts. The output
   pass takes an input beat straight into the channel store's read address,
   and the block decode fans it out to 96 RAMs across the die with no register
-  on the way (WC setup -272 ps); the channel pass's write address reaches the
-  same macros through the same decode (-33 ps). A register stage there moves
+  on the way (WC setup -272 ps in the better of the two attempts); the
+  channel pass's write address reaches the same macros through the same
+  decode (-33 ps). A register stage there moves
   the output pass's read, its snapshot writes and the snapshots-done notice
   that tracking counts on by one cycle, so it needs the channel estimator
-  document, the model and tracking changed together. The unit also loses
-  12 ps of hold at both corners on inputs of the channel pass, where
-  detailed routing takes back what hold repair added.
+  document, the model and tracking changed together. The unit also misses
+  hold by 9 to 12 ps at BC, where detailed routing takes back what hold
+  repair added.
 - Nothing repairs hold after detailed routing, which takes back up to about
   36 ps at BC. Every other unit passes, some with little hold to spare
   (`mch_bbuf` +1 ps, `mch_ctrl` +4 ps at BC). A unit's port delays count from
