@@ -460,25 +460,20 @@ Results
 =======================================  =======================  =======================  ============
 Run                                      Line points              Branch points            Cover points
 =======================================  =======================  =======================  ============
-``make coverage``                        3,162 of 3,179 (99.5 %)  1,628 of 1,638 (99.4 %)  34 of 34
-The same without the constant tables     1,041 of 1,054 (98.8 %)  1,628 of 1,638 (99.4 %)
+``make coverage``                        3,206 of 3,222 (99.5 %)  1,770 of 1,778 (99.6 %)  36 of 36
 =======================================  =======================  =======================  ============
 
-These figures were measured before ``c_bad_during_pass`` and the tests of
-the last ten rows of the corner-case table were added. ``make coverage``
-has not been run since, so the 35th cover point is counted only by the
-28-test run above.
+The run took 436 s at ``-j 8``, and all 295 of its tests passed.
 
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
-``mch_eqdm_seed``) hold 2,125 of the line points, so the second row leaves
-them out to show the logic alone. Of the 243 tests, 234 passed and 9 failed
-as listed in ``dv/known_failures.txt``, each with the first error that its
-listed reason describes, and none failed otherwise. A run of every suite of
-``make test`` (``--suites all``) gave the same line and branch figures, so the
-tests left out reach nothing more.
+``mch_eqdm_seed``) held 2,125 of the line points in an earlier run, when
+the logic alone reached 1,041 of its 1,054 line points (98.8 %). Four of
+the 16 line points missed now are in those tables. A run of every suite of
+``make test`` (``--suites all``) gave the same line and branch figures in
+that earlier run, so the tests left out reached nothing more.
 
-The run took 27 minutes at ``-j 2`` on an 8-core machine that other work kept
+An earlier run took 27 minutes at ``-j 2`` on an 8-core machine that other work kept
 at a load average of 20 to 45. It used 2,240 CPU seconds: 1,337 to build the
 models (about 360 each for the two top-level ones), 441 for the model's
 vectors and 462 for the simulations. On an idle 8-core machine at the
