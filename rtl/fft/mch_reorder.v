@@ -34,6 +34,7 @@ module mch_reorder (
 );
 
   `include "mch_all.vh"
+  `include "mch_slot.vh"
   `include "mch_fft.vh"
 
   localparam integer DATA_W = MCH_CHAINS * MCH_CPLX_W;
@@ -148,19 +149,7 @@ module mch_reorder (
   reg [COUNT_W-1:0] free_blocks_q;
 
   // per-context g
-  localparam integer LastSlot = MCH_CTX_NUM - 1;
-  localparam [MCH_CTX_W-1:0] LAST_SLOT = LastSlot[MCH_CTX_W-1:0];
-
   reg [MCH_G_W-1:0] g_table_q[0:MCH_CTX_NUM-1];
-
-  // Tags carry slot numbers only. A read clamps the ctx anyway so that the
-  // index is provably inside the table.
-  function [MCH_CTX_W-1:0] table_slot;
-    input [MCH_CTX_W-1:0] ctx;
-    begin
-      table_slot = (ctx > LAST_SLOT) ? {MCH_CTX_W{1'b0}} : ctx;
-    end
-  endfunction
 
   always @(posedge clk) begin
     if (reo_g_valid) begin
@@ -274,7 +263,7 @@ module mch_reorder (
     head_tag_q <= walk_rec_tag;
     head_base_q <= rec_base_q[walk_rec_q[REC_AW-1:0]];
     head_mask_q <= bin_mask(walk_rec_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
-    head_offset_q <= g_offset(g_table_q[table_slot(walk_rec_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W])]);
+    head_offset_q <= g_offset(g_table_q[mch_slot_of(walk_rec_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W])]);
     walk_block_s1 <= ring_add(head_base_q, bin_block(walk_addr[BLOCK_AW+:SPAN_W]));
     walk_word_s1 <= walk_addr[BLOCK_AW-1:0];
     walk_hot_s2 <= walk_en_s1 ? ({{(BLOCKS - 1) {1'b0}}, 1'b1} << walk_block_s1) : {BLOCKS{1'b0}};
@@ -361,7 +350,7 @@ module mch_reorder (
       next_tag_q <= out_rec_tag;
       next_base_q <= rec_base_q[out_rec_q[REC_AW-1:0]];
       next_mask_q <= bin_mask(out_rec_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
-      next_offset_q <= g_offset(g_table_q[table_slot(out_rec_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W])]);
+      next_offset_q <= g_offset(g_table_q[mch_slot_of(out_rec_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W])]);
       next_span_q <= block_span(out_rec_tag[MCH_TAG_NLOG2_LSB+:MCH_NLOG2_W]);
     end
     if (out_start) begin

@@ -48,6 +48,7 @@ module mch_track_est (
 );
 
   `include "mch_all.vh"
+  `include "mch_slot.vh"
   `include "mch_track.vh"
 
   localparam integer REC_W = MCH_TRK_ANG_W + MCH_TRK_RAMP_W + MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;
@@ -97,8 +98,6 @@ module mch_track_est (
   output wire [MCH_RPT_COUNT_W-1:0] est_res_stuffs;
 
   localparam integer CTXN = MCH_CTX_NUM;
-  localparam integer LastSlot = MCH_CTX_NUM - 1;
-  localparam [MCH_CTX_W-1:0] LAST_SLOT = LastSlot[MCH_CTX_W-1:0];
   localparam integer DATA_W = MCH_CHAINS * MCH_CPLX_W;
   localparam integer CHAIN_TERM_W = MCH_TRK_PROD_W - 4;
   localparam integer ZSUM_W = CHAIN_TERM_W + 2;
@@ -110,15 +109,6 @@ module mch_track_est (
   // per-context state
   reg [MCH_G_W-1:0] ctx_g[0:CTXN-1];
   reg [MCH_SHIFT_W-1:0] ctx_full_shift[0:CTXN-1];
-
-  // Tags carry slot numbers only. A ctx is clamped to a slot where it enters,
-  // so that every read of the per-slot state is provably in range.
-  function [MCH_CTX_W-1:0] slot_of;
-    input [MCH_CTX_W-1:0] ctx;
-    begin
-      slot_of = (ctx > LAST_SLOT) ? {MCH_CTX_W{1'b0}} : ctx;
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------------------
   // input register
@@ -168,7 +158,7 @@ module mch_track_est (
     base_s1 <= est_in_base;
   end
 
-  assign ctx_s1 = slot_of(tag_s1[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+  assign ctx_s1 = mch_slot_of(tag_s1[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
   assign kind_s1 = tag_s1[MCH_TAG_KIND_LSB+:MCH_KIND_W];
   assign sym_s1 = tag_s1[MCH_TAG_SYM_LSB+:MCH_SYM_W];
   assign is_data_s1 = valid_s1 & (kind_s1 == MCH_KIND_DATA);

@@ -33,12 +33,11 @@ module mch_track_loop (
 );
 
   `include "mch_all.vh"
+  `include "mch_slot.vh"
   `include "mch_track.vh"
 
   localparam integer REC_W = MCH_TRK_ANG_W + MCH_TRK_RAMP_W + MCH_USED_W + MCH_DESC_PSPACE_W + MCH_PAT_W;
   localparam integer CTXN = MCH_CTX_NUM;
-  localparam integer LastSlot = MCH_CTX_NUM - 1;
-  localparam [MCH_CTX_W-1:0] LAST_SLOT = LastSlot[MCH_CTX_W-1:0];
   localparam integer DM_W = 18;
   localparam integer ERR_W = DM_W + 1;
   localparam integer STEP_W = ERR_W + 8;
@@ -93,16 +92,7 @@ module mch_track_loop (
   reg [MCH_RPT_COUNT_W-1:0] ctx_slips[0:CTXN-1];
   reg [MCH_RPT_COUNT_W-1:0] ctx_stuffs[0:CTXN-1];
 
-  // Tags carry slot numbers only. A ctx is clamped to a slot where it enters,
-  // so that every read of the per-slot state is provably in range.
-  function [MCH_CTX_W-1:0] slot_of;
-    input [MCH_CTX_W-1:0] ctx;
-    begin
-      slot_of = (ctx > LAST_SLOT) ? {MCH_CTX_W{1'b0}} : ctx;
-    end
-  endfunction
-
-  wire [MCH_CTX_W-1:0] event_ctx = slot_of(lp_event_ctx);
+  wire [MCH_CTX_W-1:0] event_ctx = mch_slot_of(lp_event_ctx);
 
   // the drift a new symbol is predicted with: formed at the update of the symbol two before
   assign lp_drift_used = (ctx_upd_any[event_ctx] && (ctx_upd_sym[event_ctx] == lp_query_sym - 1'b1)) ?
@@ -294,7 +284,7 @@ module mch_track_loop (
   wire freq_hold;
   wire slip_hold;
 
-  assign loop_ctx = slot_of(loop_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+  assign loop_ctx = mch_slot_of(loop_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
   assign loop_sym = loop_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
   assign loop_epoch = loop_tag[MCH_TAG_EPOCH_LSB+:MCH_EPOCH_W];
   assign loop_shift = bank_shift[loop_bank];
@@ -553,8 +543,8 @@ module mch_track_loop (
       end
       lp_res_valid <= loop_res | (bad_res_pend & ~loop_res);
       lp_res_ctx <= loop_res ? loop_ctx : bad_res_ctx;
-      lp_res_slips <= loop_res ? slips_next : ctx_slips[slot_of(bad_res_ctx)];
-      lp_res_stuffs <= loop_res ? stuffs_next : ctx_stuffs[slot_of(bad_res_ctx)];
+      lp_res_slips <= loop_res ? slips_next : ctx_slips[mch_slot_of(bad_res_ctx)];
+      lp_res_stuffs <= loop_res ? stuffs_next : ctx_stuffs[mch_slot_of(bad_res_ctx)];
     end
   end
 

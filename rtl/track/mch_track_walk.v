@@ -42,12 +42,11 @@ module mch_track_walk (
 );
 
   `include "mch_all.vh"
+  `include "mch_slot.vh"
   `include "mch_track.vh"
   `include "mch_fft.vh"
 
   localparam integer CTXN = MCH_CTX_NUM;
-  localparam integer LastSlot = MCH_CTX_NUM - 1;
-  localparam [MCH_CTX_W-1:0] LAST_SLOT = LastSlot[MCH_CTX_W-1:0];
   localparam integer LAT = MCH_REO_WALK_LAT;
   localparam [MCH_NLOG2_W-1:0] NLOG2_MIN = MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
   localparam [MCH_NLOG2_W-1:0] NLOG2_MAX = MCH_NLOG2_MAX[MCH_NLOG2_W-1:0];
@@ -122,15 +121,6 @@ module mch_track_walk (
     end
   end
 
-  // Tags carry slot numbers only. A ctx is clamped to a slot where it enters,
-  // so that every read of the per-slot state is provably in range.
-  function [MCH_CTX_W-1:0] slot_of;
-    input [MCH_CTX_W-1:0] ctx;
-    begin
-      slot_of = (ctx > LAST_SLOT) ? {MCH_CTX_W{1'b0}} : ctx;
-    end
-  endfunction
-
   // head record
   wire [MCH_CTX_W-1:0] head_ctx;
   wire [MCH_SYM_W-1:0] head_sym;
@@ -140,7 +130,7 @@ module mch_track_walk (
   wire start_good;
   wire start_bad;
 
-  assign head_ctx = slot_of(walk_head_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
+  assign head_ctx = mch_slot_of(walk_head_tag[MCH_TAG_CTX_LSB+:MCH_CTX_W]);
   assign head_sym = walk_head_tag[MCH_TAG_SYM_LSB+:MCH_SYM_W];
   assign head_bad = walk_head_tag[MCH_TAG_BAD_BIT];
   assign snapshot_ok = sdone_valid_q[head_ctx] & (sdone_sym_q[head_ctx] >= head_sym);
