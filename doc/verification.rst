@@ -460,10 +460,10 @@ Results
 =======================================  =======================  =======================  ============
 Run                                      Line points              Branch points            Cover points
 =======================================  =======================  =======================  ============
-``make coverage``                        3,206 of 3,222 (99.5 %)  1,770 of 1,778 (99.6 %)  36 of 36
+``make coverage``                        3,203 of 3,219 (99.5 %)  1,764 of 1,772 (99.5 %)  36 of 36
 =======================================  =======================  =======================  ============
 
-The run took 436 s at ``-j 8``, and all 295 of its tests passed.
+The run took 389 s at ``-j 8``, and all 295 of its tests passed.
 
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and

@@ -116,8 +116,8 @@ their versions, are described in `tools/README.rst`.
 | Synthesis per unit | every unit meets, the channel estimator (362,459 cells) and the double correlator with 0 ps to spare; controller 134,955 cells with 56 contexts in the record store, against 339,554 with 32 flop records | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | 15 of 16 runs pass (every unit but the channel estimator, and the conditioner chain and reciprocal alone): routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL; `mch_chest` misses WC setup by 272 ps on an unregistered input path into the channel store (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
-| Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,206 of 3,222), 99.6 % of branch points (1,770 of 1,778), 36 of 36 cover points, no exclusions, 295 tests in 436 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 22 tasks pass in 201 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order, the record store's grant bound (9 cycles) and the report bound after DONE (14 cycles) included | | `make formal` (`dv/formal/README.rst`) |
+| Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,203 of 3,219), 99.5 % of branch points (1,764 of 1,772), 36 of 36 cover points, no exclusions, 295 tests in 389 s at -j 8 | 90 %, every cover point | `make coverage` |
+| Proofs | 22 tasks pass in 172 s at -j 2; every property unbounded (k-induction or pdr) at the reduced sizes stated, the controller's report order, the record store's grant bound (9 cycles) and the report bound after DONE (14 cycles) included | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers. The four-chain timing and the offset
