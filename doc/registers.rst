@@ -127,7 +127,10 @@ Shadow block
 The 16 words at 0x200 are read-write and shadowed. The controller uses one
 field itself: ``SPAN[11:0]``, the edge-search span, where zero and any value
 above N/2 + CP select N/2 + CP. Every other field is defined in the document
-of the unit that reads it.
+of the unit that reads it. ``DET_FLOOR[15:0]`` is the coarse detector's
+energy floor in LSB² per chain and sample, below which no beat carries a
+metric (coarse detector document, Energy floor). No unit reads
+``DET_SCALE``, which is kept as a read-write word.
 
 ====  ======  ============  =============
 Word  Offset  Name          Reset
@@ -147,7 +150,7 @@ Word  Offset  Name          Reset
 12    0x230   TRK_HYST      0x0000_0020
 13    0x234   LLR_SCALE     0x0000_0100
 14    0x238   DET_SCALE     0x0000_0000
-15    0x23C   SPARE         0x0000_0000
+15    0x23C   DET_FLOOR     0x0000_0400
 ====  ======  ============  =============
 
 In the context record, shadow word w sits at record bits

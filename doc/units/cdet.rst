@@ -41,16 +41,20 @@ Configuration
 
 ``cdet_arm_valid`` in cycle t asks the record store for the record of
 ``cdet_arm_ctx``. The record arrives in a cycle v, at most t + 10, and the
-unit takes from it the FFT size N = 2^nlog2 (descriptor bits [19:16]) and
-the chain mask (bits [23:20]). Cycle v is the arming. The new configuration
+unit takes from it the FFT size N = 2^nlog2 (descriptor bits [19:16]), the
+chain mask (bits [23:20]) and the energy floor f = ``DET_FLOOR[15:0]``
+(shadow word 15). Cycle v is the arming. The new configuration
 starts with the first sample presented with ``cdet_in_valid`` in cycle v+2
 or later. We call that sample index c = 0 and count every later sample.
 Samples presented in cycles v-2 to v+1 give no beat, because the arming
 flushes the delay line. Samples between ``cdet_arm_valid`` and the arming
 run with the old configuration. Beats of earlier samples
 still leave the pipeline with the old configuration, ahead of the beat
-marked ``cdet_met_first``. Before the first arming after reset the unit runs
-with N = 256, all chains masked, and produces zero metrics.
+marked ``cdet_met_first``. The floor follows the same rule: every beat from
+the one marked ``cdet_met_first`` on is compared with the new floor, and
+every beat ahead of it with the floor of the previous arming. Before the
+first arming after reset the unit runs with N = 256, all chains masked and
+f = 0, and produces zero metrics.
 
 Per-sample arithmetic
 ---------------------
@@ -101,8 +105,9 @@ sees one constant denominator over the whole edge-search span. EF bounds the
 metric by 3 where EH collapses, for example after the end of a burst. The
 same denominator scales the lags.
 
-When den = 0 the metric and the lags are zero. Otherwise, with every shift
-of a negative number an arithmetic (floor) shift:
+When den = 0, or den is below the energy floor (see below), the metric and
+the lags are zero. Otherwise, with every shift of a negative number an
+arithmetic (floor) shift:
 
 #. k = floor(log2 den), 0 .. 37.
 #. m = den >> (k - 17) for k >= 17, else den << (17 - k). m is in
@@ -122,6 +127,72 @@ M(d) is Q / den with 16 fraction bits, and a normalised lag is P / den with
 14 fraction bits. On the plateau of a noiseless short preamble M = 1.5 and
 the lags have magnitudes 0.75, 0.5 and 0.25. The limits are never reached
 with legal inputs and are there for safety.
+
+Energy floor
+~~~~~~~~~~~~
+
+The metric is a ratio, so it does not see how weak its input is. A constant
+input of any size, even one LSB, has M = 1.5 like a preamble plateau. In a
+noiseless scene the DC removal leaves such a constant after every burst,
+and an empty window would otherwise find it as a burst. We therefore zero
+the metric where the input carries too little energy to be a burst.
+
+With C the number of chains set in the window's chain mask (0 to 4) and f
+the unsigned field ``DET_FLOOR[15:0]`` in LSB² per chain and sample, the
+floor of the denominator is::
+
+    floor_den = f C N          (exact, below 2^30)
+
+When den < floor_den the metric and the three lags of the beat are zero,
+exactly as for den = 0. Otherwise the beat is computed as above. Put another
+way, a beat is zeroed when the mean energy per enabled chain and sample,
+taken over the N samples of EF or twice over the N/2 samples of EH, is below
+f. The comparison is exact, and f = 0 never zeroes a beat. floor_den is
+formed from the record in the cycles after the arming, and the comparison
+sits in the second stage of the normalisation next to the test for den = 0,
+so the latency does not change. Blanked samples count as zero in den but
+not in C.
+
+The reset value is f = 1,024 (``DET_FLOOR`` = 0x0000_0400), an RMS of 32 LSB.
+It was chosen from the following energies per chain and sample:
+
+=================================================  =============  ================
+Input                                              LSB²           Against f
+=================================================  =============  ================
+DC residual in an empty window after a burst,      up to 137      7.5 times below
+noiseless
+Noise of the -3 dB targets (RMS 362 against a      130,900        128 times above
+burst RMS of 256)
+Noise of the 0 dB four-chain target                65,500         64 times above
+A burst at the targets' RMS of 256                 65,500         64 times above
+Noise of a 30 dB scene                             65.5           16 times below
+=================================================  =============  ================
+
+The residual was measured with the reference model's conditioner, at its
+reset registers and with the demodulator DC offsets of the top-level
+scenes, on noiseless four-chain scenes at N = 256, 1,024 and 4,096 with an
+empty window 2N to 2N + 4,096 samples after a burst. The window's own hold
+freezes the DC estimate, so the residual stays constant across the window.
+Every window that found its residual as a burst had a mean residual between
+1.7 and 103 LSB² over the four chains, and 137 LSB² on the worst chain.
+
+The sums start from zero at the arming, so just after it den counts only
+the c samples received so far. At -3 dB on one chain den stays below
+floor_den for about the first N/256 beats, but those beats already have
+M = 0 and zero lags, because every tap at a lag of N/4 or more reads zero
+while c < N/4. At c = N/4, the first beat whose lags can be non-zero, 2 EH
+holds N/4 noise samples and stands 64 times above floor_den at -3 dB and 32
+times at 0 dB. The mean energy of N/4 >= 64 noise samples never comes near
+that factor below its expectation, so the floor leaves every beat of the
+target scenes as it was.
+
+A 30 dB scene has its noise below the floor, so beats of pure noise give
+M = 0 there. A burst at the targets' level lifts den above the floor once
+N/128 of its samples are inside the N/2 samples of EH. The beats that the
+floor can still zero therefore lie within N/128 samples of the burst's
+start, which is N + CP - 1 samples before the peak, and neither the edge
+search nor the peak search reaches them. A residual DC above 32 LSB RMS, or
+a wanted burst below it, needs a different ``DET_FLOOR``.
 
 The table RECIP is generated into ``rtl/cdet/mch_cdet_recip.v`` by
 ``rtl/cdet/gen_recip.py``.
