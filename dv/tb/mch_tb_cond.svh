@@ -238,7 +238,7 @@
     logic [31:0] data;
     logic [1:0] resp;
     while (traffic_on && rst_n) begin
-      if ($urandom_range(1)) axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, $urandom(), resp);
+      if ($urandom_range(1)) axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, $urandom(), resp);
       else axil.read(MCH_REG_COND_BASE + 4 * $urandom_range(12), data, resp);
     end
   endtask
@@ -332,7 +332,7 @@
     rpt.expect_beat(rpt_short(late_after.tag, MCH_STATUS_LATE));
     fork
       desc.try_send(desc_pack(late_after), 20, accepted);
-      axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'h5EED_0001, wresp);
+      axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, 32'h5EED_0001, wresp);
       axil.read(MCH_REG_ID, data, rresp);
     join
     check(accepted && desc.accepted_cycle == first_cycle,
@@ -343,7 +343,7 @@
     check(wresp === OKAY && rresp === OKAY && data === MCH_ID_VALUE,
           $sformatf("reset_streams: responses %0d/%0d, ID 0x%08h", wresp, rresp, data));
     expect_reg(MCH_REG_CHAIN_ERR, 32'h0000_0008, "only the slot of the first cycle after reset counted");
-    expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'h5EED_0001, "written in the first cycle after reset");
+    expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, 32'h5EED_0001, "written in the first cycle after reset");
     write_reg(MCH_REG_CHAIN_ERR, 32'hFFFF_FFFF);
     write_reg(MCH_REG_IRQ_STATUS, 32'hFFFF_FFFF);
 

@@ -24,7 +24,7 @@
                      MCH_SHD_RESET_THRESH, MCH_SHD_RESET_FRAC_WEIGHTS, MCH_SHD_RESET_FINE_THRESH,
                      MCH_SHD_RESET_CE_FIR0, MCH_SHD_RESET_CE_FIR1, MCH_SHD_RESET_CE_UPDATE,
                      MCH_SHD_RESET_PILOT_BOOST, MCH_SHD_RESET_TRK_LOOP, MCH_SHD_RESET_TRK_HYST,
-                     MCH_SHD_RESET_LLR_SCALE, MCH_SHD_RESET_DET_SCALE, MCH_SHD_RESET_SPARE};
+                     MCH_SHD_RESET_LLR_SCALE, MCH_SHD_RESET_DET_SCALE, MCH_SHD_RESET_DET_FLOOR};
     rw_regs.delete();
     r.address = MCH_REG_CTRL;
     r.reset = MCH_CTRL_RESET;
@@ -136,9 +136,9 @@
     expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_BACKOFF + 2, 32'h0000_0013, "unaligned read");
     begin
       logic [1:0] resp;
-      axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'hA5A5_5A5A, resp, 4'b0000);
+      axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, 32'hA5A5_5A5A, resp, 4'b0000);
       check(resp === OKAY, "write with no strobe: response");
-      expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'hA5A5_5A5A, "write with no strobe");
+      expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, 32'hA5A5_5A5A, "write with no strobe");
     end
 
     // table words of a free set read back as written; an odd V word holds six bits
@@ -438,7 +438,7 @@
     logic [31:0] old_value, new_value, data;
     logic [1:0] wresp, rresp;
     int same;
-    address = MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE;
+    address = MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE;
     same = 0;
     for (int k = 0; k < 16; k++) begin
       old_value = $urandom();
@@ -558,7 +558,7 @@
       rpt.expect_beat(rpt_short(d.tag, MCH_STATUS_LATE));
       fork
         desc.try_send(desc_pack(d), 20, accepted);
-        axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'hC0DE_0000 + round, wresp);
+        axil.write(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, 32'hC0DE_0000 + round, wresp);
         axil.read(MCH_REG_ID, data, rresp);
       join
       check(accepted && desc.accepted_cycle == first, $sformatf("descriptor after reset accepted at cycle %0d, expected %0d",
@@ -571,9 +571,9 @@
       wait_reports(1, 2000);
       build_register_list();
       foreach (rw_regs[i])
-        if (rw_regs[i].address != MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE)
+        if (rw_regs[i].address != MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE)
           expect_reg(rw_regs[i].address, rw_regs[i].reset, "after reset in traffic");
-      expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_SPARE, 32'hC0DE_0000 + round, "written in the first cycle");
+      expect_reg(MCH_REG_SHD_BASE + 4 * MCH_SHD_DET_SCALE, 32'hC0DE_0000 + round, "written in the first cycle");
       expect_reg(MCH_REG_TABLE_BUSY, 32'h0, "after reset in traffic");
       expect_reg(MCH_REG_STATUS, 32'h0, "after reset in traffic");
       expect_reg(MCH_REG_IRQ_STATUS, 32'h0000_0009, "after one LATE report");

@@ -368,7 +368,7 @@ module mch_ctrl_regs (
       shd_q[MCH_SHD_TRK_HYST] <= MCH_SHD_RESET_TRK_HYST;
       shd_q[MCH_SHD_LLR_SCALE] <= MCH_SHD_RESET_LLR_SCALE;
       shd_q[MCH_SHD_DET_SCALE] <= MCH_SHD_RESET_DET_SCALE;
-      shd_q[MCH_SHD_SPARE] <= MCH_SHD_RESET_SPARE;
+      shd_q[MCH_SHD_DET_FLOOR] <= MCH_SHD_RESET_DET_FLOOR;
     end else begin
       if (write_take & wr_cond_rw) begin
         cond_q[{wr_cond_chain, wr_cond_word[2:0]}] <= s_axil_wdata;

@@ -57,7 +57,7 @@ localparam integer MCH_SHD_TRK_LOOP = 11;
 localparam integer MCH_SHD_TRK_HYST = 12;
 localparam integer MCH_SHD_LLR_SCALE = 13;
 localparam integer MCH_SHD_DET_SCALE = 14;
-localparam integer MCH_SHD_SPARE = 15;
+localparam integer MCH_SHD_DET_FLOOR = 15;
 
 // table sets
 localparam [15:0] MCH_REG_TSET_BASE = 16'h4000;
@@ -140,7 +140,11 @@ localparam [31:0] MCH_SHD_RESET_TRK_LOOP = 32'h0000_5304;
 localparam [31:0] MCH_SHD_RESET_TRK_HYST = 32'h0000_0020;
 localparam [31:0] MCH_SHD_RESET_LLR_SCALE = 32'h0000_0100;
 localparam [31:0] MCH_SHD_RESET_DET_SCALE = 32'h0000_0000;
-localparam [31:0] MCH_SHD_RESET_SPARE = 32'h0000_0000;
+localparam [31:0] MCH_SHD_RESET_DET_FLOOR = 32'h0000_0400;
+
+// DET_FLOOR: coarse detector energy floor, LSB^2 per chain and sample
+localparam integer MCH_DET_FLOOR_LSB = 0;
+localparam integer MCH_DET_FLOOR_W = 16;
 
 // BUF_PEAK fields: high-water marks of the burst-buffer backlog and of the slots in use
 localparam integer MCH_BUF_PEAK_BACKLOG_LSB = 0;

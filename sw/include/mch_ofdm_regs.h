@@ -97,7 +97,7 @@
 #define MCH_SHD_TRK_HYST 12
 #define MCH_SHD_LLR_SCALE 13
 #define MCH_SHD_DET_SCALE 14
-#define MCH_SHD_SPARE 15
+#define MCH_SHD_DET_FLOOR 15
 #define MCH_SHD_SPAN_MASK 0x00000FFFu
 
 /* BACKOFF: z = round(cN * N + cCP * CP), cN signed Q0.16 in [15:0], cCP signed Q2.14 in [31:16] */
@@ -109,6 +109,10 @@
   ((((uint32_t)(cp_q14) << MCH_BACKOFF_CP_SHIFT) & MCH_BACKOFF_CP_MASK) | \
    ((uint32_t)(size_q16) & MCH_BACKOFF_SIZE_MASK))
 #define MCH_BACKOFF_RESET 0x1900E1C0u
+
+/* DET_FLOOR: coarse detector energy floor in LSB^2 per chain and sample, [15:0] */
+#define MCH_DET_FLOOR_MASK 0x0000FFFFu
+#define MCH_DET_FLOOR_RESET 0x00000400u
 
 /* table sets, read-write while free (TABLE_BUSY clear), SLVERR while in use and in the gaps */
 #define MCH_TSET_BASE(set) (0x4000u + 0x4000u * (set))
