@@ -70,20 +70,46 @@ DET_SCALE is not used by this unit.
 The window record starts with the beat marked ``dcor_met_first``. Beats
 before it, and every beat while no window is armed, are ignored.
 
-The unit must be armed only while no window is open, that is after the
-previous window's decision or abort, and not within 35 cycles after the
-cycle of an abort that closed an open window. An aborted window can leave a
-pass end in the pipeline and then a divide running, which end 34 cycles
-after the abort, and the arming must find them over. The controller keeps
-this contract with room to spare: it arms only when no window is open, and
-at least 134 cycles after a window abort (controller document, Abort). The
-proof ``spacing_ctrl.sby`` shows that every arming of the controller finds
-the unit and its divider idle, and the simulation checker
-``mch_formal_dcor_bound_chk.sv`` asserts the contract at this unit's ports.
-An arming outside the contract is not supported. In particular, an arming
-that replaces an open window less than 34 cycles after its pass end lets the
-old divide mark the new window ready, which then decides early with a
-partial peak.
+The unit takes an arming in any state. ``dcor_arm_valid`` in cycle t closes
+a window that is still open at once, like an abort, and the closed window
+sends no decision. From cycle t+1 until the record arrives the unit is in its
+arming state, and in every cycle of that state it flushes the position,
+second-correlation, curve and edge pipelines and stops the peak divider. A
+divide that an earlier window left running, because it was aborted or
+replaced after its pass end, therefore never reaches the new window. A
+divide starts only in the cycle after a pass end of the open window, seen
+while it streams, and not when an arming or an abort meets that pass end in
+the same cycle. The new window's decision thus always waits for the divide
+of its own pass end, and it leaves between 51 and max(span/2 + 36, 51)
+cycles after its end beat (see Decision) however soon the arming came after
+an abort or another window's pass end.
+
+For example, a window whose pass ended in cycle p has its divide running
+until p + 34. Before the guard, an arming in p + 20 let that divide's done
+pulse in p + 34 mark the new window ready, and the new window then decided
+three cycles after its own pass end with the old quotient as its peak. Now
+the divider stops in p + 21, and the new window decides 51 cycles or more
+after its own end beat. An arming within 35 cycles of an abort behaves the
+same way.
+
+The arming is not deferred, so the detector and this unit still start the
+new window together and the first beat of the new configuration is never
+missed.
+
+One rule is left to the sender of armings. The record port holds one read,
+so an arming must not come before the record of the previous arming has
+arrived, which is at most 10 cycles after that arming. Two armings 11 or
+more cycles apart always meet the rule. The coarse detector's record port
+has the same rule.
+
+The controller never uses the guard. It arms only when no window is open and
+at least 134 cycles after a window abort (controller document, Abort), and
+the proof ``spacing_ctrl.sby`` shows that each of its armings finds the unit
+and its divider idle, so behaviour at the block's ports does not change. The
+proof ``dcor_guard.sby`` shows that no window is marked ready by a divide
+that it did not start itself. The simulation checker
+``mch_formal_dcor_bound_chk.sv`` asserts the same property and the record
+rule at this unit's ports.
 
 Geometry
 --------
@@ -195,8 +221,7 @@ last read's result, the midpoint and the lag read take 15 more cycles. The
 decision therefore leaves between 51 and max(span/2 + 36, 51) cycles after
 the beat. The 51 is 15 cycles to the pass end, one to the divider's start,
 33 to its done pulse, one to the ready flag and one to the decision. Both
-bounds are proved (``dv/formal``, ``dcor_bound.sby``), the lower one under
-the arming contract above.
+bounds are proved (``dv/formal``, ``dcor_bound.sby``).
 
 The coarse detector hands a sample's beat to this unit 23 cycles after the
 sample was presented at its input (the hold pulse's 38 cycles less this
@@ -244,7 +269,8 @@ Abort
 
 ``dcor_abort_valid`` for the armed context closes the window at once,
 including a left scan in progress, and no decision is sent. An abort for any
-other context is ignored.
+other context is ignored. An arming in the same cycle as an abort takes
+precedence, and the abort then has no further effect.
 
 Why the record starts at the arming
 -----------------------------------
