@@ -2,7 +2,8 @@
 // Each chain keeps its taps at N/4, N/2, 3N/4 and N in one shift-word delay line; the taps
 // feed exact running sums of three lag correlations and two energies, which are then
 // normalised by a pipelined reciprocal. Arming clears the sums, and a tap not yet rewritten
-// since the arming reads as zero, so stale RAM contents never reach the metric.
+// since the arming reads as zero, so stale RAM contents never reach the metric. A beat whose
+// energy is below the window's floor gets a zero metric, so a DC residual is never a burst.
 module mch_cdet (
     clk,
     rst_n,
@@ -39,7 +40,7 @@ module mch_cdet (
   output wire [MCH_CTX_W-1:0] cdet_rec_ctx;
   input wire cdet_rec_grant;
   input wire cdet_rec_valid;
-  // The detector takes only the FFT size and the chain mask from the record.
+  // The detector takes only the FFT size, the chain mask and the energy floor from the record.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_CTX_REC_W-1:0] cdet_rec_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -54,6 +55,9 @@ module mch_cdet (
   reg arm_s1;
   reg [MCH_NLOG2_W-1:0] cfg_nlog2_q;
   reg [MCH_CHAINS-1:0] cfg_mask_q;
+  reg [MCH_DET_FLOOR_W-1:0] cfg_floor_q;
+  reg [MCH_ACQ_FLOOR_CHAINS_W-1:0] floor_chains_q;
+  reg [MCH_ACQ_FLOOR_W-1:0] floor_den_q;
   reg first_pend_q;
 
   reg valid_s1;
@@ -89,7 +93,7 @@ module mch_cdet (
   wire [MCH_ACQ_ACC_W-1:0] sums_half;
 
   // arming: the window's record is read at ctrl_arm_valid, and its arrival is the arming
-  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS;
+  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS + MCH_DET_FLOOR_W;
 
   wire [CfgW-1:0] cfg_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,6 +117,7 @@ module mch_cdet (
       .rec_grant(cdet_rec_grant),
       .rec_valid(cdet_rec_valid),
       .rec_fields({
+        cdet_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_DET_FLOOR+MCH_DET_FLOOR_LSB+:MCH_DET_FLOOR_W],
         cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS],
         cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]
       }),
@@ -130,14 +135,33 @@ module mch_cdet (
       arm_s1 <= 1'b0;
       cfg_nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
       cfg_mask_q <= {MCH_CHAINS{1'b0}};
+      cfg_floor_q <= {MCH_DET_FLOOR_W{1'b0}};
+      floor_chains_q <= {MCH_ACQ_FLOOR_CHAINS_W{1'b0}};
+      floor_den_q <= {MCH_ACQ_FLOOR_W{1'b0}};
     end else begin
       arm_s1 <= cdet_rec_valid;
       if (arm_s1) begin
         cfg_nlog2_q <= cfg_head[0+:MCH_NLOG2_W];
         cfg_mask_q  <= cfg_head[MCH_NLOG2_W+:MCH_CHAINS];
+        cfg_floor_q <= cfg_head[MCH_NLOG2_W+MCH_CHAINS+:MCH_DET_FLOOR_W];
       end
+      floor_chains_q <= floor_times_chains(cfg_floor_q, cfg_mask_q);
+      floor_den_q <= {{(MCH_ACQ_FLOOR_W - MCH_ACQ_FLOOR_CHAINS_W) {1'b0}}, floor_chains_q} << cfg_nlog2_q;
     end
   end
+
+  // floor f times the number of enabled chains, as shifts of f
+  function [MCH_ACQ_FLOOR_CHAINS_W-1:0] floor_times_chains;
+    input [MCH_DET_FLOOR_W-1:0] floor_word;
+    input [MCH_CHAINS-1:0] mask;
+    reg [2:0] count;
+    begin
+      count = {2'b00, mask[0]} + {2'b00, mask[1]} + {2'b00, mask[2]} + {2'b00, mask[3]};
+      floor_times_chains = (count[0] ? {2'b00, floor_word} : {MCH_ACQ_FLOOR_CHAINS_W{1'b0}}) +
+                           (count[1] ? {1'b0, floor_word, 1'b0} : {MCH_ACQ_FLOOR_CHAINS_W{1'b0}}) +
+                           (count[2] ? {floor_word, 2'b00} : {MCH_ACQ_FLOOR_CHAINS_W{1'b0}});
+    end
+  endfunction
 
   assign size_n = {{(MCH_ACQ_COUNT_W - 1) {1'b0}}, 1'b1} << cfg_nlog2_q;
   assign size_quarter = size_n >> 2;
@@ -279,6 +303,7 @@ module mch_cdet (
       .norm_in_lags(sums_lags),
       .norm_in_full(sums_full),
       .norm_in_half(sums_half),
+      .norm_in_floor(floor_den_q),
       .norm_out_valid(cdet_met_valid),
       .norm_out_first(cdet_met_first),
       .norm_out_time(cdet_met_time),

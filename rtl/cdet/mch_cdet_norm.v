@@ -1,7 +1,8 @@
 // Normalisation of the coarse detector: approximate magnitudes of the three lags, their sum
 // Q, and a reciprocal of den = max(2 EH, EF) from a seed table and one Newton step. Q and
 // the lag parts are scaled by the same power of two as den before the final products, so
-// every multiplier stays within 18 x 18.
+// every multiplier stays within 18 x 18. A den of zero or below the energy floor gives a
+// zero beat.
 module mch_cdet_norm (
     clk,
     rst_n,
@@ -11,6 +12,7 @@ module mch_cdet_norm (
     norm_in_lags,
     norm_in_full,
     norm_in_half,
+    norm_in_floor,
     norm_out_valid,
     norm_out_first,
     norm_out_time,
@@ -57,6 +59,7 @@ module mch_cdet_norm (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MCH_ACQ_ACC_W-1:0] norm_in_half;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCH_ACQ_FLOOR_W-1:0] norm_in_floor;
   output wire norm_out_valid;
   output wire norm_out_first;
   output wire [MCH_TIME_W-1:0] norm_out_time;
@@ -116,6 +119,7 @@ module mch_cdet_norm (
   reg signed [MCH_ACQ_LAG_PART_W-1:0] lag_s12[0:Parts-1];
   reg [MCH_ACQ_SHIFT_W-1:0] msb_q[0:MsbDelay-1];
   reg [Depth-3:0] zero_q;
+  reg [MCH_ACQ_FLOOR_W-1:0] floor_q;
 
   wire [MCH_ACQ_ACC_W-1:0] den_twice_half;
   wire [MCH_ACQ_SHIFT_W-1:0] msb_index;
@@ -190,11 +194,25 @@ module mch_cdet_norm (
     msb_s2 <= msb_index;
   end
 
+  // The floor of a new arming applies from its first beat on, so beats of the previous
+  // configuration still in the pipeline keep the old one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_q <= {MCH_ACQ_FLOOR_W{1'b0}};
+    end else if (norm_in_valid && norm_in_first) begin
+      floor_q <= norm_in_floor;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       zero_q <= {(Depth - 2) {1'b0}};
     end else begin
-      zero_q <= {zero_q[Depth-4:0], (den_s1 == {MCH_ACQ_ACC_W{1'b0}})};
+      zero_q <= {
+        zero_q[Depth-4:0],
+        (den_s1 == {MCH_ACQ_ACC_W{1'b0}}) ||
+            (den_s1 < {{(MCH_ACQ_ACC_W - MCH_ACQ_FLOOR_W) {1'b0}}, floor_q})
+      };
     end
   end
 

@@ -23,6 +23,9 @@ localparam integer MCH_ACQ_LAG_PART_W = MCH_CPLX_W / 2;
 localparam integer MCH_ACQ_LAG_FRAC = 14;
 localparam integer MCH_ACQ_COUNT_W = MCH_NLOG2_MAX + 2;
 localparam integer MCH_ACQ_CDET_LATENCY = 23;
+// energy floor f C N, with C up to 4 chains
+localparam integer MCH_ACQ_FLOOR_CHAINS_W = MCH_DET_FLOOR_W + 2;
+localparam integer MCH_ACQ_FLOOR_W = MCH_ACQ_FLOOR_CHAINS_W + MCH_NLOG2_MAX;
 
 // double correlator
 localparam integer MCH_ACQ_SC_ENTRY_W = 2 * MCH_MET_W;
