@@ -8,17 +8,13 @@ bind mch_dcor mch_formal_dcor_bound_chk #(
     .CP_W(MCH_CP_W),
     .WIN_W(MCH_WIN_W),
     .PAIRS_W(MCH_PAIRS_W),
-    .NLOG2_W(MCH_NLOG2_W),
-    .CTX_W(MCH_CTX_W)
+    .NLOG2_W(MCH_NLOG2_W)
 ) u_formal_dcor_bound_chk (
     .clk(clk),
     .rst_n(rst_n),
     .state(state_q),
     .setup_count(setup_count_q),
     .arm_valid(dcor_arm_valid),
-    .arm_ctx(dcor_arm_ctx),
-    .abort_valid(dcor_abort_valid),
-    .abort_ctx(dcor_abort_ctx),
     .arm_open(dcor_arm_open),
     .abort_hit(abort_hit),
     .dec_valid(dcor_dec_valid),
@@ -26,6 +22,9 @@ bind mch_dcor mch_formal_dcor_bound_chk #(
     .pass_done(pass_done),
     .div_busy(u_div.busy_q),
     .div_start(div_start_q),
+    .div_done(div_done),
+    .div_ready(div_ready_q),
+    .rec_pending(u_rec.rec_pending),
     .met_valid(dcor_met_valid),
     .met_time(dcor_met_time),
     .beat_take(beat_take),

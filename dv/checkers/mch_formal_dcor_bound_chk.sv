@@ -1,4 +1,4 @@
-// Double correlator: decision bound after the beat that ends the last pass, and its rules
+// Double correlator: decision bound after the beat that ends the last pass, the arming guard, and their rules
 module mch_formal_dcor_bound_chk #(
     parameter integer TIME_W = 64,
     parameter integer IDX_W = 14,
@@ -8,17 +8,13 @@ module mch_formal_dcor_bound_chk #(
     parameter integer CP_W = 11,
     parameter integer WIN_W = 12,
     parameter integer PAIRS_W = 3,
-    parameter integer NLOG2_W = 4,
-    parameter integer CTX_W = 6
+    parameter integer NLOG2_W = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic [3:0] state,
     input logic [2:0] setup_count,
     input logic arm_valid,
-    input logic [CTX_W-1:0] arm_ctx,
-    input logic abort_valid,
-    input logic [CTX_W-1:0] abort_ctx,
     input logic [TIME_W-1:0] arm_open,
     input logic abort_hit,
     input logic dec_valid,
@@ -26,6 +22,9 @@ module mch_formal_dcor_bound_chk #(
     input logic pass_done,
     input logic div_busy,
     input logic div_start,
+    input logic div_done,
+    input logic div_ready,
+    input logic rec_pending,
     input logic met_valid,
     input logic [TIME_W-1:0] met_time,
     input logic beat_take,
@@ -42,8 +41,10 @@ module mch_formal_dcor_bound_chk #(
 );
 
   localparam logic [3:0] StIdle = 4'd0;
+  localparam logic [3:0] StArm = 4'd1;
   localparam logic [3:0] StSetup = 4'd2;
   localparam logic [3:0] StWait = 4'd3;
+  localparam logic [3:0] StStream = 4'd4;
   localparam logic [3:0] StFinish = 4'd9;
   localparam int CountW = 13;
   localparam logic [TIME_W-1:0] TimeTop = {2'b11, {(TIME_W - 2) {1'b0}}};
@@ -93,48 +94,49 @@ module mch_formal_dcor_bound_chk #(
   a_decision_bound :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> since_q <= bound);
 
-  // The unit's arming contract: an arming comes only with no window open, and at least
-  // AbortGap cycles after the abort of an open window, once the divide it may have left ends.
-  localparam int AbortGap = 35;
-  logic open_q;
-  logic [CTX_W-1:0] open_ctx_q;
-  logic [5:0] abort_age_q;
+  // Arming guard: a divide starts only from a pass end of the open window while it streams,
+  // and an open window is marked ready only by that divide's done pulse.
+  logic stream_end_q;
+  logic own_started_q;
+  logic own_done_q;
+  wire window = (state != StIdle) && (state != StArm);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= 1'b0;
-      open_ctx_q <= '0;
-      abort_age_q <= 6'(AbortGap);
-    end else if (arm_valid) begin
-      open_q <= 1'b1;
-      open_ctx_q <= arm_ctx;
-    end else if (open_q && abort_valid && abort_ctx == open_ctx_q) begin
-      open_q <= 1'b0;
-      abort_age_q <= 6'd1;
+      stream_end_q <= 1'b0;
+      own_started_q <= 1'b0;
+      own_done_q <= 1'b0;
     end else begin
-      if (dec_valid) begin
-        open_q <= 1'b0;
-      end
-      if (abort_age_q < 6'(AbortGap)) begin
-        abort_age_q <= abort_age_q + 6'd1;
+      stream_end_q <= pass_done && (state == StStream) && !arm_valid && !abort_hit;
+      if (state == StArm) begin
+        own_started_q <= 1'b0;
+        own_done_q <= 1'b0;
+      end else if (div_start) begin
+        own_started_q <= stream_end_q;
+        own_done_q <= 1'b0;
+      end else if (div_done && own_started_q) begin
+        own_done_q <= 1'b1;
       end
     end
   end
 
-  a_arm_contract :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arm_valid |-> !open_q && abort_age_q >= 6'(AbortGap));
+  a_start_own :
+  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> stream_end_q);
+  a_ready_own :
+  assert property (@(posedge clk) disable iff (!rst_n) window && div_ready |-> own_done_q);
+  a_decision_own :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> own_done_q && !div_busy && !div_start);
+
+  // the one rule left to the sender: no arming while the last arming's record is outstanding
+  a_arm_record :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !rec_pending);
 
   // no decision before 51 cycles, and one without a detection exactly then
   a_decision_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting_q && dec_valid |-> since_q >= CountW'(51) && (dec_found || since_q == CountW'(51)));
 
-  // rules of the proofs: an arming finds the unit and its divider idle, legal windows, passes
-  // apart, rising beat times below 2^62
-  a_arm_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arm_valid |-> state == StIdle && !div_busy && !div_start && !pass_done);
+  // rules of the proofs: legal windows, passes apart, rising beat times below 2^62
   a_legal_size :
   assert property (@(posedge clk) disable iff (!rst_n) loaded |-> nlog2 >= 4'd8 && nlog2 <= 4'd12);
   a_legal_cp :

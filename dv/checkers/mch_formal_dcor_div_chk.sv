@@ -1,7 +1,8 @@
-// Double correlator divider: done exactly 33 cycles after the last start, never without one
+// Double correlator divider: done exactly 33 cycles after the last start, never without one or after a flush
 module mch_formal_dcor_div_chk (
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic start,
     input logic done
 );
@@ -11,6 +12,9 @@ module mch_formal_dcor_div_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      started_q <= 1'b0;
+      since_q   <= 6'd0;
+    end else if (flush) begin
       started_q <= 1'b0;
       since_q   <= 6'd0;
     end else if (start) begin

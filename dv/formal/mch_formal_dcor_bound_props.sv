@@ -529,11 +529,6 @@ module mch_formal_dcor_bound_props #(
       end
 
 `ifdef MCH_FORMAL_LOWER_BOUND
-      // the arming contract of the unit's document, which the controller keeps
-      if (arm_hit) begin
-        assume (!open_q && abort_age_q >= AbortGap);
-      end
-
       // the decision leaves no earlier than 51 cycles after the end beat, a window without a
       // detection exactly then
       if (waiting_q && dec_valid) begin
@@ -543,9 +538,9 @@ module mch_formal_dcor_bound_props #(
         end
       end
 
-      // strengthening invariants: no divide of an earlier window, and no end beat ahead of the
-      // ghost's, so the pass ends exactly 15 cycles after it
-      if ((state == StArm) || (state == StSetup) || (state == StWait) || (state == StStream)) begin
+      // strengthening invariants: no divide of an earlier window once the arming state has
+      // flushed it, and no end beat ahead of the ghost's, so the pass ends exactly 15 cycles after it
+      if ((state == StSetup) || (state == StWait) || (state == StStream)) begin
         assert (!div_busy && !div_start && !div_done);
       end
       if ((state == StSetup) || (state == StWait) || (state == StStream)) begin

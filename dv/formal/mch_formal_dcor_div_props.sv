@@ -1,10 +1,11 @@
 // Double correlator divider timing for the prover, bound into mch_dcor_div: done pulses exactly
-// 33 cycles after the last start, and never without a start since reset.
+// 33 cycles after the last start, and never without a start since reset or the last flush.
 module mch_formal_dcor_div_props #(
     parameter integer COUNT_W = 6
 ) (
     input wire clk,
     input wire rst_n,
+    input wire flush,
     input wire start,
     input wire done,
     input wire busy,
@@ -19,12 +20,15 @@ module mch_formal_dcor_div_props #(
     init_q <= 1'b0;
   end
 
-  // ghost: cycles since the last start, saturating
+  // ghost: cycles since the last start, saturating; a flush forgets the start
   reg started_q;
   reg [5:0] since_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      started_q <= 1'b0;
+      since_q   <= 6'd0;
+    end else if (flush) begin
       started_q <= 1'b0;
       since_q   <= 6'd0;
     end else if (start) begin

@@ -4,6 +4,7 @@ bind mch_dcor_div mch_formal_dcor_div_props #(
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),
+    .flush(div_flush),
     .start(div_start),
     .done(div_done),
     .busy(busy_q),

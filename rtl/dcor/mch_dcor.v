@@ -799,13 +799,14 @@ module mch_dcor (
     end
   endfunction
 
-  // peak report
+  // Peak report. Only a pass end of the open window starts a divide, and the arming state
+  // stops any divide still running, so an old window's done pulse never marks a new one ready.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       div_start_q <= 1'b0;
       div_ready_q <= 1'b0;
     end else begin
-      div_start_q <= pass_done;
+      div_start_q <= pass_done && (state_q == StStream) && !arm_hit && !abort_hit;
       if (state_q == StArm) begin
         div_ready_q <= 1'b0;
       end else if (div_done) begin
@@ -819,6 +820,7 @@ module mch_dcor (
   mch_dcor_div u_div (
       .clk(clk),
       .rst_n(rst_n),
+      .div_flush(state_q == StArm),
       .div_start(div_start_q),
       .div_dividend(have_peak ? peak : {MCH_ACQ_T_W{1'b0}}),
       .div_divisor({kcp_q[MCH_ACQ_DIV_W-5:0], 4'b0000}),

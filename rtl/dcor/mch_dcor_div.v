@@ -1,8 +1,10 @@
 // Bit-serial restoring divider for the reported peak: floor(dividend / divisor), limited to
-// 16 bits. One quotient bit per cycle, done 33 cycles after the start.
+// 16 bits. One quotient bit per cycle, done 33 cycles after the start. A flush stops a divide
+// in progress without a done pulse.
 module mch_dcor_div (
     clk,
     rst_n,
+    div_flush,
     div_start,
     div_dividend,
     div_divisor,
@@ -15,6 +17,7 @@ module mch_dcor_div (
 
   input wire clk;
   input wire rst_n;
+  input wire div_flush;
   input wire div_start;
   input wire [MCH_ACQ_T_W-1:0] div_dividend;
   input wire [MCH_ACQ_DIV_W-1:0] div_divisor;
@@ -43,6 +46,9 @@ module mch_dcor_div (
       rem_q <= {(MCH_ACQ_DIV_W + 1) {1'b0}};
       quot_q <= {MCH_ACQ_T_W{1'b0}};
       divisor_q <= {MCH_ACQ_DIV_W{1'b0}};
+    end else if (div_flush) begin
+      busy_q <= 1'b0;
+      done_q <= 1'b0;
     end else if (div_start) begin
       busy_q <= 1'b1;
       done_q <= 1'b0;
