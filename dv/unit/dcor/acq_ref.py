@@ -27,12 +27,14 @@ def window_sum(terms, length):
     return cumulative - shifted
 
 
-def cdet(samples, nlog2, mask, blank=None):
+def cdet(samples, nlog2, mask, blank=None, floor=0):
     """samples: int (4, T, 2) of (I, Q) from the first sample after the arming.
 
+    floor: the energy floor f in LSB^2 per chain and sample (DET_FLOOR[15:0]).
     Returns M (T,) and lags (T, 3, 2) as the unit sends them.
     """
     n = 1 << nlog2
+    floor_den = (floor & 0xFFFF) * bin(mask & 0xF).count("1") * n
     samples = np.array(samples, dtype=np.int64)
     chains, length = samples.shape[0], samples.shape[1]
     for chain in range(chains):
@@ -71,7 +73,7 @@ def cdet(samples, nlog2, mask, blank=None):
             mags.append(max(h, h - (h >> 3) + (l >> 1)))
         q = sum(mags)
         den = max(2 * int(half[d]), int(full[d]))
-        if den == 0:
+        if den == 0 or den < floor_den:
             continue
         k = den.bit_length() - 1
         m = den >> (k - 17) if k >= 17 else den << (17 - k)

@@ -6,6 +6,7 @@ against the plain transcription in acq_ref.py, so the two must agree bit for bit
 
 Usage: gen_dcor.py CASE OUTDIR [SEED]
 """
+import inspect
 import os
 import sys
 
@@ -27,6 +28,12 @@ DESC_NLOG2, DESC_CHAINS, DESC_PAIRS, DESC_CP, DESC_WIN = 16, 20, 28, 32, 44
 DESC_SPACING, DESC_START, DESC_DOPPLER, DESC_RAMP = 56, 64, 192, 224
 SHD_LSB = 256
 SHD_EDGE_X, SHD_EDGE_Y, SHD_BACKOFF, SHD_SPAN, SHD_THRESH, SHD_WEIGHTS = 0, 1, 2, 3, 4, 5
+SHD_DET_FLOOR = 15
+RESET_DET_FLOOR = 0x400
+THRESH_MAX = (1 << 18) - 1
+# cycles from the sample at a window's range end to its pass end: 23 in the detector, 15 here
+PASS_END_AFTER_SAMPLE = 38
+DIVIDE_CYCLES = 33
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
 AMPLITUDE = 350.0
@@ -40,7 +47,7 @@ class Window:
     def __init__(self, ctx, nlog2, cp, win, start, arm, pairs=1, spacing=2, mask=1, dopp=0,
                  ramp=0, edge_x=0x4000, edge_y=0x2666, backoff=RESET_BACKOFF, span=0, thresh=0x2000,
                  weights=0x00404080, late=None, open_time=None, truth=None, abort=None,
-                 reset=False):
+                 reset=False, floor=0, replaced=False):
         self.__dict__.update(locals())
         del self.__dict__["self"]
 
@@ -81,6 +88,7 @@ def record(window, time_window_start):
     shadow |= window.span << (32 * SHD_SPAN)
     shadow |= window.thresh << (32 * SHD_THRESH)
     shadow |= window.weights << (32 * SHD_WEIGHTS)
+    shadow |= (window.floor & 0xFFFFFFFF) << (32 * SHD_DET_FLOOR)
     return desc | (shadow << SHD_LSB)
 
 
@@ -292,6 +300,53 @@ def build(case, seed):
                               backoff=calibrated_backoff(9, 64, seed),
                               truth=(time0 + s0, time0 + s0 + 64)))
         gaps = 1
+    elif case == "floor_dc":
+        # a noiseless burst leaves a constant DC residual behind it: at the reset floor the empty
+        # window after it times out, with the floor off the residual is found, and a later burst
+        # at the reset floor is found inside its CP
+        length = 7000
+        signal = np.zeros((4, length), complex)
+        s0 = 600
+        end = s0 + place_burst(signal, rng, table, 8, 32, s0, ndata=2, offset=0.3, time0=time0)
+        signal[0, end:] += 9 - 6j
+        windows.append(Window(1, 8, 32, 256, time0 + end + 900, end + 400, floor=RESET_DET_FLOOR))
+        windows.append(Window(2, 8, 32, 256, time0 + end + 2200, end + 1700, floor=0))
+        s1 = end + 3600
+        place_burst(signal, rng, table, 8, 32, s1, offset=-0.7, time0=time0)
+        dp = time0 + s1 + 32 + 255
+        windows.append(Window(3, 8, 32, 256, dp - 100, s1 - 700, backoff=calibrated_backoff(8, 32, seed),
+                              floor=RESET_DET_FLOOR, truth=(time0 + s1, time0 + s1 + 32)))
+    elif case in ("rearm_open", "rearm_pass_end", "rearm_abort"):
+        # A window with a detection is closed after its pass end while its divide runs, by a
+        # replacing arming or by an abort and an arming 10 cycles later. The next window finds no
+        # burst above its threshold, so its decision would follow its pass end at once if the old
+        # divide could mark it ready.
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0 = 700
+        place_burst(signal, rng, table, 8, 32, s0, offset=0.6, time0=time0)
+        dp = time0 + s0 + 32 + 255
+        first = Window(3, 8, 32, 256, dp - 100, 10, replaced=(case != "rearm_abort"))
+        shape = expected(time0, quantize(signal, np.random.default_rng(seed), 0.0), [first])[0]
+        if not shape["decision"]["found"]:
+            raise SystemExit("the first window must find its burst")
+        end = shape["decision"]["base"] + shape["decision"]["length"] - 1 - time0
+        pass_end = end + PASS_END_AFTER_SAMPLE
+        if case == "rearm_open":
+            arm = pass_end + 20
+        elif case == "rearm_pass_end":
+            arm = pass_end
+        else:
+            # the abort takes one cycle and one idle cycle, so the arming is 10 cycles after it
+            first.abort = pass_end + 5
+            arm = first.abort + 8
+        if case != "rearm_pass_end" and arm > pass_end + DIVIDE_CYCLES:
+            raise SystemExit("the arming must come while the old divide runs")
+        windows.append(first)
+        s1 = arm + 900
+        place_burst(signal, rng, table, 8, 32, s1, offset=-0.9, time0=time0)
+        dp = time0 + s1 + 32 + 255
+        windows.append(Window(4, 8, 32, 256, dp - 100, arm, thresh=THRESH_MAX))
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
@@ -338,7 +393,7 @@ def expected(time0, samples, windows, blank=None):
     for index, window in enumerate(windows):
         chunk = samples[:, arms[index]:arms[index + 1]]
         chunk_blank = None if blank is None else blank[:, arms[index]:arms[index + 1]]
-        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_blank)
+        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_blank, window.floor)
         n = 1 << window.nlog2
         arm_time = time0 + window.arm
         open_time = max(window.start, arm_time + n + window.cp)
@@ -362,7 +417,13 @@ def expected(time0, samples, windows, blank=None):
 
 def cross_check(chunk, blank, window, cfg, arm_time, metric, lags, decision, frac):
     """The project's reference model must agree with this transcription bit for bit."""
-    model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank)
+    if "floor" in inspect.signature(model_cdet.correlations).parameters:
+        model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank,
+                                                              floor=window.floor)
+    elif window.floor:
+        raise SystemExit("the reference model's coarse detector takes no energy floor")
+    else:
+        model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank)
     if not (np.array_equal(model_metric, metric) and np.array_equal(model_lags, lags)):
         raise SystemExit("reference model and transcription differ on the coarse metric")
     backoff = window.backoff
@@ -418,6 +479,11 @@ def main():
         time0, samples, windows, gaps, blank = build(case, seed)
     results = expected(time0, samples, windows, blank)
     length = samples.shape[1]
+    found = [result["decision"]["found"] for result in results]
+    if case == "floor_dc" and found != [False, True, True]:
+        raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
+    if case.startswith("rearm_") and found[1]:
+        raise SystemExit("the window after the hazard must find nothing above its threshold")
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):
@@ -458,7 +524,7 @@ def main():
         word |= int(decision["found"]) << 116
         word |= int(decision["hold"]) << 117
         word |= int(window.truth is not None) << 118
-        word |= int(window.abort is not None) << 119
+        word |= int(window.abort is not None or window.replaced) << 119
         lag_word = 0
         for part in range(6):
             lag_word |= (decision["lags"][part] & 0xFFFFFF) << (24 * part)
