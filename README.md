@@ -33,7 +33,8 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   that skips each CP, applies timing shifts, slips and stuffs at a fixed
   window k + D(N) after the symbol that asked for them, and tags any window
   that lost a sample to overflow.
-- Multi-lag Schmidl-Cox detection combined across chains, a second
+- Multi-lag Schmidl-Cox detection combined across chains with an energy
+  floor below which no burst is declared, a second
   correlation with a fractional-edge rule, accumulation over up to five
   preamble pairs, a back-off computed per burst from N and CP, a three-lag
   fractional offset estimate and a differential PN search for the integer
@@ -78,7 +79,7 @@ make lint test elab coverage formal mutants
 | `test` | every suite (`dv/**/*.tests`): unit testbenches, the top-level testbench of both builds against the reference model, and the model's own checks |
 | `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
 | `coverage` | line, branch and cover-point coverage in Verilator of the tests in `dv/coverage/tests.txt`; fails below 90 % of line or branch points, on any unhit cover point or on a failing test |
-| `formal` | SymbiYosys proofs of the controller and its record-store arbiter, reorder buffer, channel-store allocation and input skid, output pass and hold queue, tap-power range, divider, derotator job rule, sync-only last stage and FIFOs, the double correlator's decision bounds and the spacing of decisions, and the progress of a bound burst link by link (job, read start, derotator, FFT latency, integer offset decision, pilot walk and estimate, tracking output) (`dv/formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the controller and its record-store arbiter, reorder buffer, channel-store allocation and input skid, output pass and hold queue, tap-power range, divider, derotator job rule, sync-only last stage and FIFOs, the double correlator's decision bounds and arming guard and the spacing of decisions, and the progress of a bound burst link by link (job, read start, derotator, FFT latency, integer offset decision, pilot walk and estimate, tracking output) (`dv/formal/README.rst`) |
 | `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
 | `targets` | the 1,000-burst target measurements and the long continuous-reception runs (outside CI) |
 | `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
@@ -117,7 +118,7 @@ their versions, are described in `tools/README.rst`.
 | Layout, 450 MHz, WC and BC | every unit of the build but the channel estimator passes (13 of 14) on the flow with hold repaired again after detailed routing: routed, no DRC, no negative setup or hold slack at WC and BC (BC hold +19.5 to +22.5 ps), port delays counted from the clock tree, equivalent to the RTL; `mch_chest` fails in all three attempts (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset (final RTL) | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,215 of 3,231), 99.6 % of branch points (1,782 of 1,790), 37 of 37 cover points, no exclusions, 321 tests (2 known failures) in 501 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 43 tasks pass in 400 s at -j 2; every property unbounded (k-induction or pdr) at the sizes stated: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and the links from binding to DONE but the channel pass (FFT 4,144 steps exactly, read start, integer offset, walk and estimate, reorder, tracking, equalizer) | | `make formal` (`dv/formal/README.rst`) |
+| Proofs | 43 tasks pass in 400 s at -j 2 (the arming guard's task, added since, passes alone in 3 s); every property unbounded (k-induction or pdr) at the sizes stated: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and the links from binding to DONE but the channel pass (FFT 4,144 steps exactly, read start, integer offset, walk and estimate, reorder, tracking, equalizer) | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on the RTL before the channel
@@ -186,10 +187,6 @@ item is also described where it arises.
   composed figure is arithmetic on the proved links. The controller,
   reorder, channel-store and output-pass proofs run at reduced sizes, and
   the FFT's RAM delay lines are proved at depths 32 and 64 only.
-- The double correlator must be armed only while idle and not soon after an
-  abort (`doc/units/dcor.rst`, Configuration). Outside it an old divide
-  can mark a new window ready early. The controller keeps the contract
-  (proved, `spacing_ctrl.sby`), and the unit itself does not guard against it.
 - One top-level case is not compared with the model yet: a preset window
   queued behind a detected window and followed by a burst on the same chains
   with DC removal on, because a detected window's decision cycle is only
