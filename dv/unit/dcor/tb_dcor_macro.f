@@ -31,3 +31,5 @@ dv/checkers/mch_frac_chk.sv
 dv/checkers/mch_frac_bind.sv
 dv/checkers/mch_formal_dcor_bound_chk.sv
 dv/checkers/mch_formal_dcor_bound_bind.sv
+dv/checkers/mch_formal_dcor_div_chk.sv
+dv/checkers/mch_formal_dcor_div_bind.sv
