@@ -66,6 +66,15 @@ def impairments_of(spec):
     return list(zip(dc, per_chain("iq_gain_db", 0.0), per_chain("iq_phase_deg", 0.0)))
 
 
+def per_chain_word(value, chain):
+    """A conditioner word given once for every chain, or as a list of one per chain."""
+    if isinstance(value, list):
+        if len(value) != defs.MCH_CHAINS:
+            raise ValueError("a conditioner word per chain needs %d values" % defs.MCH_CHAINS)
+        return int(value[chain])
+    return int(value)
+
+
 def build(scenario):
     """Place every burst, draw the tables and samples, and return the inputs and ground truth."""
     rng = np.random.default_rng(scenario.get("seed", 1))
@@ -77,9 +86,9 @@ def build(scenario):
         built.registers.shadow[name] = int(value)
     built.registers.ctrl = int(scenario.get("ctrl", defs.MCH_CTRL_RESET))
     for chain in range(defs.MCH_CHAINS):
-        built.registers.cond[chain]["CTRL"] = int(scenario.get("cond_ctrl", COND_CTRL_DEFAULT))
+        built.registers.cond[chain]["CTRL"] = per_chain_word(scenario.get("cond_ctrl", COND_CTRL_DEFAULT), chain)
         for name, value in scenario.get("cond", {}).items():
-            built.registers.cond[chain][name] = int(value)
+            built.registers.cond[chain][name] = per_chain_word(value, chain)
     frontend = scenario.get("frontend", {})
     built.frontend = cond.FrontEnd(int(frontend.get("latency", 64)), int(frontend.get("settle", 0)))
     # without DC removal a DC offset correlates with itself at every lag and looks like a preamble
