@@ -88,7 +88,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         metric_time = arm_time
     begin = metric_time - first_time
     metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains,
-                                            None if blank is None else blank[:, begin:])
+                                            None if blank is None else blank[:, begin:], shadow["DET_FLOOR"])
     decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, descriptor.win, pairs,
                            descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
                            shadow["THRESH"], late)

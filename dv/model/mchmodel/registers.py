@@ -5,7 +5,7 @@ from . import defs
 
 SHADOW_NAMES = ("EDGE_X", "EDGE_Y", "BACKOFF", "SPAN", "THRESH", "FRAC_WEIGHTS", "FINE_THRESH", "CE_FIR0",
                 "CE_FIR1", "CE_UPDATE", "PILOT_BOOST", "TRK_LOOP", "TRK_HYST", "LLR_SCALE", "DET_SCALE",
-                "SPARE")
+                "DET_FLOOR")
 COND_NAMES = ("CTRL", "DC", "IQ_A", "IQ_B", "AGC_TARGET", "AGC_TIMING", "AGC_SETTLE", "METER")
 
 

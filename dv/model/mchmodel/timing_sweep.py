@@ -18,12 +18,13 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
-from . import burst, channel, tables
+from . import burst, channel, defs, tables
 from .desc import Descriptor
 from .fixed import cdet, ctrl, dcor
 from .registers import Registers
 
 RESET_THRESH = 0x2000
+RESET_FLOOR = defs.MCH_SHD_RESET_DET_FLOOR & 0xFFFF
 WINDOW = 256
 EARLY = 128
 
@@ -69,7 +70,7 @@ def one(nlog2, cp, table_seed, offset, settings):
     scene = channel.Scene(arrival + signal.length + span + 2 * n, 0, 1, 0.0, table_seed)
     scene.add_burst(signal, arrival, channel.Path(offset_spacings=offset, level=256.0), descriptor.start, 1)
     real, imag = scene.digitize()
-    metric, lags, _sums = cdet.correlations(np.stack([real, imag], axis=-1), nlog2, 1)
+    metric, lags, _sums = cdet.correlations(np.stack([real, imag], axis=-1), nlog2, 1, None, RESET_FLOOR)
     _late, open_time, _nothing = ctrl.opening(0, descriptor)
     first_x, first_y = settings[0]
     reference = dcor.decide(metric, lags, 0, open_time, nlog2, cp, WINDOW, 1, 0, span, first_x, first_y, 0,

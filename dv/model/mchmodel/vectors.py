@@ -1021,6 +1021,9 @@ def write(built, outcomes, out, arith, build_name):
             checks.append("%d %d %d %d %d %d %.4f %.4f" % (
                 descriptor.tag, result.status, step, descriptor.ndata, true_window - descriptor.cp + 1,
                 true_window, fraction - FRAC_TOLERANCE, fraction + FRAC_TOLERANCE))
+        elif not placement["spec"]["present"] and result.status == defs.MCH_STATUS_OK:
+            # an empty window can only time out, whatever the model found in it
+            checks.append("%d %d 0 0 0 0 0 0" % (descriptor.tag, defs.MCH_STATUS_TIMEOUT))
         else:
             checks.append("%d %d 0 0 0 0 0 0" % (descriptor.tag, result.status))
     with open(os.path.join(out, "rpt_check.txt"), "w") as handle:

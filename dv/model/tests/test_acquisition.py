@@ -55,6 +55,42 @@ def check_noiseless_plateau_metric():
     assert abs(np.hypot(*lags[end, 0]) / 16384.0 - 0.75) < 0.01
 
 
+def check_energy_floor_zeroes_weak_beats():
+    # a constant of 3 LSB on two of three chains: M = 1.5 without a floor, and f = 10 lies above its energy
+    n = 256
+    samples = np.zeros((3, 1200, 2), dtype=np.int64)
+    samples[:2, 200:, 0] = 3
+    mask = 0b111
+    metric, lags, sums = cdet.correlations(samples, 8, mask)
+    assert metric[1100] == int(1.5 * 65536) and np.any(lags[1100] != 0)
+    floored, floored_lags, _ = cdet.correlations(samples, 8, mask, None, 10)
+    assert not np.any(floored) and not np.any(floored_lags)
+
+    # floor_den = f C N with C the chains of the mask, the blanked ones included; the comparison is strict
+    den = np.maximum(2 * sums["eh"], sums["ef"])
+    assert cdet.floor_denominator(0x12345, 8, mask) == 0x2345 * 3 * n
+    on_edge = int(den[1100]) // (3 * n)
+    assert on_edge * 3 * n == den[1100] == 2 * 9 * n
+    edge, _, _ = cdet.correlations(samples, 8, mask, None, on_edge)
+    above, _, _ = cdet.correlations(samples, 8, mask, None, on_edge + 1)
+    assert edge[1100] == metric[1100] and above[1100] == 0
+    live = den >= on_edge * 3 * n
+    assert np.array_equal(edge[live], metric[live]) and not np.any(edge[~live])
+    blank = np.zeros((3, 1200), dtype=bool)
+    blank[2] = True
+    blanked, _, _ = cdet.correlations(samples, 8, mask, blank, on_edge + 1)
+    assert blanked[1100] == 0
+
+    # f = 0 never zeroes a beat, and den = 0 always does
+    rng = np.random.default_rng(34)
+    noise = rng.integers(-2, 3, (1, 900, 2))
+    noise[0, :100] = 0
+    plain, _, plain_sums = cdet.correlations(noise, 8, 1)
+    zero_floor, _, _ = cdet.correlations(noise, 8, 1, None, 0)
+    assert np.array_equal(plain, zero_floor)
+    assert not np.any(plain[:100])
+
+
 def check_second_correlation_and_frac_helper():
     metric = np.full(100, 1.5 * 65536, dtype=np.int64)
     second = dcor.second_correlation(metric, 32)

@@ -1,6 +1,8 @@
 """Coarse detector, bit-true to the coarse detector document (Per-sample arithmetic)."""
 import numpy as np
 
+from .. import defs
+
 RECIP = np.floor(2.0 ** 26 / (513 + 2 * np.arange(256)) + 0.5).astype(np.int64)
 METRIC_MAX = (1 << 18) - 1
 
@@ -79,10 +81,19 @@ def floor_log2(values):
     return result
 
 
-def normalise(p1, p2, p3, ef, eh):
-    """Metric M (18 bits, 16 fraction) and the normalised lags (T, 3, 2) of 16 bits, 14 fraction."""
+def floor_denominator(floor_word, nlog2, chain_mask):
+    """f C N of the energy floor: f = DET_FLOOR[15:0], C the chains set in the mask."""
+    chains = bin(chain_mask & ((1 << defs.MCH_CHAINS) - 1)).count("1")
+    return (floor_word & 0xFFFF) * chains << nlog2
+
+
+def normalise(p1, p2, p3, ef, eh, floor_den=0):
+    """Metric M (18 bits, 16 fraction) and the normalised lags (T, 3, 2) of 16 bits, 14 fraction.
+
+    A beat whose denominator is zero or below floor_den carries a zero metric and zero lags.
+    """
     den = np.maximum(2 * eh, ef)
-    zero = den == 0
+    zero = (den == 0) | (den < floor_den)
     k = floor_log2(np.where(zero, 1, den))
     m = _shift(np.where(zero, 1 << 17, den), k - 17)
     y0 = RECIP[(m >> 9) & 255]
@@ -104,8 +115,12 @@ def normalise(p1, p2, p3, ef, eh):
     return metric, np.stack(lags, axis=-2)
 
 
-def correlations(samples, nlog2, chain_mask, blank=None):
-    """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict)."""
+def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0):
+    """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict).
+
+    floor_word is the window's DET_FLOOR; zero leaves every beat as it is.
+    """
     result = sums(samples, nlog2, chain_mask, blank)
-    metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"])
+    metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"],
+                             floor_denominator(floor_word, nlog2, chain_mask))
     return metric, lags, result

@@ -11,8 +11,11 @@ from ..fixed import ctrl, dcor as fixed_dcor, track as fixed_track
 from ..tables import G_STEPS, qpsk_point, rotation
 
 
-def metric_and_lags(samples, nlog2, chain_mask):
-    """M = sum of |P| over max(2 EH, EF) and the lags P/den, per sample from index 0 (zero before)."""
+def metric_and_lags(samples, nlog2, chain_mask, floor_word=0):
+    """M = sum of |P| over max(2 EH, EF) and the lags P/den, per sample from index 0 (zero before).
+
+    Beats whose den lies below the energy floor f C N are zero, as in the bit-true detector.
+    """
     n = 1 << nlog2
     enabled = [chain for chain in range(samples.shape[0]) if (chain_mask >> chain) & 1]
     selected = np.asarray(samples[enabled], dtype=complex)
@@ -33,9 +36,10 @@ def metric_and_lags(samples, nlog2, chain_mask):
     ef = windowed(power, n).sum(axis=0)
     eh = windowed(power, n // 2).sum(axis=0)
     den = np.maximum(2 * eh, ef)
-    safe = np.where(den > 0, den, 1.0)
-    metric = np.where(den > 0, sum(np.abs(p) for p in lags) / safe, 0.0)
-    normalised = np.stack([np.where(den > 0, p / safe, 0) for p in lags], axis=-1)
+    live = (den > 0) & (den >= (floor_word & 0xFFFF) * len(enabled) * n)
+    safe = np.where(live, den, 1.0)
+    metric = np.where(live, sum(np.abs(p) for p in lags) / safe, 0.0)
+    normalised = np.stack([np.where(live, p / safe, 0) for p in lags], axis=-1)
     return metric, normalised
 
 
@@ -261,7 +265,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     span = ctrl.span_of(descriptor, shadow["SPAN"])
     _late, open_time, _nothing = ctrl.opening(arm_time, descriptor)
     begin = arm_time - first_time
-    metric, lags = metric_and_lags(samples[:, begin:], nlog2, descriptor.chains)
+    metric, lags = metric_and_lags(samples[:, begin:], nlog2, descriptor.chains, shadow["DET_FLOOR"])
     backoff = fixed_dcor.backoff_samples(shadow["BACKOFF"], nlog2, cp)
     decision = decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs, descriptor.space, span,
                       (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
