@@ -166,6 +166,11 @@ TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_r
                                                             behind a TIMEOUT), ``top_timeout_idle_rx``,
                                                             ``top_timeout_idle_sync`` (the same at an AGC
                                                             period of 64, known failure)
+Empty noiseless window soon after a burst, DC removal on    ``top_timeout_dc_residual_rx``,
+                                                            ``top_timeout_dc_residual_sync`` (N = 256 and
+                                                            1,024, each window must close with TIMEOUT
+                                                            because its DC residual lies below the energy
+                                                            floor, and the bursts after them are received)
 Preset window that no other burst holds                     ``top_preset_alone_rx``, ``top_preset_alone_sync``
                                                             (descriptor offered at a fixed sample, AGC on),
                                                             ``top_preset_queued_rx``,
@@ -188,7 +193,7 @@ N = 4,096, CP = 1,024, fine-timing shift on data windows    ``top_n4096_cp1024_s
                                                             ``top_n4096_cp1024_shift_sync``
 ==========================================================  =============================================
 
-The tests of the last twelve rows compare every output beat and report with
+The tests of the last thirteen rows compare every output beat and report with
 the model. All of them but ``top_overflow_mid_window_*`` also read
 ``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report against the model's
 ``sticky.txt`` (``+sticky_check``), and so do ``top_meter_*``,
