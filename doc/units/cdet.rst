@@ -54,7 +54,9 @@ marked ``cdet_met_first``. The floor follows the same rule: every beat from
 the one marked ``cdet_met_first`` on is compared with the new floor, and
 every beat ahead of it with the floor of the previous arming. Before the
 first arming after reset the unit runs with N = 256, all chains masked and
-f = 0, and produces zero metrics.
+f = 0, and produces zero metrics. The record port holds one read, so an
+arming must not come before the record of the previous arming has arrived.
+The controller arms far apart, and the unit's checker asserts the rule.
 
 Per-sample arithmetic
 ---------------------

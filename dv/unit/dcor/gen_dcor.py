@@ -6,7 +6,6 @@ against the plain transcription in acq_ref.py, so the two must agree bit for bit
 
 Usage: gen_dcor.py CASE OUTDIR [SEED]
 """
-import inspect
 import os
 import sys
 
@@ -417,13 +416,8 @@ def expected(time0, samples, windows, blank=None):
 
 def cross_check(chunk, blank, window, cfg, arm_time, metric, lags, decision, frac):
     """The project's reference model must agree with this transcription bit for bit."""
-    if "floor" in inspect.signature(model_cdet.correlations).parameters:
-        model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank,
-                                                              floor=window.floor)
-    elif window.floor:
-        raise SystemExit("the reference model's coarse detector takes no energy floor")
-    else:
-        model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank)
+    model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank,
+                                                          floor_word=window.floor)
     if not (np.array_equal(model_metric, metric) and np.array_equal(model_lags, lags)):
         raise SystemExit("reference model and transcription differ on the coarse metric")
     backoff = window.backoff
