@@ -108,6 +108,7 @@ their versions, are described in `tools/README.rst`.
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
 | Mean noise variance against the truth, -3 to 30 dB, DC removal on | +0.01 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
 | Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
+| Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,558 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
@@ -209,9 +210,6 @@ item is also described where it arises.
   of an earlier burst. With bursts 1,024 samples apart in a DC-only scene the
   model's mean noise variance is about 12 % above that of an estimate frozen
   at the hold's rise, and its EVM 0.13 to 0.45 dB lower.
-- In a noiseless scene the DC residual after a burst is detected as a burst
-  in an empty window (the normalised metric of a constant is 1.5); any noise
-  floor prevents it.
 - The model's vector generation grows faster than the number of bursts in a
   run, because the conditioner's DC loop runs over the whole scene for each
   burst. A 100-burst back-to-back run takes about 40 minutes per build, and
