@@ -315,6 +315,20 @@ def build(case, seed):
         dp = time0 + s1 + 32 + 255
         windows.append(Window(3, 8, 32, 256, dp - 100, s1 - 700, backoff=calibrated_backoff(8, 32, seed),
                               floor=RESET_DET_FLOOR, truth=(time0 + s1, time0 + s1 + 32)))
+    elif case == "floor_edge":
+        # constant inputs on chains 0, 1 and 3 at the edge of the reset floor over three chains: a
+        # sum of 3,072 LSB^2 equals f C and is not below it, 3,071 is; chain 2 is masked and strong
+        length = 4000
+        signal = np.zeros((4, length), complex)
+        signal[0, :1500] = 32
+        signal[1, :1500] = 32
+        signal[3, :1500] = 32
+        signal[0, 1500:] = 32 + 1j
+        signal[1, 1500:] = 30 + 11j
+        signal[3, 1500:] = 32 + 1j
+        signal[2, :] = 500
+        windows.append(Window(1, 8, 32, 256, time0 + 600, 100, mask=0xB, floor=RESET_DET_FLOOR))
+        windows.append(Window(2, 8, 32, 256, time0 + 2600, 2000, mask=0xB, floor=RESET_DET_FLOOR))
     elif case in ("rearm_open", "rearm_pass_end", "rearm_abort"):
         # A window with a detection is closed after its pass end while its divide runs, by a
         # replacing arming or by an abort and an arming 10 cycles later. The next window finds no
@@ -476,6 +490,8 @@ def main():
     found = [result["decision"]["found"] for result in results]
     if case == "floor_dc" and found != [False, True, True]:
         raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
+    if case == "floor_edge" and found != [True, False]:
+        raise SystemExit(f"floor_edge: windows found {found}, expected the first only")
     if case.startswith("rearm_") and found[1]:
         raise SystemExit("the window after the hazard must find nothing above its threshold")
 
