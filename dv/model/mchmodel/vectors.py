@@ -253,6 +253,24 @@ def decision_cycles(built, descriptor, registers, open_time, found):
     return low, presented + max(span // 2 + DECISION_SPAN_TERM, DECISION_EARLIEST) + FRAC_LATENCY
 
 
+def reach(built, descriptor):
+    """Samples from the first one that the model reads for a window, with room to spare.
+
+    That is its range in the last pass, a decision up to the largest back-off past it, and the burst from
+    there with its shifts. The scene is conditioned only that far while the window is received.
+    """
+    symbol = descriptor.n + descriptor.cp
+    pairs = min(max(descriptor.pairs, 1), 5)
+    passes = (pairs - 1) * descriptor.space * symbol
+    window_range = 2 * descriptor.win + 2 * (descriptor.n // 2 + descriptor.cp)
+    burst = (3 + descriptor.ndata) * symbol
+    return descriptor.start - built.first_time + passes + window_range + REACH_MARGIN + burst
+
+
+# the back-off reaches 6,144 samples at most, and the rest covers fine shifts, slips and stuffs
+REACH_MARGIN = 16384
+
+
 class Outcome:
     """One descriptor's model result with the controller's timing estimates."""
 
@@ -275,11 +293,14 @@ def run_model(built, arith, build_name="rx"):
     built.gain_free = []
     built.presets = []
 
-    def condition():
+    # each burst adds holds and presets from its own cycles on, so the scene is conditioned once, a burst
+    # at a time, and only as far as the burst at hand can read
+    cache = cond.SceneCache(adc, built.registers, built.frontend, getattr(built, "slot_cycle", None))
+
+    def condition(upto=None):
         levels = hold_levels(built.holds, cycle_count(built), built.reset)
         if built.reset is None:
-            built.scene = cond.condition_scene(adc, built.registers, levels, built.presets, built.frontend,
-                                               getattr(built, "slot_cycle", None))
+            built.scene = cache.run(levels, built.presets, upto)
         else:
             # a reset clears every conditioner state, so the scene restarts at the first slot after it
             release = built.reset["release"]
@@ -293,8 +314,6 @@ def run_model(built, arith, build_name="rx"):
             built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
         return built.scene["out"], built.scene["blank"]
 
-    samples, blank = condition()
-    complex_samples = samples[..., 0] + 1j * samples[..., 1]
     outcomes = []
     capture = built.first_time
     previous_capture = None
@@ -304,6 +323,8 @@ def run_model(built, arith, build_name="rx"):
     previous_decision = None
     for placement in built.placements:
         descriptor = placement["descriptor"]
+        horizon = reach(built, descriptor)
+        samples, blank = condition(horizon)
         updates = placement["spec"]["registers"]
         if updates:
             if previous_capture is None:
@@ -363,7 +384,7 @@ def run_model(built, arith, build_name="rx"):
                 held_abort(built, placement, samples, blank, registers, tables, arm, open_time, when, build_name,
                            exact_write)
                 if holds_matter(built.registers, descriptor.chains):
-                    samples, blank = condition()
+                    samples, blank = condition(horizon)
             if exact_write:
                 built.cycle_writes.append((cycle_of(built, when - built.first_time), defs.MCH_REG_ABORT, 1))
             else:
@@ -385,7 +406,7 @@ def run_model(built, arith, build_name="rx"):
                                        queued_commit(previous_decision)[1])
             else:
                 own_hold = preset_window(built, descriptor, cycle_of(built, arm - built.first_time))
-            samples, blank = condition()
+            samples, blank = condition(horizon)
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
                                         build_name, blank, metric_from)
         crossing = result.decision["hold_index"] if result.decision else None
@@ -398,7 +419,7 @@ def run_model(built, arith, build_name="rx"):
                 own_hold = [descriptor.chains, cycle_of(built, beat) + cond.HOLD_RISE_AFTER_BEAT, None]
                 built.holds.append(own_hold)
                 if matter:
-                    samples, blank = condition()
+                    samples, blank = condition(horizon)
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank, metric_from)
             if result.status == defs.MCH_STATUS_OK:
@@ -416,8 +437,7 @@ def run_model(built, arith, build_name="rx"):
                 decided, _latest = decision_cycles(built, descriptor, registers, open_time, found=False)
                 own_hold[2] = decided + DECISION_HOLD_FALL
             if matter:
-                samples, blank = condition()
-                complex_samples = samples[..., 0] + 1j * samples[..., 1]
+                samples, blank = condition(horizon)
                 # windows shifted later than the end time reach past the fall, which the DC stage sees
                 # one cycle after the slot, so the burst's last samples change and it is received again
                 if result.status == defs.MCH_STATUS_OK and \
@@ -428,6 +448,7 @@ def run_model(built, arith, build_name="rx"):
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
                               metric_from, build_name)
         if arith != "fixed":
+            complex_samples = samples[..., 0] + 1j * samples[..., 1]
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm), descriptor)
         decided = decision_time(descriptor, registers, open_time)
@@ -439,6 +460,7 @@ def run_model(built, arith, build_name="rx"):
         capture = decided + 1
         previous_decision = decision_cycles(built, descriptor, registers, open_time,
                                             found=result.status == defs.MCH_STATUS_OK)
+    condition()
     for entry in built.preset_ranges:
         check_preset_range(built, entry)
     flag_drops(built, outcomes)

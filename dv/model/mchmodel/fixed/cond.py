@@ -47,16 +47,27 @@ def dc_removal(samples, shift, hold, state):
     state: (acc_i, acc_q) at the first slot, which has slot count 0 (the
     first slot after reset). Returns (y (T, 2), acc after the last sample).
     """
-    accumulators = list(state)
+    loops = [DcLoop(state[0]), DcLoop(state[1])]
+    out = dc_run(samples, shift, hold, loops)
+    return out, (loops[0].accumulator, loops[1].accumulator)
+
+
+def dc_run(samples, shift, hold, loops):
+    """``DcLoop.slot`` over a run of slots, for both components, from the state of ``loops`` on.
+
+    The loops are left as they stand after the last slot. Returns y (T, 2).
+    """
+    samples = np.asarray(samples, dtype=np.int64)
     out = np.zeros((len(samples), 2), dtype=np.int64)
     frozen = np.asarray(hold, dtype=bool).tolist()
     last = DC_SNAPSHOT_PERIOD - 1
     for part in range(2):
         # DcLoop.slot written out, because this loop runs over every sample of a scene
-        accumulator = accumulators[part]
-        snapshots = []
-        was_held = False
-        count = 0
+        loop = loops[part]
+        accumulator = loop.accumulator
+        snapshots = list(loop.snapshots)
+        was_held = loop.held
+        count = loop.count
         values = samples[:, part].tolist()
         result = [0] * len(values)
         for index, x in enumerate(values):
@@ -75,8 +86,11 @@ def dc_removal(samples, shift, hold, state):
                 count += 1
             was_held = held
         out[:, part] = result
-        accumulators[part] = accumulator
-    return out, tuple(accumulators)
+        loop.accumulator = accumulator
+        loop.snapshots = snapshots
+        loop.held = was_held
+        loop.count = count
+    return out
 
 
 class DcLoop:
@@ -395,6 +409,134 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
             state.power_count = 0
             state.decision_valid = False
     return out, blank, gains, applied, steps, saved
+
+
+# slots between the loop states kept by SceneCache, and cycles kept clear ahead of a change
+CHECKPOINT_SLOTS = 4096
+RESUME_MARGIN = 64
+
+
+class SceneCache:
+    """``condition_scene`` of one scene, run again and again as holds and presets are added.
+
+    A run conditions the slots only up to the one the caller needs, and a
+    chain restarts from the last loop state kept before the first cycle in
+    which its hold or presets changed, because no slot reads the hold or
+    takes a preset more than a few cycles after its own input cycle. The
+    vector writer adds one burst at a time, so the work grows with the
+    bursts and not with their square.
+    """
+
+    def __init__(self, adc, registers, frontend=None, cycles=None):
+        self.adc = np.asarray(adc, dtype=np.int64)
+        self.registers = registers
+        self.frontend = frontend
+        chains, count = self.adc.shape[0], self.adc.shape[1]
+        self.cycles = np.arange(count, dtype=np.int64) if cycles is None else np.asarray(cycles, dtype=np.int64)
+        self.cycle_list = self.cycles.tolist()
+        self.out = np.zeros_like(self.adc)
+        self.blank = np.zeros((chains, count), dtype=bool)
+        self.gain = np.full((chains, count), GAIN_RESET, dtype=np.int64)
+        self.applied = self.adc.copy()
+        self.steps = [[] for _ in range(chains)]
+        self.hold = None
+        self.presets = [None] * chains
+        self.states = [None] * chains
+        self.valid = [0] * chains
+
+    def run(self, hold, presets=(), upto=None):
+        """``condition_scene(adc, registers, hold, presets, frontend, cycles)`` for the slots before ``upto``.
+
+        The arrays hold only those slots, and the steps only theirs. None
+        stands for the whole scene.
+        """
+        chains, count = self.adc.shape[0], self.adc.shape[1]
+        upto = count if upto is None else min(max(int(upto), 0), count)
+        total = self.cycle_list[-1] + 1 if count else 0
+        if hold is None:
+            hold = np.zeros((chains, total + LATENCY), dtype=bool)
+        hold = np.asarray(hold, dtype=bool)
+        enabled = (self.registers.ctrl >> 4) & 0xF
+        for chain in range(chains):
+            if not (enabled >> chain) & 1:
+                continue
+            chain_presets = sorted((cycle, word) for cycle, mask, word in presets if (mask >> chain) & 1)
+            changed = self._first_change(chain, hold[chain], chain_presets)
+            if changed is not None:
+                first = int(np.searchsorted(self.cycles, changed - RESUME_MARGIN))
+                self.valid[chain] = min(self.valid[chain], first)
+            if self.valid[chain] < upto:
+                self._rerun(chain, self.valid[chain], upto, hold[chain], chain_presets)
+            self.presets[chain] = chain_presets
+        self.hold = hold.copy()
+        steps = [step for chain_steps in self.steps for step in chain_steps if step[1] < upto]
+        return dict(out=self.out[:, :upto].copy(), blank=self.blank[:, :upto].copy(),
+                    gain=self.gain[:, :upto].copy(), steps=steps, applied=self.applied[:, :upto].copy())
+
+    def _first_change(self, chain, hold, presets):
+        """The first cycle whose hold level or preset differs from the last run, None when none does."""
+        if self.states[chain] is None:
+            return None
+        if self.hold.shape[1] != len(hold):
+            return -RESUME_MARGIN
+        changes = []
+        differ = np.flatnonzero(self.hold[chain] != hold)
+        if len(differ):
+            changes.append(int(differ[0]))
+        before = self.presets[chain]
+        for index in range(max(len(before), len(presets))):
+            if index >= len(before) or index >= len(presets) or before[index] != presets[index]:
+                changes += [entry[0] for entry in (before[index:index + 1] + presets[index:index + 1])]
+                break
+        return min(changes) if changes else None
+
+    def _rerun(self, chain, index, upto, hold, presets):
+        """One chain from the last kept state at or before slot ``index`` up to slot ``upto`` or past it."""
+        states = self.states[chain]
+        if states is None:
+            states = self.states[chain] = {0: self._reset_state(chain)}
+        start = max(position for position in states if position <= index)
+        for position in [position for position in states if position > start]:
+            del states[position]
+        self.steps[chain] = [step for step in self.steps[chain] if step[1] < start]
+        state = copy.deepcopy(states[start])
+        count = self.adc.shape[1]
+        while start < upto:
+            stop = min((start // CHECKPOINT_SLOTS + 1) * CHECKPOINT_SLOTS, count)
+            state = self._segment(chain, state, start, stop, hold, presets)
+            if stop < count:
+                states[stop] = copy.deepcopy(state)
+            start = stop
+        self.valid[chain] = start
+
+    def _reset_state(self, chain):
+        state = ChainState(self.registers.cond[chain])
+        if not state.ctrl & 4 and state.manual == GAIN_RESET:
+            return [DcLoop(), DcLoop()]
+        return state
+
+    def _segment(self, chain, state, start, stop, hold, presets):
+        """Slots start to stop - 1 of one chain from ``state``; returns the state before slot stop."""
+        words = self.registers.cond[chain]
+        if isinstance(state, list):
+            # no gain word can move: the datapath alone, as condition_scene runs it
+            y = self.adc[chain, start:stop]
+            if words["CTRL"] & 1:
+                y = dc_run(y, words["DC"] & 0xF, hold[self.cycles[start:stop] + 1], state)
+            self.out[chain, start:stop] = iq_correction(y, words["CTRL"], words["IQ_A"], words["IQ_B"])
+            return state
+        # one slot past the segment, so that the loop keeps the state before slot stop
+        end = min(stop + 1, self.adc.shape[1])
+        keep = stop - start if stop < self.adc.shape[1] else None
+        result = _chain_loop(self.adc[chain, start:end], state, hold, presets, self.frontend,
+                             self.cycle_list[start:end], 0, keep)
+        length = stop - start
+        self.out[chain, start:stop] = result[0][:length]
+        self.blank[chain, start:stop] = result[1][:length]
+        self.gain[chain, start:stop] = result[2][:length]
+        self.applied[chain, start:stop] = result[3][:length]
+        self.steps[chain] += [(chain, start + t, word) for t, word in result[4] if t < length]
+        return result[5]
 
 
 def step_times(blank, first_time, chain_mask):
