@@ -237,19 +237,31 @@ def range_end(descriptor, registers, open_time):
 # the decision is counted from the cycle that presents the range's last sample at the detector's input.
 DECISION_EARLIEST = 74
 DECISION_SPAN_TERM = 59
+# A found window's left edge scan reads its first curve word 20 cycles after the pass end's beat reaches the
+# double correlator, one word of two positions a cycle, and the decision leaves 15 cycles after the last
+# read's result, so 35 + reads cycles after that beat, or 23 more from the detector's input.
+DECISION_SCAN = 58
 
 
-def decision_cycles(built, descriptor, registers, open_time, found):
+def scan_reads(decision):
+    """Curve words that the left edge scan reads, from the one holding ip - 1 to the one holding the edge."""
+    return ((decision["ip"] - 1) >> 1) - (decision["left"] >> 1) + 1
+
+
+def decision_cycles(built, descriptor, registers, open_time, found, decision=None):
     """First and last cycle in which the controller can see the window's decision.
 
-    A window without a detection decides exactly at the first, and a found window anywhere between the
-    two, depending on where its left edge scan stops.
+    A window without a detection decides exactly at the first. A found window decides between the two,
+    depending on where its left edge scan stops, and exactly when its bit-true ``decision`` is given.
     """
     end, span = range_end(descriptor, registers, open_time)
     presented = cycle_of(built, end - built.first_time) + cond.LATENCY
     low = presented + DECISION_EARLIEST + FRAC_LATENCY
     if not found:
         return low, low
+    if decision is not None and decision["found"]:
+        exact = presented + max(DECISION_SCAN + scan_reads(decision), DECISION_EARLIEST) + FRAC_LATENCY
+        return exact, exact
     return low, presented + max(span // 2 + DECISION_SPAN_TERM, DECISION_EARLIEST) + FRAC_LATENCY
 
 
@@ -447,6 +459,7 @@ def run_model(built, arith, build_name="rx"):
         if late:
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
                               metric_from, build_name)
+        fixed_decision = result.decision
         if arith != "fixed":
             complex_samples = samples[..., 0] + 1j * samples[..., 1]
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
@@ -459,7 +472,7 @@ def run_model(built, arith, build_name="rx"):
         outcomes.append(Outcome(placement, result, capture, ready))
         capture = decided + 1
         previous_decision = decision_cycles(built, descriptor, registers, open_time,
-                                            found=result.status == defs.MCH_STATUS_OK)
+                                            found=result.status == defs.MCH_STATUS_OK, decision=fixed_decision)
     condition()
     for entry in built.preset_ranges:
         check_preset_range(built, entry)
