@@ -44,13 +44,22 @@ COVERAGE_JOBS ?= $(shell nproc)
 coverage:
 	@python3 dv/coverage/run.py -j $(COVERAGE_JOBS) --build $(BUILD_DIR)/coverage
 
-# 1,000-burst target measurements, outside CI
+# target measurements outside CI, in the chunks and seeds of the published figures; each kind has its own
+# folder, so that the four-chain timing run's two parts are summed alone
+TARGETS_DIR = $(BUILD_DIR)/targets
+TARGETS_RUN = MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run
+
 targets:
-	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run all --bursts 1000
-	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm --bursts 1000
-	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run evm_long --bursts 20 --chunk 20
-	@MCH_SIM=$(MCH_SIM) python3 dv/tb/targets.py run back_to_back --bursts 100 --seed 5001
-	@MCH_SIM=$(MCH_SIM) python3 dv/run_tests.py -j 4 --suite dv/tb/continuous_long.suite --build $(BUILD_DIR)/targets/continuous
+	@rm -rf $(TARGETS_DIR)/timing_4ch
+	@$(TARGETS_RUN) timing_4ch --bursts 600 --chunk 100 --seed 3001 --build $(TARGETS_DIR)/timing_4ch
+	@$(TARGETS_RUN) timing_4ch --bursts 400 --chunk 25 --seed 3007 --build $(TARGETS_DIR)/timing_4ch
+	@python3 dv/tb/targets.py sum timing_4ch --build $(TARGETS_DIR)/timing_4ch
+	@$(TARGETS_RUN) timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/timing_1ch_k5
+	@$(TARGETS_RUN) offset_1ch --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/offset_1ch
+	@$(TARGETS_RUN) evm --bursts 1000 --chunk 20 --seed 3001 --build $(TARGETS_DIR)/evm
+	@$(TARGETS_RUN) evm_long --bursts 20 --chunk 20 --seed 3001 --build $(TARGETS_DIR)/evm_long
+	@$(TARGETS_RUN) back_to_back --bursts 100 --seed 5001 --build $(TARGETS_DIR)/back_to_back
+	@MCH_SIM=$(MCH_SIM) python3 dv/run_tests.py -j 4 --suite dv/tb/continuous_long.suite --build $(TARGETS_DIR)/continuous
 
 clean:
 	rm -rf $(BUILD_DIR)

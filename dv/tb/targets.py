@@ -2,7 +2,7 @@
 """Scenarios of the target measurements, and the long runs of them outside CI.
 
   targets.py case KIND BURSTS FILE                       write a scenario file
-  targets.py run KIND [--bursts 1000] [--chunk 100]      generate, simulate and print the figures
+  targets.py run KIND [--bursts 1000] [--chunk C]        generate, simulate and print the figures
   targets.py run back_to_back --bursts 100               random bursts one CP apart, both builds
   targets.py sum KIND [--build DIR]                      the figures over the chunks that finished
 """
@@ -19,17 +19,19 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-# kind: numerology, SNR, chains, targets checked by the bench (t timing, g integer step, f fractional error)
+# kind: numerology, SNR, chains, targets checked by the bench (t timing, g integer step, f fractional error),
+# and the bursts per chunk that the published figures were measured in
 KINDS = {
-    "timing_4ch": dict(nlog2=10, cp=128, used=800, chains=15, snr_db=0.0, pairs=1, targets="t"),
-    "timing_1ch_k5": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=5, space=2, targets="t"),
-    "offset_1ch": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="gf"),
+    "timing_4ch": dict(nlog2=10, cp=128, used=800, chains=15, snr_db=0.0, pairs=1, targets="t", chunk=100),
+    "timing_1ch_k5": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=5, space=2, targets="t",
+                          chunk=25),
+    "offset_1ch": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="gf", chunk=25),
     # make targets runs the EVM kinds on their own lines, so "run all" leaves them out
     "evm": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=6,
-                taps="3tap", ppm=20.0, in_all=False),
+                taps="3tap", ppm=20.0, in_all=False, chunk=20),
     # 90 data symbols drift 2.07 samples at 20 ppm
     "evm_long": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=90,
-                     taps="3tap", ppm=20.0, in_all=False),
+                     taps="3tap", ppm=20.0, in_all=False, chunk=20),
 }
 
 # random back-to-back bursts one CP apart, checked bit for bit by the continuous test (dv/tb/continuous.py)
@@ -179,6 +181,7 @@ def evm_powers(twin_path, dump_path):
 
 
 def run(kind, bursts, chunk, seed, jobs, build_dir):
+    chunk = chunk or KINDS[kind]["chunk"]
     seeds = [seed + index for index in range((bursts + chunk - 1) // chunk)]
     sizes = [min(chunk, bursts - index * chunk) for index in range(len(seeds))]
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -252,7 +255,7 @@ def main():
     go = sub.add_parser("run")
     go.add_argument("kind", choices=sorted(KINDS) + [BACK_TO_BACK, "all"])
     go.add_argument("--bursts", type=int, default=1000)
-    go.add_argument("--chunk", type=int, default=100, help="bursts per simulation, which bounds the model's memory")
+    go.add_argument("--chunk", type=int, help="bursts per simulation, by default the kind's own (KINDS)")
     go.add_argument("--jobs", type=int, default=4)
     go.add_argument("--seed", type=int, default=3001)
     go.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
