@@ -384,6 +384,9 @@ def run_model(built, arith, build_name="rx"):
         elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
+        # the detector sees no beat past the conditioned samples, so a range beyond them would change the curve
+        if range_end(descriptor, registers, open_time)[0] - built.first_time + REACH_MARGIN > horizon:
+            raise ValueError("tag %d: the window's range reaches past the conditioned samples" % descriptor.tag)
         if placement["spec"]["abort_window"] is not None:
             # ABORT.WINDOW written while the window is armed, either before any of its positions is searched
             # or between the crossing's hold and the decision; the next capture waits for the abort guard
@@ -736,7 +739,7 @@ def queued_commit(decision):
 
     The capture follows the decision by one cycle and the commit the capture by ``MCH_ARM_LAT`` cycles
     (burst controller document, Arming and Detection). The decision is exact after a window without a
-    detection and bounded after a found one.
+    detection and after a found one whose bit-true decision ``decision_cycles`` was given.
     """
     low, high = decision
     return low + 1 + ARM_LATENCY, high + 1 + ARM_LATENCY
