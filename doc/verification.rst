@@ -177,7 +177,11 @@ Preset window that no other burst holds                     ``top_preset_alone_r
                                                             ``top_preset_after_held_timeout_*`` and
                                                             ``top_preset_after_held_timeout_agc_*``
                                                             (queued behind a TIMEOUT whose crossing held
-                                                            the same chains)
+                                                            the same chains),
+                                                            ``top_preset_after_found_rx``,
+                                                            ``top_preset_after_found_sync`` (queued
+                                                            behind a found window, a later burst on its
+                                                            chains with DC removal and the AGC on)
 Sample-time jump while a window is armed                    ``top_time_jump_rx``, ``top_time_jump_sync``
 Offset just outside ±34 spacings (g at the search edge)     ``top_offset_range_rx``, ``top_offset_range_sync``
 DC removal and the AGC with idle cycles on every chain      ``top_idle_agc_rx``, ``top_idle_agc_sync``,
@@ -215,17 +219,13 @@ Top-level reach
 ~~~~~~~~~~~~~~~
 
 Every feature and error case of the requirements is exercised by a
-top-level test that compares with the model bit for bit, except the ones
-below. The second column gives the tests that cover them otherwise, and the
+top-level test that compares with the model bit for bit, except the one
+below. The second column gives the tests that cover it otherwise, and the
 last one what a bit-exact top-level test would need.
 
 ====================================================  ==========================================  ==============================================
 Feature or error case                                 Covered by                                  What a bit-exact top-level test needs
 ====================================================  ==========================================  ==============================================
-Preset window queued behind a found window, followed  ``top_preset_queued_*`` (no later burst     the found window's decision cycle, which
-by a burst on its chains with DC removal on           on its chains),                             places the commit and which the double
-                                                      ``top_preset_after_timeout_*`` (queued      correlator document only bounds
-                                                      behind a TIMEOUT)
 The 1,000-burst targets, the EVM target and 100       ``make targets`` only, with short           run time, not a model change
 random back-to-back bursts                            versions in CI
 ====================================================  ==========================================  ==============================================
@@ -240,16 +240,26 @@ shift of the last one also on the later burst's output. It fails both
 presents the range's last sample. ``top_timeout_idle_*`` agrees with the
 model bit for bit but misses the ground-truth CP bound on its third burst,
 which the AGC steps three times in its preamble at a period of 64 slots
-(``dv/known_failures.txt``). A found window decides
-anywhere in its bounds, so a preset commit queued behind it is handled by
-conditioning the scene for every cycle in the bounds (reference model
-README, Conditioner, hold and front end). With DC removal on, the cycle
-shifts the accumulator's count of unheld slots, and so the snapshot that a
-later rise on the same chains loads, unless the input is constant there.
-A window abort after the hold is exact, because the testbench has the
-register port accept the write in a cycle the model names. Idle cycles are
-drawn by the model, which runs the hold, the presets and the front end in
-cycles.
+(``dv/known_failures.txt``).
+
+A found window decides 35 cycles plus one per curve word that its left edge
+scan reads after the pass end's beat reaches the double correlator, or 51
+cycles when the divider is later (reference model README, Decision cycle).
+The double correlator document gives the scan's start, rate and last 15
+cycles and bounds the decision, and the model takes the pairing of curve
+positions and the cycle of the first read that make the bound exact, which
+the document does not name. ``top_preset_after_found_*`` queue a preset
+window behind a found window whose scan reads 43 words, followed by a burst
+on the preset window's chains with DC removal and the AGC on, so the commit
+cycle sets the DC snapshot that the later burst loads. Both pass beat for
+beat, and ``top_preset_queued_*``, whose preset commit the model now places
+to the cycle as well, still pass. Moving the found window's decision by one
+cycle either way in a copy of the model fails ``top_preset_after_found_rx``
+on ``agc_hold`` and ``agc_gain`` at the preset window's rise, and on 8 LLR
+beats and the noise variance in the report of the later burst. A window abort after the hold is exact, because
+the testbench has the register port accept the write in a cycle the model
+names. Idle cycles are drawn by the model, which runs the hold, the presets
+and the front end in cycles.
 
 Targets
 -------
@@ -257,19 +267,38 @@ Targets
 The targets are measured in simulation of the RTL on bursts from the
 generator, against the floating-point model on the same bursts. Short
 versions of 20 bursts run in CI (``dv/tb/targets.tests``) with every
-register at its reset value. The 1,000-burst runs are ``make targets``. The
-timing, offset and back-to-back rows were measured on the RTL before the
-channel estimator's request registers and input skid, which change no output
-value, with every register at reset, and each chunk of bursts starts from
-reset. The four-chain timing run took 600 bursts in chunks of 100 and 400 in
-chunks of 25 (``targets.py run timing_4ch --bursts 400 --chunk 25 --seed
-3007``), and the offset and five-preamble runs took chunks of 25
-(``--chunk 25``), because the model's vector generation takes longer per
-burst in a longer chunk. Every chunk of these runs also matched the model
-beat for beat. The first EVM row was
-measured with every register at reset, in chunks of 20 bursts
-(``targets.py run evm --chunk 20``), on the same RTL, with the twin's points
-limited (the twin gave -21.15 dB on the same bursts before the limits).
+register at its reset value. The long runs are ``make targets``, which runs
+the commands of the published figures below, every register at reset. Each
+chunk of bursts is one simulation that starts from reset, and every chunk
+must also match the model beat for beat. A kind's default chunk in
+``dv/tb/targets.py`` is the one its figure used, and the four-chain timing
+run is summed over its two parts with ``targets.py sum timing_4ch``.
+
+======================================  ==============================================================
+Figure                                  Command (``python3 dv/tb/targets.py``)
+======================================  ==============================================================
+Timing, 0 dB, four chains               ``run timing_4ch --bursts 600 --chunk 100 --seed 3001``, then
+                                        ``run timing_4ch --bursts 400 --chunk 25 --seed 3007``
+Timing, -3 dB, five preambles           ``run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001``
+Integer offset and fractional error     ``run offset_1ch --bursts 1000 --chunk 25 --seed 3001``
+EVM, 256-QAM, 30 dB                     ``run evm --bursts 1000 --chunk 20 --seed 3001``
+Long-burst EVM                          ``run evm_long --bursts 20 --chunk 20 --seed 3001``
+Back-to-back, 100 random bursts         ``run back_to_back --bursts 100 --seed 5001`` (both builds)
+Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuous_long.suite``
+======================================  ==============================================================
+
+The timing, offset, back-to-back and first EVM rows were measured with these
+commands on the RTL before the channel estimator's request registers and
+input skid, which change no output value. The first EVM row has the twin's
+points limited (the twin gave -21.15 dB on the same bursts before the
+limits). The model's vector generation now grows with the number of bursts
+(reference model README, Conditioner, hold and front end), so the chunk
+sizes no longer matter for the run time, but they are kept to repeat the
+published figures. Each command was checked on this release with a short
+run against the RTL (four bursts in one chunk of each kind, two for the
+long-burst EVM, four back-to-back bursts in both builds, and the four-chain
+timing run's sum over two such chunks), not with the 1,000-burst runs.
+
 The older EVM rows used the smoother taps (128, 64, 32) that were the reset
 values then, and a scene without DC offset or IQ imbalance.
 
