@@ -448,7 +448,8 @@ class SceneCache:
         """``condition_scene(adc, registers, hold, presets, frontend, cycles)`` for the slots before ``upto``.
 
         The arrays hold only those slots, and the steps only theirs. None
-        stands for the whole scene.
+        stands for the whole scene. The arrays are views of the cache's own,
+        so a later run can change them, and the caller must not write them.
         """
         chains, count = self.adc.shape[0], self.adc.shape[1]
         upto = count if upto is None else min(max(int(upto), 0), count)
@@ -470,8 +471,9 @@ class SceneCache:
             self.presets[chain] = chain_presets
         self.hold = hold.copy()
         steps = [step for chain_steps in self.steps for step in chain_steps if step[1] < upto]
-        return dict(out=self.out[:, :upto].copy(), blank=self.blank[:, :upto].copy(),
-                    gain=self.gain[:, :upto].copy(), steps=steps, applied=self.applied[:, :upto].copy())
+        # views, because a copy per run would grow with the scene
+        return dict(out=self.out[:, :upto], blank=self.blank[:, :upto], gain=self.gain[:, :upto], steps=steps,
+                    applied=self.applied[:, :upto])
 
     def _first_change(self, chain, hold, presets):
         """The first cycle whose hold level or preset differs from the last run, None when none does."""
