@@ -296,8 +296,10 @@ limits). The model's vector generation now grows with the number of bursts
 sizes no longer matter for the run time, but they are kept to repeat the
 published figures. Each command was checked on this release with a short
 run against the RTL (four bursts in one chunk of each kind, two for the
-long-burst EVM, four back-to-back bursts in both builds, and the four-chain
-timing run's sum over two such chunks), not with the 1,000-burst runs.
+long-burst EVM, four back-to-back bursts in both builds, the four-chain
+timing run's sum over two such chunks and ``top_b2b_slots_sync`` of the
+long continuous suite), not with the 1,000-burst runs. All passed and met
+their targets.
 
 The older EVM rows used the smoother taps (128, 64, 32) that were the reset
 values then, and a scene without DC offset or IQ imbalance.
