@@ -251,7 +251,11 @@ AGC interface
 ``agc_gain`` carries one gain word per chain for the RF front end, which
 applies a new word after its own latency. The conditioner programs the
 expected latency and blanks the settle period that follows a step, so a
-blanked sample never reaches the detector. ``agc_hold`` is high while the
+blanked sample never reaches the burst buffer or the meter. The coarse
+detector instead sees the samples unblanked and rescaled to undo the loop's
+own steps since its arming (coarse detector document, Gain compensation),
+so a step anywhere in a preamble ahead of the crossing does not move the
+timing. ``agc_hold`` is high while the
 gain of the chain must not change: from the first coarse-metric threshold
 crossing in the last pass of a window (or from arming when the descriptor
 presets the gain, so the loop cannot undo the preset) until the burst's end

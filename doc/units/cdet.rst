@@ -24,8 +24,8 @@ Port                Dir     Width       Description
 ==================  ======  ==========  ========================================================
 cdet_in_valid       in      1           Conditioned sample of every chain (``cond_out_valid``)
 cdet_in_time        in      64          Its absolute sample time
-cdet_in_data        in      4 x 24      Samples {Q, I}, 12-bit signed parts
-cdet_in_blank       in      4           Blank flags, a blanked sample counts as zero
+cdet_in_data        in      4 x 24      Samples before blanking {Q, I} (``cond_out_raw``)
+cdet_in_offset      in      4 x 10      Loop offset per chain (``cond_out_offset``)
 cdet_arm_valid      in      1           Reconfigure for the window of ``cdet_arm_ctx``
 cdet_arm_ctx        in      MCH_CTX_W   Context of the armed window
 cdet_rec_*          out/in              Record read port (controller document, Record store)
@@ -55,10 +55,44 @@ with N = 256, all chains masked, and produces zero metrics.
 Per-sample arithmetic
 ---------------------
 
-For chain c the input r_c(d) is the 12-bit complex sample, or zero when the
-chain's mask bit is clear or its blank flag is set. r_c(d) is also zero for
+For chain c the input r_c(d) is the compensated sample of the next
+section, or zero when the chain's mask bit is clear. r_c(d) is also zero for
 every d before the first sample of the configuration. A product a b* of two
 complex integers is (a_I b_I + a_Q b_Q) + j (a_Q b_I - a_I b_Q).
+
+Gain compensation
+~~~~~~~~~~~~~~~~~
+
+The AGC loop may step a chain's gain inside a preamble before the crossing
+raises the hold. The unit therefore rescales every sample of a chain to the
+loop offset that the chain had at the first sample of the configuration
+(index 0), so that the loop's steps cancel. For chain c, let o_ref be its
+``cdet_in_offset`` in the sample of index 0 and o its offset in the current
+sample. Then:
+
+#. k = o_ref - o, taken modulo 1,024 into [-512, 511] and then limited to
+   [-96, 96].
+#. e = floor(k / 12) and j = k - 12 e, so that -8 <= e <= 8 and
+   0 <= j <= 11.
+#. f = COMP[j] 2^(e + 8), with COMP[j] = floor(16384 10^(j / 40) + 1/2).
+#. Each part v of the sample (I and Q) becomes
+   sat12((v f + 2^21) >>> 22).
+
+=====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+j      0      1      2      3      4      5      6      7      8      9      10     11
+COMP   16384  17355  18383  19472  20626  21848  23143  24514  25967  27506  29135  30862
+=====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+
+With k = 0 the sample passes unchanged. A code is 0.5 dB, so k = 4 after a
+step of the loop from word 70 to 66 multiplies by 1.259 (20626 / 16384). The
+factor 2 stands for 12 codes, which is 0.02 dB more than 6 dB, so k = 96
+gives 48.16 dB instead of 48 dB. Presets and manual changes do not move o
+(conditioner document, Offset), so they reach the metric as level steps. The samples of a settle period
+are not blanked here. They carry the offset of the new word while the front
+end still settles, so each can be off by up to the size of the step, which
+costs the metric far less than zeros do (see below). The reference is taken
+again at every arming, so nothing carries over from an aborted or timed-out
+window.
 
 Sums over the enabled chains:
 
@@ -138,6 +172,65 @@ word of an even entry is read when its first sample arrives and written back
 in a later cycle that has no read, after the odd entry's sample (see the
 delay-line engine ``mch_acq_pairram``). A tap at lag L reads as zero while
 c < L.
+
+Why the metric sees compensated, unblanked samples
+---------------------------------------------------
+
+With a short AGC period the loop can step several times in one short
+preamble. In the scene ``cond_timeout_idle`` (N = 256, CP = 32, P = 64,
+L = 16, S = 24, 12 dB SNR, four chains) the third burst's preamble sees
+three steps of -2 dB each on every chain, 28, 92 and 156 samples after the
+start of its CP, and the crossing comes at 156. With the blanked zeros that
+the metric saw before, the burst was decided 3 samples ahead of its CP. The
+blanking is the larger part of that. Its 24 zeros come every 64 samples,
+which is N/4, so they line up at all three lags and remove 72 of the 256
+samples from the plateau's windows. EF then outweighs 2 EH, the plateau of
+M drops from 1.41 to 1.15, and the left edge of T moves 32 samples earlier
+while the right edge moves 3. The same burst, from the bit-true model with
+variants applied to a copy of it, decides (samples after the start of the
+CP):
+
+==============================================  ======
+Detector input                                  Timing
+==============================================  ======
+Blanked, not compensated (before this change)   -3
+Blanked, compensated                            -18
+Not blanked, not compensated                    10
+Not blanked, compensated (this unit)            16
+Loop held over the preamble                     15
+AGC off, gain fixed                             15
+==============================================  ======
+
+A hold that rises earlier, on a lower arming threshold, cannot cover a step
+in the first quarter of the preamble, because the metric needs N/4 samples
+of the preamble before it starts to rise. Moving the same burst against the
+loop's period in steps of 8 samples, with the loop's steps falling in every
+quarter, gives these ranges:
+
+=====  =====  =====  ================  ===========  =======
+N      CP     P      Before            Compensated  AGC off
+=====  =====  =====  ================  ===========  =======
+256    32     64     -4 to 20          15 to 16     15 to 16
+256    32     32     -3 to 11          14 to 16     14 to 15
+4,096  64     32     91 to 93          25 to 27     62 to 65
+4,096  64     64     102               11           62
+=====  =====  =====  ================  ===========  =======
+
+At N = 4,096 the remaining gap comes from the DC removal. The scene's DC
+offset scales with the gain, so after each step the DC estimate lags for
+about 2^k slots, and the snapshot loaded at the rise is at the gain it was
+taken at (conditioner document, DC estimate of a burst). Without a DC offset
+the same N = 4,096 burst at CP = 512 decides 260 compensated and 264 with
+the AGC off. A DC loop that rescaled its accumulator and the loaded snapshot
+at every step brought the CP = 64 case to 60 to 62 in the model, and is not
+part of this design.
+
+The compensation holds over a whole configuration, which can be long. A
+gain that rises by many codes after the arming scales the samples down and
+quantises them more coarsely, and one that falls drives them into the
+12-bit limit, as the ADC itself would have clipped them at the old gain. A
+limited periodic preamble stays periodic, so the plateau survives. Beyond
+96 codes (48 dB) the rest of a step reaches the metric as before.
 
 Timing
 ------

@@ -30,6 +30,8 @@ cond_out_valid         out   1             One conditioned slot
 cond_out_time          out   64            Its sample time
 cond_out_data          out   4 x 24        Conditioned samples {Q, I}
 cond_out_blank         out   4             The chain's sample is blanked (and zero)
+cond_out_raw           out   4 x 24        Conditioned samples before blanking {Q, I}
+cond_out_offset        out   4 x 10        Loop offset of each chain's sample
 cond_tvalid_err        out   4             Pulse: enabled chain missing from a slot
 cond_time_err          out   1             Pulse: sample time did not advance by one
 cond_stat              out   4 x 160       Read-only words GAIN, PWR, I2, Q2, IQ per chain
@@ -78,7 +80,10 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
 
    With IQ_EN low, ``i' = sat12(y_i)`` and ``q' = sat12(y_q)``.
 3. Blanking. A blanked sample (see AGC) leaves as zero with its
-   ``cond_out_blank`` bit set.
+   ``cond_out_blank`` bit set. ``cond_out_raw`` carries the same slot's
+   value before the blanking, which is zero only for a disabled chain. The
+   coarse detector takes that copy together with ``cond_out_offset`` (see
+   Offset below), and every other user takes the blanked one.
 
 The DC accumulator never overflows for k up to 15, because ``acc`` stays
 within ``2^k * 2048`` of zero.
@@ -216,6 +221,21 @@ value after reset. The slot is blanked when L <= n < L + S, where L is
 leaves as zero with its ``cond_out_blank`` bit set. A new step restarts n,
 so a step during the settle period extends it.
 
+**Offset.** Each chain keeps a loop offset o and a pending sum q, both 10
+bits wide and taken modulo 1,024. In a step slot whose new word comes from
+rule 3, q takes q + (new word - old word). In a step slot whose new word
+comes from rule 1 or rule 2 (a manual change or a preset), q is cleared.
+Then, in a slot whose n equals L, o takes o + q and q is cleared.
+``cond_out_offset`` carries o as it stands after these two rules in the
+slot, in the beat of that slot. So o sums the loop's own steps in gain codes,
+and each one moves o in the first slot that the front end takes at the new
+gain, which is also the first slot of its blanking when S > 0. With L = 0 a
+step moves o in its own slot. A preset or a manual change sets a level on
+purpose and does not move o. When a second step comes before n reached L
+for the first, o moves once, by the sum of the updates since the last
+manual change or preset. A disabled chain keeps o and q cleared, and its
+``cond_out_offset`` is zero.
+
 **Measure.** The slot adds i^2 + q^2 of its output (step 3 of the datapath)
 to the period sum ``S`` and one to the count ``C`` when its count is at
 least 16 and n >= L + S. Such a slot is never blanked. At the period's last
@@ -255,7 +275,9 @@ blanking starts no later than the new gain reaches the samples.
 For example, with P = 64, L = 5, S = 10 and a step at the update slot
 (count 16) of some period, slots 21 to 30 of that period are blanked, slots
 31 to 63 are measured (33 slots), and the next update slot, 17 slots later,
-uses the decision on those 33 slots.
+uses the decision on those 33 slots. If the step takes the word from 70 to
+66, q becomes -4 in slot 16, and o falls by 4 in slot 21 and stays there
+until the next update reaches the samples.
 
 Hold and timing at the ports
 ----------------------------
@@ -330,7 +352,10 @@ computed from this document by ``dv/unit/cond/gen_cond.py``. The AGC step
 itself comes from the reference model. The bound checker
 (``dv/checkers/mch_cond_chk.sv``) asserts the fixed latency, blanked and
 disabled samples being zero, the tvalid error pulses and gain changes only
-at output slots.
+at output slots. It also asserts that ``cond_out_raw`` equals
+``cond_out_data`` in every slot that is not blanked, and that a chain's
+``cond_out_offset`` moves only in the beat of a slot whose n equals L. The unit testbench
+compares ``cond_out_raw`` and ``cond_out_offset`` in every beat as well.
 
 ==========================  ====================================================
 Test                        Contents
@@ -367,7 +392,8 @@ Reset
 -----
 
 Reset clears the pipeline, the DC accumulators, their snapshots, the
-slot count, the meter and the AGC state, and sets every gain word to 64
+slot count, the meter and the AGC state (the loop offset and its pending
+sum included), and sets every gain word to 64
 (the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in
 the first cycle after its release, and keeps that value until the first
