@@ -92,7 +92,8 @@ are not blanked here. They carry the offset of the new word while the front
 end still settles, so each can be off by up to the size of the step, which
 costs the metric far less than zeros do (see below). The reference is taken
 again at every arming, so nothing carries over from an aborted or timed-out
-window.
+window. Every sum below, and everything compared with them, is formed from
+the compensated samples.
 
 Sums over the enabled chains:
 
