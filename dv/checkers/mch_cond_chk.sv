@@ -1,4 +1,5 @@
-// Bound checker of the input conditioner: fixed latency, blanking, disabled chains, error pulses
+// Bound checker of the input conditioner: fixed latency, blanking, disabled chains, error pulses,
+// the detector's unblanked copy
 module mch_cond_chk (
     clk,
     rst_n,
@@ -7,11 +8,14 @@ module mch_cond_chk (
     out_valid,
     out_data,
     out_blank,
+    out_raw,
+    out_offset,
     tvalid_err,
     agc_gain
 );
 
   `include "mch_all.vh"
+  `include "mch_cond.vh"
 
   input wire clk;
   input wire rst_n;
@@ -20,6 +24,8 @@ module mch_cond_chk (
   input wire out_valid;
   input wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] out_data;
   input wire [MCH_CHAINS-1:0] out_blank;
+  input wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] out_raw;
+  input wire [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] out_offset;
   input wire [MCH_CHAINS-1:0] tvalid_err;
   input wire [MCH_CHAINS*MCH_GAIN_W-1:0] agc_gain;
 
@@ -69,6 +75,17 @@ module mch_cond_chk (
           age >= 3'd1 && out_valid && !chain_en_q[c] |->
           out_data[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] == 24'd0 && !out_blank[c])
       else $error("cond: disabled chain carries data");
+
+      // the detector's copy differs only where the sample is blanked
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_valid && !out_blank[c] |->
+          out_raw[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] == out_data[c*MCH_SAMPLE_W+:MCH_SAMPLE_W])
+      else $error("cond: unblanked copy differs from a sample that is not blanked");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          age >= 3'd1 && out_valid && !chain_en_q[c] |->
+          out_raw[c*MCH_SAMPLE_W+:MCH_SAMPLE_W] == 24'd0 &&
+          out_offset[c*MCH_COND_OFFSET_W+:MCH_COND_OFFSET_W] == '0)
+      else $error("cond: disabled chain carries a detector sample or an offset");
     end
   endgenerate
 

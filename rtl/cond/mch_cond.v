@@ -18,6 +18,8 @@ module mch_cond (
     cond_out_time,
     cond_out_data,
     cond_out_blank,
+    cond_out_raw,
+    cond_out_offset,
     cond_tvalid_err,
     cond_time_err,
     cond_stat
@@ -41,6 +43,8 @@ module mch_cond (
   output wire [MCH_TIME_W-1:0] cond_out_time;
   output wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] cond_out_data;
   output wire [MCH_CHAINS-1:0] cond_out_blank;
+  output wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] cond_out_raw;
+  output wire [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] cond_out_offset;
   output wire [MCH_CHAINS-1:0] cond_tvalid_err;
   output wire cond_time_err;
   output wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] cond_stat;
@@ -133,6 +137,8 @@ module mch_cond (
           .chain_in_data(data_s1[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
           .chain_out_data(cond_out_data[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
           .chain_out_blank(cond_out_blank[g]),
+          .chain_out_raw(cond_out_raw[g*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
+          .chain_out_offset(cond_out_offset[g*MCH_COND_OFFSET_W+:MCH_COND_OFFSET_W]),
           .chain_gain(cond_agc_gain[g*MCH_GAIN_W+:MCH_GAIN_W]),
           .chain_stat(cond_stat[g*MCH_COND_STAT_W+:MCH_COND_STAT_W])
       );

@@ -5,6 +5,7 @@ module mch_cond_agc (
     clk,
     rst_n,
     agc_event,
+    agc_chain_en,
     agc_en,
     agc_manual,
     agc_period,
@@ -21,7 +22,8 @@ module mch_cond_agc (
     agc_gain,
     agc_blank,
     agc_blanking,
-    agc_steps
+    agc_steps,
+    agc_offset
 );
 
   `include "mch_all.vh"
@@ -30,6 +32,7 @@ module mch_cond_agc (
   input wire clk;
   input wire rst_n;
   input wire agc_event;
+  input wire agc_chain_en;
   input wire agc_en;
   input wire [MCH_GAIN_W-1:0] agc_manual;
   input wire [MCH_COND_PERIOD_W-1:0] agc_period;
@@ -47,6 +50,7 @@ module mch_cond_agc (
   output wire agc_blank;
   output wire agc_blanking;
   output wire [MCH_COND_GAIN_STEPS_W-1:0] agc_steps;
+  output wire [MCH_COND_OFFSET_W-1:0] agc_offset;
 
   localparam integer SW = MCH_COND_SINCE_W;
   localparam integer AW = MCH_COND_ACC_W;
@@ -303,6 +307,35 @@ module mch_cond_agc (
     end
   end
 
+  // loop offset: the loop's own steps, counted once the front end applies them
+  localparam integer OW = MCH_COND_OFFSET_W;
+
+  reg [OW-1:0] offset_q;
+  reg [OW-1:0] pending_q;
+
+  wire [OW-1:0] update_delta = {{(OW - MCH_GAIN_W) {1'b0}}, new_gain}
+                               - {{(OW - MCH_GAIN_W) {1'b0}}, gain_q};
+  wire update_step = step_now & ~preset_go & ~manual_go;
+  wire level_step = step_now & (preset_go | manual_go);
+  wire [OW-1:0] pending_this = level_step ? {OW{1'b0}}
+                             : (update_step ? pending_q + update_delta : pending_q);
+  wire reached = (since_this == latency_ext);
+  wire [OW-1:0] offset_this = reached ? offset_q + pending_this : offset_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q  <= {OW{1'b0}};
+      pending_q <= {OW{1'b0}};
+    end else if (!agc_chain_en) begin
+      offset_q  <= {OW{1'b0}};
+      pending_q <= {OW{1'b0}};
+    end else if (agc_event) begin
+      offset_q  <= offset_this;
+      pending_q <= reached ? {OW{1'b0}} : pending_this;
+    end
+  end
+
+  assign agc_offset = agc_chain_en ? offset_this : {OW{1'b0}};
   assign agc_gain = gain_q;
   assign agc_blank = agc_event & in_settle;
   assign agc_blanking = blanking_q;

@@ -13,6 +13,8 @@ module mch_cond_chain (
     chain_in_data,
     chain_out_data,
     chain_out_blank,
+    chain_out_raw,
+    chain_out_offset,
     chain_gain,
     chain_stat
 );
@@ -34,6 +36,8 @@ module mch_cond_chain (
   input wire [MCH_SAMPLE_W-1:0] chain_in_data;
   output wire [MCH_SAMPLE_W-1:0] chain_out_data;
   output wire chain_out_blank;
+  output wire [MCH_SAMPLE_W-1:0] chain_out_raw;
+  output wire [MCH_COND_OFFSET_W-1:0] chain_out_offset;
   output wire [MCH_GAIN_W-1:0] chain_gain;
   output wire [MCH_COND_STAT_W-1:0] chain_stat;
 
@@ -327,11 +331,15 @@ module mch_cond_chain (
   wire agc_blank;
   wire agc_blanking;
   wire [MCH_COND_GAIN_STEPS_W-1:0] agc_steps;
+  wire [MCH_COND_OFFSET_W-1:0] agc_offset;
 
   reg valid_s5;
   reg [XW-1:0] out_i_s5;
   reg [XW-1:0] out_q_s5;
   reg out_blank_s5;
+  reg [XW-1:0] raw_i_s5;
+  reg [XW-1:0] raw_q_s5;
+  reg [MCH_COND_OFFSET_W-1:0] offset_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +347,9 @@ module mch_cond_chain (
       out_i_s5 <= {XW{1'b0}};
       out_q_s5 <= {XW{1'b0}};
       out_blank_s5 <= 1'b0;
+      raw_i_s5 <= {XW{1'b0}};
+      raw_q_s5 <= {XW{1'b0}};
+      offset_s5 <= {MCH_COND_OFFSET_W{1'b0}};
     end else begin
       valid_s5 <= valid_s4;
       if (valid_s4) begin
@@ -350,6 +361,16 @@ module mch_cond_chain (
           out_q_s5 <= sat12(r_q_s4);
         end
         out_blank_s5 <= chain_en & agc_blank;
+
+        // unblanked copy for the coarse detector
+        if (!chain_en) begin
+          raw_i_s5 <= {XW{1'b0}};
+          raw_q_s5 <= {XW{1'b0}};
+        end else begin
+          raw_i_s5 <= sat12(r_i_s4);
+          raw_q_s5 <= sat12(r_q_s4);
+        end
+        offset_s5 <= agc_offset;
       end
     end
   end
@@ -476,6 +497,7 @@ module mch_cond_chain (
       .clk(clk),
       .rst_n(rst_n),
       .agc_event(valid_s4),
+      .agc_chain_en(chain_en),
       .agc_en(agc_en_q),
       .agc_manual(manual_q),
       .agc_period(period_q),
@@ -492,11 +514,14 @@ module mch_cond_chain (
       .agc_gain(chain_gain),
       .agc_blank(agc_blank),
       .agc_blanking(agc_blanking),
-      .agc_steps(agc_steps)
+      .agc_steps(agc_steps),
+      .agc_offset(agc_offset)
   );
 
-  assign chain_out_data  = {out_q_s5, out_i_s5};
+  assign chain_out_data = {out_q_s5, out_i_s5};
   assign chain_out_blank = out_blank_s5;
+  assign chain_out_raw = {raw_q_s5, raw_i_s5};
+  assign chain_out_offset = offset_s5;
   // read-only words GAIN, PWR, I2, Q2, IQ
   reg [31:0] gain_word;
 

@@ -15,6 +15,7 @@ localparam integer MCH_COND_LOG_W = 14;
 localparam integer MCH_COND_LOG_FRAC = 8;
 localparam integer MCH_COND_ERR_W = 18;
 localparam integer MCH_COND_SINCE_W = 18;
+localparam integer MCH_COND_OFFSET_W = 10;
 localparam integer MCH_COND_PERIOD_MIN = 32;
 localparam integer MCH_COND_UPDATE_SLOT = 16;
 localparam integer MCH_COND_METER_MIN = 8;

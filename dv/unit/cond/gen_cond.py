@@ -2,8 +2,8 @@
 """Conditioner vectors: per-cycle stimulus and the outputs that the conditioner document gives.
 
 The expected values follow the document's rules cycle by cycle: input checks, DC removal, IQ
-correction, saturation, the AGC period, decision, update, preset and settle blanking, and the
-power meter. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
+correction, saturation, the AGC period, decision, update, preset and settle blanking, the loop
+offset and the power meter. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
 """
 import os
 import random
@@ -20,6 +20,7 @@ CHAIN_EN = 0b1011
 SINCE_MAX = (1 << 18) - 1
 DC_SNAPSHOT_PERIOD = 1024
 DC_SNAPSHOTS = 4
+OFFSET_MASK = (1 << 10) - 1
 
 
 def wrap(value, bits):
@@ -105,6 +106,8 @@ class Chain:
         self.since = SINCE_MAX
         self.dec_valid = False
         self.dec_step = 0
+        self.offset = 0
+        self.offset_pending = 0
         self.power_sum = 0
         self.count = 0
         self.wcount = 0
@@ -114,7 +117,8 @@ class Chain:
 
 def expected(words, cycles):
     chains = [Chain(w) for w in words]
-    out = [dict(valid=0, time=0, data=0, blank=0, terr=0, timeerr=0, gain=0x40404040) for _ in range(len(cycles) + 8)]
+    out = [dict(valid=0, time=0, data=0, blank=0, raw=0, offset=0, terr=0, timeerr=0, gain=0x40404040)
+           for _ in range(len(cycles) + 8)]
     seen = False
     expect = 0
     slots = {}
@@ -134,7 +138,7 @@ def expected(words, cycles):
             k = slots[cycle]
             valid, data, sample_time = cycles[k][:3]
             record = out[cycle + 1]
-            record.update(valid=1, time=sample_time, data=0, blank=0)
+            record.update(valid=1, time=sample_time, data=0, blank=0, raw=0, offset=0)
             for c, s in enumerate(chains):
                 on = (CHAIN_EN >> c) & 1
                 x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
@@ -196,11 +200,27 @@ def expected(words, cycles):
                 counted = s.pcount >= 16 and since >= latency + settle
                 s.pcount = 0 if (not agc_en or period_end) else s.pcount + 1
                 s.since = since
+
+                # loop offset: updates count once they reach the samples, presets and manual words do not
+                if step and (preset_go or manual_go):
+                    s.offset_pending = 0
+                elif step:
+                    s.offset_pending = (s.offset_pending + new_gain - s.gain) & OFFSET_MASK
+                if since == latency:
+                    s.offset = (s.offset + s.offset_pending) & OFFSET_MASK
+                    s.offset_pending = 0
+                if not on:
+                    s.offset = 0
+                    s.offset_pending = 0
+                record["offset"] |= s.offset << (10 * c)
+
                 if preset_go or manual_go or update_go:
                     s.gain = new_gain
                 applied[c] = preset_go
                 o_i, o_q = (0, 0) if (not on or blank) else (i_out, q_out)
                 record["data"] |= ((o_i & 0xFFF) | ((o_q & 0xFFF) << 12)) << (24 * c)
+                r_i, r_q = (i_out, q_out) if on else (0, 0)
+                record["raw"] |= ((r_i & 0xFFF) | ((r_q & 0xFFF) << 12)) << (24 * c)
                 if on and blank:
                     record["blank"] |= 1 << c
                 power = o_i * o_i + o_q * o_q
@@ -256,7 +276,7 @@ def main():
         for (valid, data, sample_time, hold, preset, preset_gain, manual), o in zip(cycles, outputs):
             lines.write(f"{valid:x} {data:024x} {sample_time:016x} {hold:x} {preset:x} {preset_gain:02x} "
                         f"{manual:02x} {o['valid']} {o['time']:016x} {o['data']:024x} {o['blank']:x} "
-                        f"{o['gain']:08x} {o['terr']:x} {o['timeerr']}\n")
+                        f"{o['gain']:08x} {o['terr']:x} {o['timeerr']} {o['raw']:024x} {o['offset']:010x}\n")
     with open(os.path.join(out_dir, "meter.txt"), "w") as meter:
         for chain, s in enumerate(chains):
             for snap in s.snaps:

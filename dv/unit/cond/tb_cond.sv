@@ -3,8 +3,10 @@
 module tb_cond;
 
   `include "mch_all.vh"
+  `include "mch_cond.vh"
 
   localparam integer DataW = MCH_CHAINS * MCH_SAMPLE_W;
+  localparam integer OffsetW = MCH_CHAINS * MCH_COND_OFFSET_W;
 
   reg clk = 1'b0;
   always #1 clk = ~clk;
@@ -23,6 +25,8 @@ module tb_cond;
   wire [MCH_TIME_W-1:0] out_time;
   wire [DataW-1:0] out_data;
   wire [MCH_CHAINS-1:0] out_blank;
+  wire [DataW-1:0] out_raw;
+  wire [OffsetW-1:0] out_offset;
   wire [MCH_CHAINS-1:0] tvalid_err;
   wire time_err;
   wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] stat;
@@ -43,6 +47,8 @@ module tb_cond;
       .cond_out_time(out_time),
       .cond_out_data(out_data),
       .cond_out_blank(out_blank),
+      .cond_out_raw(out_raw),
+      .cond_out_offset(out_offset),
       .cond_tvalid_err(tvalid_err),
       .cond_time_err(time_err),
       .cond_stat(stat)
@@ -54,6 +60,7 @@ module tb_cond;
   integer slots = 0;
   integer blanked = 0;
   integer steps = 0;
+  integer moves = 0;
 
   task automatic fail(input string what);
     errors = errors + 1;
@@ -88,6 +95,9 @@ module tb_cond;
     reg [63:0] exp_time;
     reg [DataW-1:0] exp_data;
     reg [3:0] exp_blank;
+    reg [DataW-1:0] exp_raw;
+    reg [OffsetW-1:0] exp_offset;
+    reg [OffsetW-1:0] last_offset;
     reg [31:0] exp_gain;
     reg [3:0] exp_terr;
     integer exp_time_err;
@@ -118,10 +128,11 @@ module tb_cond;
     @(negedge clk);
     rst_n = 1'b1;
     last_gain = gain;
+    last_offset = 0;
     file = $fopen({dir, "/cycles.txt"}, "r");
     while ($fscanf(
         file,
-        "%h %h %h %h %h %h %h %d %h %h %h %h %h %d",
+        "%h %h %h %h %h %h %h %d %h %h %h %h %h %d %h %h",
         valid,
         data,
         sample_time,
@@ -135,8 +146,10 @@ module tb_cond;
         exp_blank,
         exp_gain,
         exp_terr,
-        exp_time_err
-    ) == 14) begin
+        exp_time_err,
+        exp_raw,
+        exp_offset
+    ) == 16) begin
       @(negedge clk);
 
       // outputs of this cycle
@@ -148,6 +161,11 @@ module tb_cond;
         if (out_data !== exp_data) fail($sformatf("data %h, expected %h", out_data, exp_data));
         if (out_blank !== exp_blank) fail($sformatf("blank %b, expected %b", out_blank, exp_blank));
         if (exp_blank != 0) blanked = blanked + 1;
+        if (out_raw !== exp_raw) fail($sformatf("raw %h, expected %h", out_raw, exp_raw));
+        if (out_offset !== exp_offset)
+          fail($sformatf("offset %h, expected %h", out_offset, exp_offset));
+        if (exp_offset != last_offset) moves = moves + 1;
+        last_offset = exp_offset;
       end
       if (gain !== exp_gain) fail($sformatf("gain %h, expected %h", gain, exp_gain));
       if (gain != last_gain) steps = steps + 1;
@@ -195,9 +213,9 @@ module tb_cond;
     end
     $fclose(file);
 
-    $display("cond: %0d cycles, %0d slots, %0d blanked, %0d gain changes", cycles, slots, blanked,
-             steps);
-    if (errors == 0 && slots > 0 && steps > 0 && blanked > 0) $display("TEST PASSED");
+    $display("cond: %0d cycles, %0d slots, %0d blanked, %0d gain changes, %0d offset moves",
+             cycles, slots, blanked, steps, moves);
+    if (errors == 0 && slots > 0 && steps > 0 && blanked > 0 && moves > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
