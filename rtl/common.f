@@ -24,6 +24,7 @@ rtl/derot/mch_derot.v
 rtl/cdet/mch_acq_msb.v
 rtl/cdet/mch_acq_pairram.v
 rtl/cdet/mch_cdet_recip.v
+rtl/cdet/mch_cdet_comp.v
 rtl/cdet/mch_cdet_corr.v
 rtl/cdet/mch_cdet_norm.v
 rtl/cdet/mch_cdet.v

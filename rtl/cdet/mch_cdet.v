@@ -1,15 +1,16 @@
 // Coarse detector: multi-lag Schmidl-Cox metric over the enabled chains.
-// Each chain keeps its taps at N/4, N/2, 3N/4 and N in one shift-word delay line; the taps
-// feed exact running sums of three lag correlations and two energies, which are then
-// normalised by a pipelined reciprocal. Arming clears the sums, and a tap not yet rewritten
-// since the arming reads as zero, so stale RAM contents never reach the metric.
+// Each chain's samples are first rescaled to undo the AGC loop's steps since the arming. Each
+// chain keeps its taps at N/4, N/2, 3N/4 and N in one shift-word delay line; the taps feed exact
+// running sums of three lag correlations and two energies, which are then normalised by a
+// pipelined reciprocal. Arming clears the sums, and a tap not yet rewritten since the arming
+// reads as zero, so stale RAM contents never reach the metric.
 module mch_cdet (
     clk,
     rst_n,
     cdet_in_valid,
     cdet_in_time,
     cdet_in_data,
-    cdet_in_blank,
+    cdet_in_offset,
     cdet_arm_valid,
     cdet_arm_ctx,
     cdet_rec_req,
@@ -25,6 +26,7 @@ module mch_cdet (
 );
 
   `include "mch_all.vh"
+  `include "mch_cond.vh"
   `include "mch_acq.vh"
 
   input wire clk;
@@ -32,7 +34,7 @@ module mch_cdet (
   input wire cdet_in_valid;
   input wire [MCH_TIME_W-1:0] cdet_in_time;
   input wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] cdet_in_data;
-  input wire [MCH_CHAINS-1:0] cdet_in_blank;
+  input wire [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] cdet_in_offset;
   input wire cdet_arm_valid;
   input wire [MCH_CTX_W-1:0] cdet_arm_ctx;
   output wire cdet_rec_req;
@@ -60,12 +62,12 @@ module mch_cdet (
   reg first_s1;
   reg [MCH_TIME_W-1:0] time_s1;
   reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_s1;
+  reg [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] offset_s1;
   reg [MCH_ACQ_COUNT_W-1:0] count_q;
   reg [MCH_ACQ_COUNT_W-1:0] pos_q;
 
   reg [AlignDepth-1:0] first_align_q;
   reg [MCH_TIME_W-1:0] time_align_q[0:AlignDepth-1];
-  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_align_q[0:AlignDepth-1];
   reg [MCH_ACQ_COUNT_W-1:0] count_align_q[0:AlignDepth-1];
 
   wire [MCH_ACQ_COUNT_W-1:0] size_n;
@@ -148,8 +150,8 @@ module mch_cdet (
   generate
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_mask
       assign data_masked[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W] =
-          (cfg_mask_q[chain] && !cdet_in_blank[chain]) ?
-          cdet_in_data[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W] : {MCH_SAMPLE_W{1'b0}};
+          cfg_mask_q[chain] ? cdet_in_data[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W]
+                            : {MCH_SAMPLE_W{1'b0}};
     end
   endgenerate
 
@@ -182,8 +184,9 @@ module mch_cdet (
   end
 
   always @(posedge clk) begin
-    time_s1 <= cdet_in_time;
-    data_s1 <= data_masked;
+    time_s1   <= cdet_in_time;
+    data_s1   <= data_masked;
+    offset_s1 <= cdet_in_offset;
   end
 
   // delay-line alignment
@@ -198,14 +201,27 @@ module mch_cdet (
 
   always @(posedge clk) begin
     time_align_q[0]  <= time_s1;
-    data_align_q[0]  <= data_s1;
     count_align_q[0] <= count_q;
     for (stage = 1; stage < AlignDepth; stage = stage + 1) begin
       time_align_q[stage]  <= time_align_q[stage-1];
-      data_align_q[stage]  <= data_align_q[stage-1];
       count_align_q[stage] <= count_align_q[stage-1];
     end
   end
+
+  // gain compensation, as deep as the alignment
+  generate
+    for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_comp
+      mch_cdet_comp u_comp (
+          .clk(clk),
+          .rst_n(rst_n),
+          .comp_in_valid(valid_s1),
+          .comp_in_first(first_s1),
+          .comp_in_data(data_s1[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
+          .comp_in_offset(offset_s1[chain*MCH_COND_OFFSET_W+:MCH_COND_OFFSET_W]),
+          .comp_out_data(data_b[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W])
+      );
+    end
+  endgenerate
 
   mch_acq_pairram #(
       .ENTRY_W(MCH_ACQ_TAP_ENTRY_W),
@@ -233,7 +249,6 @@ module mch_cdet (
   );
 
   assign count_b = count_align_q[AlignDepth-1];
-  assign data_b  = data_align_q[AlignDepth-1];
 
   // tap gating
   genvar tap;

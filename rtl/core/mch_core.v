@@ -54,6 +54,7 @@ module mch_core (
 
   `include "mch_all.vh"
   `include "mch_chest.vh"
+  `include "mch_cond.vh"
 
   input wire clk;
   input wire rst_n;
@@ -182,6 +183,8 @@ module mch_core (
   wire [MCH_TIME_W-1:0] cond_out_time;
   wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] cond_out_data;
   wire [MCH_CHAINS-1:0] cond_out_blank;
+  wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] cond_out_raw;
+  wire [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] cond_out_offset;
   wire [MCH_CHAINS-1:0] cond_tvalid_err;
   wire cond_time_err;
   wire [MCH_CHAINS*MCH_COND_STAT_W-1:0] cond_stat;
@@ -546,6 +549,8 @@ module mch_core (
       .cond_out_time(cond_out_time),
       .cond_out_data(cond_out_data),
       .cond_out_blank(cond_out_blank),
+      .cond_out_raw(cond_out_raw),
+      .cond_out_offset(cond_out_offset),
       .cond_tvalid_err(cond_tvalid_err),
       .cond_time_err(cond_time_err),
       .cond_stat(cond_stat)
@@ -652,8 +657,8 @@ module mch_core (
       .rst_n(rst_n),
       .cdet_in_valid(cond_out_valid),
       .cdet_in_time(cond_out_time),
-      .cdet_in_data(cond_out_data),
-      .cdet_in_blank(cond_out_blank),
+      .cdet_in_data(cond_out_raw),
+      .cdet_in_offset(cond_out_offset),
       .cdet_arm_valid(ctrl_arm_valid),
       .cdet_arm_ctx(ctrl_arm_ctx),
       .cdet_rec_req(cdet_rec_req),

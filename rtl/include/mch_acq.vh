@@ -24,6 +24,12 @@ localparam integer MCH_ACQ_LAG_FRAC = 14;
 localparam integer MCH_ACQ_COUNT_W = MCH_NLOG2_MAX + 2;
 localparam integer MCH_ACQ_CDET_LATENCY = 23;
 
+// gain compensation: v COMP[j] 2^(e + 8) / 2^22, |k| <= 96 codes
+localparam integer MCH_ACQ_COMP_MANT_W = 15;
+localparam integer MCH_ACQ_COMP_SHIFT_MAX = 16;
+localparam integer MCH_ACQ_COMP_FRAC = 22;
+localparam integer MCH_ACQ_COMP_LIMIT = 96;
+
 // double correlator
 localparam integer MCH_ACQ_SC_ENTRY_W = 2 * MCH_MET_W;
 localparam integer MCH_ACQ_SC_DEPTH = 256;

@@ -10,6 +10,9 @@ import numpy as np
 RECIP = [int(math.floor(2 ** 26 / (513 + 2 * i) + 0.5)) for i in range(256)]
 ATAN = [int(math.floor(math.atan(2.0 ** -i) * 2 ** 32 / (2 * math.pi) + 0.5)) for i in range(20)]
 MET_MAX = (1 << 18) - 1
+COMP = [int(math.floor(16384 * 10 ** (j / 40) + 0.5)) for j in range(12)]
+COMP_LIMIT = 96
+OFFSET_MOD = 1024
 
 
 def wrap32(value):
@@ -27,19 +30,39 @@ def window_sum(terms, length):
     return cumulative - shifted
 
 
-def cdet(samples, nlog2, mask, blank=None):
-    """samples: int (4, T, 2) of (I, Q) from the first sample after the arming.
+def compensate(samples, offset):
+    """Gain compensation: each sample rescaled to the loop offset of its chain's first sample."""
+    samples = np.array(samples, dtype=np.int64)
+    out = np.zeros_like(samples)
+    for chain in range(samples.shape[0]):
+        reference = int(offset[chain][0])
+        for index in range(samples.shape[1]):
+            code = (reference - int(offset[chain][index])) % OFFSET_MOD
+            if code >= OFFSET_MOD // 2:
+                code -= OFFSET_MOD
+            code = max(-COMP_LIMIT, min(COMP_LIMIT, code))
+            shift, rest = divmod(code, 12)
+            factor = COMP[rest] << (shift + 8)
+            for part in range(2):
+                value = (int(samples[chain, index, part]) * factor + (1 << 21)) >> 22
+                out[chain, index, part] = max(-2048, min(2047, value))
+    return out
+
+
+def cdet(samples, nlog2, mask, offset=None):
+    """samples: int (4, T, 2) of (I, Q) from the first sample after the arming; offset: int (4, T)
+    loop offsets of the same samples, or None for none.
 
     Returns M (T,) and lags (T, 3, 2) as the unit sends them.
     """
     n = 1 << nlog2
     samples = np.array(samples, dtype=np.int64)
+    if offset is not None:
+        samples = compensate(samples, offset)
     chains, length = samples.shape[0], samples.shape[1]
     for chain in range(chains):
         if not (mask >> chain) & 1:
             samples[chain] = 0
-        elif blank is not None:
-            samples[chain][blank[chain].astype(bool)] = 0
     re = samples[..., 0]
     im = samples[..., 1]
 

@@ -6,6 +6,7 @@ against the plain transcription in acq_ref.py, so the two must agree bit for bit
 
 Usage: gen_dcor.py CASE OUTDIR [SEED]
 """
+import inspect
 import os
 import sys
 
@@ -34,6 +35,7 @@ RESET_EDGE_X = 0x4000
 RESET_EDGE_Y = 0xF333
 RESET_BACKOFF = 0x1900E1C0
 WARMUP_EXTRA = 0
+OFFSET_MOD = 1024
 
 
 class Window:
@@ -98,6 +100,7 @@ def build(case, seed):
     table = tables.random_tables(seed)
     time0 = (1 << 32) - 2500
     noise = 0.0
+    steps = []
     gaps = 0
     windows = []
     if case == "noiseless_n256":
@@ -292,14 +295,43 @@ def build(case, seed):
                               backoff=calibrated_backoff(9, 64, seed),
                               truth=(time0 + s0, time0 + s0 + 64)))
         gaps = 1
+    elif case == "comp_steps":
+        # loop steps in both preambles: three of 2 dB on chain 0 as in the AGC case that moved the
+        # timing, a wrap of the offset below zero on chain 1, a step past the 96-code limit on chain 2
+        # and one between the windows on chain 3, which the second arming takes as its reference
+        length = 6000
+        signal = np.zeros((4, length), complex)
+        s0, s1 = 300, 3000
+        place_burst(signal, rng, table, 8, 32, s0, offset=0.7, chains=4, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=-1.3, chains=4, time0=time0)
+        noise = AMPLITUDE / 8
+        backoff = calibrated_backoff(8, 32, seed)
+        windows.append(Window(1, 8, 32, 256, time0 + s0 + 32 + 255 - 100, 5, mask=0xF, backoff=backoff,
+                              truth=(time0 + s0, time0 + s0 + 32)))
+        windows.append(Window(2, 8, 32, 256, time0 + s1 + 32 + 255 - 100, 1400, mask=0xF, backoff=backoff,
+                              truth=(time0 + s1, time0 + s1 + 32)))
+        steps = [(0, s0 + 28, -4), (0, s0 + 92, -4), (0, s0 + 156, -4), (1, 0, 5), (1, s0 + 60, -8),
+                 (1, s0 + 200, 3), (3, 1200, 6), (0, s1 + 10, 4), (2, s1 + 120, -100), (3, s1 + 250, -2)]
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
-    blank = np.zeros((4, length), dtype=bool)
+    offset = np.zeros((4, length), dtype=np.int64)
     if case == "gaps_n512":
-        # a settle period blanks chain 1 inside the short preamble
-        blank[1, s0 + 200:s0 + 260] = True
-    return time0, samples, windows, gaps, blank
+        # three loop steps of 2 dB on chain 1 inside the short preamble
+        for at in (s0 + 100, s0 + 228, s0 + 356):
+            step_gain(samples, offset, 1, at, -4)
+    elif case == "comp_steps":
+        for chain, at, codes in steps:
+            step_gain(samples, offset, chain, at, codes)
+    return time0, samples, windows, gaps, offset
+
+
+def step_gain(samples, offset, chain, at, codes):
+    """A loop step of codes (0.5 dB each) on one chain from sample at: the samples take the new gain
+    and the chain's loop offset moves by the same codes, modulo 1,024."""
+    factor = 10 ** (codes / 40)
+    samples[chain, at:] = np.clip(np.round(samples[chain, at:] * factor), -2048, 2047).astype(np.int64)
+    offset[chain, at:] = (offset[chain, at:] + codes) % OFFSET_MOD
 
 
 # one back-off for both S6 bursts: the one after silence centred in its CP
@@ -332,13 +364,13 @@ def calibrated_backoff(nlog2, cp, seed, edge_x=0x4000, edge_y=0x2666, span=0):
     return backoff_word(result["decision"]["timing"] - (s0 + cp // 2), nlog2, cp)
 
 
-def expected(time0, samples, windows, blank=None):
+def expected(time0, samples, windows, offset=None):
     results = []
     arms = [w.arm for w in windows] + [samples.shape[1]]
     for index, window in enumerate(windows):
         chunk = samples[:, arms[index]:arms[index + 1]]
-        chunk_blank = None if blank is None else blank[:, arms[index]:arms[index + 1]]
-        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_blank)
+        chunk_offset = None if offset is None else offset[:, arms[index]:arms[index + 1]]
+        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset)
         n = 1 << window.nlog2
         arm_time = time0 + window.arm
         open_time = max(window.start, arm_time + n + window.cp)
@@ -354,15 +386,24 @@ def expected(time0, samples, windows, blank=None):
                    ramp=window.ramp, weights=window.weights)
         decision = acq_ref.dcor(arm_time, metric, lags, cfg)
         frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
-        cross_check(chunk, chunk_blank, window, cfg, arm_time, metric, lags, decision, frac)
+        cross_check(chunk, chunk_offset, window, cfg, arm_time, metric, lags, decision, frac)
         results.append(dict(window=window, metric=metric, lags=lags, cfg=cfg,
                             decision=decision, frac=frac, open=open_time, late=late))
     return results
 
 
-def cross_check(chunk, blank, window, cfg, arm_time, metric, lags, decision, frac):
+def model_correlations(chunk, nlog2, mask, offset):
+    """The model's coarse detector; a model without the gain compensation gets compensated samples."""
+    if offset is not None and "offset" in inspect.signature(model_cdet.correlations).parameters:
+        return model_cdet.correlations(chunk, nlog2, mask, offset=offset)
+    if offset is not None:
+        chunk = acq_ref.compensate(chunk, offset)
+    return model_cdet.correlations(chunk, nlog2, mask)
+
+
+def cross_check(chunk, offset, window, cfg, arm_time, metric, lags, decision, frac):
     """The project's reference model must agree with this transcription bit for bit."""
-    model_metric, model_lags, _ = model_cdet.correlations(chunk, window.nlog2, window.mask, blank)
+    model_metric, model_lags, _ = model_correlations(chunk, window.nlog2, window.mask, offset)
     if not (np.array_equal(model_metric, metric) and np.array_equal(model_lags, lags)):
         raise SystemExit("reference model and transcription differ on the coarse metric")
     backoff = window.backoff
@@ -410,13 +451,13 @@ def main():
         calibrate_s6(seed)
     if case.startswith("thresh_"):
         # the threshold one step above or exactly at the accumulated peak
-        time0, samples, windows, gaps, blank = build("noiseless_n256", seed)
-        first = expected(time0, samples, windows, blank)[0]
+        time0, samples, windows, gaps, offset = build("noiseless_n256", seed)
+        first = expected(time0, samples, windows, offset)[0]
         kcp = windows[0].pairs * (windows[0].cp // 2)
         windows[0].thresh = first["decision"]["peak"] // kcp + (1 if case == "thresh_miss" else 0)
     else:
-        time0, samples, windows, gaps, blank = build(case, seed)
-    results = expected(time0, samples, windows, blank)
+        time0, samples, windows, gaps, offset = build(case, seed)
+    results = expected(time0, samples, windows, offset)
     length = samples.shape[1]
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
@@ -425,8 +466,8 @@ def main():
             for chain in range(4):
                 re, im = samples[chain, index]
                 word |= ((int(im) & 0xFFF) << 12 | (int(re) & 0xFFF)) << (24 * chain)
-                word |= int(blank[chain, index]) << (96 + chain)
-            handle.write(hexline(word, 100) + "\n")
+                word |= int(offset[chain, index]) << (96 + 10 * chain)
+            handle.write(hexline(word, 136) + "\n")
 
     ctx_lines = ["0" * ((REC_W + 3) // 4)] * CONTEXTS
     events = []

@@ -4,6 +4,7 @@ rtl/ctrl/mch_rec_client.v
 rtl/cdet/mch_acq_msb.v
 rtl/cdet/mch_acq_pairram.v
 rtl/cdet/mch_cdet_recip.v
+rtl/cdet/mch_cdet_comp.v
 rtl/cdet/mch_cdet_corr.v
 rtl/cdet/mch_cdet_norm.v
 rtl/cdet/mch_cdet.v

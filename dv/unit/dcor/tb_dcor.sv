@@ -3,13 +3,14 @@
 module tb_dcor;
 
   `include "mch_all.vh"
+  `include "mch_cond.vh"
   `include "mch_acq.vh"
 
   localparam integer MAX_SAMPLES = 1 << 15;
   localparam integer MAX_MET = 1 << 16;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_WINDOWS = 8;
-  localparam integer SAMPLE_W = 100;
+  localparam integer SAMPLE_W = 136;
   localparam integer EVENT_W = 104;
   localparam integer MET_W = 184;
   localparam integer WIN_W = 616;
@@ -22,7 +23,7 @@ module tb_dcor;
   logic in_valid;
   logic [MCH_TIME_W-1:0] in_time;
   logic [MCH_CHAINS*MCH_SAMPLE_W-1:0] in_data;
-  logic [MCH_CHAINS-1:0] in_blank;
+  logic [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] in_offset;
   logic arm_valid;
   logic [MCH_CTX_W-1:0] arm_ctx;
   logic [MCH_TIME_W-1:0] arm_open;
@@ -40,8 +41,8 @@ module tb_dcor;
 
   mch_tb_rec_store #(
       .READERS(2),
-      .CTX_W(MCH_CTX_W),
-      .REC_W(MCH_CTX_REC_W)
+      .CTX_W  (MCH_CTX_W),
+      .REC_W  (MCH_CTX_REC_W)
   ) u_store (
       .clk(clk),
       .rst_n(rst_n),
@@ -81,7 +82,7 @@ module tb_dcor;
       .cdet_in_valid(in_valid),
       .cdet_in_time(in_time),
       .cdet_in_data(in_data),
-      .cdet_in_blank(in_blank),
+      .cdet_in_offset(in_offset),
       .cdet_arm_valid(arm_valid),
       .cdet_arm_ctx(arm_ctx),
       .cdet_rec_req(rec_req[0]),
@@ -239,8 +240,9 @@ module tb_dcor;
       hold_delay = int'(last_in_time - line[615:552]) + 1;
       $display("hold %0d: %0d cycles after its sample", index, hold_delay);
       if (!gaps && hold_delay != MCH_ACQ_HOLD_LATENCY)
-        fail($sformatf("hold %0d samples after its position, expected %0d", hold_delay,
-                       MCH_ACQ_HOLD_LATENCY));
+        fail($sformatf(
+             "hold %0d samples after its position, expected %0d", hold_delay, MCH_ACQ_HOLD_LATENCY
+             ));
     end
     if (rst_n && dec_valid) begin
       logic [WIN_W-1:0] line;
@@ -321,7 +323,7 @@ module tb_dcor;
     in_valid = 1'b0;
     in_time = '0;
     in_data = '0;
-    in_blank = '0;
+    in_offset = '0;
     arm_valid = 1'b0;
     arm_ctx = '0;
     arm_open = '0;
@@ -396,10 +398,10 @@ module tb_dcor;
         in_valid <= 1'b0;
         repeat ($urandom % 3 + 1) @(posedge clk);
       end
-      in_valid <= 1'b1;
-      in_time  <= params[4] + sample;
-      in_data  <= sample_mem[sample][95:0];
-      in_blank <= sample_mem[sample][99:96];
+      in_valid  <= 1'b1;
+      in_time   <= params[4] + sample;
+      in_data   <= sample_mem[sample][95:0];
+      in_offset <= sample_mem[sample][135:96];
       @(posedge clk);
     end
     in_valid <= 1'b0;
