@@ -394,8 +394,8 @@ def expected(time0, samples, windows, offset=None):
 
 def model_correlations(chunk, nlog2, mask, offset):
     """The model's coarse detector; a model without the gain compensation gets compensated samples."""
-    if offset is not None and "offset" in inspect.signature(model_cdet.correlations).parameters:
-        return model_cdet.correlations(chunk, nlog2, mask, offset=offset)
+    if offset is not None and "offsets" in inspect.signature(model_cdet.correlations).parameters:
+        return model_cdet.correlations(chunk, nlog2, mask, offsets=offset)
     if offset is not None:
         chunk = acq_ref.compensate(chunk, offset)
     return model_cdet.correlations(chunk, nlog2, mask)
