@@ -26,6 +26,8 @@ dv/checkers/mch_acq_pairram_chk.sv
 dv/checkers/mch_acq_pairram_bind.sv
 dv/checkers/mch_cdet_chk.sv
 dv/checkers/mch_cdet_bind.sv
+dv/checkers/mch_cdet_comp_chk.sv
+dv/checkers/mch_cdet_comp_bind.sv
 dv/checkers/mch_dcor_chk.sv
 dv/checkers/mch_dcor_bind.sv
 dv/checkers/mch_frac_chk.sv
