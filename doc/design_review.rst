@@ -9,7 +9,8 @@ first build added cases A1 to A6, and a review of the changes for continuous
 reception added cases C1 to C9. Later changes between units were reviewed
 the same way: the record store (D1 to D11), the second grid-store bank (E1
 to E3), the interpolated pilot update (F1, F2), the registered channel-store
-requests (G1 to G5) and the channel estimator's input skid (H1 to H4). Each
+requests (G1 to G5), the channel estimator's input skid (H1 to H4) and the
+detection hold under AGC steps (J1 to J6). Each
 row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -837,3 +838,95 @@ bypass with an empty skid, and found them sound.
      - low
      - Corrected in the core document. No budget depends on the figure.
      - document only
+
+Review of the detection hold
+----------------------------
+
+The change compensates the loop's gain steps in the coarse detector's input
+instead of blanking them (coarse detector document, Gain compensation, and
+conditioner document, Offset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - The reference was the offset at the arming. A window armed at the
+       decision of a loud burst that held the loop keeps that burst's gain
+       while the loop climbs back by tens of dB before the next burst. The
+       compensated burst then falls under the absolute energy floor and
+       times out (a 0 dB burst after 30 dB of recovery gave no beat above
+       the floor). The other way round, a DC residual scaled up by a loop
+       that stepped down since the arming can pass the floor.
+     - high
+     - The reference is taken again at the relatch sample, the first
+       sample at or after O - (3N + 3CP) / 2, just ahead of everything that
+       pass 0 reads. Steps between the arming and that sample no longer
+       count. A loop that is still moving inside the window's own reach is
+       compensated as before, which the floor sees on the compensated
+       scale.
+     - ``dcor_comp_steps`` (steps before and after the relatch sample).
+       In the model, an N = 256, CP = 16 burst at 40 dB SNR, after the loop
+       raised the gain by 62 to 73 codes between the arming and the burst,
+       timed out at all 8 positions without the relatch and is found inside
+       the CP with it.
+       The reviewer's own scene was not run again.
+   * - J2
+     - The offset moved at n = L, five slots before the new word reaches the
+       samples when L equals the front end's latency, and the settle
+       samples, no longer blanked, carry the front end's ramp. Three -2 dB
+       steps at N = 256, CP = 16, P = 32 put a noiseless burst at the start
+       of the CP, and one -8 dB step late in the preamble
+       (``cond_agc_n256_q3_8db``) was decided there too.
+     - high
+     - A step up moves the offset at the start of its blanking and a step
+       down after it, so a settle sample is never compensated above the
+       settled level. ``cond_agc_n256_q3_8db`` is decided at 16, and six
+       -2 dB steps at CP = 16, P = 32 give 6 to 9 against 7 with the AGC
+       off. With the loop stepping in almost every period of a long
+       preamble (N = 4,096, CP = 56, P = 32, L + S = 40) the burst is still
+       decided 16 to 24 samples ahead of its CP, which is listed as a known
+       issue.
+     - ``cond_agc``, ``cond_edges`` and ``cond_long_period`` (offset in every
+       beat), the conditioner checker's offset assertions, the top-level
+       AGC cases
+   * - J3
+     - The reference model still blanked the detector's input and had no
+       loop offset, so top-level expected values followed the old rule.
+     - high
+     - The model takes the conditioner's unblanked output and offset and
+       compensates in its coarse detector, from the documents, written by
+       the verification side.
+     - ``top_timeout_idle_rx`` and ``_sync`` and the top-level AGC cases
+       against the model
+   * - J4
+     - Clearing and setting ``AGC_EN`` inside a window lets the loop move
+       the offset by more than 512 codes from its reference, and the
+       modular difference then flips sign.
+     - low
+     - None in the design. The conditioner document says that software
+       changes ``AGC_EN`` only between windows, with the example.
+     - document only
+   * - J5
+     - The figures of the first version lacked their own AGC-off baselines
+       in some rows, gave one row as a single value, and left out the
+       smallest legal CP at N = 4,096.
+     - low
+     - The detector document's table gives each scene with its baseline
+       where it was run, marks the rest as not run, and adds N = 4,096,
+       CP = 56 at P = 32, which fails as stated under J2.
+     - document only
+   * - J6
+     - The README's known issue and the documents named no test of the
+       compensation.
+     - low
+     - The known issue is rewritten, and the detector document names
+       ``dcor_comp_steps``. The top-level cases with a step in each quarter
+       and on one chain come from the verification side.
+     - ``dcor_comp_steps``, the top-level AGC cases
+

@@ -28,6 +28,7 @@ cdet_in_data        in      4 x 24      Samples before blanking {Q, I} (``cond_o
 cdet_in_offset      in      4 x 10      Loop offset per chain (``cond_out_offset``)
 cdet_arm_valid      in      1           Reconfigure for the window of ``cdet_arm_ctx``
 cdet_arm_ctx        in      MCH_CTX_W   Context of the armed window
+cdet_arm_open       in      64          O, first position of pass 0's window (``ctrl_arm_open``)
 cdet_rec_*          out/in              Record read port (controller document, Record store)
 cdet_met_valid      out     1           One beat per input sample
 cdet_met_time       out     64          Sample time d of the beat
@@ -41,8 +42,9 @@ Configuration
 
 ``cdet_arm_valid`` in cycle t asks the record store for the record of
 ``cdet_arm_ctx``. The record arrives in a cycle v, at most t + 10, and the
-unit takes from it the FFT size N = 2^nlog2 (descriptor bits [19:16]) and
-the chain mask (bits [23:20]). Cycle v is the arming. The new configuration
+unit takes from it the FFT size N = 2^nlog2 (descriptor bits [19:16]), the
+chain mask (bits [23:20]) and the CP (bits [43:32]). It latches
+``cdet_arm_open`` in cycle t. Cycle v is the arming. The new configuration
 starts with the first sample presented with ``cdet_in_valid`` in cycle v+2
 or later. We call that sample index c = 0 and count every later sample.
 Samples presented in cycles v-2 to v+1 give no beat, because the arming
@@ -65,10 +67,13 @@ Gain compensation
 
 The AGC loop may step a chain's gain inside a preamble before the crossing
 raises the hold. The unit therefore rescales every sample of a chain to the
-loop offset that the chain had at the first sample of the configuration
-(index 0), so that the loop's steps cancel. For chain c, let o_ref be its
-``cdet_in_offset`` in the sample of index 0 and o its offset in the current
-sample. Then:
+loop offset of a reference sample, so that the loop's steps cancel. The
+reference sample is the sample of index 0 for every sample before the
+relatch sample, and the relatch sample itself from there on. The relatch
+sample is the first sample of the configuration whose time is at least
+R = O - (3N + 3CP) / 2, which can be the sample of index 0 itself. For chain
+c, let o_ref be its ``cdet_in_offset`` in the reference sample and o its
+offset in the current sample. Then:
 
 #. k = o_ref - o, taken modulo 1,024 into [-512, 511] and then limited to
    [-96, 96].
@@ -87,13 +92,25 @@ With k = 0 the sample passes unchanged. A code is 0.5 dB, so k = 4 after a
 step of the loop from word 70 to 66 multiplies by 1.259 (20626 / 16384). The
 factor 2 stands for 12 codes, which is 0.02 dB more than 6 dB, so k = 96
 gives 48.16 dB instead of 48 dB. Presets and manual changes do not move o
-(conditioner document, Offset), so they reach the metric as level steps. The samples of a settle period
-are not blanked here. They carry the offset of the new word while the front
-end still settles, so each can be off by up to the size of the step, which
-costs the metric far less than zeros do (see below). The reference is taken
-again at every arming, so nothing carries over from an aborted or timed-out
-window. Every sum below, and everything compared with them, is formed from
-the compensated samples.
+(conditioner document, Offset), so they reach the metric as level steps.
+
+The curve of pass 0 starts at B = O - span, its metric reaches N - 1 and
+CP/2 - 1 samples further back, and span is at most N/2 + CP. So no metric
+beat that pass 0 reads mixes samples from both sides of the relatch sample,
+and the change of reference is invisible there. Taking the reference that
+late keeps the compensated samples at the gain that the loop had just
+before the burst, even when the window was armed long before it, for
+example at the decision of a loud burst that held the loop while the
+window's descriptor waited in the queue. Later passes keep the same
+reference. The reference is taken again at every arming, so nothing carries
+over from an aborted or timed-out window.
+
+The samples of a settle period are not blanked here. The conditioner moves
+the offset at the start of the blanking for a step up and after it for a
+step down, so a sample of the front end's transition is compensated to a
+level between the settled level and the level the step left behind, and
+never above both. Every sum below, and everything compared with them (the
+energy floor included), is formed from the compensated samples.
 
 Sums over the enabled chains:
 
@@ -187,51 +204,105 @@ blanking is the larger part of that. Its 24 zeros come every 64 samples,
 which is N/4, so they line up at all three lags and remove 72 of the 256
 samples from the plateau's windows. EF then outweighs 2 EH, the plateau of
 M drops from 1.41 to 1.15, and the left edge of T moves 32 samples earlier
-while the right edge moves 3. The same burst, from the bit-true model with
-variants applied to a copy of it, decides (samples after the start of the
-CP):
+while the right edge moves 3. A hold that rises earlier, on a lower arming
+threshold, cannot cover a step in the first quarter of the preamble,
+because the metric needs N/4 samples of the preamble before it starts to
+rise. Holding from T = thr/4 on, the same burst is decided 11 samples ahead
+of its CP.
 
-==============================================  ======
-Detector input                                  Timing
-==============================================  ======
-Blanked, not compensated (before this change)   -3
-Blanked, compensated                            -18
-Not blanked, not compensated                    10
-Not blanked, compensated (this unit)            16
-Loop held over the preamble                     15
-AGC off, gain fixed                             15
-==============================================  ======
+The settle samples need care once they are no longer zero. The new word
+reaches the samples five slots after n = L when L equals the front end's
+latency, and the front end then ramps between the two gains. Compensated
+with the new offset from n = L, the samples of a step down come out too
+loud by up to the step, and a single -8 dB step late in the preamble
+(``cond_agc_n256_q3_8db``) was decided at the very start of the CP. The
+conditioner therefore moves the offset after the blanking for a step down.
+A reference taken at the arming instead of the relatch sample lost whole
+bursts. In the six-step scene of the table below the loop raised the gain
+by 62 to 73 codes on the noise between the arming and the burst, so the
+burst, compensated back to the arming's gain, was quantised away and the
+window timed out at all 8 positions, with or without the energy floor. The
+floor, which is absolute, would misjudge such samples as well.
 
-A hold that rises earlier, on a lower arming threshold, cannot cover a step
-in the first quarter of the preamble, because the metric needs N/4 samples
-of the preamble before it starts to rise. Moving the same burst against the
-loop's period in steps of 8 samples, with the loop's steps falling in every
-quarter, gives these ranges:
+The figures below come from the bit-true model with these variants applied
+to a copy of it, in samples after the start of the short preamble's CP
+(within 1 to CP is inside). Each scene has four chains, L = 16, S = 24, and a
+front end of latency 16 and settle 16. Ranges come from moving the burst
+against the loop's period:
 
-=====  =====  =====  ================  ===========  =======
-N      CP     P      Before            Compensated  AGC off
-=====  =====  =====  ================  ===========  =======
-256    32     64     -4 to 20          15 to 16     15 to 16
-256    32     32     -3 to 11          14 to 16     14 to 15
-4,096  64     32     91 to 93          25 to 27     62 to 65
-4,096  64     64     102               11           62
-=====  =====  =====  ================  ===========  =======
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 8 16 14 14
 
-At N = 4,096 the remaining gap comes from the DC removal. The scene's DC
-offset scales with the gain, so after each step the DC estimate lags for
-about 2^k slots, and the snapshot loaded at the rise is at the gain it was
-taken at (conditioner document, DC estimate of a burst). Without a DC offset
-the same N = 4,096 burst at CP = 512 decides 260 compensated and 264 with
-the AGC off. A DC loop that rescaled its accumulator and the loaded snapshot
-at every step brought the CP = 64 case to 60 to 62 in the model, and is not
-part of this design.
+   * - Scene
+     - N
+     - CP
+     - Before
+     - This unit
+     - AGC off
+   * - ``cond_timeout_idle``, third burst, P = 64, 12 dB SNR
+     - 256
+     - 32
+     - -3
+     - 11
+     - 15
+   * - ``cond_agc_n256_q0`` to ``q3``, one step each, P = 256, 15 dB SNR
+     - 256
+     - 32
+     - not run
+     - 14 to 17
+     - not run
+   * - ``cond_agc_n256_q3_8db``, one -8 dB step at 235, P = 256, 15 dB SNR
+     - 256
+     - 32
+     - 7
+     - 16
+     - not run
+   * - Six steps of -2 dB, 8 positions, P = 32, 40 dB SNR
+     - 256
+     - 16
+     - 2 to 14
+     - 6 to 9
+     - 7
+   * - ``cond_agc_n4096_q0``, one step, P = 256, 15 dB SNR
+     - 4,096
+     - 128
+     - not run
+     - 68
+     - 66
+   * - A step in almost every period, 4 positions, P = 32, 12 dB SNR
+     - 4,096
+     - 56
+     - -14, 93, two timeouts
+     - -24 to -16
+     - 13 to 15
 
-The compensation holds over a whole configuration, which can be long. A
-gain that rises by many codes after the arming scales the samples down and
-quantises them more coarsely, and one that falls drives them into the
+The last row is outside the CP with either input. With P = 32 and
+L + S = 40 the loop measures only the last 8 slots of a period, steps in
+almost every period, and three quarters of a long preamble are settle
+samples. Without a DC offset in that scene the compensated timing is -17
+and -16 against 15 and 13 with the AGC off, so the settle samples cost
+about 30 samples there. The scene's DC offset scales with the gain, and
+the DC estimate follows a step only over about 2^k slots, while the
+snapshot loaded at the rise stays at the gain it was taken at (conditioner
+document, DC estimate of a burst). That costs about 6 samples more. A DC
+loop that rescaled its accumulator and snapshot at every step removed the
+DC part in the model, and is not part of this design.
+
+The compensation holds over the rest of the window from the relatch
+sample. A gain that rises by many codes after it scales the samples down
+and quantises them more coarsely, and one that falls drives them into the
 12-bit limit, as the ADC itself would have clipped them at the old gain. A
 limited periodic preamble stays periodic, so the plateau survives. Beyond
-96 codes (48 dB) the rest of a step reaches the metric as before.
+96 codes (48 dB) the rest of a step reaches the metric as before. Later
+passes of a window with K > 1 keep the reference of pass 0, so a loop that
+moves by tens of dB between preamble pairs scales them the same way.
+
+The double correlator's unit testbench runs this unit too. Its case
+``dcor_comp_steps`` has loop steps in both preambles of two windows, an
+offset that wraps below zero, a step past the 96-code limit and steps
+before and after the second window's arming that its relatch sample takes
+in, all checked beat by beat against a transcription of this document.
 
 Timing
 ------

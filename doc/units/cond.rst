@@ -222,19 +222,34 @@ leaves as zero with its ``cond_out_blank`` bit set. A new step restarts n,
 so a step during the settle period extends it.
 
 **Offset.** Each chain keeps a loop offset o and a pending sum q, both 10
-bits wide and taken modulo 1,024. In a step slot whose new word comes from
+bits wide and taken modulo 1,024. Where its sign matters, q is read as a
+signed number from -512 to 511. In a step slot whose new word comes from
 rule 3, q takes q + (new word - old word). In a step slot whose new word
 comes from rule 1 or rule 2 (a manual change or a preset), q is cleared.
-Then, in a slot whose n equals L, o takes o + q and q is cleared.
-``cond_out_offset`` carries o as it stands after these two rules in the
-slot, in the beat of that slot. So o sums the loop's own steps in gain codes,
-and each one moves o in the first slot that the front end takes at the new
-gain, which is also the first slot of its blanking when S > 0. With L = 0 a
-step moves o in its own slot. A preset or a manual change sets a level on
-purpose and does not move o. When a second step comes before n reached L
-for the first, o moves once, by the sum of the updates since the last
-manual change or preset. A disabled chain keeps o and q cleared, and its
-``cond_out_offset`` is zero.
+Then o takes o + q and q is cleared in a slot whose n equals L while q is
+positive, and in every slot whose n equals L + S. ``cond_out_offset``
+carries o as it stands after these rules in the slot, in the beat of that
+slot.
+
+So o sums the loop's own steps in gain codes. A step up moves o in the
+first slot of its settle blanking, and a step down in the first slot after
+it. The new word shows on ``agc_gain`` five cycles after its step slot and
+the front end applies it at least L samples after that, so the settle
+samples carry a mix of the two gains. With this rule the coarse detector
+compensates them with whichever offset makes them quieter, and no sample of
+the transition comes out louder than the settled level. With S = 0 both
+rules fall in the same slot, and with L = 0 a step up moves o in its own
+slot. A preset or a manual change sets a level on purpose and does not move
+o. When a second step comes before the first has moved o, o moves once, by
+the sum of the updates since the last manual change or preset. A disabled
+chain keeps o and q cleared, and its ``cond_out_offset`` is zero.
+
+The offset of a window stays within 255 codes of its reference (coarse
+detector document, Gain compensation) because the word is limited to 0 to
+255. That no longer holds if software clears and sets ``AGC_EN`` inside a
+window. For example, three round trips in which the loop climbs from 64 to
+255 after ``CTRL.GAIN`` = 64 was restored move o by 573, which the detector
+reads as -451 codes. Software should change ``AGC_EN`` only between windows.
 
 **Measure.** The slot adds i^2 + q^2 of its output (step 3 of the datapath)
 to the period sum ``S`` and one to the count ``C`` when its count is at
@@ -276,8 +291,8 @@ For example, with P = 64, L = 5, S = 10 and a step at the update slot
 (count 16) of some period, slots 21 to 30 of that period are blanked, slots
 31 to 63 are measured (33 slots), and the next update slot, 17 slots later,
 uses the decision on those 33 slots. If the step takes the word from 70 to
-66, q becomes -4 in slot 16, and o falls by 4 in slot 21 and stays there
-until the next update reaches the samples.
+66, q becomes -4 in slot 16, and o falls by 4 in slot 31, the first slot
+after the blanking. A step from 66 to 70 would move o in slot 21 instead.
 
 Hold and timing at the ports
 ----------------------------
@@ -354,7 +369,8 @@ itself comes from the reference model. The bound checker
 disabled samples being zero, the tvalid error pulses and gain changes only
 at output slots. It also asserts that ``cond_out_raw`` equals
 ``cond_out_data`` in every slot that is not blanked, and that a chain's
-``cond_out_offset`` moves only in the beat of a slot whose n equals L. The unit testbench
+``cond_out_offset`` moves only in the beat of a slot whose n equals L or
+L + S. The unit testbench
 compares ``cond_out_raw`` and ``cond_out_offset`` in every beat as well.
 
 ==========================  ====================================================
