@@ -307,7 +307,8 @@ module mch_cond_agc (
     end
   end
 
-  // loop offset: the loop's own steps, counted once the front end applies them
+  // loop offset: the loop's own steps, counted at the start of the blanking for a step up and
+  // after it for a step down, so the detector never compensates a settle sample upwards
   localparam integer OW = MCH_COND_OFFSET_W;
 
   reg [OW-1:0] offset_q;
@@ -319,7 +320,8 @@ module mch_cond_agc (
   wire level_step = step_now & (preset_go | manual_go);
   wire [OW-1:0] pending_this = level_step ? {OW{1'b0}}
                              : (update_step ? pending_q + update_delta : pending_q);
-  wire reached = (since_this == latency_ext);
+  wire pending_up = ~pending_this[OW-1] & (pending_this != {OW{1'b0}});
+  wire reached = ((since_this == latency_ext) & pending_up) | (since_this == settle_end_q);
   wire [OW-1:0] offset_this = reached ? offset_q + pending_this : offset_q;
 
   always @(posedge clk or negedge rst_n) begin

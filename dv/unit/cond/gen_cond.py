@@ -206,7 +206,8 @@ def expected(words, cycles):
                     s.offset_pending = 0
                 elif step:
                     s.offset_pending = (s.offset_pending + new_gain - s.gain) & OFFSET_MASK
-                if since == latency:
+                step_up = 0 < s.offset_pending < (OFFSET_MASK + 1) // 2
+                if (since == latency and step_up) or since == latency + settle:
                     s.offset = (s.offset + s.offset_pending) & OFFSET_MASK
                     s.offset_pending = 0
                 if not on:
