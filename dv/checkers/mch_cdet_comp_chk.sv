@@ -1,10 +1,10 @@
-// Bound checker of the detector's gain compensation: reference taken at the first sample only,
+// Bound checker of the detector's gain compensation: reference taken only at a reference sample,
 // and a sample at the reference offset passes unchanged
 module mch_cdet_comp_chk (
     clk,
     rst_n,
     comp_in_valid,
-    comp_in_first,
+    comp_in_take,
     comp_in_data,
     comp_in_offset,
     ref_now,
@@ -18,20 +18,20 @@ module mch_cdet_comp_chk (
   input wire clk;
   input wire rst_n;
   input wire comp_in_valid;
-  input wire comp_in_first;
+  input wire comp_in_take;
   input wire [MCH_SAMPLE_W-1:0] comp_in_data;
   input wire [MCH_COND_OFFSET_W-1:0] comp_in_offset;
   input wire [MCH_COND_OFFSET_W-1:0] ref_now;
   input wire [MCH_COND_OFFSET_W-1:0] ref_q;
   input wire [MCH_SAMPLE_W-1:0] comp_out_data;
 
-  a_reference_at_first :
+  a_reference_at_take :
   assert property (@(posedge clk) disable iff (!rst_n) ref_q != $past(
       ref_q
   ) |-> $past(
-      comp_in_valid && comp_in_first
+      comp_in_valid && comp_in_take
   ))
-  else $error("cdet: compensation reference moved outside the first sample");
+  else $error("cdet: compensation reference moved outside a reference sample");
 
   a_unit_factor :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,6 +13,7 @@ module mch_cdet (
     cdet_in_offset,
     cdet_arm_valid,
     cdet_arm_ctx,
+    cdet_arm_open,
     cdet_rec_req,
     cdet_rec_ctx,
     cdet_rec_grant,
@@ -37,6 +38,7 @@ module mch_cdet (
   input wire [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] cdet_in_offset;
   input wire cdet_arm_valid;
   input wire [MCH_CTX_W-1:0] cdet_arm_ctx;
+  input wire [MCH_TIME_W-1:0] cdet_arm_open;
   output wire cdet_rec_req;
   output wire [MCH_CTX_W-1:0] cdet_rec_ctx;
   input wire cdet_rec_grant;
@@ -63,6 +65,7 @@ module mch_cdet (
   reg [MCH_TIME_W-1:0] time_s1;
   reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_s1;
   reg [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] offset_s1;
+  reg relatch_s1;
   reg [MCH_ACQ_COUNT_W-1:0] count_q;
   reg [MCH_ACQ_COUNT_W-1:0] pos_q;
 
@@ -74,6 +77,7 @@ module mch_cdet (
   wire [MCH_ACQ_COUNT_W-1:0] size_quarter;
   wire [MCH_ACQ_COUNT_W-1:0] pos_next;
   wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_masked;
+  wire relatch_due;
 
   wire tap_valid;
   wire [MCH_CHAINS*MCH_ACQ_TAP_ENTRY_W-1:0] tap_old;
@@ -91,7 +95,7 @@ module mch_cdet (
   wire [MCH_ACQ_ACC_W-1:0] sums_half;
 
   // arming: the window's record is read at ctrl_arm_valid, and its arrival is the arming
-  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS;
+  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS + MCH_CP_W;
 
   wire [CfgW-1:0] cfg_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,6 +119,7 @@ module mch_cdet (
       .rec_grant(cdet_rec_grant),
       .rec_valid(cdet_rec_valid),
       .rec_fields({
+        cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W],
         cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS],
         cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]
       }),
@@ -127,16 +132,35 @@ module mch_cdet (
       .rec_pending(cfg_pending)
   );
 
+  // relatch time R = O - (3N + 3CP) / 2 of the window being armed
+  localparam integer BackW = MCH_ACQ_COUNT_W + 1;
+
+  reg [MCH_TIME_W-1:0] open_pend_q;
+  reg [MCH_TIME_W-1:0] relatch_time_q;
+  reg relatch_pend_q;
+
+  wire [MCH_NLOG2_W-1:0] head_nlog2 = cfg_head[0+:MCH_NLOG2_W];
+  wire [MCH_CP_W-1:0] head_cp = cfg_head[MCH_NLOG2_W+MCH_CHAINS+:MCH_CP_W];
+  wire [BackW-1:0] head_n = {{(BackW - 1) {1'b0}}, 1'b1} << head_nlog2;
+  wire [BackW-1:0] head_cp_ext = {{(BackW - MCH_CP_W) {1'b0}}, head_cp};
+  wire [BackW-1:0] reach_back = head_n + (head_n >> 1) + head_cp_ext + (head_cp_ext >> 1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_s1 <= 1'b0;
       cfg_nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
       cfg_mask_q <= {MCH_CHAINS{1'b0}};
+      open_pend_q <= {MCH_TIME_W{1'b0}};
+      relatch_time_q <= {MCH_TIME_W{1'b0}};
     end else begin
       arm_s1 <= cdet_rec_valid;
+      if (cdet_arm_valid) begin
+        open_pend_q <= cdet_arm_open;
+      end
       if (arm_s1) begin
-        cfg_nlog2_q <= cfg_head[0+:MCH_NLOG2_W];
-        cfg_mask_q  <= cfg_head[MCH_NLOG2_W+:MCH_CHAINS];
+        cfg_nlog2_q <= head_nlog2;
+        cfg_mask_q <= cfg_head[MCH_NLOG2_W+:MCH_CHAINS];
+        relatch_time_q <= open_pend_q - {{(MCH_TIME_W - BackW) {1'b0}}, reach_back};
       end
     end
   end
@@ -146,6 +170,8 @@ module mch_cdet (
   assign pos_next = (pos_q == size_quarter - 1'b1) ? {MCH_ACQ_COUNT_W{1'b0}} : pos_q + 1'b1;
 
   // input stage
+  assign relatch_due = (cdet_in_time >= relatch_time_q);
+
   genvar chain;
   generate
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_mask
@@ -159,20 +185,28 @@ module mch_cdet (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       first_s1 <= 1'b0;
+      relatch_s1 <= 1'b0;
+      relatch_pend_q <= 1'b0;
       first_pend_q <= 1'b0;
       count_q <= {MCH_ACQ_COUNT_W{1'b0}};
       pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
     end else if (arm_s1) begin
       valid_s1 <= 1'b0;
       first_s1 <= 1'b0;
+      relatch_s1 <= 1'b0;
+      relatch_pend_q <= 1'b1;
       first_pend_q <= 1'b1;
       count_q <= {MCH_ACQ_COUNT_W{1'b0}};
       pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
     end else begin
-      valid_s1 <= cdet_in_valid;
-      first_s1 <= cdet_in_valid & first_pend_q;
+      valid_s1   <= cdet_in_valid;
+      first_s1   <= cdet_in_valid & first_pend_q;
+      relatch_s1 <= cdet_in_valid & relatch_pend_q & relatch_due;
       if (cdet_in_valid) begin
         first_pend_q <= 1'b0;
+        if (relatch_due) begin
+          relatch_pend_q <= 1'b0;
+        end
       end
       if (valid_s1) begin
         pos_q <= pos_next;
@@ -215,7 +249,7 @@ module mch_cdet (
           .clk(clk),
           .rst_n(rst_n),
           .comp_in_valid(valid_s1),
-          .comp_in_first(first_s1),
+          .comp_in_take(first_s1 | relatch_s1),
           .comp_in_data(data_s1[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
           .comp_in_offset(offset_s1[chain*MCH_COND_OFFSET_W+:MCH_COND_OFFSET_W]),
           .comp_out_data(data_b[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W])

@@ -1,12 +1,12 @@
 // Gain compensation of one chain's detector input. Each sample is rescaled by the loop offset it
-// lost or gained since the first sample of the configuration, in 0.5 dB codes, with a 12-entry
-// mantissa table and a shift. The three stages stand in for the delay line's alignment, so the
-// detector's latency does not change.
+// lost or gained since the reference sample (the first of the configuration, then the relatch
+// sample), in 0.5 dB codes, with a 12-entry mantissa table and a shift. The three stages stand in
+// for the delay line's alignment, so the detector's latency does not change.
 module mch_cdet_comp (
     clk,
     rst_n,
     comp_in_valid,
-    comp_in_first,
+    comp_in_take,
     comp_in_data,
     comp_in_offset,
     comp_out_data
@@ -19,7 +19,7 @@ module mch_cdet_comp (
   input wire clk;
   input wire rst_n;
   input wire comp_in_valid;
-  input wire comp_in_first;
+  input wire comp_in_take;
   input wire [MCH_SAMPLE_W-1:0] comp_in_data;
   input wire [MCH_COND_OFFSET_W-1:0] comp_in_offset;
   output wire [MCH_SAMPLE_W-1:0] comp_out_data;
@@ -92,7 +92,7 @@ module mch_cdet_comp (
   // reference offset and code difference
   reg [OW-1:0] ref_q;
 
-  wire [OW-1:0] ref_now = comp_in_first ? comp_in_offset : ref_q;
+  wire [OW-1:0] ref_now = comp_in_take ? comp_in_offset : ref_q;
   wire [OW-1:0] diff = ref_now - comp_in_offset;
   wire [7:0] biased = ($signed(
       diff
@@ -104,7 +104,7 @@ module mch_cdet_comp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_q <= {OW{1'b0}};
-    end else if (comp_in_valid && comp_in_first) begin
+    end else if (comp_in_valid && comp_in_take) begin
       ref_q <= comp_in_offset;
     end
   end

@@ -661,6 +661,7 @@ module mch_core (
       .cdet_in_offset(cond_out_offset),
       .cdet_arm_valid(ctrl_arm_valid),
       .cdet_arm_ctx(ctrl_arm_ctx),
+      .cdet_arm_open(ctrl_arm_open),
       .cdet_rec_req(cdet_rec_req),
       .cdet_rec_ctx(cdet_rec_ctx),
       .cdet_rec_grant(cdet_rec_grant),

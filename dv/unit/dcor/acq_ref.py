@@ -30,13 +30,14 @@ def window_sum(terms, length):
     return cumulative - shifted
 
 
-def compensate(samples, offset):
-    """Gain compensation: each sample rescaled to the loop offset of its chain's first sample."""
+def compensate(samples, offset, relatch=0):
+    """Gain compensation: each sample rescaled to the loop offset of its chain's reference sample,
+    the first sample before index relatch and the sample at relatch from there on."""
     samples = np.array(samples, dtype=np.int64)
     out = np.zeros_like(samples)
     for chain in range(samples.shape[0]):
-        reference = int(offset[chain][0])
         for index in range(samples.shape[1]):
+            reference = int(offset[chain][relatch if index >= relatch else 0])
             code = (reference - int(offset[chain][index])) % OFFSET_MOD
             if code >= OFFSET_MOD // 2:
                 code -= OFFSET_MOD
@@ -49,16 +50,16 @@ def compensate(samples, offset):
     return out
 
 
-def cdet(samples, nlog2, mask, offset=None):
+def cdet(samples, nlog2, mask, offset=None, relatch=0):
     """samples: int (4, T, 2) of (I, Q) from the first sample after the arming; offset: int (4, T)
-    loop offsets of the same samples, or None for none.
+    loop offsets of the same samples, or None for none; relatch: index of the relatch sample.
 
     Returns M (T,) and lags (T, 3, 2) as the unit sends them.
     """
     n = 1 << nlog2
     samples = np.array(samples, dtype=np.int64)
     if offset is not None:
-        samples = compensate(samples, offset)
+        samples = compensate(samples, offset, relatch)
     chains, length = samples.shape[0], samples.shape[1]
     for chain in range(chains):
         if not (mask >> chain) & 1:

@@ -297,8 +297,9 @@ def build(case, seed):
         gaps = 1
     elif case == "comp_steps":
         # loop steps in both preambles: three of 2 dB on chain 0 as in the AGC case that moved the
-        # timing, a wrap of the offset below zero on chain 1, a step past the 96-code limit on chain 2
-        # and one between the windows on chain 3, which the second arming takes as its reference
+        # timing, a wrap of the offset below zero on chain 1, a step past the 96-code limit on chain 2,
+        # one before the second arming on chain 3 and one on chain 1 between that arming and the
+        # relatch sample, which both end up in the second window's reference
         length = 6000
         signal = np.zeros((4, length), complex)
         s0, s1 = 300, 3000
@@ -311,7 +312,8 @@ def build(case, seed):
         windows.append(Window(2, 8, 32, 256, time0 + s1 + 32 + 255 - 100, 1400, mask=0xF, backoff=backoff,
                               truth=(time0 + s1, time0 + s1 + 32)))
         steps = [(0, s0 + 28, -4), (0, s0 + 92, -4), (0, s0 + 156, -4), (1, 0, 5), (1, s0 + 60, -8),
-                 (1, s0 + 200, 3), (3, 1200, 6), (0, s1 + 10, 4), (2, s1 + 120, -100), (3, s1 + 250, -2)]
+                 (1, s0 + 200, 3), (3, 1200, 6), (1, 2000, 10), (0, s1 + 10, 4), (2, s1 + 120, -100),
+                 (3, s1 + 250, -2)]
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
@@ -370,7 +372,6 @@ def expected(time0, samples, windows, offset=None):
     for index, window in enumerate(windows):
         chunk = samples[:, arms[index]:arms[index + 1]]
         chunk_offset = None if offset is None else offset[:, arms[index]:arms[index + 1]]
-        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset)
         n = 1 << window.nlog2
         arm_time = time0 + window.arm
         open_time = max(window.start, arm_time + n + window.cp)
@@ -379,6 +380,9 @@ def expected(time0, samples, windows, offset=None):
             open_time = window.open_time
         if window.late is not None:
             late = window.late
+        # the relatch sample: the first one at or after O - (3N + 3CP) / 2
+        relatch = min(max(open_time - (3 * n + 3 * window.cp) // 2 - arm_time, 0), chunk.shape[1] - 1)
+        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset, relatch)
         cfg = dict(n=n, cp=window.cp, win=window.win, pairs=window.pairs,
                    spacing=window.spacing, open=open_time, edge_x=window.edge_x,
                    edge_y=window.edge_y, backoff=window.backoff, span=window.span,
@@ -386,24 +390,26 @@ def expected(time0, samples, windows, offset=None):
                    ramp=window.ramp, weights=window.weights)
         decision = acq_ref.dcor(arm_time, metric, lags, cfg)
         frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
-        cross_check(chunk, chunk_offset, window, cfg, arm_time, metric, lags, decision, frac)
+        cross_check(chunk, chunk_offset, relatch, window, cfg, arm_time, metric, lags, decision, frac)
         results.append(dict(window=window, metric=metric, lags=lags, cfg=cfg,
                             decision=decision, frac=frac, open=open_time, late=late))
     return results
 
 
-def model_correlations(chunk, nlog2, mask, offset):
-    """The model's coarse detector; a model without the gain compensation gets compensated samples."""
-    if offset is not None and "offsets" in inspect.signature(model_cdet.correlations).parameters:
-        return model_cdet.correlations(chunk, nlog2, mask, offsets=offset)
+def model_correlations(chunk, nlog2, mask, offset, relatch):
+    """The model's coarse detector; a model without the relatch of the gain compensation gets the
+    samples compensated by this transcription."""
+    parameters = inspect.signature(model_cdet.correlations).parameters
+    if offset is not None and "offsets" in parameters and "relatch" in parameters:
+        return model_cdet.correlations(chunk, nlog2, mask, offsets=offset, relatch=relatch)
     if offset is not None:
-        chunk = acq_ref.compensate(chunk, offset)
+        chunk = acq_ref.compensate(chunk, offset, relatch)
     return model_cdet.correlations(chunk, nlog2, mask)
 
 
-def cross_check(chunk, offset, window, cfg, arm_time, metric, lags, decision, frac):
+def cross_check(chunk, offset, relatch, window, cfg, arm_time, metric, lags, decision, frac):
     """The project's reference model must agree with this transcription bit for bit."""
-    model_metric, model_lags, _ = model_correlations(chunk, window.nlog2, window.mask, offset)
+    model_metric, model_lags, _ = model_correlations(chunk, window.nlog2, window.mask, offset, relatch)
     if not (np.array_equal(model_metric, metric) and np.array_equal(model_lags, lags)):
         raise SystemExit("reference model and transcription differ on the coarse metric")
     backoff = window.backoff

@@ -85,6 +85,7 @@ module tb_dcor;
       .cdet_in_offset(in_offset),
       .cdet_arm_valid(arm_valid),
       .cdet_arm_ctx(arm_ctx),
+      .cdet_arm_open(arm_open),
       .cdet_rec_req(rec_req[0]),
       .cdet_rec_ctx(rec_ctx[0+:MCH_CTX_W]),
       .cdet_rec_grant(rec_grant[0]),
