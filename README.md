@@ -169,13 +169,15 @@ item is also described where it arises.
   -272 ps, BC hold -12 ps). The final RTL, with the input skid, has not been
   laid out. A register on each block's read data ahead of the multiplexer,
   or more room for this unit, is the next step.
-- `top_timeout_idle_rx` and `top_timeout_idle_sync` fail their ground-truth
-  timing bound (`dv/known_failures.txt`). With the AGC updating every 64
-  slots, the loop steps all four chains three times in one burst's preamble
-  before the crossing holds it, and that burst is timed 4 samples ahead of the
-  CP. Every output word and report matches the model bit for bit, and the
-  same scene with a period of 128 passes. A rule for AGC steps ahead of the
-  crossing is not specified.
+- With the AGC loop stepping in almost every period of a long preamble
+  (N = 4,096, CP = 56, P = 32 with L + S = 40, 12 dB SNR), a burst is
+  decided 16 to 24 samples ahead of its CP, against 13 to 15 samples inside
+  it with the AGC off (`doc/units/cdet.rst`, Why the metric sees
+  compensated, unblanked samples). The settle samples, which the detector
+  compensates but cannot correct for the front end's ramp, cost most of it,
+  and the DC estimate, which does not follow a gain step, the rest. No test
+  covers this scene yet. Loop steps ahead of the crossing are otherwise
+  compensated in the coarse detector's input.
 - The timing, offset, back-to-back and EVM targets were measured on the RTL
   before the channel estimator's request registers and input skid. Those
   change no output value (every test compares the same beats with the
