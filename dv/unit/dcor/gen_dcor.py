@@ -400,8 +400,9 @@ def model_correlations(chunk, nlog2, mask, offset, relatch):
     """The model's coarse detector; a model without the relatch of the gain compensation gets the
     samples compensated by this transcription."""
     parameters = inspect.signature(model_cdet.correlations).parameters
-    if offset is not None and "offsets" in parameters and "relatch" in parameters:
-        return model_cdet.correlations(chunk, nlog2, mask, offsets=offset, relatch=relatch)
+    if offset is not None and "reference" in parameters and hasattr(model_cdet, "references"):
+        return model_cdet.correlations(chunk, nlog2, mask, offsets=offset,
+                                       reference=model_cdet.references(offset, relatch))
     if offset is not None:
         chunk = acq_ref.compensate(chunk, offset, relatch)
     return model_cdet.correlations(chunk, nlog2, mask)
