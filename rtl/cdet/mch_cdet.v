@@ -1,18 +1,20 @@
 // Coarse detector: multi-lag Schmidl-Cox metric over the enabled chains.
-// Each chain keeps its taps at N/4, N/2, 3N/4 and N in one shift-word delay line; the taps
-// feed exact running sums of three lag correlations and two energies, which are then
-// normalised by a pipelined reciprocal. Arming clears the sums, and a tap not yet rewritten
-// since the arming reads as zero, so stale RAM contents never reach the metric. A beat whose
-// energy is below the window's floor gets a zero metric, so a DC residual is never a burst.
+// Each chain's samples are first rescaled to undo the AGC loop's steps since the arming. Each
+// chain keeps its taps at N/4, N/2, 3N/4 and N in one shift-word delay line; the taps feed exact
+// running sums of three lag correlations and two energies, which are then normalised by a
+// pipelined reciprocal. Arming clears the sums, and a tap not yet rewritten since the arming
+// reads as zero, so stale RAM contents never reach the metric. A beat whose energy is below
+// the window's floor gets a zero metric, so a DC residual is never a burst.
 module mch_cdet (
     clk,
     rst_n,
     cdet_in_valid,
     cdet_in_time,
     cdet_in_data,
-    cdet_in_blank,
+    cdet_in_offset,
     cdet_arm_valid,
     cdet_arm_ctx,
+    cdet_arm_open,
     cdet_rec_req,
     cdet_rec_ctx,
     cdet_rec_grant,
@@ -26,6 +28,7 @@ module mch_cdet (
 );
 
   `include "mch_all.vh"
+  `include "mch_cond.vh"
   `include "mch_acq.vh"
 
   input wire clk;
@@ -33,9 +36,10 @@ module mch_cdet (
   input wire cdet_in_valid;
   input wire [MCH_TIME_W-1:0] cdet_in_time;
   input wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] cdet_in_data;
-  input wire [MCH_CHAINS-1:0] cdet_in_blank;
+  input wire [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] cdet_in_offset;
   input wire cdet_arm_valid;
   input wire [MCH_CTX_W-1:0] cdet_arm_ctx;
+  input wire [MCH_TIME_W-1:0] cdet_arm_open;
   output wire cdet_rec_req;
   output wire [MCH_CTX_W-1:0] cdet_rec_ctx;
   input wire cdet_rec_grant;
@@ -64,18 +68,20 @@ module mch_cdet (
   reg first_s1;
   reg [MCH_TIME_W-1:0] time_s1;
   reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_s1;
+  reg [MCH_CHAINS*MCH_COND_OFFSET_W-1:0] offset_s1;
+  reg relatch_s1;
   reg [MCH_ACQ_COUNT_W-1:0] count_q;
   reg [MCH_ACQ_COUNT_W-1:0] pos_q;
 
   reg [AlignDepth-1:0] first_align_q;
   reg [MCH_TIME_W-1:0] time_align_q[0:AlignDepth-1];
-  reg [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_align_q[0:AlignDepth-1];
   reg [MCH_ACQ_COUNT_W-1:0] count_align_q[0:AlignDepth-1];
 
   wire [MCH_ACQ_COUNT_W-1:0] size_n;
   wire [MCH_ACQ_COUNT_W-1:0] size_quarter;
   wire [MCH_ACQ_COUNT_W-1:0] pos_next;
   wire [MCH_CHAINS*MCH_SAMPLE_W-1:0] data_masked;
+  wire relatch_due;
 
   wire tap_valid;
   wire [MCH_CHAINS*MCH_ACQ_TAP_ENTRY_W-1:0] tap_old;
@@ -93,7 +99,7 @@ module mch_cdet (
   wire [MCH_ACQ_ACC_W-1:0] sums_half;
 
   // arming: the window's record is read at ctrl_arm_valid, and its arrival is the arming
-  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS + MCH_DET_FLOOR_W;
+  localparam integer CfgW = MCH_NLOG2_W + MCH_CHAINS + MCH_CP_W + MCH_DET_FLOOR_W;
 
   wire [CfgW-1:0] cfg_head;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,6 +124,7 @@ module mch_cdet (
       .rec_valid(cdet_rec_valid),
       .rec_fields({
         cdet_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_DET_FLOOR+MCH_DET_FLOOR_LSB+:MCH_DET_FLOOR_W],
+        cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CP_LSB+:MCH_CP_W],
         cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_CHAINS_LSB+:MCH_CHAINS],
         cdet_rec_data[MCH_CTX_DESC_LSB+MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]
       }),
@@ -130,20 +137,39 @@ module mch_cdet (
       .rec_pending(cfg_pending)
   );
 
+  // relatch time R = O - (3N + 3CP) / 2 of the window being armed
+  localparam integer BackW = MCH_ACQ_COUNT_W + 1;
+
+  reg [MCH_TIME_W-1:0] open_pend_q;
+  reg [MCH_TIME_W-1:0] relatch_time_q;
+  reg relatch_pend_q;
+
+  wire [MCH_NLOG2_W-1:0] head_nlog2 = cfg_head[0+:MCH_NLOG2_W];
+  wire [MCH_CP_W-1:0] head_cp = cfg_head[MCH_NLOG2_W+MCH_CHAINS+:MCH_CP_W];
+  wire [BackW-1:0] head_n = {{(BackW - 1) {1'b0}}, 1'b1} << head_nlog2;
+  wire [BackW-1:0] head_cp_ext = {{(BackW - MCH_CP_W) {1'b0}}, head_cp};
+  wire [BackW-1:0] reach_back = head_n + (head_n >> 1) + head_cp_ext + (head_cp_ext >> 1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_s1 <= 1'b0;
       cfg_nlog2_q <= MCH_NLOG2_MIN[MCH_NLOG2_W-1:0];
       cfg_mask_q <= {MCH_CHAINS{1'b0}};
+      open_pend_q <= {MCH_TIME_W{1'b0}};
+      relatch_time_q <= {MCH_TIME_W{1'b0}};
       cfg_floor_q <= {MCH_DET_FLOOR_W{1'b0}};
       floor_chains_q <= {MCH_ACQ_FLOOR_CHAINS_W{1'b0}};
       floor_den_q <= {MCH_ACQ_FLOOR_W{1'b0}};
     end else begin
       arm_s1 <= cdet_rec_valid;
+      if (cdet_arm_valid) begin
+        open_pend_q <= cdet_arm_open;
+      end
       if (arm_s1) begin
-        cfg_nlog2_q <= cfg_head[0+:MCH_NLOG2_W];
-        cfg_mask_q  <= cfg_head[MCH_NLOG2_W+:MCH_CHAINS];
-        cfg_floor_q <= cfg_head[MCH_NLOG2_W+MCH_CHAINS+:MCH_DET_FLOOR_W];
+        cfg_nlog2_q <= head_nlog2;
+        cfg_mask_q <= cfg_head[MCH_NLOG2_W+:MCH_CHAINS];
+        relatch_time_q <= open_pend_q - {{(MCH_TIME_W - BackW) {1'b0}}, reach_back};
+        cfg_floor_q <= cfg_head[MCH_NLOG2_W+MCH_CHAINS+MCH_CP_W+:MCH_DET_FLOOR_W];
       end
       floor_chains_q <= floor_times_chains(cfg_floor_q, cfg_mask_q);
       floor_den_q <= {{(MCH_ACQ_FLOOR_W - MCH_ACQ_FLOOR_CHAINS_W) {1'b0}}, floor_chains_q} << cfg_nlog2_q;
@@ -168,12 +194,14 @@ module mch_cdet (
   assign pos_next = (pos_q == size_quarter - 1'b1) ? {MCH_ACQ_COUNT_W{1'b0}} : pos_q + 1'b1;
 
   // input stage
+  assign relatch_due = (cdet_in_time >= relatch_time_q);
+
   genvar chain;
   generate
     for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_mask
       assign data_masked[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W] =
-          (cfg_mask_q[chain] && !cdet_in_blank[chain]) ?
-          cdet_in_data[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W] : {MCH_SAMPLE_W{1'b0}};
+          cfg_mask_q[chain] ? cdet_in_data[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W]
+                            : {MCH_SAMPLE_W{1'b0}};
     end
   endgenerate
 
@@ -181,20 +209,28 @@ module mch_cdet (
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       first_s1 <= 1'b0;
+      relatch_s1 <= 1'b0;
+      relatch_pend_q <= 1'b0;
       first_pend_q <= 1'b0;
       count_q <= {MCH_ACQ_COUNT_W{1'b0}};
       pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
     end else if (arm_s1) begin
       valid_s1 <= 1'b0;
       first_s1 <= 1'b0;
+      relatch_s1 <= 1'b0;
+      relatch_pend_q <= 1'b1;
       first_pend_q <= 1'b1;
       count_q <= {MCH_ACQ_COUNT_W{1'b0}};
       pos_q <= {MCH_ACQ_COUNT_W{1'b0}};
     end else begin
-      valid_s1 <= cdet_in_valid;
-      first_s1 <= cdet_in_valid & first_pend_q;
+      valid_s1   <= cdet_in_valid;
+      first_s1   <= cdet_in_valid & first_pend_q;
+      relatch_s1 <= cdet_in_valid & relatch_pend_q & relatch_due;
       if (cdet_in_valid) begin
         first_pend_q <= 1'b0;
+        if (relatch_due) begin
+          relatch_pend_q <= 1'b0;
+        end
       end
       if (valid_s1) begin
         pos_q <= pos_next;
@@ -206,8 +242,9 @@ module mch_cdet (
   end
 
   always @(posedge clk) begin
-    time_s1 <= cdet_in_time;
-    data_s1 <= data_masked;
+    time_s1   <= cdet_in_time;
+    data_s1   <= data_masked;
+    offset_s1 <= cdet_in_offset;
   end
 
   // delay-line alignment
@@ -222,14 +259,27 @@ module mch_cdet (
 
   always @(posedge clk) begin
     time_align_q[0]  <= time_s1;
-    data_align_q[0]  <= data_s1;
     count_align_q[0] <= count_q;
     for (stage = 1; stage < AlignDepth; stage = stage + 1) begin
       time_align_q[stage]  <= time_align_q[stage-1];
-      data_align_q[stage]  <= data_align_q[stage-1];
       count_align_q[stage] <= count_align_q[stage-1];
     end
   end
+
+  // gain compensation, as deep as the alignment
+  generate
+    for (chain = 0; chain < MCH_CHAINS; chain = chain + 1) begin : g_comp
+      mch_cdet_comp u_comp (
+          .clk(clk),
+          .rst_n(rst_n),
+          .comp_in_valid(valid_s1),
+          .comp_in_take(first_s1 | relatch_s1),
+          .comp_in_data(data_s1[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W]),
+          .comp_in_offset(offset_s1[chain*MCH_COND_OFFSET_W+:MCH_COND_OFFSET_W]),
+          .comp_out_data(data_b[chain*MCH_SAMPLE_W+:MCH_SAMPLE_W])
+      );
+    end
+  endgenerate
 
   mch_acq_pairram #(
       .ENTRY_W(MCH_ACQ_TAP_ENTRY_W),
@@ -257,7 +307,6 @@ module mch_cdet (
   );
 
   assign count_b = count_align_q[AlignDepth-1];
-  assign data_b  = data_align_q[AlignDepth-1];
 
   // tap gating
   genvar tap;

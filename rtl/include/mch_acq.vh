@@ -27,6 +27,12 @@ localparam integer MCH_ACQ_CDET_LATENCY = 23;
 localparam integer MCH_ACQ_FLOOR_CHAINS_W = MCH_DET_FLOOR_W + 2;
 localparam integer MCH_ACQ_FLOOR_W = MCH_ACQ_FLOOR_CHAINS_W + MCH_NLOG2_MAX;
 
+// gain compensation: v COMP[j] 2^(e + 8) / 2^22, |k| <= 96 codes
+localparam integer MCH_ACQ_COMP_MANT_W = 15;
+localparam integer MCH_ACQ_COMP_SHIFT_MAX = 16;
+localparam integer MCH_ACQ_COMP_FRAC = 22;
+localparam integer MCH_ACQ_COMP_LIMIT = 96;
+
 // double correlator
 localparam integer MCH_ACQ_SC_ENTRY_W = 2 * MCH_MET_W;
 localparam integer MCH_ACQ_SC_DEPTH = 256;

@@ -7,6 +7,7 @@ dv/models/fakeram7_256x32.v
 rtl/cdet/mch_acq_msb.v
 rtl/cdet/mch_acq_pairram.v
 rtl/cdet/mch_cdet_recip.v
+rtl/cdet/mch_cdet_comp.v
 rtl/cdet/mch_cdet_corr.v
 rtl/cdet/mch_cdet_norm.v
 rtl/cdet/mch_cdet.v
@@ -25,6 +26,8 @@ dv/checkers/mch_acq_pairram_chk.sv
 dv/checkers/mch_acq_pairram_bind.sv
 dv/checkers/mch_cdet_chk.sv
 dv/checkers/mch_cdet_bind.sv
+dv/checkers/mch_cdet_comp_chk.sv
+dv/checkers/mch_cdet_comp_bind.sv
 dv/checkers/mch_dcor_chk.sv
 dv/checkers/mch_dcor_bind.sv
 dv/checkers/mch_frac_chk.sv
