@@ -63,10 +63,13 @@ def v_words_as_written(tables, nlog2):
 
 
 def receive(samples, first_time, descriptor, registers, tables, arm_time, build="rx", blank=None,
-            metric_time=None):
+            metric_time=None, detector=None):
     """Receive one legal descriptor's window from conditioned samples (chains, T, 2).
 
     blank: bool (chains, T) settle-blanking flags of the samples, or None.
+    detector: (raw (chains, T, 2), offsets (chains, T)), the conditioner's unblanked output and loop
+    offsets that the coarse detector reads, or None when the AGC is off, where the detector reads the
+    samples themselves.
     arm_time is the controller's arm time T, which places the opening.
     metric_time is the first sample of the detector's configuration (every
     earlier sample counts as zero), arm_time when None.
@@ -87,8 +90,13 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
     if metric_time is None:
         metric_time = arm_time
     begin = metric_time - first_time
-    metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains,
-                                            None if blank is None else blank[:, begin:], shadow["DET_FLOOR"])
+    if detector is None:
+        metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains,
+                                                None if blank is None else blank[:, begin:], shadow["DET_FLOOR"])
+    else:
+        raw, offsets = detector
+        metric, lags, _sums = cdet.correlations(raw[:, begin:], nlog2, descriptor.chains, None,
+                                                shadow["DET_FLOOR"], offsets[:, begin:])
     decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, descriptor.win, pairs,
                            descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
                            shadow["THRESH"], late)

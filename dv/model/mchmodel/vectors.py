@@ -275,6 +275,11 @@ class Outcome:
         self.ctx_certain = True
 
 
+def detector_input(built):
+    """The coarse detector's input of the scene as conditioned last: unblanked samples and loop offsets."""
+    return built.scene["raw"], built.scene["offset"]
+
+
 def run_model(built, arith, build_name="rx"):
     """Receive every descriptor in order, the way the controller serves them."""
     registers = copy.deepcopy(built.registers)
@@ -298,7 +303,7 @@ def run_model(built, arith, build_name="rx"):
                                           [(p[0] - release, p[1], p[2]) for p in built.presets if p[0] >= release],
                                           built.frontend)]
             built.scene = {key: np.concatenate([part[key] for part in parts], axis=1)
-                           for key in ("out", "blank", "gain", "applied")}
+                           for key in ("out", "blank", "gain", "applied", "raw", "offset")}
             built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
         return built.scene["out"], built.scene["blank"]
 
@@ -396,7 +401,7 @@ def run_model(built, arith, build_name="rx"):
                 own_hold = preset_window(built, descriptor, cycle_of(built, arm - built.first_time))
             samples, blank = condition()
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                        build_name, blank, metric_from)
+                                        build_name, blank, metric_from, detector_input(built))
         crossing = result.decision["hold_index"] if result.decision else None
         matter = holds_matter(built.registers, descriptor.chains)
         if crossing is not None or own_hold is not None:
@@ -409,7 +414,7 @@ def run_model(built, arith, build_name="rx"):
                 if matter:
                     samples, blank = condition()
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank, metric_from)
+                                                    arm, build_name, blank, metric_from, detector_input(built))
             if result.status == defs.MCH_STATUS_OK:
                 own_hold[2] = (cycle_of(built, hold_end(result, descriptor) - built.first_time)
                                + cond.HOLD_FALL_AFTER_END)
@@ -432,13 +437,13 @@ def run_model(built, arith, build_name="rx"):
                 if result.status == defs.MCH_STATUS_OK and \
                         cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank, metric_from)
+                                                    arm, build_name, blank, metric_from, detector_input(built))
         if late:
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
-                              metric_from, build_name)
+                              metric_from, build_name, detector_input(built))
         if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
-                                                      tables, arm), descriptor)
+                                                      tables, arm, detector_input(built)), descriptor)
         decided = decision_time(descriptor, registers, open_time)
         if result.status == defs.MCH_STATUS_OK:
             ready = result.ends + OUTPUT_LATENCY + descriptor.n
@@ -563,7 +568,7 @@ def held_abort(built, placement, samples, blank, registers, tables, arm, open_ti
         raise ValueError("tag %d: a window aborted after its crossing needs DC removal and the AGC off, or "
                          "abort_exact" % descriptor.tag)
     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm, build_name,
-                                    blank)
+                                    blank, None, detector_input(built))
     decision = result.decision
     if decision is None or decision["hold_index"] is None:
         raise ValueError("tag %d: the window abort at %d comes after the search began, but the window has no "
@@ -601,7 +606,7 @@ def decided_fields(result, pairs):
 
 
 def check_late_window(result, samples, blank, first_time, descriptor, registers, tables, arm, metric_from,
-                      build_name):
+                      build_name, detector):
     """Refuse a late window whose result depends on the arming cycle within its uncertainty."""
     pairs = min(max(descriptor.pairs, 1), 5)
     want = decided_fields(result, pairs)
@@ -610,7 +615,7 @@ def check_late_window(result, samples, blank, first_time, descriptor, registers,
         for metric_offset in OFFER_METRIC_RANGE:
             other = receiver_fixed.receive(samples, first_time, descriptor, registers, tables,
                                            nominal + arm_offset, build_name, blank,
-                                           nominal + arm_offset + metric_offset)
+                                           nominal + arm_offset + metric_offset, detector)
             if decided_fields(other, pairs) != want:
                 raise ValueError("tag %d: the late window's result changes with the arming cycle (T at the "
                                  "offer %+d, first metric sample T + %d); move the burst further into its "
@@ -750,6 +755,9 @@ def condition_chains(built, mask, save_at=None, resume=None):
                                 built.frontend, getattr(built, "slot_cycle", None), save_at, resume)
 
 
+# the conditioner's outputs that a later window can read: the burst buffer's samples, blanking and gain words,
+# and the coarse detector's unblanked samples and loop offsets
+SCENE_KEYS = ("out", "blank", "gain", "raw", "offset")
 # slots this many cycles before the first one that a candidate can change are shared by all candidates
 SHARED_MARGIN = 8
 
@@ -808,7 +816,7 @@ def check_preset_range(built, entry):
         entry["presets"] = [(commit + 2, mask, word) for _cycle, mask, word in entry["presets"]]
         built.presets.extend(entry["presets"])
         scene = condition_chains(built, hold[0], resume=base)
-        scenes.append({key: scene[key][chains].copy() for key in ("out", "blank", "gain")})
+        scenes.append({key: scene[key][chains].copy() for key in SCENE_KEYS})
     hold[1] = nominal
     for preset in entry["presets"]:
         built.presets.remove(preset)
@@ -817,7 +825,7 @@ def check_preset_range(built, entry):
     length = built.adc_i.shape[1]
     differ = np.zeros(length, dtype=bool)
     for other in scenes[1:]:
-        for key in ("out", "blank", "gain"):
+        for key in SCENE_KEYS:
             diff = other[key] != scenes[0][key]
             differ |= diff.reshape(diff.shape[0], length, -1).any(axis=(0, 2))
     settled = int(np.flatnonzero(differ)[-1]) + 1 if differ.any() else 0

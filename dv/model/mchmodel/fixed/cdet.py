@@ -5,6 +5,31 @@ from .. import defs
 
 RECIP = np.floor(2.0 ** 26 / (513 + 2 * np.arange(256)) + 0.5).astype(np.int64)
 METRIC_MAX = (1 << 18) - 1
+# gain compensation: 0.5 dB codes, twelve to a factor of two, limited to +-96 codes
+COMP = np.floor(16384 * 10 ** (np.arange(12) / 40.0) + 0.5).astype(np.int64)
+COMP_LIMIT = 96
+OFFSET_MODULO = 1 << 10
+
+
+def compensation(offsets):
+    """(e, j) of every sample against the offset of the first one: k = o_ref - o, limited, = 12 e + j.
+
+    offsets: int (chains, T) loop offsets 0 to 1,023 (cond_out_offset).
+    """
+    offsets = np.asarray(offsets, dtype=np.int64)
+    k = (offsets[:, :1] - offsets) % OFFSET_MODULO
+    k = np.where(k >= OFFSET_MODULO // 2, k - OFFSET_MODULO, k)
+    k = np.clip(k, -COMP_LIMIT, COMP_LIMIT)
+    e = k // 12
+    return e, k - 12 * e
+
+
+def compensate(samples, offsets):
+    """Samples rescaled to the loop offset of the first one: sat12((v f + 2^21) >>> 22), f = COMP[j] 2^(e + 8)."""
+    samples = np.asarray(samples, dtype=np.int64)
+    e, j = compensation(offsets)
+    factor = (COMP[j] << (e + 8))[..., None]
+    return np.clip((samples * factor + (1 << 21)) >> 22, -2048, 2047)
 
 
 def _lag_sum(real, imag, lag, length):
@@ -115,11 +140,15 @@ def normalise(p1, p2, p3, ef, eh, floor_den=0):
     return metric, np.stack(lags, axis=-2)
 
 
-def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0):
+def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=None):
     """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict).
 
-    floor_word is the window's DET_FLOOR; zero leaves every beat as it is.
+    floor_word is the window's DET_FLOOR; zero leaves every beat as it is. With the loop offsets
+    (chains, T) of the samples, the unit's input (cond_out_raw) is first compensated to the offset of
+    the configuration's first sample; without them the samples are taken as they are.
     """
+    if offsets is not None:
+        samples = compensate(samples, offsets)
     result = sums(samples, nlog2, chain_mask, blank)
     metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"],
                              floor_denominator(floor_word, nlog2, chain_mask))

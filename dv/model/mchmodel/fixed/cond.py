@@ -23,6 +23,8 @@ DC_SNAPSHOT_PERIOD = 1024
 DC_SNAPSHOTS = 4
 GAIN_MAX = 255
 GAIN_RESET = 0x40
+# the loop offset and its pending sum are taken modulo 1,024
+OFFSET_MODULO = 1 << 10
 
 
 def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
@@ -203,6 +205,8 @@ class ChainState:
         self.decision_step = 0
         self.power_sum = 0
         self.power_count = 0
+        self.offset = 0
+        self.offset_pending = 0
         # front end
         self.factor = 16384
         self.factor_from = 16384
@@ -227,8 +231,10 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
     frontend: FrontEnd applying the gain words, or None for none.
     Returns dict: out (chains, T, 2) after blanking, blank (chains, T), gain
     (chains, T) the word after each slot, which shows on agc_gain from cycle
-    cycles[t] + LATENCY, steps [(chain, t, word)] and applied (chains, T, 2),
-    the samples after the front end.
+    cycles[t] + LATENCY, steps [(chain, t, word)], applied (chains, T, 2),
+    the samples after the front end, raw (chains, T, 2), the output before
+    blanking (cond_out_raw), and offset (chains, T), the loop offset of each
+    slot (cond_out_offset, 0 to 1,023).
 
     save_at: a sample index at which the loop state of every chain whose gain
     can move is kept, in ``states``. resume: such a scene, whose samples
@@ -243,8 +249,10 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
         hold = np.zeros((chains, total + LATENCY), dtype=bool)
     hold = np.asarray(hold, dtype=bool)
     out = np.zeros_like(adc)
+    raw = np.zeros_like(adc)
     blank = np.zeros((chains, count), dtype=bool)
     gains = np.full((chains, count), GAIN_RESET, dtype=np.int64)
+    offsets = np.zeros((chains, count), dtype=np.int64)
     applied = adc.copy()
     steps = []
     saved = {}
@@ -260,22 +268,25 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
             if state.ctrl & 1:
                 y, _ = dc_removal(y, state.shift, hold[chain, cycles + 1], (0, 0))
             out[chain] = iq_correction(y, state.ctrl, *registers_iq(registers, chain))
+            raw[chain] = out[chain]
             continue
         chain_presets = sorted((cycle, word) for cycle, mask, word in presets if (mask >> chain) & 1)
         start = 0
         if resume is not None and chain in resume["states"]:
             start = resume["save_at"]
             state = copy.deepcopy(resume["states"][chain])
-            for key, target in (("out", out), ("blank", blank), ("gain", gains), ("applied", applied)):
+            for key, target in (("out", out), ("blank", blank), ("gain", gains), ("applied", applied),
+                                ("raw", raw), ("offset", offsets)):
                 target[chain, :start] = resume[key][chain, :start]
             steps += [(c, t, word) for c, t, word in resume["steps"] if c == chain and t < start]
         result = _chain_loop(adc[chain], state, hold[chain], chain_presets, frontend, cycles.tolist(), start,
                              save_at)
-        out[chain, start:], blank[chain, start:], gains[chain, start:], applied[chain, start:] = result[:4]
-        steps += [(chain, t, word) for t, word in result[4]]
-        if result[5] is not None:
-            saved[chain] = result[5]
-    scene = dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied)
+        (out[chain, start:], blank[chain, start:], gains[chain, start:], applied[chain, start:],
+         raw[chain, start:], offsets[chain, start:]) = result[:6]
+        steps += [(chain, t, word) for t, word in result[6]]
+        if result[7] is not None:
+            saved[chain] = result[7]
+    scene = dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied, raw=raw, offset=offsets)
     if save_at is not None:
         scene.update(states=saved, save_at=save_at)
     return scene
@@ -293,8 +304,10 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
     """
     count = samples.shape[0]
     out = np.zeros((count - start, 2), dtype=np.int64)
+    raw = np.zeros((count - start, 2), dtype=np.int64)
     blank = np.zeros(count - start, dtype=bool)
     gains = np.zeros(count - start, dtype=np.int64)
+    offsets = np.zeros(count - start, dtype=np.int64)
     applied = np.zeros((count - start, 2), dtype=np.int64)
     steps = []
     saved = None
@@ -360,6 +373,19 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
             new_gain = update_gain
         step = (preset_go and pending_preset != state.gain) or manual_go or (not preset_go and update_go)
         since = 0 if step else min(state.since + 1, SINCE_MAX)
+
+        # loop offset: the loop's own steps add up, a preset or a manual change drops what is pending,
+        # and the sum moves the offset in the slot whose n equals L
+        if step:
+            if preset_go or manual_go:
+                state.offset_pending = 0
+            else:
+                state.offset_pending = (state.offset_pending + new_gain - state.gain) % OFFSET_MODULO
+        if since == state.latency:
+            state.offset = (state.offset + state.offset_pending) % OFFSET_MODULO
+            state.offset_pending = 0
+        offsets[t - start] = state.offset
+
         blanked = state.latency <= since < state.latency + state.settle
         counted = state.count >= UPDATE_SLOT and since >= state.latency + state.settle
         state.count = 0 if (not agc_on or period_end) else state.count + 1
@@ -375,6 +401,7 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
         gains[t - start] = state.gain
 
         power = i_out * i_out + q_out * q_out
+        raw[t - start] = (i_out, q_out)
         if blanked:
             blank[t - start] = True
         else:
@@ -394,7 +421,7 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
             state.power_sum = 0
             state.power_count = 0
             state.decision_valid = False
-    return out, blank, gains, applied, steps, saved
+    return out, blank, gains, applied, raw, offsets, steps, saved
 
 
 def step_times(blank, first_time, chain_mask):

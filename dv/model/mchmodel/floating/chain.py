@@ -7,7 +7,7 @@ same bursts.
 import numpy as np
 
 from .. import defs
-from ..fixed import ctrl, dcor as fixed_dcor, track as fixed_track
+from ..fixed import cdet as fixed_cdet, ctrl, dcor as fixed_dcor, track as fixed_track
 from ..tables import G_STEPS, qpsk_point, rotation
 
 
@@ -255,8 +255,12 @@ def equalize(spectra, estimates, noise, chain_mask):
     return numerator / (gain + 1), gain
 
 
-def receive(samples, first_time, descriptor, registers, tables, arm_time):
-    """One window through the floating chain. samples: (chains, T) complex conditioned samples."""
+def receive(samples, first_time, descriptor, registers, tables, arm_time, detector=None):
+    """One window through the floating chain. samples: (chains, T) complex conditioned samples.
+
+    detector: (raw, offsets) as for the bit-true receiver; the metric then reads the unblanked samples
+    scaled by the compensation factor in real numbers, without rounding or the 12-bit limit.
+    """
     shadow = registers.shadow
     n = descriptor.n
     nlog2 = descriptor.nlog2
@@ -265,7 +269,13 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time):
     span = ctrl.span_of(descriptor, shadow["SPAN"])
     _late, open_time, _nothing = ctrl.opening(arm_time, descriptor)
     begin = arm_time - first_time
-    metric, lags = metric_and_lags(samples[:, begin:], nlog2, descriptor.chains, shadow["DET_FLOOR"])
+    detector_samples = samples[:, begin:]
+    if detector is not None:
+        raw, offsets = detector
+        e, j = fixed_cdet.compensation(offsets[:, begin:])
+        factor = fixed_cdet.COMP[j] * 2.0 ** e / 16384.0
+        detector_samples = (raw[:, begin:, 0] + 1j * raw[:, begin:, 1]) * factor
+    metric, lags = metric_and_lags(detector_samples, nlog2, descriptor.chains, shadow["DET_FLOOR"])
     backoff = fixed_dcor.backoff_samples(shadow["BACKOFF"], nlog2, cp)
     decision = decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs, descriptor.space, span,
                       (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
