@@ -96,7 +96,17 @@ AGC step during the preamble                                ``top_agc_preamble_r
                                                             compared in every cycle),
                                                             ``top_agc_full_rx``, ``top_agc_full_sync``
                                                             (a step inside the full-band preamble's
-                                                            window as well), ``bbuf_agc``, ``ctrl_hold``
+                                                            window as well), ``bbuf_agc``, ``ctrl_hold``,
+                                                            ``top_agc_n256_q0_*`` to ``top_agc_n256_q3_*``
+                                                            (one 4 dB step of every chain in the named
+                                                            quarter of the short preamble, N = 256),
+                                                            ``top_agc_n4096_q0_*`` to ``top_agc_n4096_q3_*``
+                                                            (the same at N = 4,096, CP = 128),
+                                                            ``top_agc_n256_one_chain_*``,
+                                                            ``top_agc_n4096_one_chain_*`` (the step on
+                                                            chain 0 of four), ``top_agc_n256_q3_8db_*``
+                                                            (an 8 dB step in the last quarter), all with
+                                                            the timing checked against the truth
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``,
