@@ -4,7 +4,7 @@ import re
 
 REPO_ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 INCLUDE_DIR = os.path.join(REPO_ROOT, "rtl", "include")
-INCLUDE_FILES = ("mch_defs.vh", "mch_desc.vh", "mch_report.vh", "mch_regs.vh", "mch_ctx.vh")
+INCLUDE_FILES = ("mch_defs.vh", "mch_desc.vh", "mch_report.vh", "mch_regs.vh", "mch_ctx.vh", "mch_ctrl.vh")
 
 _LOCALPARAM = re.compile(r"localparam\s+(?:integer\s+|\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
 _SIZED = re.compile(r"(\d+)?'([hdb])([0-9a-fA-F_]+)")

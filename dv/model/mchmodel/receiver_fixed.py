@@ -67,9 +67,10 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
     """Receive one legal descriptor's window from conditioned samples (chains, T, 2).
 
     blank: bool (chains, T) settle-blanking flags of the samples, or None.
-    detector: (raw (chains, T, 2), offsets (chains, T)), the conditioner's unblanked output and loop
-    offsets that the coarse detector reads, or None when the AGC is off, where the detector reads the
-    samples themselves.
+    detector: (raw (chains, T, 2), offsets (chains, T)[, reference]), the conditioner's unblanked output
+    and loop offsets that the coarse detector reads, with the offset of each chain that the compensation
+    refers to (by default the one at metric_time), or None when the AGC is off, where the detector reads
+    the samples themselves.
     arm_time is the controller's arm time T, which places the opening.
     metric_time is the first sample of the detector's configuration (every
     earlier sample counts as zero), arm_time when None.
@@ -94,9 +95,10 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         metric, lags, _sums = cdet.correlations(samples[:, begin:], nlog2, descriptor.chains,
                                                 None if blank is None else blank[:, begin:], shadow["DET_FLOOR"])
     else:
-        raw, offsets = detector
+        raw, offsets = detector[:2]
+        reference = detector[2] if len(detector) > 2 else None
         metric, lags, _sums = cdet.correlations(raw[:, begin:], nlog2, descriptor.chains, None,
-                                                shadow["DET_FLOOR"], offsets[:, begin:])
+                                                shadow["DET_FLOOR"], offsets[:, begin:], reference)
     decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, descriptor.win, pairs,
                            descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
                            shadow["THRESH"], late)

@@ -275,9 +275,60 @@ class Outcome:
         self.ctx_certain = True
 
 
+# The detector's first configured sample after a capture in cycle c: the commit six cycles later, the record
+# 4 to 10 cycles after the commit and the sample whose conditioned beat arrives two cycles after it
+# (controller and coarse detector documents), one cycle more on either side
+FIRST_AFTER_CAPTURE = (defs.MCH_ARM_LAT, defs.MCH_ARM_LAT + 8)
+# a window's capture follows its predecessor's decision by one cycle, and an abort's acceptance by the two
+# cycles to ctrl_abort_valid and the guard
+CAPTURE_AFTER_DECISION = 1
+CAPTURE_AFTER_ABORT = 2 + defs.MCH_ABORT_GUARD
+# without a capture cycle to count from, the schedule's estimate of the arming, within its margins
+FIRST_MARGIN = 64
+
+
+def later_capture(capture_cycles):
+    """The capture after an INVALID or LATE window, whose commit frees the next capture a cycle later."""
+    if capture_cycles is None:
+        return None
+    return capture_cycles[0] + defs.MCH_ARM_LAT + 1, capture_cycles[1] + defs.MCH_ARM_LAT + 1
+
+
+def first_samples(built, capture_cycles, metric_from):
+    """(first, last) sample index that can be the detector's first configured sample of a window.
+
+    capture_cycles: (earliest, latest) cycle of the window's capture, or None where only the schedule's
+    estimate in samples (metric_from) is known.
+    """
+    if capture_cycles is None:
+        nominal = metric_from - built.first_time
+        return max(nominal - FIRST_MARGIN, 0), min(nominal + FIRST_MARGIN, built.length - 1)
+    low, high = capture_cycles[0] + FIRST_AFTER_CAPTURE[0], capture_cycles[1] + FIRST_AFTER_CAPTURE[1]
+    schedule = getattr(built, "slot_cycle", None)
+    if schedule is None:
+        return low, high
+    return int(np.searchsorted(schedule, low)), int(np.searchsorted(schedule, high, side="right")) - 1
+
+
 def detector_input(built):
-    """The coarse detector's input of the scene as conditioned last: unblanked samples and loop offsets."""
-    return built.scene["raw"], built.scene["offset"]
+    """The coarse detector's input of the scene as conditioned last: unblanked samples, loop offsets and
+    the offsets that the compensation refers to.
+
+    The reference is each chain's offset at the window's first configured sample, which is known only to
+    within ``built.detector_window``, so every chain of the mask must keep one offset over that range.
+    """
+    raw, offsets = built.scene["raw"], built.scene["offset"]
+    window = getattr(built, "detector_window", None)
+    if window is None:
+        return raw, offsets
+    tag, mask, first, last = window
+    values = offsets[:, first:last + 1]
+    for chain in range(offsets.shape[0]):
+        if (mask >> chain) & 1 and values[chain].min() != values[chain].max():
+            raise ValueError("tag %d: chain %d's loop offset moves between samples %d and %d, where the window's "
+                             "detector may be armed; move the burst against the AGC period"
+                             % (tag, chain, built.first_time + first, built.first_time + last))
+    return raw, offsets, values[:, 0].copy()
 
 
 def run_model(built, arith, build_name="rx"):
@@ -316,6 +367,7 @@ def run_model(built, arith, build_name="rx"):
     built.cycle_writes = []
     built.preset_ranges = []
     previous_decision = None
+    capture_cycles = None
     for placement in built.placements:
         descriptor = placement["descriptor"]
         updates = placement["spec"]["registers"]
@@ -337,6 +389,7 @@ def run_model(built, arith, build_name="rx"):
             offered = descriptor.start - int(offered)
             placement["offered"] = offered
             capture = max(capture, offered)
+            capture_cycles = None
         arm = capture + ARM_LATENCY
         metric_from = arm
         if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
@@ -344,6 +397,7 @@ def run_model(built, arith, build_name="rx"):
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
             capture += ARM_LATENCY + 1
             previous_decision = None
+            capture_cycles = later_capture(capture_cycles)
             continue
         late, open_time, nothing_left = ctrl.opening(arm, descriptor)
         span = ctrl.span_of(descriptor, registers.shadow["SPAN"])
@@ -352,6 +406,7 @@ def run_model(built, arith, build_name="rx"):
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
             capture += ARM_LATENCY + 1
             previous_decision = None
+            capture_cycles = later_capture(capture_cycles)
             continue
         if late and offered is not None:
             # a window offered late opens a warm-up after its arm time, and the arming cycle is only
@@ -365,6 +420,9 @@ def run_model(built, arith, build_name="rx"):
         elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
+        # a late window's arming is checked over its own range below
+        built.detector_window = None if late else (descriptor.tag, descriptor.chains,
+                                                   *first_samples(built, capture_cycles, metric_from))
         if placement["spec"]["abort_window"] is not None:
             # ABORT.WINDOW written while the window is armed, either before any of its positions is searched
             # or between the crossing's hold and the decision; the next capture waits for the abort guard
@@ -378,8 +436,11 @@ def run_model(built, arith, build_name="rx"):
                            exact_write)
                 if holds_matter(built.registers, descriptor.chains):
                     samples, blank = condition()
+            capture_cycles = None
             if exact_write:
-                built.cycle_writes.append((cycle_of(built, when - built.first_time), defs.MCH_REG_ABORT, 1))
+                written = cycle_of(built, when - built.first_time)
+                built.cycle_writes.append((written, defs.MCH_REG_ABORT, 1))
+                capture_cycles = (written + CAPTURE_AFTER_ABORT, written + CAPTURE_AFTER_ABORT)
             else:
                 built.timed_writes.append((when, defs.MCH_REG_ABORT, 1))
             result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
@@ -444,6 +505,7 @@ def run_model(built, arith, build_name="rx"):
         if arith != "fixed":
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm, detector_input(built)), descriptor)
+        built.detector_window = None
         decided = decision_time(descriptor, registers, open_time)
         if result.status == defs.MCH_STATUS_OK:
             ready = result.ends + OUTPUT_LATENCY + descriptor.n
@@ -453,6 +515,7 @@ def run_model(built, arith, build_name="rx"):
         capture = decided + 1
         previous_decision = decision_cycles(built, descriptor, registers, open_time,
                                             found=result.status == defs.MCH_STATUS_OK)
+        capture_cycles = tuple(cycle + CAPTURE_AFTER_DECISION for cycle in previous_decision)
     for entry in built.preset_ranges:
         check_preset_range(built, entry)
     flag_drops(built, outcomes)

@@ -99,3 +99,32 @@ def check_compensation_cancels_a_loop_step_in_the_metric():
     window = slice(520, 700)
     assert np.max(np.abs(compensated[window] - flat[window])) < np.max(np.abs(stepped[window] - flat[window]))
     assert np.max(np.abs(compensated[window] - flat[window])) < 0.01 * 65536
+
+
+def check_reference_is_the_offset_where_the_window_can_arm():
+    from mchmodel import vectors
+
+    class Scene:
+        pass
+    built = Scene()
+    built.first_time = 1000
+    built.length = 4000
+    built.slot_cycle = None
+    offsets = np.zeros((4, 4000), dtype=np.int64)
+    offsets[1, 2000:] = 1020
+    built.scene = dict(raw=np.zeros((4, 4000, 2), dtype=np.int64), offset=offsets)
+    # a capture in cycle 1,981 arms the detector on a sample presented 6 to 14 cycles later
+    assert vectors.first_samples(built, (1981, 1981), None) == (1987, 1995)
+    built.detector_window = (1, 0b0011, *vectors.first_samples(built, (1981, 1981), None))
+    _raw, _offsets, reference = vectors.detector_input(built)
+    assert list(reference) == [0, 0, 0, 0]
+    # chain 1 moves inside the range: refused, unless chain 1 is outside the mask
+    built.detector_window = (1, 0b0011, *vectors.first_samples(built, (1991, 1991), None))
+    try:
+        vectors.detector_input(built)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("an offset that moves where the window can arm must be refused")
+    built.detector_window = (1, 0b1101, *vectors.first_samples(built, (1991, 1991), None))
+    assert vectors.detector_input(built)[2][0] == 0

@@ -11,23 +11,26 @@ COMP_LIMIT = 96
 OFFSET_MODULO = 1 << 10
 
 
-def compensation(offsets):
-    """(e, j) of every sample against the offset of the first one: k = o_ref - o, limited, = 12 e + j.
+def compensation(offsets, reference=None):
+    """(e, j) of every sample against the reference offsets: k = o_ref - o, limited, = 12 e + j.
 
-    offsets: int (chains, T) loop offsets 0 to 1,023 (cond_out_offset).
+    offsets: int (chains, T) loop offsets 0 to 1,023 (cond_out_offset); reference: o_ref per chain,
+    by default the offsets of the first sample.
     """
     offsets = np.asarray(offsets, dtype=np.int64)
-    k = (offsets[:, :1] - offsets) % OFFSET_MODULO
+    reference = offsets[:, :1] if reference is None else np.asarray(reference, dtype=np.int64).reshape(-1, 1)
+    k = (reference - offsets) % OFFSET_MODULO
     k = np.where(k >= OFFSET_MODULO // 2, k - OFFSET_MODULO, k)
     k = np.clip(k, -COMP_LIMIT, COMP_LIMIT)
     e = k // 12
     return e, k - 12 * e
 
 
-def compensate(samples, offsets):
-    """Samples rescaled to the loop offset of the first one: sat12((v f + 2^21) >>> 22), f = COMP[j] 2^(e + 8)."""
+def compensate(samples, offsets, reference=None):
+    """Samples rescaled to the reference offsets (by default those of the first sample):
+    sat12((v f + 2^21) >>> 22), f = COMP[j] 2^(e + 8)."""
     samples = np.asarray(samples, dtype=np.int64)
-    e, j = compensation(offsets)
+    e, j = compensation(offsets, reference)
     factor = (COMP[j] << (e + 8))[..., None]
     return np.clip((samples * factor + (1 << 21)) >> 22, -2048, 2047)
 
@@ -140,7 +143,7 @@ def normalise(p1, p2, p3, ef, eh, floor_den=0):
     return metric, np.stack(lags, axis=-2)
 
 
-def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=None):
+def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=None, reference=None):
     """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict).
 
     floor_word is the window's DET_FLOOR; zero leaves every beat as it is. With the loop offsets
@@ -148,7 +151,7 @@ def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=N
     the configuration's first sample; without them the samples are taken as they are.
     """
     if offsets is not None:
-        samples = compensate(samples, offsets)
+        samples = compensate(samples, offsets, reference)
     result = sums(samples, nlog2, chain_mask, blank)
     metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"],
                              floor_denominator(floor_word, nlog2, chain_mask))

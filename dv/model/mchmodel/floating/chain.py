@@ -271,8 +271,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, detect
     begin = arm_time - first_time
     detector_samples = samples[:, begin:]
     if detector is not None:
-        raw, offsets = detector
-        e, j = fixed_cdet.compensation(offsets[:, begin:])
+        raw, offsets = detector[:2]
+        e, j = fixed_cdet.compensation(offsets[:, begin:], detector[2] if len(detector) > 2 else None)
         factor = fixed_cdet.COMP[j] * 2.0 ** e / 16384.0
         detector_samples = (raw[:, begin:, 0] + 1j * raw[:, begin:, 1]) * factor
     metric, lags = metric_and_lags(detector_samples, nlog2, descriptor.chains, shadow["DET_FLOOR"])
