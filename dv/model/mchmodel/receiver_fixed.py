@@ -67,10 +67,10 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
     """Receive one legal descriptor's window from conditioned samples (chains, T, 2).
 
     blank: bool (chains, T) settle-blanking flags of the samples, or None.
-    detector: (raw (chains, T, 2), offsets (chains, T)[, reference]), the conditioner's unblanked output
-    and loop offsets that the coarse detector reads, with the offset of each chain that the compensation
-    refers to (by default the one at metric_time), or None when the AGC is off, where the detector reads
-    the samples themselves.
+    detector: (raw (chains, T, 2), offsets (chains, T)[, relatched]), the conditioner's unblanked output
+    and loop offsets that the coarse detector reads, with the offset of each chain at the relatch sample
+    where the caller knows it better than the samples do, or None when the AGC is off, where the detector
+    reads the samples themselves.
     arm_time is the controller's arm time T, which places the opening.
     metric_time is the first sample of the detector's configuration (every
     earlier sample counts as zero), arm_time when None.
@@ -96,7 +96,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
                                                 None if blank is None else blank[:, begin:], shadow["DET_FLOOR"])
     else:
         raw, offsets = detector[:2]
-        reference = detector[2] if len(detector) > 2 else None
+        relatch = cdet.relatch_index(metric_time, open_time, nlog2, cp)
+        reference = cdet.references(offsets[:, begin:], relatch, detector[2] if len(detector) > 2 else None)
         metric, lags, _sums = cdet.correlations(raw[:, begin:], nlog2, descriptor.chains, None,
                                                 shadow["DET_FLOOR"], offsets[:, begin:], reference)
     decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, descriptor.win, pairs,

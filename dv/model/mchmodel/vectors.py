@@ -312,21 +312,24 @@ def first_samples(built, capture_cycles, metric_from):
 
 def detector_input(built):
     """The coarse detector's input of the scene as conditioned last: unblanked samples, loop offsets and
-    the offsets that the compensation refers to.
+    each chain's offset at the relatch sample.
 
-    The reference is each chain's offset at the window's first configured sample, which is known only to
-    within ``built.detector_window``, so every chain of the mask must keep one offset over that range.
+    The relatch sample is the first configured sample at or after R = O - (3N + 3CP)/2, and the first
+    configured sample is known only to within ``built.detector_window``, so every chain of the mask must
+    keep one offset over the samples that can be the relatch sample. The reference before it reaches no
+    beat that the double correlator reads.
     """
     raw, offsets = built.scene["raw"], built.scene["offset"]
     window = getattr(built, "detector_window", None)
     if window is None:
         return raw, offsets
-    tag, mask, first, last = window
+    tag, mask, relatch, first, last = window
+    first, last = max(first, relatch), max(last, relatch)
     values = offsets[:, first:last + 1]
     for chain in range(offsets.shape[0]):
         if (mask >> chain) & 1 and values[chain].min() != values[chain].max():
             raise ValueError("tag %d: chain %d's loop offset moves between samples %d and %d, where the window's "
-                             "detector may be armed; move the burst against the AGC period"
+                             "detector may take its reference; move the burst against the AGC period"
                              % (tag, chain, built.first_time + first, built.first_time + last))
     return raw, offsets, values[:, 0].copy()
 
@@ -421,7 +424,8 @@ def run_model(built, arith, build_name="rx"):
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
         # a late window's arming is checked over its own range below
-        built.detector_window = None if late else (descriptor.tag, descriptor.chains,
+        relatch = open_time - (3 * descriptor.n + 3 * descriptor.cp) // 2 - built.first_time
+        built.detector_window = None if late else (descriptor.tag, descriptor.chains, relatch,
                                                    *first_samples(built, capture_cycles, metric_from))
         if placement["spec"]["abort_window"] is not None:
             # ABORT.WINDOW written while the window is armed, either before any of its positions is searched

@@ -19,7 +19,7 @@ def _one_chain(count, latency, settle, period=64, presets=(), amplitude=1500):
 
 
 def check_offset_follows_the_loop_steps():
-    # the document's example: a step at the update slot of a period moves o in the slot L later
+    # the document's example: a step down at the update slot of a period moves o after the blanking
     scene = _one_chain(400, latency=5, settle=10)
     steps = [t for chain, t, _word in scene["steps"] if chain == 0]
     gains = scene["gain"][0]
@@ -27,8 +27,8 @@ def check_offset_follows_the_loop_steps():
     assert steps and steps[0] == 64 + 16, steps
     first = steps[0]
     assert gains[first] == 60
-    assert np.all(offsets[:first + 5] == 0)
-    assert offsets[first + 5] == (-4) % 1024
+    assert np.all(offsets[:first + 15] == 0)
+    assert offsets[first + 15] == (-4) % 1024
     assert np.array_equal(scene["blank"][0][first + 5:first + 15], np.ones(10, dtype=bool))
     # raw keeps the blanked slots' values, and equals the output elsewhere
     assert np.any(scene["raw"][0][first + 5:first + 15] != 0)
@@ -36,9 +36,15 @@ def check_offset_follows_the_loop_steps():
     assert np.array_equal(scene["raw"][0][clear], scene["out"][0][clear])
     # o sums every loop step in gain codes
     for t in steps:
-        assert offsets[t + 5] == (int(gains[t + 5]) - 64) % 1024, t
+        assert offsets[t + 15] == (int(gains[t + 15]) - 64) % 1024, t
 
-    # with L = 0 the step moves o in its own slot
+    # a step up moves o where its blanking starts
+    scene = _one_chain(400, latency=5, settle=10, amplitude=20)
+    first = [t for chain, t, _word in scene["steps"] if chain == 0][0]
+    assert scene["gain"][0][first] == 68
+    assert scene["offset"][0][first + 4] == 0 and scene["offset"][0][first + 5] == 4
+
+    # with L = 0 and S = 0 the step moves o in its own slot
     scene = _one_chain(200, latency=0, settle=0)
     first = [t for chain, t, _word in scene["steps"] if chain == 0][0]
     assert scene["offset"][0][first - 1] == 0 and scene["offset"][0][first] == (-4) % 1024
@@ -115,16 +121,35 @@ def check_reference_is_the_offset_where_the_window_can_arm():
     built.scene = dict(raw=np.zeros((4, 4000, 2), dtype=np.int64), offset=offsets)
     # a capture in cycle 1,981 arms the detector on a sample presented 6 to 14 cycles later
     assert vectors.first_samples(built, (1981, 1981), None) == (1987, 1995)
-    built.detector_window = (1, 0b0011, *vectors.first_samples(built, (1981, 1981), None))
+    built.detector_window = (1, 0b0011, 0, *vectors.first_samples(built, (1981, 1981), None))
     _raw, _offsets, reference = vectors.detector_input(built)
     assert list(reference) == [0, 0, 0, 0]
     # chain 1 moves inside the range: refused, unless chain 1 is outside the mask
-    built.detector_window = (1, 0b0011, *vectors.first_samples(built, (1991, 1991), None))
+    built.detector_window = (1, 0b0011, 0, *vectors.first_samples(built, (1991, 1991), None))
     try:
         vectors.detector_input(built)
     except ValueError:
         pass
     else:
         raise AssertionError("an offset that moves where the window can arm must be refused")
-    built.detector_window = (1, 0b1101, *vectors.first_samples(built, (1991, 1991), None))
+    built.detector_window = (1, 0b1101, 0, *vectors.first_samples(built, (1991, 1991), None))
     assert vectors.detector_input(built)[2][0] == 0
+    # a relatch sample past the range takes its own offset, whatever the arming saw
+    built.detector_window = (1, 0b0011, 2500, *vectors.first_samples(built, (1991, 1991), None))
+    assert list(vectors.detector_input(built)[2]) == [0, 1020, 0, 0]
+
+
+def check_reference_relatches_ahead_of_pass_zero():
+    # O = 5,000, N = 256, CP = 32: R = 5,000 - 432 = 4,568, index 568 for a configuration from 4,000
+    assert cdet.relatch_index(4000, 5000, 8, 32) == 568
+    assert cdet.relatch_index(4800, 5000, 8, 32) == 0
+    offsets = np.zeros((2, 1000), dtype=np.int64)
+    offsets[0, 300:] = 1016
+    offsets[0, 800:] = 1012
+    offsets[1, 900:] = 8
+    reference = cdet.references(offsets, 568)
+    assert np.all(reference[:, :568] == 0)
+    assert np.all(reference[0, 568:] == 1016) and np.all(reference[1, 568:] == 0)
+    e, j = cdet.compensation(offsets, reference)
+    k = 12 * e + j
+    assert k[0, 299] == 0 and k[0, 300] == 8 and k[0, 568] == 0 and k[0, 800] == 4 and k[1, 950] == -8

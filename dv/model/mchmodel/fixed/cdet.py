@@ -11,14 +11,32 @@ COMP_LIMIT = 96
 OFFSET_MODULO = 1 << 10
 
 
+def relatch_index(first_time, open_time, nlog2, cp):
+    """Index of the relatch sample: the first sample at or after R = O - (3N + 3CP)/2, at least index 0."""
+    return max(0, open_time - (3 * (1 << nlog2) + 3 * cp) // 2 - first_time)
+
+
+def references(offsets, relatch, relatched=None):
+    """o_ref of every sample (chains, T): the offset of index 0 before the relatch sample, and from it on
+    the offset of the relatch sample (or ``relatched`` per chain where the caller knows it)."""
+    offsets = np.asarray(offsets, dtype=np.int64)
+    count = offsets.shape[1]
+    later = offsets[:, min(relatch, count - 1)] if relatched is None else np.asarray(relatched, dtype=np.int64)
+    return np.where(np.arange(count) < relatch, offsets[:, :1], later[:, None])
+
+
 def compensation(offsets, reference=None):
     """(e, j) of every sample against the reference offsets: k = o_ref - o, limited, = 12 e + j.
 
-    offsets: int (chains, T) loop offsets 0 to 1,023 (cond_out_offset); reference: o_ref per chain,
-    by default the offsets of the first sample.
+    offsets: int (chains, T) loop offsets 0 to 1,023 (cond_out_offset); reference: o_ref per chain or
+    per chain and sample, by default the offsets of the first sample.
     """
     offsets = np.asarray(offsets, dtype=np.int64)
-    reference = offsets[:, :1] if reference is None else np.asarray(reference, dtype=np.int64).reshape(-1, 1)
+    if reference is None:
+        reference = offsets[:, :1]
+    else:
+        reference = np.asarray(reference, dtype=np.int64)
+        reference = reference.reshape(-1, 1) if reference.ndim == 1 else reference
     k = (reference - offsets) % OFFSET_MODULO
     k = np.where(k >= OFFSET_MODULO // 2, k - OFFSET_MODULO, k)
     k = np.clip(k, -COMP_LIMIT, COMP_LIMIT)

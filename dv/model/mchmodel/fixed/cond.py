@@ -374,14 +374,15 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
         step = (preset_go and pending_preset != state.gain) or manual_go or (not preset_go and update_go)
         since = 0 if step else min(state.since + 1, SINCE_MAX)
 
-        # loop offset: the loop's own steps add up, a preset or a manual change drops what is pending,
-        # and the sum moves the offset in the slot whose n equals L
+        # loop offset: the loop's own steps add up, a preset or a manual change drops what is pending, and
+        # the sum moves the offset where the settle blanking starts for a step up and where it ends otherwise
         if step:
             if preset_go or manual_go:
                 state.offset_pending = 0
             else:
                 state.offset_pending = (state.offset_pending + new_gain - state.gain) % OFFSET_MODULO
-        if since == state.latency:
+        rising = 0 < state.offset_pending < OFFSET_MODULO // 2
+        if (since == state.latency and rising) or since == state.latency + state.settle:
             state.offset = (state.offset + state.offset_pending) % OFFSET_MODULO
             state.offset_pending = 0
         offsets[t - start] = state.offset

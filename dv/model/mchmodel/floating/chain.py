@@ -272,7 +272,9 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, detect
     detector_samples = samples[:, begin:]
     if detector is not None:
         raw, offsets = detector[:2]
-        e, j = fixed_cdet.compensation(offsets[:, begin:], detector[2] if len(detector) > 2 else None)
+        relatch = fixed_cdet.relatch_index(arm_time, open_time, nlog2, cp)
+        reference = fixed_cdet.references(offsets[:, begin:], relatch, detector[2] if len(detector) > 2 else None)
+        e, j = fixed_cdet.compensation(offsets[:, begin:], reference)
         factor = fixed_cdet.COMP[j] * 2.0 ** e / 16384.0
         detector_samples = (raw[:, begin:, 0] + 1j * raw[:, begin:, 1]) * factor
     metric, lags = metric_and_lags(detector_samples, nlog2, descriptor.chains, shadow["DET_FLOOR"])
