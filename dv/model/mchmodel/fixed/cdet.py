@@ -161,14 +161,19 @@ def normalise(p1, p2, p3, ef, eh, floor_den=0):
     return metric, np.stack(lags, axis=-2)
 
 
-def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=None, reference=None):
+def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=None, reference=None,
+                 relatch=None):
     """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict).
 
     floor_word is the window's DET_FLOOR; zero leaves every beat as it is. With the loop offsets
-    (chains, T) of the samples, the unit's input (cond_out_raw) is first compensated to the offset of
-    the configuration's first sample; without them the samples are taken as they are.
+    (chains, T) of the samples, the unit's input (cond_out_raw) is first compensated to the reference
+    offsets: ``reference`` per chain or per chain and sample, or else those of index 0 before the
+    relatch index and of the relatch sample from there on (``relatch``, index 0 by default); without
+    offsets the samples are taken as they are.
     """
     if offsets is not None:
+        if reference is None and relatch is not None:
+            reference = references(offsets, relatch)
         samples = compensate(samples, offsets, reference)
     result = sums(samples, nlog2, chain_mask, blank)
     metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"],
