@@ -246,20 +246,50 @@ def range_end(descriptor, registers, open_time):
 # the decision is counted from the cycle that presents the range's last sample at the detector's input.
 DECISION_EARLIEST = 74
 DECISION_SPAN_TERM = 59
+# A found window's left edge scan reads its first curve word 20 cycles after the pass end's beat reaches the
+# double correlator, one word of two positions a cycle, and the decision leaves 15 cycles after the last
+# read's result, so 35 + reads cycles after that beat, or 23 more from the detector's input.
+DECISION_SCAN = 58
 
 
-def decision_cycles(built, descriptor, registers, open_time, found):
+def scan_reads(decision):
+    """Curve words that the left edge scan reads, from the one holding ip - 1 to the one holding the edge."""
+    return ((decision["ip"] - 1) >> 1) - (decision["left"] >> 1) + 1
+
+
+def decision_cycles(built, descriptor, registers, open_time, found, decision=None):
     """First and last cycle in which the controller can see the window's decision.
 
-    A window without a detection decides exactly at the first, and a found window anywhere between the
-    two, depending on where its left edge scan stops.
+    A window without a detection decides exactly at the first. A found window decides between the two,
+    depending on where its left edge scan stops, and exactly when its bit-true ``decision`` is given.
     """
     end, span = range_end(descriptor, registers, open_time)
     presented = cycle_of(built, end - built.first_time) + cond.LATENCY
     low = presented + DECISION_EARLIEST + FRAC_LATENCY
     if not found:
         return low, low
+    if decision is not None and decision["found"]:
+        exact = presented + max(DECISION_SCAN + scan_reads(decision), DECISION_EARLIEST) + FRAC_LATENCY
+        return exact, exact
     return low, presented + max(span // 2 + DECISION_SPAN_TERM, DECISION_EARLIEST) + FRAC_LATENCY
+
+
+def reach(built, descriptor):
+    """Samples from the first one that the model reads for a window, with room to spare.
+
+    That is its range in the last pass, a decision up to the largest back-off past it, and the burst from
+    there with its shifts. The scene is conditioned only that far while the window is received.
+    """
+    symbol = descriptor.n + descriptor.cp
+    pairs = min(max(descriptor.pairs, 1), 5)
+    passes = (pairs - 1) * descriptor.space * symbol
+    window_range = 2 * descriptor.win + 2 * (descriptor.n // 2 + descriptor.cp)
+    burst = (3 + descriptor.ndata) * symbol
+    return descriptor.start - built.first_time + passes + window_range + REACH_MARGIN + burst
+
+
+# the back-off reaches 6,144 samples at most, and the rest covers fine shifts, slips and stuffs
+REACH_MARGIN = 16384
 
 
 class Outcome:
@@ -343,11 +373,14 @@ def run_model(built, arith, build_name="rx"):
     built.gain_free = []
     built.presets = []
 
-    def condition():
+    # each burst adds holds and presets from its own cycles on, so the scene is conditioned once, a burst
+    # at a time, and only as far as the burst at hand can read
+    cache = cond.SceneCache(adc, built.registers, built.frontend, getattr(built, "slot_cycle", None))
+
+    def condition(upto=None):
         levels = hold_levels(built.holds, cycle_count(built), built.reset)
         if built.reset is None:
-            built.scene = cond.condition_scene(adc, built.registers, levels, built.presets, built.frontend,
-                                               getattr(built, "slot_cycle", None))
+            built.scene = cache.run(levels, built.presets, upto)
         else:
             # a reset clears every conditioner state, so the scene restarts at the first slot after it
             release = built.reset["release"]
@@ -361,8 +394,6 @@ def run_model(built, arith, build_name="rx"):
             built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
         return built.scene["out"], built.scene["blank"]
 
-    samples, blank = condition()
-    complex_samples = samples[..., 0] + 1j * samples[..., 1]
     outcomes = []
     capture = built.first_time
     previous_capture = None
@@ -373,6 +404,8 @@ def run_model(built, arith, build_name="rx"):
     capture_cycles = None
     for placement in built.placements:
         descriptor = placement["descriptor"]
+        horizon = reach(built, descriptor)
+        samples, blank = condition(horizon)
         updates = placement["spec"]["registers"]
         if updates:
             if previous_capture is None:
@@ -423,6 +456,9 @@ def run_model(built, arith, build_name="rx"):
         elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
+        # the detector sees no beat past the conditioned samples, so a range beyond them would change the curve
+        if range_end(descriptor, registers, open_time)[0] - built.first_time + REACH_MARGIN > horizon:
+            raise ValueError("tag %d: the window's range reaches past the conditioned samples" % descriptor.tag)
         # a late window's arming is checked over its own range below
         relatch = open_time - (3 * descriptor.n + 3 * descriptor.cp) // 2 - built.first_time
         built.detector_window = None if late else (descriptor.tag, descriptor.chains, relatch,
@@ -439,7 +475,7 @@ def run_model(built, arith, build_name="rx"):
                 held_abort(built, placement, samples, blank, registers, tables, arm, open_time, when, build_name,
                            exact_write)
                 if holds_matter(built.registers, descriptor.chains):
-                    samples, blank = condition()
+                    samples, blank = condition(horizon)
             capture_cycles = None
             if exact_write:
                 written = cycle_of(built, when - built.first_time)
@@ -464,7 +500,7 @@ def run_model(built, arith, build_name="rx"):
                                        queued_commit(previous_decision)[1])
             else:
                 own_hold = preset_window(built, descriptor, cycle_of(built, arm - built.first_time))
-            samples, blank = condition()
+            samples, blank = condition(horizon)
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
                                         build_name, blank, metric_from, detector_input(built))
         crossing = result.decision["hold_index"] if result.decision else None
@@ -477,7 +513,7 @@ def run_model(built, arith, build_name="rx"):
                 own_hold = [descriptor.chains, cycle_of(built, beat) + cond.HOLD_RISE_AFTER_BEAT, None]
                 built.holds.append(own_hold)
                 if matter:
-                    samples, blank = condition()
+                    samples, blank = condition(horizon)
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank, metric_from, detector_input(built))
             if result.status == defs.MCH_STATUS_OK:
@@ -495,8 +531,7 @@ def run_model(built, arith, build_name="rx"):
                 decided, _latest = decision_cycles(built, descriptor, registers, open_time, found=False)
                 own_hold[2] = decided + DECISION_HOLD_FALL
             if matter:
-                samples, blank = condition()
-                complex_samples = samples[..., 0] + 1j * samples[..., 1]
+                samples, blank = condition(horizon)
                 # windows shifted later than the end time reach past the fall, which the DC stage sees
                 # one cycle after the slot, so the burst's last samples change and it is received again
                 if result.status == defs.MCH_STATUS_OK and \
@@ -506,7 +541,9 @@ def run_model(built, arith, build_name="rx"):
         if late:
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
                               metric_from, build_name, detector_input(built))
+        fixed_decision = result.decision
         if arith != "fixed":
+            complex_samples = samples[..., 0] + 1j * samples[..., 1]
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
                                                       tables, arm, detector_input(built)), descriptor)
         built.detector_window = None
@@ -518,8 +555,9 @@ def run_model(built, arith, build_name="rx"):
         outcomes.append(Outcome(placement, result, capture, ready))
         capture = decided + 1
         previous_decision = decision_cycles(built, descriptor, registers, open_time,
-                                            found=result.status == defs.MCH_STATUS_OK)
+                                            found=result.status == defs.MCH_STATUS_OK, decision=fixed_decision)
         capture_cycles = tuple(cycle + CAPTURE_AFTER_DECISION for cycle in previous_decision)
+    condition()
     for entry in built.preset_ranges:
         check_preset_range(built, entry)
     flag_drops(built, outcomes)
@@ -782,7 +820,7 @@ def queued_commit(decision):
 
     The capture follows the decision by one cycle and the commit the capture by ``MCH_ARM_LAT`` cycles
     (burst controller document, Arming and Detection). The decision is exact after a window without a
-    detection and bounded after a found one.
+    detection and after a found one whose bit-true decision ``decision_cycles`` was given.
     """
     low, high = decision
     return low + 1 + ARM_LATENCY, high + 1 + ARM_LATENCY
