@@ -305,6 +305,65 @@ class Outcome:
         self.ctx_certain = True
 
 
+# The detector's first configured sample after a capture in cycle c: the commit six cycles later, the record
+# 4 to 10 cycles after the commit and the sample whose conditioned beat arrives two cycles after it
+# (controller and coarse detector documents), one cycle more on either side
+FIRST_AFTER_CAPTURE = (defs.MCH_ARM_LAT, defs.MCH_ARM_LAT + 8)
+# a window's capture follows its predecessor's decision by one cycle, and an abort's acceptance by the two
+# cycles to ctrl_abort_valid and the guard
+CAPTURE_AFTER_DECISION = 1
+CAPTURE_AFTER_ABORT = 2 + defs.MCH_ABORT_GUARD
+# without a capture cycle to count from, the schedule's estimate of the arming, within its margins
+FIRST_MARGIN = 64
+
+
+def later_capture(capture_cycles):
+    """The capture after an INVALID or LATE window, whose commit frees the next capture a cycle later."""
+    if capture_cycles is None:
+        return None
+    return capture_cycles[0] + defs.MCH_ARM_LAT + 1, capture_cycles[1] + defs.MCH_ARM_LAT + 1
+
+
+def first_samples(built, capture_cycles, metric_from):
+    """(first, last) sample index that can be the detector's first configured sample of a window.
+
+    capture_cycles: (earliest, latest) cycle of the window's capture, or None where only the schedule's
+    estimate in samples (metric_from) is known.
+    """
+    if capture_cycles is None:
+        nominal = metric_from - built.first_time
+        return max(nominal - FIRST_MARGIN, 0), min(nominal + FIRST_MARGIN, built.length - 1)
+    low, high = capture_cycles[0] + FIRST_AFTER_CAPTURE[0], capture_cycles[1] + FIRST_AFTER_CAPTURE[1]
+    schedule = getattr(built, "slot_cycle", None)
+    if schedule is None:
+        return low, high
+    return int(np.searchsorted(schedule, low)), int(np.searchsorted(schedule, high, side="right")) - 1
+
+
+def detector_input(built):
+    """The coarse detector's input of the scene as conditioned last: unblanked samples, loop offsets and
+    each chain's offset at the relatch sample.
+
+    The relatch sample is the first configured sample at or after R = O - (3N + 3CP)/2, and the first
+    configured sample is known only to within ``built.detector_window``, so every chain of the mask must
+    keep one offset over the samples that can be the relatch sample. The reference before it reaches no
+    beat that the double correlator reads.
+    """
+    raw, offsets = built.scene["raw"], built.scene["offset"]
+    window = getattr(built, "detector_window", None)
+    if window is None:
+        return raw, offsets
+    tag, mask, relatch, first, last = window
+    first, last = max(first, relatch), max(last, relatch)
+    values = offsets[:, first:last + 1]
+    for chain in range(offsets.shape[0]):
+        if (mask >> chain) & 1 and values[chain].min() != values[chain].max():
+            raise ValueError("tag %d: chain %d's loop offset moves between samples %d and %d, where the window's "
+                             "detector may take its reference; move the burst against the AGC period"
+                             % (tag, chain, built.first_time + first, built.first_time + last))
+    return raw, offsets, values[:, 0].copy()
+
+
 def run_model(built, arith, build_name="rx"):
     """Receive every descriptor in order, the way the controller serves them."""
     registers = copy.deepcopy(built.registers)
@@ -331,7 +390,7 @@ def run_model(built, arith, build_name="rx"):
                                           [(p[0] - release, p[1], p[2]) for p in built.presets if p[0] >= release],
                                           built.frontend)]
             built.scene = {key: np.concatenate([part[key] for part in parts], axis=1)
-                           for key in ("out", "blank", "gain", "applied")}
+                           for key in ("out", "blank", "gain", "applied", "raw", "offset")}
             built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
         return built.scene["out"], built.scene["blank"]
 
@@ -342,6 +401,7 @@ def run_model(built, arith, build_name="rx"):
     built.cycle_writes = []
     built.preset_ranges = []
     previous_decision = None
+    capture_cycles = None
     for placement in built.placements:
         descriptor = placement["descriptor"]
         horizon = reach(built, descriptor)
@@ -365,6 +425,7 @@ def run_model(built, arith, build_name="rx"):
             offered = descriptor.start - int(offered)
             placement["offered"] = offered
             capture = max(capture, offered)
+            capture_cycles = None
         arm = capture + ARM_LATENCY
         metric_from = arm
         if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
@@ -372,6 +433,7 @@ def run_model(built, arith, build_name="rx"):
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
             capture += ARM_LATENCY + 1
             previous_decision = None
+            capture_cycles = later_capture(capture_cycles)
             continue
         late, open_time, nothing_left = ctrl.opening(arm, descriptor)
         span = ctrl.span_of(descriptor, registers.shadow["SPAN"])
@@ -380,6 +442,7 @@ def run_model(built, arith, build_name="rx"):
             outcomes.append(Outcome(placement, result, capture, capture + ARM_LATENCY))
             capture += ARM_LATENCY + 1
             previous_decision = None
+            capture_cycles = later_capture(capture_cycles)
             continue
         if late and offered is not None:
             # a window offered late opens a warm-up after its arm time, and the arming cycle is only
@@ -396,6 +459,10 @@ def run_model(built, arith, build_name="rx"):
         # the detector sees no beat past the conditioned samples, so a range beyond them would change the curve
         if range_end(descriptor, registers, open_time)[0] - built.first_time + REACH_MARGIN > horizon:
             raise ValueError("tag %d: the window's range reaches past the conditioned samples" % descriptor.tag)
+        # a late window's arming is checked over its own range below
+        relatch = open_time - (3 * descriptor.n + 3 * descriptor.cp) // 2 - built.first_time
+        built.detector_window = None if late else (descriptor.tag, descriptor.chains, relatch,
+                                                   *first_samples(built, capture_cycles, metric_from))
         if placement["spec"]["abort_window"] is not None:
             # ABORT.WINDOW written while the window is armed, either before any of its positions is searched
             # or between the crossing's hold and the decision; the next capture waits for the abort guard
@@ -409,8 +476,11 @@ def run_model(built, arith, build_name="rx"):
                            exact_write)
                 if holds_matter(built.registers, descriptor.chains):
                     samples, blank = condition(horizon)
+            capture_cycles = None
             if exact_write:
-                built.cycle_writes.append((cycle_of(built, when - built.first_time), defs.MCH_REG_ABORT, 1))
+                written = cycle_of(built, when - built.first_time)
+                built.cycle_writes.append((written, defs.MCH_REG_ABORT, 1))
+                capture_cycles = (written + CAPTURE_AFTER_ABORT, written + CAPTURE_AFTER_ABORT)
             else:
                 built.timed_writes.append((when, defs.MCH_REG_ABORT, 1))
             result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
@@ -432,7 +502,7 @@ def run_model(built, arith, build_name="rx"):
                 own_hold = preset_window(built, descriptor, cycle_of(built, arm - built.first_time))
             samples, blank = condition(horizon)
         result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm,
-                                        build_name, blank, metric_from)
+                                        build_name, blank, metric_from, detector_input(built))
         crossing = result.decision["hold_index"] if result.decision else None
         matter = holds_matter(built.registers, descriptor.chains)
         if crossing is not None or own_hold is not None:
@@ -445,7 +515,7 @@ def run_model(built, arith, build_name="rx"):
                 if matter:
                     samples, blank = condition(horizon)
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank, metric_from)
+                                                    arm, build_name, blank, metric_from, detector_input(built))
             if result.status == defs.MCH_STATUS_OK:
                 own_hold[2] = (cycle_of(built, hold_end(result, descriptor) - built.first_time)
                                + cond.HOLD_FALL_AFTER_END)
@@ -467,15 +537,16 @@ def run_model(built, arith, build_name="rx"):
                 if result.status == defs.MCH_STATUS_OK and \
                         cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
-                                                    arm, build_name, blank, metric_from)
+                                                    arm, build_name, blank, metric_from, detector_input(built))
         if late:
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
-                              metric_from, build_name)
+                              metric_from, build_name, detector_input(built))
         fixed_decision = result.decision
         if arith != "fixed":
             complex_samples = samples[..., 0] + 1j * samples[..., 1]
             result = float_result(float_chain.receive(complex_samples, built.first_time, descriptor, registers,
-                                                      tables, arm), descriptor)
+                                                      tables, arm, detector_input(built)), descriptor)
+        built.detector_window = None
         decided = decision_time(descriptor, registers, open_time)
         if result.status == defs.MCH_STATUS_OK:
             ready = result.ends + OUTPUT_LATENCY + descriptor.n
@@ -485,6 +556,7 @@ def run_model(built, arith, build_name="rx"):
         capture = decided + 1
         previous_decision = decision_cycles(built, descriptor, registers, open_time,
                                             found=result.status == defs.MCH_STATUS_OK, decision=fixed_decision)
+        capture_cycles = tuple(cycle + CAPTURE_AFTER_DECISION for cycle in previous_decision)
     condition()
     for entry in built.preset_ranges:
         check_preset_range(built, entry)
@@ -601,7 +673,7 @@ def held_abort(built, placement, samples, blank, registers, tables, arm, open_ti
         raise ValueError("tag %d: a window aborted after its crossing needs DC removal and the AGC off, or "
                          "abort_exact" % descriptor.tag)
     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables, arm, build_name,
-                                    blank)
+                                    blank, None, detector_input(built))
     decision = result.decision
     if decision is None or decision["hold_index"] is None:
         raise ValueError("tag %d: the window abort at %d comes after the search began, but the window has no "
@@ -639,7 +711,7 @@ def decided_fields(result, pairs):
 
 
 def check_late_window(result, samples, blank, first_time, descriptor, registers, tables, arm, metric_from,
-                      build_name):
+                      build_name, detector):
     """Refuse a late window whose result depends on the arming cycle within its uncertainty."""
     pairs = min(max(descriptor.pairs, 1), 5)
     want = decided_fields(result, pairs)
@@ -648,7 +720,7 @@ def check_late_window(result, samples, blank, first_time, descriptor, registers,
         for metric_offset in OFFER_METRIC_RANGE:
             other = receiver_fixed.receive(samples, first_time, descriptor, registers, tables,
                                            nominal + arm_offset, build_name, blank,
-                                           nominal + arm_offset + metric_offset)
+                                           nominal + arm_offset + metric_offset, detector)
             if decided_fields(other, pairs) != want:
                 raise ValueError("tag %d: the late window's result changes with the arming cycle (T at the "
                                  "offer %+d, first metric sample T + %d); move the burst further into its "
@@ -788,6 +860,9 @@ def condition_chains(built, mask, save_at=None, resume=None):
                                 built.frontend, getattr(built, "slot_cycle", None), save_at, resume)
 
 
+# the conditioner's outputs that a later window can read: the burst buffer's samples, blanking and gain words,
+# and the coarse detector's unblanked samples and loop offsets
+SCENE_KEYS = ("out", "blank", "gain", "raw", "offset")
 # slots this many cycles before the first one that a candidate can change are shared by all candidates
 SHARED_MARGIN = 8
 
@@ -846,7 +921,7 @@ def check_preset_range(built, entry):
         entry["presets"] = [(commit + 2, mask, word) for _cycle, mask, word in entry["presets"]]
         built.presets.extend(entry["presets"])
         scene = condition_chains(built, hold[0], resume=base)
-        scenes.append({key: scene[key][chains].copy() for key in ("out", "blank", "gain")})
+        scenes.append({key: scene[key][chains].copy() for key in SCENE_KEYS})
     hold[1] = nominal
     for preset in entry["presets"]:
         built.presets.remove(preset)
@@ -855,7 +930,7 @@ def check_preset_range(built, entry):
     length = built.adc_i.shape[1]
     differ = np.zeros(length, dtype=bool)
     for other in scenes[1:]:
-        for key in ("out", "blank", "gain"):
+        for key in SCENE_KEYS:
             diff = other[key] != scenes[0][key]
             differ |= diff.reshape(diff.shape[0], length, -1).any(axis=(0, 2))
     settled = int(np.flatnonzero(differ)[-1]) + 1 if differ.any() else 0

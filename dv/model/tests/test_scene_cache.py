@@ -19,7 +19,7 @@ def _registers():
 
 
 def _compare(cache_scene, whole, upto):
-    for key in ("out", "blank", "gain", "applied"):
+    for key in ("out", "blank", "gain", "applied", "raw", "offset"):
         assert cache_scene[key].shape[1] == upto, (key, cache_scene[key].shape)
         assert np.array_equal(cache_scene[key], whole[key][:, :upto]), (key, upto)
     assert sorted(cache_scene["steps"]) == sorted(step for step in whole["steps"] if step[1] < upto), upto

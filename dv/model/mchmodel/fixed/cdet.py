@@ -5,6 +5,52 @@ from .. import defs
 
 RECIP = np.floor(2.0 ** 26 / (513 + 2 * np.arange(256)) + 0.5).astype(np.int64)
 METRIC_MAX = (1 << 18) - 1
+# gain compensation: 0.5 dB codes, twelve to a factor of two, limited to +-96 codes
+COMP = np.floor(16384 * 10 ** (np.arange(12) / 40.0) + 0.5).astype(np.int64)
+COMP_LIMIT = 96
+OFFSET_MODULO = 1 << 10
+
+
+def relatch_index(first_time, open_time, nlog2, cp):
+    """Index of the relatch sample: the first sample at or after R = O - (3N + 3CP)/2, at least index 0."""
+    return max(0, open_time - (3 * (1 << nlog2) + 3 * cp) // 2 - first_time)
+
+
+def references(offsets, relatch, relatched=None):
+    """o_ref of every sample (chains, T): the offset of index 0 before the relatch sample, and from it on
+    the offset of the relatch sample (or ``relatched`` per chain where the caller knows it)."""
+    offsets = np.asarray(offsets, dtype=np.int64)
+    count = offsets.shape[1]
+    later = offsets[:, min(relatch, count - 1)] if relatched is None else np.asarray(relatched, dtype=np.int64)
+    return np.where(np.arange(count) < relatch, offsets[:, :1], later[:, None])
+
+
+def compensation(offsets, reference=None):
+    """(e, j) of every sample against the reference offsets: k = o_ref - o, limited, = 12 e + j.
+
+    offsets: int (chains, T) loop offsets 0 to 1,023 (cond_out_offset); reference: o_ref per chain or
+    per chain and sample, by default the offsets of the first sample.
+    """
+    offsets = np.asarray(offsets, dtype=np.int64)
+    if reference is None:
+        reference = offsets[:, :1]
+    else:
+        reference = np.asarray(reference, dtype=np.int64)
+        reference = reference.reshape(-1, 1) if reference.ndim == 1 else reference
+    k = (reference - offsets) % OFFSET_MODULO
+    k = np.where(k >= OFFSET_MODULO // 2, k - OFFSET_MODULO, k)
+    k = np.clip(k, -COMP_LIMIT, COMP_LIMIT)
+    e = k // 12
+    return e, k - 12 * e
+
+
+def compensate(samples, offsets, reference=None):
+    """Samples rescaled to the reference offsets (by default those of the first sample):
+    sat12((v f + 2^21) >>> 22), f = COMP[j] 2^(e + 8)."""
+    samples = np.asarray(samples, dtype=np.int64)
+    e, j = compensation(offsets, reference)
+    factor = (COMP[j] << (e + 8))[..., None]
+    return np.clip((samples * factor + (1 << 21)) >> 22, -2048, 2047)
 
 
 def _lag_sum(real, imag, lag, length):
@@ -115,11 +161,20 @@ def normalise(p1, p2, p3, ef, eh, floor_den=0):
     return metric, np.stack(lags, axis=-2)
 
 
-def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0):
+def correlations(samples, nlog2, chain_mask, blank=None, floor_word=0, offsets=None, reference=None,
+                 relatch=None):
     """Per-sample beats of one configuration: (metric (T,), lags (T, 3, 2), sums dict).
 
-    floor_word is the window's DET_FLOOR; zero leaves every beat as it is.
+    floor_word is the window's DET_FLOOR; zero leaves every beat as it is. With the loop offsets
+    (chains, T) of the samples, the unit's input (cond_out_raw) is first compensated to the reference
+    offsets: ``reference`` per chain or per chain and sample, or else those of index 0 before the
+    relatch index and of the relatch sample from there on (``relatch``, index 0 by default); without
+    offsets the samples are taken as they are.
     """
+    if offsets is not None:
+        if reference is None and relatch is not None:
+            reference = references(offsets, relatch)
+        samples = compensate(samples, offsets, reference)
     result = sums(samples, nlog2, chain_mask, blank)
     metric, lags = normalise(result["p1"], result["p2"], result["p3"], result["ef"], result["eh"],
                              floor_denominator(floor_word, nlog2, chain_mask))

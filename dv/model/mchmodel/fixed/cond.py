@@ -23,6 +23,8 @@ DC_SNAPSHOT_PERIOD = 1024
 DC_SNAPSHOTS = 4
 GAIN_MAX = 255
 GAIN_RESET = 0x40
+# the loop offset and its pending sum are taken modulo 1,024
+OFFSET_MODULO = 1 << 10
 
 
 def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
@@ -217,6 +219,8 @@ class ChainState:
         self.decision_step = 0
         self.power_sum = 0
         self.power_count = 0
+        self.offset = 0
+        self.offset_pending = 0
         # front end
         self.factor = 16384
         self.factor_from = 16384
@@ -241,8 +245,10 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
     frontend: FrontEnd applying the gain words, or None for none.
     Returns dict: out (chains, T, 2) after blanking, blank (chains, T), gain
     (chains, T) the word after each slot, which shows on agc_gain from cycle
-    cycles[t] + LATENCY, steps [(chain, t, word)] and applied (chains, T, 2),
-    the samples after the front end.
+    cycles[t] + LATENCY, steps [(chain, t, word)], applied (chains, T, 2),
+    the samples after the front end, raw (chains, T, 2), the output before
+    blanking (cond_out_raw), and offset (chains, T), the loop offset of each
+    slot (cond_out_offset, 0 to 1,023).
 
     save_at: a sample index at which the loop state of every chain whose gain
     can move is kept, in ``states``. resume: such a scene, whose samples
@@ -257,8 +263,10 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
         hold = np.zeros((chains, total + LATENCY), dtype=bool)
     hold = np.asarray(hold, dtype=bool)
     out = np.zeros_like(adc)
+    raw = np.zeros_like(adc)
     blank = np.zeros((chains, count), dtype=bool)
     gains = np.full((chains, count), GAIN_RESET, dtype=np.int64)
+    offsets = np.zeros((chains, count), dtype=np.int64)
     applied = adc.copy()
     steps = []
     saved = {}
@@ -274,22 +282,25 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
             if state.ctrl & 1:
                 y, _ = dc_removal(y, state.shift, hold[chain, cycles + 1], (0, 0))
             out[chain] = iq_correction(y, state.ctrl, *registers_iq(registers, chain))
+            raw[chain] = out[chain]
             continue
         chain_presets = sorted((cycle, word) for cycle, mask, word in presets if (mask >> chain) & 1)
         start = 0
         if resume is not None and chain in resume["states"]:
             start = resume["save_at"]
             state = copy.deepcopy(resume["states"][chain])
-            for key, target in (("out", out), ("blank", blank), ("gain", gains), ("applied", applied)):
+            for key, target in (("out", out), ("blank", blank), ("gain", gains), ("applied", applied),
+                                ("raw", raw), ("offset", offsets)):
                 target[chain, :start] = resume[key][chain, :start]
             steps += [(c, t, word) for c, t, word in resume["steps"] if c == chain and t < start]
         result = _chain_loop(adc[chain], state, hold[chain], chain_presets, frontend, cycles.tolist(), start,
                              save_at)
-        out[chain, start:], blank[chain, start:], gains[chain, start:], applied[chain, start:] = result[:4]
-        steps += [(chain, t, word) for t, word in result[4]]
-        if result[5] is not None:
-            saved[chain] = result[5]
-    scene = dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied)
+        (out[chain, start:], blank[chain, start:], gains[chain, start:], applied[chain, start:],
+         raw[chain, start:], offsets[chain, start:]) = result[:6]
+        steps += [(chain, t, word) for t, word in result[6]]
+        if result[7] is not None:
+            saved[chain] = result[7]
+    scene = dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied, raw=raw, offset=offsets)
     if save_at is not None:
         scene.update(states=saved, save_at=save_at)
     return scene
@@ -307,8 +318,10 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
     """
     count = samples.shape[0]
     out = np.zeros((count - start, 2), dtype=np.int64)
+    raw = np.zeros((count - start, 2), dtype=np.int64)
     blank = np.zeros(count - start, dtype=bool)
     gains = np.zeros(count - start, dtype=np.int64)
+    offsets = np.zeros(count - start, dtype=np.int64)
     applied = np.zeros((count - start, 2), dtype=np.int64)
     steps = []
     saved = None
@@ -374,6 +387,20 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
             new_gain = update_gain
         step = (preset_go and pending_preset != state.gain) or manual_go or (not preset_go and update_go)
         since = 0 if step else min(state.since + 1, SINCE_MAX)
+
+        # loop offset: the loop's own steps add up, a preset or a manual change drops what is pending, and
+        # the sum moves the offset where the settle blanking starts for a step up and where it ends otherwise
+        if step:
+            if preset_go or manual_go:
+                state.offset_pending = 0
+            else:
+                state.offset_pending = (state.offset_pending + new_gain - state.gain) % OFFSET_MODULO
+        rising = 0 < state.offset_pending < OFFSET_MODULO // 2
+        if (since == state.latency and rising) or since == state.latency + state.settle:
+            state.offset = (state.offset + state.offset_pending) % OFFSET_MODULO
+            state.offset_pending = 0
+        offsets[t - start] = state.offset
+
         blanked = state.latency <= since < state.latency + state.settle
         counted = state.count >= UPDATE_SLOT and since >= state.latency + state.settle
         state.count = 0 if (not agc_on or period_end) else state.count + 1
@@ -389,6 +416,7 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
         gains[t - start] = state.gain
 
         power = i_out * i_out + q_out * q_out
+        raw[t - start] = (i_out, q_out)
         if blanked:
             blank[t - start] = True
         else:
@@ -408,7 +436,7 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
             state.power_sum = 0
             state.power_count = 0
             state.decision_valid = False
-    return out, blank, gains, applied, steps, saved
+    return out, blank, gains, applied, raw, offsets, steps, saved
 
 
 # slots between the loop states kept by SceneCache, and cycles kept clear ahead of a change
@@ -438,6 +466,8 @@ class SceneCache:
         self.blank = np.zeros((chains, count), dtype=bool)
         self.gain = np.full((chains, count), GAIN_RESET, dtype=np.int64)
         self.applied = self.adc.copy()
+        self.raw = np.zeros_like(self.adc)
+        self.offset = np.zeros((chains, count), dtype=np.int64)
         self.steps = [[] for _ in range(chains)]
         self.hold = None
         self.presets = [None] * chains
@@ -473,7 +503,7 @@ class SceneCache:
         steps = [step for chain_steps in self.steps for step in chain_steps if step[1] < upto]
         # views, because a copy per run would grow with the scene
         return dict(out=self.out[:, :upto], blank=self.blank[:, :upto], gain=self.gain[:, :upto], steps=steps,
-                    applied=self.applied[:, :upto])
+                    applied=self.applied[:, :upto], raw=self.raw[:, :upto], offset=self.offset[:, :upto])
 
     def _first_change(self, chain, hold, presets):
         """The first cycle whose hold level or preset differs from the last run, None when none does."""
@@ -526,6 +556,7 @@ class SceneCache:
             if words["CTRL"] & 1:
                 y = dc_run(y, words["DC"] & 0xF, hold[self.cycles[start:stop] + 1], state)
             self.out[chain, start:stop] = iq_correction(y, words["CTRL"], words["IQ_A"], words["IQ_B"])
+            self.raw[chain, start:stop] = self.out[chain, start:stop]
             return state
         # one slot past the segment, so that the loop keeps the state before slot stop
         end = min(stop + 1, self.adc.shape[1])
@@ -537,8 +568,10 @@ class SceneCache:
         self.blank[chain, start:stop] = result[1][:length]
         self.gain[chain, start:stop] = result[2][:length]
         self.applied[chain, start:stop] = result[3][:length]
-        self.steps[chain] += [(chain, start + t, word) for t, word in result[4] if t < length]
-        return result[5]
+        self.raw[chain, start:stop] = result[4][:length]
+        self.offset[chain, start:stop] = result[5][:length]
+        self.steps[chain] += [(chain, start + t, word) for t, word in result[6] if t < length]
+        return result[7]
 
 
 def step_times(blank, first_time, chain_mask):
