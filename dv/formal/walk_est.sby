@@ -12,8 +12,8 @@ bmc: depth 60
 smtbmc bitwuzla
 
 [script]
-~bmc: read_slang -I include --top mch_track mch_formal_ram_stub.v mch_fifo.v mch_rec_client.v mch_track.v mch_track_cordic.v mch_track_div.v mch_track_est.v mch_track_geom.v mch_track_lattice.v mch_track_loop.v mch_track_lrcp.v mch_track_out.v mch_track_rot.v mch_track_sincos.v mch_track_sine.v mch_track_walk.v  mch_formal_walk_est_props.sv mch_formal_walk_est_props_bind.sv
-bmc: read_slang -D MCH_FORMAL_NO_LEMMAS -I include --top mch_track mch_formal_ram_stub.v mch_fifo.v mch_rec_client.v mch_track.v mch_track_cordic.v mch_track_div.v mch_track_est.v mch_track_geom.v mch_track_lattice.v mch_track_loop.v mch_track_lrcp.v mch_track_out.v mch_track_rot.v mch_track_sincos.v mch_track_sine.v mch_track_walk.v  mch_formal_walk_est_props.sv mch_formal_walk_est_props_bind.sv
+~bmc: read_slang -I include --top mch_track mch_formal_ram_stub.v mch_fifo.v mch_rec_client.v mch_track.v mch_track_cordic.v mch_track_div.v mch_track_est.v mch_track_geom.v mch_track_lattice.v mch_track_loop.v mch_track_lrcp.v mch_track_out.v mch_track_rot.v mch_track_sincos.v mch_track_sine.v mch_track_sum.v mch_track_walk.v  mch_formal_walk_est_props.sv mch_formal_walk_est_props_bind.sv
+bmc: read_slang -D MCH_FORMAL_NO_LEMMAS -I include --top mch_track mch_formal_ram_stub.v mch_fifo.v mch_rec_client.v mch_track.v mch_track_cordic.v mch_track_div.v mch_track_est.v mch_track_geom.v mch_track_lattice.v mch_track_loop.v mch_track_lrcp.v mch_track_out.v mch_track_rot.v mch_track_sincos.v mch_track_sine.v mch_track_sum.v mch_track_walk.v  mch_formal_walk_est_props.sv mch_formal_walk_est_props_bind.sv
 prep -top mch_track
 flatten
 cutpoint w:u_walk.snapshot_ok w:u_walk.inflight_q w:u_est.outstanding
@@ -41,6 +41,7 @@ mch_formal_ram_stub.v
 ../../rtl/track/mch_track_rot.v
 ../../rtl/track/mch_track_sincos.v
 ../../rtl/track/mch_track_sine.v
+../../rtl/track/mch_track_sum.v
 ../../rtl/track/mch_track_walk.v
 mch_formal_walk_est_props.sv
 mch_formal_walk_est_props_bind.sv

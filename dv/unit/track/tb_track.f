@@ -14,6 +14,7 @@ rtl/track/mch_track_geom.v
 rtl/track/mch_track_loop.v
 rtl/ctrl/mch_rec_client.v
 rtl/track/mch_track_walk.v
+rtl/track/mch_track_sum.v
 rtl/track/mch_track_est.v
 rtl/track/mch_track_out.v
 rtl/track/mch_track.v
