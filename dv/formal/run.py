@@ -53,6 +53,7 @@ PROOFS = [
     ("fft.sby", ["prove"]),
     ("eqdm.sby", ["prove", "ready"]),
     ("reorder_time.sby", ["prove"]),
+    ("chest_pass.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("ctx_arb.sby", ["bmc"]),

@@ -1,0 +1,25 @@
+// Channel pass timing checker binding
+bind mch_chest mch_formal_chest_pass_chk u_formal_chest_pass_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .full_first(full_first),
+    .full_last(full_last),
+    .rec_nlog2(nrec[CopyNlog2+:MCH_NLOG2_W]),
+    .y_busy(y_busy_q),
+    .stored(act_stored_q),
+    .have_g(act_have_g_q),
+    .bstate(bstate_q),
+    .act_nlog2(act_nlog2_q),
+    .setup_done(setup_done),
+    .go(chest_go_valid),
+    .res(chest_res_valid),
+    .fine(chest_fine_valid),
+    .grid_release(chest_grid_release),
+    .pass_write(pass_h_wr_en),
+    .snap_block(outp_snap_next),
+    .outp_sdone(outp_sdone_valid),
+    .sdone_pend(sdone_pend_q),
+    .sdone_go(sdone_pass_go),
+    .snap_queue(u_pass.snap_vld_q),
+    .pass_phase(u_pass.phase_q)
+);
