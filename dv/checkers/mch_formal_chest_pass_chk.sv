@@ -26,7 +26,8 @@ module mch_formal_chest_pass_chk (
 );
 
   localparam int PendMost = 14;
-  localparam int WindowMin = 255;
+  // The age is 0 in the cycle after the first beat, so 256 beats end at age 254.
+  localparam int WindowMin = 254;
   localparam int GoAfter = 136;
   localparam int GridAfter = 113;
   localparam int WriteMargin = 33;
@@ -39,8 +40,8 @@ module mch_formal_chest_pass_chk (
   int run;
   int pend_age;
   int busy_run;
-  int runs;
-  int pend_worst;
+  int runs = 0;
+  int pend_worst = 0;
   int size;
 
   assign start_now = (bstate == 3'd0) && y_busy && stored && have_g && setup_done;
@@ -77,11 +78,6 @@ module mch_formal_chest_pass_chk (
     if (rst_n && sdone_pend && pend_age > pend_worst) pend_worst <= pend_age;
   end
 
-  initial begin
-    runs = 0;
-    pend_worst = 0;
-  end
-
   final begin
     $display("chest: channel passes checked %0d, longest wait of the pass's notice %0d", runs,
              pend_worst);
@@ -95,7 +91,8 @@ module mch_formal_chest_pass_chk (
 
   a_window_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    full_last |-> !full_first && (!full_seen || full_age >= WindowMin));
+    full_last |-> !full_first && (!full_seen || full_age >= WindowMin))
+  else $error("FULL window last beat %0d cycles after its first (seen %0d)", full_age, full_seen);
 
   a_output_pass_gaps :
   assert property (@(posedge clk) disable iff (!rst_n) busy_run >= 2 |-> !out_busy);

@@ -89,7 +89,8 @@ module mch_formal_chest_pass_props #(
   localparam integer WriteLast = 15;
   localparam integer PendMost = 14;
   localparam integer SetupDoneAt = 92;
-  localparam integer WindowMin = 255;
+  // The age is 0 in the cycle after the first beat, so 256 beats end at age 254.
+  localparam integer WindowMin = 254;
 
   reg init_q = 1'b1;
 

@@ -54,6 +54,7 @@ PROOFS = [
     ("eqdm.sby", ["prove", "ready"]),
     ("reorder_time.sby", ["prove"]),
     ("chest_pass.sby", ["prove"]),
+    ("dcor_arm.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("ctx_arb.sby", ["bmc"]),
@@ -77,6 +78,7 @@ NAMED_ONLY = [
     ("fft.sby", ["bmc"]),
     ("eqdm.sby", ["bmc", "bmc_stall"]),
     ("reorder_time.sby", ["bmc"]),
+    ("dcor_arm.sby", ["bmc"]),
 ]
 
 

@@ -28,3 +28,5 @@ dv/checkers/mch_frac_chk.sv
 dv/checkers/mch_frac_bind.sv
 dv/checkers/mch_formal_dcor_bound_chk.sv
 dv/checkers/mch_formal_dcor_bound_bind.sv
+dv/checkers/mch_formal_dcor_arm_chk.sv
+dv/checkers/mch_formal_dcor_arm_bind.sv
