@@ -17,5 +17,6 @@ bind mch_bbuf mch_formal_bbuf_read_chk u_formal_bbuf_read_chk (
     .job_ready(bbuf_job_ready),
     .n(u_seq.n_q),
     .remain(u_seq.remain_q),
-    .win_start(u_seq.win_start_q)
+    .win_start(u_seq.win_start_q),
+    .last_k(u_seq.last_k_q)
 );

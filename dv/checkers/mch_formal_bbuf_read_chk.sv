@@ -19,7 +19,8 @@ module mch_formal_bbuf_read_chk (
     job_ready,
     n,
     remain,
-    win_start
+    win_start,
+    last_k
 );
 
   `include "mch_all.vh"
@@ -46,6 +47,7 @@ module mch_formal_bbuf_read_chk (
   input wire [NW-1:0] n;
   input wire [NW-1:0] remain;
   input wire [MCH_BBUF_IDX_W-1:0] win_start;
+  input wire [MCH_BBUF_DSYM_W-1:0] last_k;
 
   wire in_setup = (state == MCH_BBUF_ST_SETUP);
   wire in_read = (state == MCH_BBUF_ST_READ);
@@ -90,17 +92,47 @@ module mch_formal_bbuf_read_chk (
     end
   end
 
-  // windows that the bound covered, printed so that a test shows it was not vacuous
-  int clean_windows;
+  // a whole job read with the port ready, every window written and every record held
+  int job_clock_q;
+  logic job_clean_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) clean_windows <= 0;
-    else if (clean_q && in_read && win_end) clean_windows <= clean_windows + 1;
+    if (!rst_n) begin
+      job_clock_q <= 0;
+      job_clean_q <= 1'b0;
+    end else if (job_take) begin
+      job_clock_q <= 1;
+      job_clean_q <= 1'b1;
+    end else begin
+      job_clock_q <= job_clock_q + 1;
+      job_clean_q <= job_clean_q && rd_ready && (!in_read || written) &&
+          !(in_setup && k != 0 && !rec_ready);
+    end
+  end
+
+  // windows and jobs that the bounds covered, printed so that a test shows it was not vacuous
+  int clean_windows;
+  int clean_jobs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_windows <= 0;
+      clean_jobs <= 0;
+    end else begin
+      if (clean_q && in_read && win_end) clean_windows <= clean_windows + 1;
+      if (job_clean_q && burst_end) clean_jobs <= clean_jobs + 1;
+    end
   end
 
   final begin
-    $display("bbuf: windows read ready and written from their fix %0d", clean_windows);
+    $display("bbuf: windows read ready and written from their fix %0d, whole jobs %0d",
+             clean_windows, clean_jobs);
   end
+
+  a_job_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_clean_q && burst_end |-> job_clock_q <= (int'(last_k) + 1) * (int'(n) + 6) + 3)
+  else $error("job of %0d windows of %0d read in %0d cycles", last_k + 1, n, job_clock_q);
 
   a_done_after_last_read :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid == $past(burst_end));

@@ -169,6 +169,41 @@ module mch_formal_bbuf_read_props (
     end
   end
 
+`ifdef MCH_FORMAL_JOB_BOUND
+  // ghost: cycles since the job handshake, and whether every cycle since then had the read port
+  // ready, the window being read written and, while a later window waits, its record held
+  localparam integer ClockW = 26;
+  reg [ClockW-1:0] job_clock_q;
+  reg job_clean_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_clock_q <= {ClockW{1'b0}};
+      job_clean_q <= 1'b0;
+    end else if (job_take) begin
+      job_clock_q <= {{(ClockW - 1) {1'b0}}, 1'b1};
+      job_clean_q <= 1'b1;
+    end else begin
+      if (job_clock_q != {ClockW{1'b1}}) begin
+        job_clock_q <= job_clock_q + 1'b1;
+      end
+      job_clean_q <= job_clean_q & rd_ready & (~in_read | written) &
+          ~(in_setup & (k != 0) & ~rec_ready);
+    end
+  end
+
+  // each window of a clean job takes at most N + 6 cycles, the first one starts by cycle 5
+  localparam integer Stride = 6;
+  wire [ClockW-1:0] n_clock = {{(ClockW - NW) {1'b0}}, n};
+  wire [ClockW-1:0] k_clock = {{(ClockW - MCH_BBUF_DSYM_W) {1'b0}}, k};
+  wire [ClockW-1:0] last_clock = {{(ClockW - MCH_BBUF_DSYM_W) {1'b0}}, last_k};
+  wire [ClockW-1:0] age_clock = {{(ClockW - AgeW) {1'b0}}, age_q};
+  wire [ClockW-1:0] window_start = 26'd5 + k_clock * (n_clock + Stride);
+  wire [ClockW-1:0] prev_start = 26'd5 + (k_clock - 1'b1) * (n_clock + Stride);
+  wire [ClockW-1:0] end_clock = n_clock + (odd_q ? 26'd4 : 26'd2);
+  wire [ClockW-1:0] due_clock = {{(ClockW - 2) {1'b0}}, due_age_q};
+`endif
+
   // read slots from the 4th cycle on, and the samples they have taken
   wire [AgeW-1:0] slots = (age_q >= 14'd4) ? ((age_q - 14'd3) >> 1) : {AgeW{1'b0}};
   wire [AgeW-1:0] taken = (odd_q && slots != 0) ? (slots << 1) - 1'b1 : (slots << 1);
@@ -231,6 +266,34 @@ module mch_formal_bbuf_read_props (
       if (in_read && rslot && streak_q >= 4'd8) begin
         assert (issue);
       end
+
+`ifdef MCH_FORMAL_JOB_BOUND
+      // a clean job's last read comes at most (D + 2)(N + 6) + 3 cycles after its handshake
+      if (job_clean_q && burst_end) begin
+        assert (job_clock_q <= (last_clock + 1'b1) * (n_clock + Stride) + 26'd3);
+      end
+
+      // strengthening invariants: the job's clock against its windows
+      if (job_clean_q) begin
+        assert (job_clock_q != 0);
+        if (state == MCH_BBUF_ST_CTX0 || state == MCH_BBUF_ST_CTX1 || state == MCH_BBUF_ST_CTX2) begin
+          assert (job_clock_q == {{(ClockW - 3) {1'b0}}, job_age_q});
+        end
+        if (in_setup && k == 0) begin
+          assert (job_clock_q == {{(ClockW - 3) {1'b0}}, job_age_q});
+        end
+        if (placed) begin
+          assert (clean_q);
+          assert (job_clock_q >= age_clock);
+          assert (job_clock_q - age_clock <= window_start);
+        end
+        if (in_setup && k != 0) begin
+          assert (due_age_q != 2'd0 && due_age_q <= 2'd2);
+          assert (job_clock_q <= prev_start + end_clock + due_clock);
+          assert (k <= last_k);
+        end
+      end
+`endif
 
 `ifndef MCH_FORMAL_NO_LEMMAS
       // strengthening invariants: states and slots

@@ -42,7 +42,7 @@ PROOFS = [
     ("spacing.sby", ["prove"]),
     ("spacing_ctrl.sby", ["prove_ctx4"]),
     ("derot.sby", ["prove"]),
-    ("bbuf_read.sby", ["prove"]),
+    ("bbuf_read.sby", ["prove", "job"]),
     ("derot_flow.sby", ["prove"]),
     ("ioff.sby", ["prove"]),
     ("walk.sby", ["prove"]),
