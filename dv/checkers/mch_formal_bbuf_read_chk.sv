@@ -110,15 +110,29 @@ module mch_formal_bbuf_read_chk (
     end
   end
 
+  // cycles in a row in which the window being read was written and the port ready
+  int long_streak_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) long_streak_q <= 0;
+    else if (!in_read || !rd_ready || !written) long_streak_q <= 0;
+    else long_streak_q <= long_streak_q + 1;
+  end
+
   // windows and jobs that the bounds covered, printed so that a test shows it was not vacuous
   int clean_windows;
   int clean_jobs;
+  int longest_streak;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_windows <= 0;
       clean_jobs <= 0;
+      longest_streak <= 0;
     end else begin
+      if (win_end && long_streak_q - int'(n) > longest_streak) begin
+        longest_streak <= long_streak_q - int'(n);
+      end
       if (clean_q && in_read && win_end) clean_windows <= clean_windows + 1;
       if (job_clean_q && burst_end) clean_jobs <= clean_jobs + 1;
     end
@@ -127,7 +141,13 @@ module mch_formal_bbuf_read_chk (
   final begin
     $display("bbuf: windows read ready and written from their fix %0d, whole jobs %0d",
              clean_windows, clean_jobs);
+    $display("bbuf: longest run of written and ready cycles to a window end, less N, %0d",
+             longest_streak);
   end
+
+  a_written_window_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) in_read |-> long_streak_q <= int'(n) + 12)
+  else $error("window %0d written and ready for %0d cycles without its end", k, long_streak_q);
 
   a_job_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -202,6 +202,22 @@ module mch_formal_bbuf_read_props (
   wire [ClockW-1:0] prev_start = 26'd5 + (k_clock - 1'b1) * (n_clock + Stride);
   wire [ClockW-1:0] end_clock = n_clock + (odd_q ? 26'd4 : 26'd2);
   wire [ClockW-1:0] due_clock = {{(ClockW - 2) {1'b0}}, due_age_q};
+
+  // ghost: cycles in a row in which the window being read was written and the port ready, without
+  // the cap of streak_q
+  reg [AgeW-1:0] long_streak_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      long_streak_q <= {AgeW{1'b0}};
+    end else if (!in_read || !rd_ready || !written) begin
+      long_streak_q <= {AgeW{1'b0}};
+    end else if (long_streak_q != {AgeW{1'b1}}) begin
+      long_streak_q <= long_streak_q + 1'b1;
+    end
+  end
+
+  localparam [AgeW-1:0] StreakSlack = 14'd12;
 `endif
 
   // read slots from the 4th cycle on, and the samples they have taken
@@ -271,6 +287,17 @@ module mch_formal_bbuf_read_props (
       // a clean job's last read comes at most (D + 2)(N + 6) + 3 cycles after its handshake
       if (job_clean_q && burst_end) begin
         assert (job_clock_q <= (last_clock + 1'b1) * (n_clock + Stride) + 26'd3);
+      end
+
+      // a window that is written and has the port ready ends within N + 12 such cycles
+      if (in_read) begin
+        assert (long_streak_q <= n_age + StreakSlack);
+      end
+
+      // strengthening invariants: the remaining samples against the cycles written and ready
+      assert (streak_q == ((long_streak_q >= 14'd15) ? 4'd15 : long_streak_q[3:0]));
+      if (in_read && long_streak_q >= 14'd8) begin
+        assert (remain_age + long_streak_q <= n_age + StreakSlack - 14'd1);
       end
 
       // strengthening invariants: the job's clock against its windows
