@@ -361,13 +361,13 @@ size is 9,448 samples, so L <= 1,760 + 2 x 591 = 2,942.
 
 **Channel store.** The channel store is 24 blocks of 512 bins per chain,
 and a burst holds max(1, N/512) consecutive blocks from its FULL window's
-first beat until its last output pass ends, at most Q + 108 <= 7,460
-cycles after its last data symbol left the FFT (64 cycles of pipeline and
+first beat until its last output pass ends, at most Q + 112 <= 7,464
+cycles after its last data symbol left the FFT (68 cycles of pipeline and
 the output pass's hold queue, at most 44 cycles at Df = 32). Every later
 burst that leaves the FFT in that time brings at least three windows of its
 own size, at least 768 cycles. So when a FULL window of size Ni arrives, the blocks in use,
 its own included, are at most the oldest holder's 8, one for each of at
-most (7,460 - Ni)/768 later bursts, and its own: 8 + 5 + 8 = 21 at
+most (7,464 - Ni)/768 later bursts, and its own: 8 + 5 + 8 = 21 at
 Ni = 4,096 and 8 + 10 + 1 = 19 at Ni = 256, of 24. A FULL window therefore
 never waits for blocks. Tracking's snapshot store gives every 256 bins of
 channel store 64 entries, so it follows the same bound.

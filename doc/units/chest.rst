@@ -404,10 +404,10 @@ time, and for each bin, per chain:
 2. Snapshot. When k is used and k mod Df = o_(j+2), the unit sends
    ``chest_snap`` with parity p, ``odd`` = j mod 2, ``idx`` = k div Df and Hr.
    This is the snapshot tracking uses two symbols later, taken before this
-   symbol's own update. The write leaves four cycles after the bin was taken
-   on ``chest_cy``, whatever the backpressure on ``chest_out``, so the last
-   write for symbol j + 2 ends four cycles after the last bin of symbol j
-   was taken.
+   symbol's own update. The write leaves seven cycles after the bin was
+   taken on ``chest_cy``, whatever the backpressure on ``chest_out``, so the
+   last write for symbol j + 2 ends seven cycles after the last bin of
+   symbol j was taken.
 3. Pilot delta. At a PILOT bin, with p = 1 - 2 PN[k] and the pilot
    reciprocal rho:
 
@@ -481,12 +481,15 @@ cycle after the last of those writes.
 * After the channel pass, s = 1. It is sent once the pass's snapshot queue
   is empty, and it waits a cycle when it meets a data symbol's notice.
 * After the last bin of data symbol j (not bad) is taken on ``chest_cy``,
-  s = j + 2, exactly five cycles later, whatever the backpressure on
+  s = j + 2, exactly eight cycles later, whatever the backpressure on
   ``chest_out``. It is sent also when symbol j + 2 does not exist.
 
 For example, at N = 256 a 400-cycle stall of ``chest_out`` in the middle of
 symbol 4 holds ``chest_cy_ready`` low, so bin 255 is taken only after the
-stall, and the notice for symbol 6 follows it by five cycles.
+stall, and the notice for symbol 6 follows it by eight cycles. A data
+notice can meet the pass's notice only as before (the pass's waits a cycle),
+and the bound that tracking relies on is 32 cycles (see the tracking
+document, Snapshot store).
 
 AGC steps
 ---------
@@ -522,8 +525,9 @@ clears every control register: the input skid is emptied, the burst count
 starts again, every block is
 free and the allocation starts at block 0, and a pass, a pending terminator,
 a queued result or a pending snapshots-done notice is dropped. The hold
-queue, its prefetch stages and the pilot-delta queue are emptied, and a
-request in the channel store's request registers is dropped. The RAM
+queue, its prefetch stages, the Hr queue and the pilot-delta queue are
+emptied, and a request in the channel store's request or read tree is
+dropped. The RAM
 contents are kept, but a block is always rewritten by a channel pass before
 an output pass reads it. The first cycle after release
 takes beats.
@@ -565,44 +569,107 @@ no other input. ``chest_snap`` has no ready: tracking takes every write.
 Memories
 --------
 
-========================  ============  =========  ============
-Memory                    Words x bits  Instances  Wrapper
-========================  ============  =========  ============
-Preamble store            1,024 x 128   4          single-port
-Channel store, 24 blocks  128 x 128     96         single-port
-Hold queue                64 x 64       6          small array
-========================  ============  =========  ============
+========================  ============  ==================================  ============
+Memory                    Words x bits  Macros                              Wrapper
+========================  ============  ==================================  ============
+Preamble store            1,024 x 512   8 fakeram7_256x256 (4 deep, 2 wide)  single-port
+Channel store, 24 blocks  128 x 512     2 fakeram7_256x256 per block, 48    single-port
+Hold queue                64 x 64       none (6 register arrays)            small array
+========================  ============  ==================================  ============
 
-**Request registers.** The channel store's 96 RAMs are spread over the
-whole block, so nothing reaches their pins through logic. Each block has its
-own request register (enable, write enable and the address within the
-block) and the RAMs of a block see only that register and a data select. A
-request is decided and decoded to its block in one cycle and reaches the
-RAMs in the next. This holds for the output pass's reads, which are decided
-in the cycle the word's first bin is taken on ``chest_cy``, for its
-write-backs and for the channel pass's writes. The write data of the two
-passes is registered beside the requests. The output pass's PN table read is
-registered in the same way. For a bin taken in cycle t whose bin number is a
-multiple of 32, the table set and word address are on ``chest_pn_set`` and
-``chest_pn_addr`` in cycle t + 1 and stay there until a bin of another word
-is taken, and the word is on ``chest_pn_data`` in cycle t + 3, beside the
-channel-store word.
+Both stores use the RAM wrapper's wide tiling, which builds an array from
+the PDK's 256 x 256 macro. Each macro holds two chains' words (chains 0 and
+1 in one, 2 and 3 in the other), and the four chains always share the
+address. A channel-store block fills half of the depth of its two macros.
+We keep one block per macro pair, because the channel pass and an output
+pass can use two blocks in the same cycle and a macro has one port. The
+unit holds 56 macros, against 16 fakeram7_2048x39 and 384 fakeram7_256x32
+before (400), and about 156,400 um2 of macro area against 189,000 um2.
 
-The registers hold no beat. A beat still moves into the taking stages in the
-cycle it is taken, and only its read lands one cycle later, so
-``chest_cy_ready`` and the hold queue do not change. The word arrives one
-cycle later than before and is still on the RAM output when the beat
-reaches the stage that uses it, because the next read of the output pass is
-decided at least four beats later. For example, a word whose first bin is
-taken in cycle t is read by its RAMs at the end of cycle t + 1 and stays on
-their output from cycle t + 3 until the next word's read returns, in cycle
-t + 7 at the earliest. The snapshot of a bin taken in cycle t' takes its
-lane off that output in cycle t' + 3 and is written in cycle t' + 4.
+Channel store organisation
+--------------------------
+
+The 24 blocks form six groups of four neighbouring blocks (group q holds
+blocks 4q to 4q + 3, eight macros). A group is placed as one cluster, and
+every bus that leaves it is registered beside its macros, so no request or
+read data crosses the die in one cycle.
+
+**Request tree.** The store has two request lanes, one for the channel
+pass (writes only) and one for the output pass (a read or a write-back).
+Both can be active in the same cycle, always on different blocks. A request
+is decided in cycle t, and its block is found then from the burst's base and
+the word (see `Flow and channel-store blocks`_). The request moves through
+two registers:
+
+========  ============================  ===================================================
+Cycle     Register                      Contents
+========  ============================  ===================================================
+t + 1     root request register, one    per lane: valid, write, block, address in block,
+                                        512-bit write data
+t + 2     group request register, one   per block of the group: enable, write, source lane
+          per group                     and address; per lane: 512-bit write data
+========  ============================  ===================================================
+
+The macros of a block see only their group's register and a two-way data
+select driven by it, so the request reaches their pins in cycle t + 2 and
+the write or read takes place at the end of that cycle.
+
+**Read tree.** The read data of a block is registered inside its wrapper
+(cycle t + 4). Each group then selects its block's word into a group read
+register beside its macros (t + 5), and a root read register in the middle
+of the store selects among the six groups (t + 6). Each register of the
+tree loads only when a read reaches it, so the store's output holds the
+last word read until the next read's word replaces it. A read decided in
+cycle t therefore returns its word on the store's output in cycle t + 6
+(``MCH_CHEST_STORE_LAT``), and a write decided in cycle t is in the RAM
+from cycle t + 3 on. The channel pass only writes, so the read latency
+touches the output pass alone.
+
+The preamble store is one cluster of eight macros with a write register per
+macro column. Its reads come from a register of the channel pass and keep
+the wrapper's latency of two cycles, so the pass and its figures do not
+change.
+
+**Output pass timing.** The output pass decides the read of a word in the
+cycle its first bin is taken on ``chest_cy``, and writes back a word from a
+one-entry buffer (see below). Its PN table read is registered as well. For
+a bin taken in cycle t whose bin number is a multiple of 32, the table set
+and word address are on ``chest_pn_set`` and ``chest_pn_addr`` in cycle
+t + 1 and stay there until a bin of another word is taken, and the word is
+on ``chest_pn_data`` in cycle t + 3.
+
+The tree holds no beat. A beat still moves into the taking stages in the
+cycle it is taken, so ``chest_cy_ready`` and the hold queue do not change.
+Because the next read of the output pass is decided at least four beats
+after a word's read, the word stays on the store's output from t + 6 until
+at least t + 10, and every bin of the word, taken in cycle t' (t <= t' < the
+next read), finds it there in cycle t' + 6, whatever the stalls. So each
+bin's stored value is picked off the output exactly six cycles after its
+take. The snapshot is written from it one cycle later (t' + 7), and the
+value enters an Hr queue of eight entries, which the beat reads when it
+leaves the seventh taking stage. Every beat and terminator that enters the
+taking stages puts one value into the queue six cycles later (a bad beat or
+a terminator reads nothing, and its value is replaced by zero), so the
+queue stays in step with the stages. The output pass has ten taking stages
+(it had six), so every beat leaves ``chest_out`` four cycles later than
+before with every sink ready. A beat leaves the seventh stage no earlier
+than seven cycles after its take, so its value is always in the queue by
+then, and the queue holds only values of beats in the first seven stages,
+at most seven, so it never fills.
+
+For example, a word whose first bin is taken in cycle t is in the root
+request register in t + 1 and in its group's register in t + 2, and is read
+at the end of t + 2. It is on the store's output from t + 6 until the next
+word's read returns, in t + 10 at the earliest. If ``chest_out`` stalls in
+t + 2 for 100 cycles, bins 4w + 1 and 4w + 2, taken in t + 1 and t + 2, still
+pick their values in t + 7 and t + 8 and wait in the Hr queue, and the
+snapshot writes among them leave in t + 7 to t + 9 during the stall.
 
 A burst's blocks are freed when its last beat leaves ``chest_out``, and its
-last write-back can land up to two cycles after that. This is safe, because
-a freed block is written next by a channel pass, which starts only after a
-whole FULL window has been stored.
+last write-back reaches the RAM up to three cycles after that (a cycle in
+the buffer and two in the tree). This is safe, because a freed block is
+written next by a channel pass, which starts only after a whole FULL window
+has been stored.
 
 The preamble store is separate from the channel store because the two are
 written in different orders. A single-port RAM without a write mask can take
@@ -614,12 +681,12 @@ The channel pass writes one channel-store word per four cycles per stream,
 never more than one a cycle. An output pass reads one word per four bins as
 the bins are taken and writes it back after its fourth bin has left the hold
 queue. Reads are never decided in two consecutive cycles, so a write waits at
-most one cycle in its buffer. A word's write-back is decided at most 80
-beats after its last bin was taken (six taking stages, 64 in the queue, four
+most one cycle in its buffer. A word's write-back is decided at most 84
+beats after its last bin was taken (ten taking stages, 64 in the queue, four
 in the prefetch and its reads, and the six release stages), plus that cycle
 in the buffer. The next symbol's read of the same word is decided at least
-N - 3 beats later, and both land one cycle after they are decided, so the
-read always returns the updated word.
+N - 3 beats later, and both pass the same registers of the tree in order,
+so the read always returns the updated word.
 
 Limits
 ------
@@ -673,7 +740,11 @@ the queue fills and ``chest_cy_ready`` falls, one sends a bad data window
 right behind a good symbol, one sends bad SHORT and FULL windows while an
 earlier burst's output is still held, and one resets the unit while beats
 are held. The unit's bound checker asserts that the hold queue, its prefetch
-stages and the pilot-delta queue never overrun or underrun, and that the
+stages, the Hr queue and the pilot-delta queue never overrun or underrun,
+that every read of the channel store returns its word on the store's output
+exactly ``MCH_CHEST_STORE_LAT`` cycles after it was decided and the word
+stays there until the next read returns, that a write reaches only the
+block it was decided for, and that the
 entries still held are exactly the open segment, which the next pilot, a bad
 beat or the last bin of a half releases. The same rules, the order of the
 beats and the wait bound after release are also proved, at a hold queue of 8
