@@ -47,7 +47,9 @@ rtl/chest/mch_chest_lane.v
 rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
 rtl/chest/mch_chest_noise.v
+rtl/chest/mch_chest_release.v
 rtl/chest/mch_chest_outp.v
+rtl/chest/mch_chest_store.v
 rtl/chest/mch_chest.v
 rtl/track/mch_track_sine.v
 rtl/track/mch_track_lrcp.v

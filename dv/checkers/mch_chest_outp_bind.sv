@@ -1,9 +1,9 @@
 // Output pass checker binding
-bind mch_chest_outp mch_chest_outp_chk u_chest_outp_chk (
+bind mch_chest_release mch_chest_outp_chk u_chest_outp_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .push(push),
-    .push_bad(bad_q[STAGES-1]),
+    .push(rel_push),
+    .push_bad(rel_bad),
     .push_half_end(half_end),
     .seg_open(seg_open_q),
     .seg_dist(seg_dist_q),
@@ -18,7 +18,7 @@ bind mch_chest_outp mch_chest_outp_chk u_chest_outp_chk (
     .pf_rd(pf_rd_q),
     .pf_pop(pf_pop),
     .take_pilot(take_pilot),
-    .push_pilot(push & is_pilot5),
+    .push_pilot(rel_push & push_pilot),
     .dq_wr(dq_wr_q),
     .dq_rd(dq_rd_q)
 );

@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -I include --top mch_chest mch_formal_ram_stub.v mch_rec_client.v mch_trig_rom.v mch_chest_trig.v mch_chest_setup.v mch_chest_lane.v mch_chest_pass.v mch_chest_cordic.v mch_chest_noise.v mch_track_lrcp.v mch_chest_outp.v mch_chest.v mch_formal_chest_props.sv mch_formal_chest_props_bind.sv
+read_slang -I include --top mch_chest mch_formal_ram_stub.v mch_rec_client.v mch_trig_rom.v mch_chest_trig.v mch_chest_setup.v mch_chest_lane.v mch_chest_pass.v mch_chest_cordic.v mch_chest_noise.v mch_track_lrcp.v mch_chest_release.v mch_chest_outp.v mch_chest_store.v mch_chest.v mch_formal_chest_props.sv mch_formal_chest_props_bind.sv
 prep -top mch_chest
 flatten
 cutpoint w:setup_done w:setup_k_done w:setup_t_done w:cordic_done w:noise_done
@@ -45,7 +45,9 @@ mch_formal_ram_stub.v
 ../../rtl/chest/mch_chest_cordic.v
 ../../rtl/chest/mch_chest_noise.v
 ../../rtl/track/mch_track_lrcp.v
+../../rtl/chest/mch_chest_release.v
 ../../rtl/chest/mch_chest_outp.v
+../../rtl/chest/mch_chest_store.v
 ../../rtl/chest/mch_chest.v
 mch_formal_chest_props.sv
 mch_formal_chest_props_bind.sv

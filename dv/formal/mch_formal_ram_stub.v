@@ -14,6 +14,8 @@ module mch_ram_sp (
   parameter integer DEPTH = 1024;
   parameter integer WIDTH = 32;
   parameter integer AW = 10;
+  // macro tiling, unused here
+  parameter integer WIDE = 0;
 
   input wire clk;
   input wire ram_en;

@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -I include --top mch_chest_outp mch_ram_tp.v mch_track_lrcp.v mch_chest_outp.v mch_formal_outp_props.sv mch_formal_outp_props_bind.sv
+read_slang -I include --top mch_chest_outp mch_ram_tp.v mch_track_lrcp.v mch_chest_release.v mch_chest_outp.v mch_formal_outp_props.sv mch_formal_outp_props_bind.sv
 prep -top mch_chest_outp
 flatten
 delete -port o:*
@@ -34,6 +34,7 @@ opt_clean
 include ../../build/formal/include_ctx4_hq8
 ../../rtl/common/mch_ram_tp.v
 ../../rtl/track/mch_track_lrcp.v
+../../rtl/chest/mch_chest_release.v
 ../../rtl/chest/mch_chest_outp.v
 mch_formal_outp_props.sv
 mch_formal_outp_props_bind.sv

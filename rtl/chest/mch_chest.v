@@ -888,9 +888,7 @@ module mch_chest (
   wire [MCH_CHEST_BLK_W-1:0] outp_h_slot;
   wire [MCH_CHEST_STORE_AW-1:0] outp_h_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_h_wdata;
-  // the read select spans a power of two, and the entries past the last block read zero
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata[0:(1<<MCH_CHEST_BLK_W)-1];
-  reg [MCH_CHEST_BLK_W-1:0] rd_blk_q[0:2];
+  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] h_rdata;
 
   localparam integer WORD_HI_W = MCH_CHEST_STORE_AW - MCH_CHEST_BLK_AW;
 
@@ -915,78 +913,20 @@ module mch_chest (
       outp_h_slot, outp_h_addr[MCH_CHEST_STORE_AW-1:MCH_CHEST_BLK_AW]
   );
 
-  // The wrapper holds its read data until the next read, so the block select
-  // follows reads only and lags them by the request register and the read latency.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_blk_q[0] <= {MCH_CHEST_BLK_W{1'b0}};
-      rd_blk_q[1] <= {MCH_CHEST_BLK_W{1'b0}};
-      rd_blk_q[2] <= {MCH_CHEST_BLK_W{1'b0}};
-    end else begin
-      rd_blk_q[0] <= (outp_h_en & ~outp_h_we) ? outp_blk : rd_blk_q[0];
-      rd_blk_q[1] <= rd_blk_q[0];
-      rd_blk_q[2] <= rd_blk_q[1];
-    end
-  end
-
-  // write data of both passes, registered beside the requests
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] pass_wdata_q;
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] outp_wdata_q;
-
-  always @(posedge clk) begin
-    pass_wdata_q <= pass_h_wr_data;
-    outp_wdata_q <= outp_h_wdata;
-  end
-
-  // Each block's RAMs see only their own request register and a data select. The
-  // RAMs are spread over the die, so no decode may sit between a flop and their pins.
-  genvar bk;
-  generate
-    for (bk = 0; bk < MCH_CHEST_BLOCKS; bk = bk + 1) begin : g_block
-      wire pass_hits = pass_busy & pass_h_wr_en & (pass_blk == bk);
-      wire outp_hits = outp_h_en & (outp_blk == bk);
-      reg req_en_q;
-      reg req_we_q;
-      reg req_pass_q;
-      reg [MCH_CHEST_BLK_AW-1:0] req_addr_q;
-      wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] blk_wdata = req_pass_q ? pass_wdata_q : outp_wdata_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          req_en_q   <= 1'b0;
-          req_we_q   <= 1'b0;
-          req_pass_q <= 1'b0;
-        end else begin
-          req_en_q   <= pass_hits | outp_hits;
-          req_we_q   <= pass_hits | outp_h_we;
-          req_pass_q <= pass_hits;
-        end
-      end
-
-      always @(posedge clk) begin
-        req_addr_q <= pass_hits ? pass_h_wr_addr[MCH_CHEST_BLK_AW-1:0] :
-            outp_h_addr[MCH_CHEST_BLK_AW-1:0];
-      end
-
-      for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_chain
-        mch_ram_sp #(
-            .DEPTH(MCH_CHEST_BLK_DEPTH),
-            .WIDTH(MCH_CHEST_WORD_W),
-            .AW(MCH_CHEST_BLK_AW)
-        ) u_hstore (
-            .clk(clk),
-            .ram_en(req_en_q),
-            .ram_we(req_we_q),
-            .ram_addr(req_addr_q),
-            .ram_wdata(blk_wdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W]),
-            .ram_rdata(h_rdata[bk][ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
-        );
-      end
-    end
-    for (bk = MCH_CHEST_BLOCKS; bk < (1 << MCH_CHEST_BLK_W); bk = bk + 1) begin : g_no_block
-      assign h_rdata[bk] = {(MCH_CHAINS * MCH_CHEST_WORD_W) {1'b0}};
-    end
-  endgenerate
+  mch_chest_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .store_pass_en(pass_busy & pass_h_wr_en),
+      .store_pass_blk(pass_blk),
+      .store_pass_addr(pass_h_wr_addr[MCH_CHEST_BLK_AW-1:0]),
+      .store_pass_wdata(pass_h_wr_data),
+      .store_outp_en(outp_h_en),
+      .store_outp_we(outp_h_we),
+      .store_outp_blk(outp_blk),
+      .store_outp_addr(outp_h_addr[MCH_CHEST_BLK_AW-1:0]),
+      .store_outp_wdata(outp_h_wdata),
+      .store_rdata(h_rdata)
+  );
 
   // output pass, told the first block of each bin's burst
   // Every ctx code has an entry, so the port's ctx field selects without a range check.
@@ -1038,7 +978,7 @@ module mch_chest (
       .outp_h_slot(outp_h_slot),
       .outp_h_addr(outp_h_addr),
       .outp_h_wdata(outp_h_wdata),
-      .outp_h_rdata(h_rdata[rd_blk_q[2]]),
+      .outp_h_rdata(h_rdata),
       .outp_pn_set(chest_pn_set),
       .outp_pn_addr(chest_pn_addr),
       .outp_pn_data(chest_pn_data),

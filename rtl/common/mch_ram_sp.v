@@ -1,8 +1,9 @@
 // Single-port RAM wrapper with a registered read port (read latency MCH_RAM_LAT = 2).
 // With MCH_ASAP7_MACROS defined, an array over 4,096 bits is tiled from the PDK's
-// single-port macros: 2,048 x 39 for deep arrays, 256 x 32 otherwise. Without it,
-// and for small arrays, the behavioural array is used. A write returns no read data,
-// and the last word read stays on ram_rdata until the next read.
+// single-port macros: 2,048 x 39 for deep arrays, 256 x 32 otherwise, and 256 x 256
+// when WIDE is set. Without it, and for small arrays, the behavioural array is used.
+// A write returns no read data, and the last word read stays on ram_rdata until the
+// next read.
 module mch_ram_sp (
     clk,
     ram_en,
@@ -15,6 +16,7 @@ module mch_ram_sp (
   parameter integer DEPTH = 1024;
   parameter integer WIDTH = 32;
   parameter integer AW = 10;
+  parameter integer WIDE = 0;
 
   input wire clk;
   input wire ram_en;
@@ -35,9 +37,9 @@ module mch_ram_sp (
 
   generate
     if (UseMacros != 0) begin : g_macro
-      localparam integer TileDepth = (DEPTH > 256) ? 2048 : 256;
-      localparam integer TileWidth = (DEPTH > 256) ? 39 : 32;
-      localparam integer TileAw = (DEPTH > 256) ? 11 : 8;
+      localparam integer TileDepth = (WIDE == 0 && DEPTH > 256) ? 2048 : 256;
+      localparam integer TileWidth = (WIDE != 0) ? 256 : (DEPTH > 256) ? 39 : 32;
+      localparam integer TileAw = (WIDE == 0 && DEPTH > 256) ? 11 : 8;
       localparam integer Rows = (DEPTH + TileDepth - 1) / TileDepth;
       localparam integer Cols = (WIDTH + TileWidth - 1) / TileWidth;
       localparam integer RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -73,7 +75,16 @@ module mch_ram_sp (
 
           assign tile_ce = ram_en && (row_sel == row);
 
-          if (DEPTH > 256) begin : g_deep
+          if (WIDE != 0) begin : g_wide
+            fakeram7_256x256 u_macro (
+                .clk(clk),
+                .ce_in(tile_ce),
+                .we_in(ram_we),
+                .addr_in(tile_addr),
+                .wd_in(wdata_pad[col*TileWidth+:TileWidth]),
+                .rd_out(rdata_rows[row*PadW+col*TileWidth+:TileWidth])
+            );
+          end else if (DEPTH > 256) begin : g_deep
             fakeram7_2048x39 u_macro (
                 .clk(clk),
                 .ce_in(tile_ce),

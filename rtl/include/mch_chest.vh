@@ -16,6 +16,11 @@ localparam integer MCH_CHEST_T_W = 40;
 localparam integer MCH_CHEST_DELTA_W = 17;
 localparam integer MCH_CHEST_HOLD_DEPTH = 64;
 localparam integer MCH_CHEST_HOLD_AW = 6;
+localparam integer MCH_CHEST_HOLD_SLICE_W = 64;
+localparam integer MCH_CHEST_PF_DEPTH = 4;
+localparam integer MCH_CHEST_DQ_DEPTH = 16;
+localparam integer MCH_CHEST_DQ_AW = 4;
+localparam integer MCH_CHEST_BACK = 6;
 localparam integer MCH_CHEST_RHO_W = 16;
 localparam integer MCH_CHEST_SHIFT_W = 4;
 localparam integer MCH_CHEST_STORE_DEPTH = 1024;
@@ -40,6 +45,10 @@ localparam [MCH_CHEST_BLK_W:0] MCH_CHEST_BLOCKS_ALL = 6'd24;
 localparam [MCH_NLOG2_W-1:0] MCH_CHEST_BLK_LOG2 = 4'd9;
 localparam integer MCH_CHEST_BLK_AW = 7;
 localparam integer MCH_CHEST_BLK_DEPTH = 128;
+
+// hold-queue entry: Y, Hr, class, bin, five flags, tag and block
+localparam integer MCH_CHEST_HOLD_ENTRY_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CLASS_W + MCH_BIN_W + 5 + MCH_TAG_W + MCH_CHEST_BLK_W;
+localparam integer MCH_CHEST_HOLD_SLICES = (MCH_CHEST_HOLD_ENTRY_W + MCH_CHEST_HOLD_SLICE_W - 1) / MCH_CHEST_HOLD_SLICE_W;
 
 // noise scale: mean residual share of the LS noise, in 64ths
 localparam [6:0] MCH_CHEST_V_COMBINED = 7'd53;

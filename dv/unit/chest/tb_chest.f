@@ -11,7 +11,9 @@ rtl/chest/mch_chest_lane.v
 rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
 rtl/chest/mch_chest_noise.v
+rtl/chest/mch_chest_release.v
 rtl/chest/mch_chest_outp.v
+rtl/chest/mch_chest_store.v
 rtl/chest/mch_chest.v
 dv/checkers/mch_ioff_chk.sv
 dv/checkers/mch_ioff_bind.sv

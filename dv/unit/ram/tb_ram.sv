@@ -18,12 +18,15 @@ module tb_ram;
   mch_ram_tb_shape #(.DEPTH(512), .WIDTH(32), .AW(9), .OPS(Ops)) u_snapshot_shape (.clk(clk));
   mch_ram_tb_shape #(.DEPTH(256), .WIDTH(128), .AW(8), .OPS(Ops)) u_wide_shape (.clk(clk));
   mch_ram_tb_shape #(.DEPTH(64), .WIDTH(16), .AW(6), .OPS(Ops)) u_small_shape (.clk(clk));
+  mch_ram_tb_shape #(.DEPTH(128), .WIDTH(512), .AW(7), .WIDE(1), .OPS(Ops)) u_block_shape (.clk(clk));
+  mch_ram_tb_shape #(.DEPTH(1024), .WIDTH(256), .AW(10), .WIDE(1), .OPS(Ops)) u_preamble_shape (.clk(clk));
 
   initial begin
     wait (u_buffer_shape.done && u_delay_shape.done && u_snapshot_shape.done && u_wide_shape.done
-          && u_small_shape.done);
+          && u_small_shape.done && u_block_shape.done && u_preamble_shape.done);
     if (u_buffer_shape.errors + u_delay_shape.errors + u_snapshot_shape.errors + u_wide_shape.errors
-        + u_small_shape.errors == 0 && u_buffer_shape.checks > 0) begin
+        + u_small_shape.errors + u_block_shape.errors + u_preamble_shape.errors == 0
+        && u_buffer_shape.checks > 0 && u_block_shape.checks > 0 && u_preamble_shape.checks > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
@@ -44,6 +47,7 @@ module mch_ram_tb_shape #(
     parameter integer DEPTH = 1024,
     parameter integer WIDTH = 32,
     parameter integer AW = 10,
+    parameter integer WIDE = 0,
     parameter integer OPS = 1000
 ) (
     input wire clk
@@ -70,7 +74,8 @@ module mch_ram_tb_shape #(
   mch_ram_sp #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH),
-      .AW(AW)
+      .AW(AW),
+      .WIDE(WIDE)
   ) u_ram (
       .clk(clk),
       .ram_en(ram_en),
