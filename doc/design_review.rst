@@ -9,7 +9,8 @@ first build added cases A1 to A6, and a review of the changes for continuous
 reception added cases C1 to C9. Later changes between units were reviewed
 the same way: the record store (D1 to D11), the second grid-store bank (E1
 to E3), the interpolated pilot update (F1, F2), the registered channel-store
-requests (G1 to G5) and the channel estimator's input skid (H1 to H4). Each
+requests (G1 to G5), the channel estimator's input skid (H1 to H4) and
+the pipelined channel store (I1 to I5). Each
 row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -836,4 +837,80 @@ bypass with an empty skid, and found them sound.
        registered ready ends it one cycle later.
      - low
      - Corrected in the core document. No budget depends on the figure.
+     - document only
+
+Review of the pipelined channel store
+-------------------------------------
+
+The channel store in six groups with registered request and read trees on
+256 x 256 macros, which moves the output pass's snapshot writes three cycles
+and its snapshots-done notices and output beats later, was reviewed from
+its specification text, before its RTL, by a reviewer who had no part in
+it. The review found no hang, overflow, stale read or lost write in the
+store. It worked through a notice for the last bin of a symbol at N = 256,
+CP = 16 and Df = 8 against tracking's snapshot store and walk, back-to-back
+symbols at that size against the steady-state budget (184 cycles, 208 with
+the bound of 32, against 256), the long-then-short pattern against the
+channel-store bound (21 and 19 blocks of 24, with 472 cycles of margin
+before the counts step up), read after write through the trees and across
+the block hand-over, a reset or an abort with requests, reads, picks and
+Hr values in flight, and the figures of the change (84 beats, 112 cycles,
+56 and 400 macros and their areas), and found them sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The text no longer said when a bin takes its PN bit. At N = 256,
+       Df = 8 and pilot offset 7 at full rate, bin 32 moves the PN address
+       two cycles after bin 31 is taken, so a design that took the bit
+       together with Hr, six cycles after the take, would use PN[63] for
+       pilot 31 and write a wrong H back for bins 24 to 39.
+     - medium
+     - The bit is taken as the bin leaves the third taking stage, from the
+       word its bin 32m captured there, and carried down the stages. The
+       timing is stated once, under the output pass timing.
+     - ``chest_pn_edge_df8`` (pilots at bins 32m + 29 to 32m + 31 at full
+       rate), ``chest_hold_df9``
+   * - I2
+     - The Hr-queue example stalled ``chest_out`` at Df = 8 and said two
+       beats wait in the queue during the stall, but the taking stages move
+       until the hold queue is full, so they do not.
+     - low
+     - The text says when the taking stages hold (hold queue full and the
+       last taking stage unable to move), and the example uses the
+       400-cycle stall at Df = 32 with the queue full.
+     - ``chest_hold_df32_stall``
+   * - I3
+     - The bound checker still asserted the snapshot write four cycles and
+       the notice five cycles after the take, so both would fire on the
+       first symbol, and the output-pass proof was set up for six taking
+       stages.
+     - low
+     - The Tests section states seven and eight cycles. The checker asserts
+       them, the proof runs with ten taking stages and adds the Hr queue's
+       count.
+     - every chest unit case, ``outp.sby``
+   * - I4
+     - The text said both stores use the wrapper's wide tiling, but the
+       wrapper had none and the synthesis and layout macro lists named only
+       the two old macros, which would leave the 256 x 256 macro a black
+       box.
+     - low
+     - The specification names the wrapper's tile choice and the 128-word
+       block in the lower half of the address. The macro's views join the
+       layout configuration, the synthesis script and the macro models.
+     - ``ram_macro``, ``chest_macro_*``, ``make pnr UNIT=mch_chest``
+   * - I5
+     - The interface's worked cases counted the channel store in units of
+       256 bins (32 blocks for two bursts, 31 and 30 free blocks), though
+       it has 24 blocks of 512 bins.
+     - low
+     - Restated as 16 blocks held, 15 and 14 free, and 294 cycles early.
      - document only

@@ -418,11 +418,11 @@ One burst at N = 256, CP = 16, W = 2,048,     272 per      256 per      2,728
 ============================================  ===========  ===========  ===============
 
 In the first case the backlog falls by 704 samples per burst until the
-reader waits for each decision, L stays below 1,776, and two bursts hold 32
+reader waits for each decision, L stays below 1,776, and two bursts hold 16
 channel-store blocks. In the second the FFT gains 2,304 cycles per group,
-and B2's FULL window finds 31 free blocks while A's symbol is still in its
+and B2's FULL window finds 15 free blocks while A's symbol is still in its
 output pass. A's blocks can still be held when the next A's FULL window
-arrives, about 290 cycles too early, and that window finds 30 free blocks.
+arrives, about 294 cycles too early, and that window finds 14 free blocks.
 The B bursts need a short window: B2's window is armed only after B1's
 decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 16 samples per
 symbol for the first 171 symbols, L peaks below 662 cycles (three symbols of

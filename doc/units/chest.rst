@@ -577,10 +577,15 @@ Channel store, 24 blocks  128 x 512     2 fakeram7_256x256 per block, 48    sing
 Hold queue                64 x 64       none (6 register arrays)            small array
 ========================  ============  ==================================  ============
 
-Both stores use the RAM wrapper's wide tiling, which builds an array from
-the PDK's 256 x 256 macro. Each macro holds two chains' words (chains 0 and
-1 in one, 2 and 3 in the other), and the four chains always share the
-address. A channel-store block fills half of the depth of its two macros.
+Both stores use the RAM wrapper's wide tiling. The wrapper takes a
+parameter that selects the PDK's 256 x 256 macro as its tile whatever the
+depth, so an array is built from ceil(depth / 256) rows of ceil(width / 256)
+macros. Each macro holds two chains' words (chains 0 and 1 in one, 2 and 3
+in the other), and the four chains always share the address. A 128-word
+channel-store block uses the lower half of the address range of its two
+macros. The macro's LEF and Liberty views join the layout configuration's
+macro lists and the synthesis script's library list, and its simulation
+model joins the others used with the macros.
 We keep one block per macro pair, because the channel pass and an output
 pass can use two blocks in the same cycle and a macro has one port. The
 unit holds 56 macros, against 16 fakeram7_2048x39 and 384 fakeram7_256x32
@@ -638,8 +643,21 @@ and word address are on ``chest_pn_set`` and ``chest_pn_addr`` in cycle
 t + 1 and stay there until a bin of another word is taken, and the word is
 on ``chest_pn_data`` in cycle t + 3.
 
+The PN bit does not travel with Hr. Bin 32m captures the PN word when it
+leaves the third taking stage, which is no earlier than t + 3, and every bin
+takes its PN bit as it leaves that stage, from the word captured by its own
+bin 32m, and carries the bit down the stages with the beat. At most two more
+bins are taken before bin 32m leaves that stage, and they belong to the same
+PN word, so the table address has not moved. For example, at full rate with
+pilots at bins 29, 30 and 31, bin 32 is taken one cycle after bin 31 and
+moves the table address to word 1 two cycles later, but bin 31 took its bit
+from word 0 when it left the third stage, before bin 32 got there.
+
 The tree holds no beat. A beat still moves into the taking stages in the
 cycle it is taken, so ``chest_cy_ready`` and the hold queue do not change.
+The taking stages hold only when the hold queue is full and the beat in the
+last taking stage cannot move into it, and ``chest_cy_ready`` is low exactly
+then.
 Because the next read of the output pass is decided at least four beats
 after a word's read, the word stays on the store's output from t + 6 until
 at least t + 10, and every bin of the word, taken in cycle t' (t <= t' < the
@@ -660,10 +678,14 @@ at most seven, so it never fills.
 For example, a word whose first bin is taken in cycle t is in the root
 request register in t + 1 and in its group's register in t + 2, and is read
 at the end of t + 2. It is on the store's output from t + 6 until the next
-word's read returns, in t + 10 at the earliest. If ``chest_out`` stalls in
-t + 2 for 100 cycles, bins 4w + 1 and 4w + 2, taken in t + 1 and t + 2, still
-pick their values in t + 7 and t + 8 and wait in the Hr queue, and the
-snapshot writes among them leave in t + 7 to t + 9 during the stall.
+word's read returns, in t + 10 at the earliest. Bins 4w + 1 to 4w + 3,
+taken in t + 1 to t + 3 at full rate, pick their values in t + 7 to t + 9.
+At Df = 32 a 400-cycle stall of ``chest_out`` fills the release stages, the
+prefetch and then the hold queue. If the taking stages hold from cycle u,
+the last beat was taken in u - 1, and the beats taken in u - 7 to u - 1 sit
+in the first seven stages. Their values reach the Hr queue in u - 1 to
+u + 5, and their snapshot writes leave in u to u + 6, while
+``chest_cy_ready`` is low.
 
 A burst's blocks are freed when its last beat leaves ``chest_out``, and its
 last write-back reaches the RAM up to three cycles after that (a cycle in
@@ -741,14 +763,24 @@ right behind a good symbol, one sends bad SHORT and FULL windows while an
 earlier burst's output is still held, and one resets the unit while beats
 are held. The unit's bound checker asserts that the hold queue, its prefetch
 stages, the Hr queue and the pilot-delta queue never overrun or underrun,
-that every read of the channel store returns its word on the store's output
-exactly ``MCH_CHEST_STORE_LAT`` cycles after it was decided and the word
-stays there until the next read returns, that a write reaches only the
-block it was decided for, and that the
+that every read of the channel store returns the word last written to its
+block and address on the store's output exactly ``MCH_CHEST_STORE_LAT``
+cycles after it was decided and the word stays there until the next read
+returns, that the two request lanes never meet in one block, that the
+output pass's snapshot write comes exactly seven cycles after the take of a
+snapshot bin (in both directions), that a data symbol's notice comes
+exactly eight cycles after its last bin was taken, and that the
 entries still held are exactly the open segment, which the next pilot, a bad
 beat or the last bin of a half releases. The same rules, the order of the
-beats and the wait bound after release are also proved, at a hold queue of 8
-entries (``dv/formal/README.rst``, output pass).
+beats and the wait bound after release are also proved with the ten taking
+stages, at a hold queue of 8 entries (``dv/formal/README.rst``, output
+pass). The proof adds the Hr queue's count: the queue holds one value for
+every beat or terminator in the first seven taking stages that entered them
+at least six cycles ago, so at most seven values.
+
+The PN edge case (``chest_pn_edge_df8``) puts pilots at bins 32m + 29 to
+32m + 31 (Df = 8, offsets 5, 6 and 7) at full rate, so that the bin after
+each of them moves the PN table address two cycles later.
 
 The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
