@@ -206,13 +206,13 @@ module mch_chest_chk (
   assert property (@(posedge clk) disable iff (!rst_n) chest_fine_valid |-> chest_res_valid);
 
   // Snapshot bins are flagged a cycle after their take, when the pattern entry is
-  // known. The write must come exactly four cycles after the take, whether or not
+  // known. The write must come exactly seven cycles after the take, whether or not
   // chest_cy has a gap behind the bin.
-  reg [2:0] snap_hist_q;
+  reg [5:0] snap_hist_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snap_hist_q <= 3'b000;
-    else snap_hist_q <= {snap_hist_q[1:0], snap_hit};
+    if (!rst_n) snap_hist_q <= 6'b000000;
+    else snap_hist_q <= {snap_hist_q[4:0], snap_hit};
   end
 
   a_snap_hit_take :
@@ -221,7 +221,7 @@ module mch_chest_chk (
   ));
 
   a_snap_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) outp_snap_valid == snap_hist_q[2]);
+  assert property (@(posedge clk) disable iff (!rst_n) outp_snap_valid == snap_hist_q[5]);
 
   // every burst that has finished its channel pass and not its output holds a block
   // a good FULL window starts its burst with that burst's own record copy
@@ -241,10 +241,10 @@ module mch_chest_chk (
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= MCH_CHEST_BLOCKS);
 
-  // a data symbol's snapshots-done notice comes five cycles after its last bin was taken
+  // a data symbol's snapshots-done notice comes eight cycles after its last bin was taken
   a_sdone_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (chest_cy_valid && chest_cy_ready && chest_cy_last && !chest_cy_tag[MCH_TAG_BAD_BIT]) |-> ##5
+    (chest_cy_valid && chest_cy_ready && chest_cy_last && !chest_cy_tag[MCH_TAG_BAD_BIT]) |-> ##8
       chest_sdone_valid);
 
   // The flops take reset only at a clock edge or a falling rst_n, so a reset held low from time

@@ -585,12 +585,12 @@ module mch_chest (
   wire [MCH_CHEST_STORE_AW-1:0] pass_y_rd_addr;
   wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] y_rdata;
 
-  // A word is written in the cycle after its last beat, from the collected lanes
-  // and a write request that each chain keeps a copy of. So no logic of the FFT
-  // beat reaches the macro pins, and no net drives more than one chain's macros.
-  genvar ch;
+  // A word is written in the cycle after its last beat, from the collected lanes and a write
+  // request that each pair of chains keeps a copy of, so no logic of the FFT beat reaches the
+  // macro pins. The eight macros sit together, and the pass's read address comes from a register.
+  genvar pair;
   generate
-    for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_ystore
+    for (pair = 0; pair < MCH_CHAINS / 2; pair = pair + 1) begin : g_ystore
       reg y_wr_q;
       reg [MCH_CHEST_STORE_AW-1:0] y_wr_addr_q;
 
@@ -610,15 +610,16 @@ module mch_chest (
 
       mch_ram_sp #(
           .DEPTH(MCH_CHEST_STORE_DEPTH),
-          .WIDTH(MCH_CHEST_WORD_W),
-          .AW(MCH_CHEST_STORE_AW)
+          .WIDTH(2 * MCH_CHEST_WORD_W),
+          .AW(MCH_CHEST_STORE_AW),
+          .WIDE(1)
       ) u_ystore (
           .clk(clk),
           .ram_en(y_wr_q | pass_y_rd_en),
           .ram_we(y_wr_q),
           .ram_addr(y_wr_q ? y_wr_addr_q : pass_y_rd_addr),
-          .ram_wdata(coll_q[ch]),
-          .ram_rdata(y_rdata[ch*MCH_CHEST_WORD_W+:MCH_CHEST_WORD_W])
+          .ram_wdata({coll_q[2*pair+1], coll_q[2*pair]}),
+          .ram_rdata(y_rdata[2*pair*MCH_CHEST_WORD_W+:2*MCH_CHEST_WORD_W])
       );
     end
   endgenerate

@@ -1,11 +1,12 @@
 // Output pass: each corrected data bin reads H from its burst's blocks (one word per
 // four bins), raises the snapshot for symbol j+2 from the value read and forms the
-// pilot delta. Beats then wait in a hold queue until the delta of the next pilot is
-// known, and the release side interpolates between the two deltas, updates H and
-// sends Y, H and the noise variances. The updated word is written back after its
-// fourth bin; a read wins the port and the write waits one cycle in a buffer. The
-// per-burst state is kept by the burst's first channel-store block, which the unit
-// gives with every bin.
+// pilot delta. The stored value comes back a fixed time after the take and waits in
+// the Hr queue until the beat reaches it in the taking stages. Beats then wait in a
+// hold queue until the delta of the next pilot is known, and the release side
+// interpolates between the two deltas, updates H and sends Y, H and the noise
+// variances. The updated word is written back after its fourth bin; a read wins the
+// port and the write waits one cycle in a buffer. The per-burst state is kept by the
+// burst's first channel-store block, which the unit gives with every bin.
 module mch_chest_outp (
     clk,
     rst_n,
@@ -138,7 +139,11 @@ module mch_chest_outp (
   output wire [MCH_CHEST_MOD_W-1:0] outp_out_mod;
   output wire [MCH_CHEST_SCALE_W-1:0] outp_out_scale;
 
-  localparam integer STAGES = 6;
+  localparam integer STAGES = MCH_CHEST_TAKE_STAGES;
+  localparam integer HR_STAGE = MCH_CHEST_HR_STAGE;
+  localparam integer PN_STAGE = 2;
+  localparam integer PN_CARRY = HR_STAGE - PN_STAGE;
+  localparam integer PICK_D = MCH_CHEST_STORE_LAT;
   localparam integer YP_W = MCH_FFT_W + 1;
   localparam integer PR_W = YP_W + MCH_CHEST_RHO_W + 1;
   localparam integer D_W = MCH_CHEST_DELTA_W;
@@ -182,7 +187,7 @@ module mch_chest_outp (
     {(BLOCK_PAD * MCH_CHEST_SCALE_W) {1'b0}}, outp_slot_scale
   };
 
-  // taking side, stage 0 to 5
+  // taking side, stage 0 to 9
   reg vld_q[0:STAGES-1];
   reg bad_q[0:STAGES-1];
   reg [MCH_CHEST_BLK_W-1:0] slot_q[0:STAGES-1];
@@ -332,39 +337,93 @@ module mch_chest_outp (
     end
   end
 
-  // stage 2 to 3: word and PN capture
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_q;
+  // PN capture at stage 2. The table address moves only when a bin of another word is
+  // taken, and at most two bins follow bin 32m before it leaves stage 2, so each bin takes
+  // its PN bit there and carries it down to the pilot products.
   reg [MCH_TBL_PN_DW-1:0] pn_q;
-  wire cap_word = advance & vld_q[2] & ~bad_q[2] & (bin_q[2][1:0] == 2'b00);
-  wire cap_pn = advance & vld_q[2] & ~bad_q[2] & (bin_q[2][4:0] == 5'd0);
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_now = cap_word ? outp_h_rdata : word_q;
+  reg [PN_CARRY-1:0] pn_bits_q;
+  wire cap_pn = advance & vld_q[PN_STAGE] & ~bad_q[PN_STAGE] & (bin_q[PN_STAGE][4:0] == 5'd0);
   wire [MCH_TBL_PN_DW-1:0] pn_now = cap_pn ? outp_pn_data : pn_q;
 
   always @(posedge clk) begin
-    if (cap_word) begin
-      word_q <= outp_h_rdata;
-    end
     if (cap_pn) begin
       pn_q <= outp_pn_data;
     end
+    if (advance) begin
+      pn_bits_q <= {pn_bits_q[PN_CARRY-2:0], pn_now[bin_q[PN_STAGE][4:0]]};
+    end
   end
 
-  // stage 3: stored H and pilot products
-  reg [MCH_CPLX_W-1:0] hr_s3[0:MCH_CHAINS-1];
-  reg signed [PR_W-1:0] pre_s3[0:MCH_CHAINS-1];
-  reg signed [PR_W-1:0] pim_s3[0:MCH_CHAINS-1];
-  reg pn_s3;
-  reg [MCH_CHEST_RHO_W-1:0] rho_s2;
-  wire signed [MCH_CHEST_RHO_W:0] rho_s = {1'b0, rho_s2};
-  wire signed [YP_W-1:0] y2_re[0:MCH_CHAINS-1];
-  wire signed [YP_W-1:0] y2_im[0:MCH_CHAINS-1];
+  // Hr queue. Every beat or terminator entering stage 0 picks its lane off the store's
+  // output exactly PICK_D cycles later, whatever the stalls, because the word stays there
+  // until the next read returns. A beat takes its value when it leaves stage HR_STAGE,
+  // which is at least one cycle after the pick.
+  localparam integer HRQ_DEPTH = MCH_CHEST_HRQ_DEPTH;
+  localparam integer HRQ_AW = MCH_CHEST_HRQ_AW;
+  reg [PICK_D-1:0] pick_vld_q;
+  reg [1:0] pick_lane_q[0:PICK_D-1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] hrq_mem[0:HRQ_DEPTH-1];
+  reg [HRQ_AW:0] hrq_wr_q;
+  reg [HRQ_AW:0] hrq_rd_q;
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] pick_value;
+  wire hrq_push = pick_vld_q[PICK_D-1];
+  wire hrq_pop = advance & vld_q[HR_STAGE];
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] hrq_head = hrq_mem[hrq_rd_q[HRQ_AW-1:0]];
+
+  always @(*) begin
+    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+      pick_value[c*MCH_CPLX_W+:MCH_CPLX_W] =
+          outp_h_rdata[c*MCH_CHEST_WORD_W+pick_lane_q[PICK_D-1]*MCH_CPLX_W+:MCH_CPLX_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_vld_q <= {PICK_D{1'b0}};
+      for (st = 0; st < PICK_D; st = st + 1) begin
+        pick_lane_q[st] <= 2'd0;
+      end
+      hrq_wr_q <= {(HRQ_AW + 1) {1'b0}};
+      hrq_rd_q <= {(HRQ_AW + 1) {1'b0}};
+    end else begin
+      pick_vld_q <= {pick_vld_q[PICK_D-2:0], cy_take | term_take};
+      pick_lane_q[0] <= outp_cy_bin[1:0];
+      for (st = 1; st < PICK_D; st = st + 1) begin
+        pick_lane_q[st] <= pick_lane_q[st-1];
+      end
+      if (hrq_push) begin
+        hrq_wr_q <= hrq_wr_q + 1'b1;
+      end
+      if (hrq_pop) begin
+        hrq_rd_q <= hrq_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hrq_push) begin
+      hrq_mem[hrq_wr_q[HRQ_AW-1:0]] <= pick_value;
+    end
+  end
+
+  // stage 7: stored H and pilot products
+  reg [MCH_CPLX_W-1:0] hr_s7[0:MCH_CHAINS-1];
+  reg signed [PR_W-1:0] pre_s7[0:MCH_CHAINS-1];
+  reg signed [PR_W-1:0] pim_s7[0:MCH_CHAINS-1];
+  reg pn_s7;
+  reg [MCH_CHEST_RHO_W-1:0] rho_s6;
+  wire signed [MCH_CHEST_RHO_W:0] rho_s = {1'b0, rho_s6};
+  wire signed [YP_W-1:0] y6_re[0:MCH_CHAINS-1];
+  wire signed [YP_W-1:0] y6_im[0:MCH_CHAINS-1];
 
   genvar pc;
   generate
     for (pc = 0; pc < MCH_CHAINS; pc = pc + 1) begin : g_sign
-      assign y2_re[pc] = {y_q[2][pc*MCH_CPLX_W+MCH_FFT_W-1], y_q[2][pc*MCH_CPLX_W+:MCH_FFT_W]};
-      assign y2_im[pc] = {
-        y_q[2][pc*MCH_CPLX_W+MCH_CPLX_W-1], y_q[2][pc*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+      assign y6_re[pc] = {
+        y_q[HR_STAGE][pc*MCH_CPLX_W+MCH_FFT_W-1], y_q[HR_STAGE][pc*MCH_CPLX_W+:MCH_FFT_W]
+      };
+      assign y6_im[pc] = {
+        y_q[HR_STAGE][pc*MCH_CPLX_W+MCH_CPLX_W-1], y_q[HR_STAGE][pc*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
       };
     end
   endgenerate
@@ -374,28 +433,24 @@ module mch_chest_outp (
   // burst's first bin arrives.
   always @(posedge clk) begin
     if (advance) begin
-      rho_s2 <= rho_all[slot_q[1]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
+      rho_s6 <= rho_all[slot_q[HR_STAGE-1]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      pn_s3 <= pn_now[bin_q[2][4:0]];
+      pn_s7 <= pn_bits_q[PN_CARRY-1];
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hr_s3[c] <= bad_q[2] ? {MCH_CPLX_W{1'b0}} :
-            word_now[c*MCH_CHEST_WORD_W+bin_q[2][1:0]*MCH_CPLX_W+:MCH_CPLX_W];
-        pre_s3[c] <= y2_re[c] * rho_s;
-        pim_s3[c] <= y2_im[c] * rho_s;
+        hr_s7[c]  <= bad_q[HR_STAGE] ? {MCH_CPLX_W{1'b0}} : hrq_head[c*MCH_CPLX_W+:MCH_CPLX_W];
+        pre_s7[c] <= y6_re[c] * rho_s;
+        pim_s7[c] <= y6_im[c] * rho_s;
       end
     end
   end
 
   // Snapshot for symbol j+2, from the value read. It runs beside the stalling
-  // pipeline and picks the lane off the RAM output exactly three cycles after the
-  // beat was taken (a cycle in the request register and two of read latency), so
-  // every write of a symbol ends four cycles after its last beat was taken,
-  // whatever the output backpressure. The word is still on the RAM output then,
-  // because the next read is decided one beat later at the earliest.
+  // pipeline and takes the Hr queue's pick, so every write of a symbol ends seven
+  // cycles after its last beat was taken, whatever the output backpressure.
   //
   // A beat's block comes from chest_cy_tag, a unit port with a full input delay,
   // so the take only registers it, and the pattern lookup runs a cycle later. The
@@ -404,12 +459,11 @@ module mch_chest_outp (
   reg sn_cand_q;
   reg [MCH_CHEST_DF_W-1:0] sn_mod_q;
   reg pp_step_q;
-  reg [1:0] sn_vld_q;
-  reg [1:0] sn_lane_q[0:2];
-  reg [2:0] sn_bank_q;
-  reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:2];
-  reg [2:0] sn_odd_q;
-  reg [MCH_LATTICE_W-1:0] sn_idx_q[0:2];
+  reg [PICK_D-2:0] sn_vld_q;
+  reg [PICK_D-1:0] sn_bank_q;
+  reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:PICK_D-1];
+  reg [PICK_D-1:0] sn_odd_q;
+  reg [MCH_LATTICE_W-1:0] sn_idx_q[0:PICK_D-1];
   wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] sn_pattern = pattern_all[sn_slot_q[0]*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
   wire [MCH_PAT_W-1:0] sn_offset = sn_pattern[pat_ptr_all[sn_slot_q[0]*4+:4]*MCH_PAT_W+:MCH_PAT_W];
   wire sn_hit = sn_cand_q & (sn_mod_q == {1'b0, sn_offset});
@@ -419,33 +473,30 @@ module mch_chest_outp (
       sn_cand_q <= 1'b0;
       sn_mod_q  <= {MCH_CHEST_DF_W{1'b0}};
       pp_step_q <= 1'b0;
-      sn_vld_q  <= 2'b00;
-      sn_bank_q <= 3'b000;
-      sn_odd_q  <= 3'b000;
-      for (st = 0; st < 3; st = st + 1) begin
+      sn_vld_q  <= {(PICK_D - 1) {1'b0}};
+      sn_bank_q <= {PICK_D{1'b0}};
+      sn_odd_q  <= {PICK_D{1'b0}};
+      for (st = 0; st < PICK_D; st = st + 1) begin
         sn_slot_q[st] <= {MCH_CHEST_BLK_W{1'b0}};
-        sn_lane_q[st] <= 2'd0;
         sn_idx_q[st]  <= {MCH_LATTICE_W{1'b0}};
       end
     end else begin
       sn_cand_q <= cy_take & ~in_bad & (outp_cy_class != MCH_CLASS_NULL);
       sn_mod_q <= mod_now;
       pp_step_q <= cy_take & outp_cy_last & ~in_bad;
-      sn_vld_q <= {sn_vld_q[0], sn_hit};
-      sn_bank_q <= {sn_bank_q[1:0], in_parity};
-      sn_odd_q <= {sn_odd_q[1:0], outp_cy_tag[MCH_TAG_SYM_LSB]};
+      sn_vld_q <= {sn_vld_q[PICK_D-3:0], sn_hit};
+      sn_bank_q <= {sn_bank_q[PICK_D-2:0], in_parity};
+      sn_odd_q <= {sn_odd_q[PICK_D-2:0], outp_cy_tag[MCH_TAG_SYM_LSB]};
       sn_slot_q[0] <= in_slot;
-      sn_lane_q[0] <= outp_cy_bin[1:0];
       sn_idx_q[0] <= div_now[MCH_LATTICE_W-1:0];
-      for (st = 1; st < 3; st = st + 1) begin
+      for (st = 1; st < PICK_D; st = st + 1) begin
         sn_slot_q[st] <= sn_slot_q[st-1];
-        sn_lane_q[st] <= sn_lane_q[st-1];
         sn_idx_q[st]  <= sn_idx_q[st-1];
       end
     end
   end
 
-  assign outp_snap_next = sn_vld_q[1];
+  assign outp_snap_next = sn_vld_q[PICK_D-2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -456,24 +507,21 @@ module mch_chest_outp (
       outp_snap_idx   <= {MCH_LATTICE_W{1'b0}};
     end else begin
       outp_snap_valid <= outp_snap_next;
-      outp_snap_bank  <= sn_bank_q[2];
-      outp_snap_slot  <= sn_slot_q[2];
-      outp_snap_odd   <= sn_odd_q[2];
-      outp_snap_idx   <= sn_idx_q[2];
+      outp_snap_bank  <= sn_bank_q[PICK_D-1];
+      outp_snap_slot  <= sn_slot_q[PICK_D-1];
+      outp_snap_odd   <= sn_odd_q[PICK_D-1];
+      outp_snap_idx   <= sn_idx_q[PICK_D-1];
     end
   end
 
   always @(posedge clk) begin
-    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      outp_snap_data[c*MCH_CPLX_W+:MCH_CPLX_W] <=
-          outp_h_rdata[c*MCH_CHEST_WORD_W+sn_lane_q[2]*MCH_CPLX_W+:MCH_CPLX_W];
-    end
+    outp_snap_data <= pick_value;
   end
 
-  // Snapshots done for symbol j + 2: the last write of symbol j leaves four
+  // Snapshots done for symbol j + 2: the last write of symbol j leaves seven
   // cycles after its last beat was taken, so the notice, registered once more at
   // the unit's port, follows one cycle later, whatever the output backpressure.
-  localparam integer SDONE_D = 4;
+  localparam integer SDONE_D = PICK_D + 1;
   localparam [MCH_SYM_W-1:0] SYM_AHEAD = 12'd2;
   reg [  SDONE_D-1:0] sd_vld_q;
   reg [MCH_CTX_W-1:0] sd_ctx_q [0:SDONE_D-1];
@@ -501,7 +549,7 @@ module mch_chest_outp (
   assign outp_sdone_ctx   = sd_ctx_q[SDONE_D-1];
   assign outp_sdone_sym   = sd_sym_q[SDONE_D-1];
 
-  // stage 4: signed and rounded pilot estimate
+  // stage 8: signed and rounded pilot estimate
   function signed [D_W-1:0] sat_delta;
     input signed [D_W+2:0] value;
     begin
@@ -530,22 +578,22 @@ module mch_chest_outp (
   endfunction
 
   // A negative pilot sign takes -x + r as ~x + r + 1, so one adder rounds and negates.
-  wire [PR_W-1:0] rnd_add = pn_s3 ? (RND_P + 1'b1) : RND_P;
+  wire [PR_W-1:0] rnd_add = pn_s7 ? (RND_P + 1'b1) : RND_P;
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PR_W-1:0] pre_rnd[0:MCH_CHAINS-1];
   wire signed [PR_W-1:0] pim_rnd[0:MCH_CHAINS-1];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [D_W+2:0] hp_re[0:MCH_CHAINS-1];
   wire signed [D_W+2:0] hp_im[0:MCH_CHAINS-1];
-  reg [MCH_CPLX_W-1:0] hr_s4[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] hpre_s4[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] hpim_s4[0:MCH_CHAINS-1];
+  reg [MCH_CPLX_W-1:0] hr_s8[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] hpre_s8[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] hpim_s8[0:MCH_CHAINS-1];
 
   genvar ch;
   generate
     for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_delta
-      assign pre_rnd[ch] = (pn_s3 ? ~pre_s3[ch] : pre_s3[ch]) + rnd_add;
-      assign pim_rnd[ch] = (pn_s3 ? ~pim_s3[ch] : pim_s3[ch]) + rnd_add;
+      assign pre_rnd[ch] = (pn_s7 ? ~pre_s7[ch] : pre_s7[ch]) + rnd_add;
+      assign pim_rnd[ch] = (pn_s7 ? ~pim_s7[ch] : pim_s7[ch]) + rnd_add;
       assign hp_re[ch] = {{(D_W + 3 - (PR_W - 14)) {pre_rnd[ch][PR_W-1]}}, pre_rnd[ch][PR_W-1:14]};
       assign hp_im[ch] = {{(D_W + 3 - (PR_W - 14)) {pim_rnd[ch][PR_W-1]}}, pim_rnd[ch][PR_W-1:14]};
     end
@@ -554,32 +602,32 @@ module mch_chest_outp (
   always @(posedge clk) begin
     if (advance) begin
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hr_s4[c]   <= hr_s3[c];
-        hpre_s4[c] <= sat_delta(hp_re[c]);
-        hpim_s4[c] <= sat_delta(hp_im[c]);
+        hr_s8[c]   <= hr_s7[c];
+        hpre_s8[c] <= sat_delta(hp_re[c]);
+        hpim_s8[c] <= sat_delta(hp_im[c]);
       end
     end
   end
 
-  // stage 5: pilot delta
-  reg [MCH_CPLX_W-1:0] hr_s5[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] dre_s5[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] dim_s5[0:MCH_CHAINS-1];
-  wire [MCH_CHAINS*MCH_CPLX_W-1:0] hr_pack_s5;
+  // stage 9: pilot delta
+  reg [MCH_CPLX_W-1:0] hr_s9[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] dre_s9[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] dim_s9[0:MCH_CHAINS-1];
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] hr_pack_s9;
 
   genvar hc;
   generate
     for (hc = 0; hc < MCH_CHAINS; hc = hc + 1) begin : g_hr_pack
-      assign hr_pack_s5[hc*MCH_CPLX_W+:MCH_CPLX_W] = hr_s5[hc];
+      assign hr_pack_s9[hc*MCH_CPLX_W+:MCH_CPLX_W] = hr_s9[hc];
     end
   endgenerate
 
   always @(posedge clk) begin
     if (advance) begin
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hr_s5[c]  <= hr_s4[c];
-        dre_s5[c] <= sat_delta(sat_ext(hpre_s4[c]) - hr_ext(hr_s4[c][MCH_FFT_W-1:0]));
-        dim_s5[c] <= sat_delta(sat_ext(hpim_s4[c]) - hr_ext(hr_s4[c][MCH_CPLX_W-1:MCH_FFT_W]));
+        hr_s9[c]  <= hr_s8[c];
+        dre_s9[c] <= sat_delta(sat_ext(hpre_s8[c]) - hr_ext(hr_s8[c][MCH_FFT_W-1:0]));
+        dim_s9[c] <= sat_delta(sat_ext(hpim_s8[c]) - hr_ext(hr_s8[c][MCH_CPLX_W-1:MCH_FFT_W]));
       end
     end
   end
@@ -589,13 +637,13 @@ module mch_chest_outp (
   wire wb_push;
   wire [MCH_CHEST_BLK_W-1:0] wb_push_slot;
   wire [MCH_CHEST_STORE_AW-1:0] wb_push_addr;
-  wire [2*MCH_CHAINS*D_W-1:0] delta_s5;
+  wire [2*MCH_CHAINS*D_W-1:0] delta_s9;
 
   genvar dc;
   generate
     for (dc = 0; dc < MCH_CHAINS; dc = dc + 1) begin : g_delta_pack
-      assign delta_s5[2*dc*D_W+:D_W] = dre_s5[dc];
-      assign delta_s5[(2*dc+1)*D_W+:D_W] = dim_s5[dc];
+      assign delta_s9[2*dc*D_W+:D_W] = dre_s9[dc];
+      assign delta_s9[(2*dc+1)*D_W+:D_W] = dim_s9[dc];
     end
   endgenerate
 
@@ -603,17 +651,17 @@ module mch_chest_outp (
       .clk(clk),
       .rst_n(rst_n),
       .rel_push(push),
-      .rel_y(y_q[5]),
-      .rel_hr(hr_pack_s5),
-      .rel_class(cls_q[5]),
-      .rel_bin(bin_q[5]),
-      .rel_first(first_q[5]),
-      .rel_last(last_q[5]),
-      .rel_bad(bad_q[5]),
-      .rel_term(term_q[5]),
-      .rel_tag(tag_q[5]),
-      .rel_slot(slot_q[5]),
-      .rel_delta(delta_s5),
+      .rel_y(y_q[STAGES-1]),
+      .rel_hr(hr_pack_s9),
+      .rel_class(cls_q[STAGES-1]),
+      .rel_bin(bin_q[STAGES-1]),
+      .rel_first(first_q[STAGES-1]),
+      .rel_last(last_q[STAGES-1]),
+      .rel_bad(bad_q[STAGES-1]),
+      .rel_term(term_q[STAGES-1]),
+      .rel_tag(tag_q[STAGES-1]),
+      .rel_slot(slot_q[STAGES-1]),
+      .rel_delta(delta_s9),
       .rel_full(hq_full),
       .rel_nlog2_all(nlog2_all),
       .rel_df_all(df_all),

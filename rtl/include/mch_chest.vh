@@ -46,6 +46,21 @@ localparam [MCH_NLOG2_W-1:0] MCH_CHEST_BLK_LOG2 = 4'd9;
 localparam integer MCH_CHEST_BLK_AW = 7;
 localparam integer MCH_CHEST_BLK_DEPTH = 128;
 
+// Channel store groups of four neighbouring blocks. A read decided in cycle t returns its word on
+// the store's output in t + MCH_CHEST_STORE_LAT, and a request of either lane reaches the RAM pins
+// in t + MCH_CHEST_STORE_REQ_LAT.
+localparam integer MCH_CHEST_GROUPS = 6;
+localparam integer MCH_CHEST_GROUP_BLOCKS = 4;
+localparam integer MCH_CHEST_GROUP_W = 3;
+localparam integer MCH_CHEST_STORE_REQ_LAT = 2;
+localparam integer MCH_CHEST_STORE_LAT = 6;
+
+// output pass: taking stages, and the stage a beat leaves when it takes its stored H
+localparam integer MCH_CHEST_TAKE_STAGES = 10;
+localparam integer MCH_CHEST_HR_STAGE = 6;
+localparam integer MCH_CHEST_HRQ_DEPTH = 8;
+localparam integer MCH_CHEST_HRQ_AW = 3;
+
 // hold-queue entry: Y, Hr, class, bin, five flags, tag and block
 localparam integer MCH_CHEST_HOLD_ENTRY_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CLASS_W + MCH_BIN_W + 5 + MCH_TAG_W + MCH_CHEST_BLK_W;
 localparam integer MCH_CHEST_HOLD_SLICES = (MCH_CHEST_HOLD_ENTRY_W + MCH_CHEST_HOLD_SLICE_W - 1) / MCH_CHEST_HOLD_SLICE_W;

@@ -21,6 +21,10 @@ dv/checkers/mch_chest_chk.sv
 dv/checkers/mch_chest_bind.sv
 dv/checkers/mch_chest_outp_chk.sv
 dv/checkers/mch_chest_outp_bind.sv
+dv/checkers/mch_chest_store_chk.sv
+dv/checkers/mch_chest_store_bind.sv
+dv/checkers/mch_chest_take_chk.sv
+dv/checkers/mch_chest_take_bind.sv
 dv/tb/mch_tb_rec_store.sv
 dv/unit/chest/tb_chest.sv
 dv/checkers/mch_rec_client_chk.sv
