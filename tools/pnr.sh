@@ -13,7 +13,7 @@ for tool in gatesyn laypnr eqcheck; do
 done
 
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-macro_libs=("$lib_dir/fakeram7_2048x39.lib" "$lib_dir/fakeram7_256x32.lib")
+macro_libs=("$lib_dir/fakeram7_2048x39.lib" "$lib_dir/fakeram7_256x32.lib" "$lib_dir/fakeram7_256x256.lib")
 cell_libs=()
 for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
              SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do

@@ -49,7 +49,8 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                  SIMPLE_RVT_SS_nldm_211120.lib.gz} {
   lappend libraries $lib_dir/asap7sc7p5t_$group
 }
-lappend libraries $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_256x32.lib
+lappend libraries $lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_256x32.lib \
+  $lib_dir/fakeram7_256x256.lib
 foreach library $libraries {
   if {![file exists $library]} {
     error "missing library $library"
