@@ -569,13 +569,13 @@ no other input. ``chest_snap`` has no ready: tracking takes every write.
 Memories
 --------
 
-========================  ============  ==================================  ============
-Memory                    Words x bits  Macros                              Wrapper
-========================  ============  ==================================  ============
+========================  ============  ===================================  ============
+Memory                    Words x bits  Macros                               Wrapper
+========================  ============  ===================================  ============
 Preamble store            1,024 x 512   8 fakeram7_256x256 (4 deep, 2 wide)  single-port
-Channel store, 24 blocks  128 x 512     2 fakeram7_256x256 per block, 48    single-port
-Hold queue                64 x 64       none (6 register arrays)            small array
-========================  ============  ==================================  ============
+Channel store, 24 blocks  128 x 512     2 fakeram7_256x256 per block, 48     single-port
+Hold queue                64 x 64       none (6 register arrays)             small array
+========================  ============  ===================================  ============
 
 Both stores use the RAM wrapper's wide tiling. The wrapper takes a
 parameter that selects the PDK's 256 x 256 macro as its tile whatever the

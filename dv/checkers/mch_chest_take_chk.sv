@@ -32,4 +32,14 @@ module mch_chest_take_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     $countones(stage_valid) == hrq_count + $countones(pick_pending));
 
+  // a pick waits for a beat taken that many cycles ago, which is no further than that stage
+  genvar depth;
+  generate
+    for (depth = 0; depth < MCH_CHEST_STORE_LAT; depth = depth + 1) begin : g_pick_order
+      a_pick_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $countones(pick_pending[depth:0]) <= $countones(stage_valid[depth:0]));
+    end
+  endgenerate
+
 endmodule

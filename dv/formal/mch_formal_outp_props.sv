@@ -8,9 +8,13 @@ module mch_formal_outp_props #(
     parameter integer DQ_DEPTH = 16,
     parameter integer DQ_AW = 4,
     parameter integer DF_W = 6,
-    parameter integer TAKE = 6,
+    parameter integer TAKE = 10,
     parameter integer BACK = 6,
-    parameter integer MAX_AGE = 21
+    parameter integer MAX_AGE = 21,
+    parameter integer HR_STAGE = 6,
+    parameter integer PICK_D = 6,
+    parameter integer HRQ_DEPTH = 8,
+    parameter integer HRQ_AW = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,7 +51,10 @@ module mch_formal_outp_props #(
     input wire [DQ_AW:0] dq_wr,
     input wire [DQ_AW:0] dq_rd,
     input wire [BACK-1:0] bk_valid,
-    input wire [2*BACK-1:0] bk_mark
+    input wire [2*BACK-1:0] bk_mark,
+    input wire [HRQ_AW:0] hrq_count,
+    input wire [PICK_D-1:0] pick_pending,
+    input wire hrq_pop
 );
 
   `include "mch_all.vh"
@@ -254,6 +261,29 @@ module mch_formal_outp_props #(
     end
   end
 
+  // beats in the first taking stages, and picks still on their way to the Hr queue
+  integer hs;
+  reg [4:0] tk_front;
+  reg [4:0] pick_count;
+  // a pick waits for a beat taken that many cycles ago, which is no further than that stage
+  reg [4:0] pick_upto[0:PICK_D-1];
+  reg [4:0] tk_upto[0:PICK_D-1];
+
+  always @(*) begin
+    tk_front = 5'd0;
+    for (hs = 0; hs <= HR_STAGE; hs = hs + 1) begin
+      tk_front = tk_front + {4'd0, tk_valid[hs]};
+      if (hs < PICK_D) begin
+        tk_upto[hs] = tk_front;
+      end
+    end
+    pick_count = 5'd0;
+    for (hs = 0; hs < PICK_D; hs = hs + 1) begin
+      pick_count = pick_count + {4'd0, pick_pending[hs]};
+      pick_upto[hs] = pick_count;
+    end
+  end
+
   reg run_prev_q;
   reg [HQ_AW:0] rel_prev_q;
   wire [7:0] seg_len = seg_open ? seg_dist + 8'd1 : 8'd0;
@@ -296,6 +326,14 @@ module mch_formal_outp_props #(
       assert (pf_count + rd_pipe[0] + rd_pipe[1] <= PF_DEPTH);
       assert (!pf_pop || pf_count != 0);
       assert (pf_wr - pf_rd == pf_count[1:0]);
+
+      // one Hr value for every beat in stages 0 to HR_STAGE whose pick is done
+      assert (hrq_count <= HRQ_DEPTH);
+      assert (!hrq_pop || hrq_count != 0);
+      assert (tk_front == hrq_count + pick_count);
+      for (hs = 0; hs < PICK_D; hs = hs + 1) begin
+        assert (pick_upto[hs] <= tk_upto[hs]);
+      end
 
       // one pilot delta for each pilot between the queue's input and the release stages
       assert (deltas == pilots_held);

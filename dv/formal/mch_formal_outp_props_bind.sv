@@ -11,7 +11,11 @@ bind mch_chest_outp mch_formal_outp_props #(
     .DF_W(MCH_CHEST_DF_W),
     .TAKE(STAGES),
     .BACK(MCH_CHEST_BACK),
-    .MAX_AGE(MCH_CHEST_HOLD_DEPTH + 13)
+    .MAX_AGE(MCH_CHEST_HOLD_DEPTH + 13),
+    .HR_STAGE(MCH_CHEST_HR_STAGE),
+    .PICK_D(MCH_CHEST_STORE_LAT),
+    .HRQ_DEPTH(MCH_CHEST_HRQ_DEPTH),
+    .HRQ_AW(MCH_CHEST_HRQ_AW)
 ) u_formal_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -22,10 +26,12 @@ bind mch_chest_outp mch_formal_outp_props #(
     .out_valid(outp_out_valid),
     .out_ready(outp_out_ready),
     .out_mark(outp_out_y[1:0]),
-    .tk_valid({vld_q[5], vld_q[4], vld_q[3], vld_q[2], vld_q[1], vld_q[0]}),
-    .tk_mark({y_q[5][1:0], y_q[4][1:0], y_q[3][1:0], y_q[2][1:0], y_q[1][1:0], y_q[0][1:0]}),
+    .tk_valid({vld_q[9], vld_q[8], vld_q[7], vld_q[6], vld_q[5], vld_q[4], vld_q[3], vld_q[2], vld_q[1],
+               vld_q[0]}),
+    .tk_mark({y_q[9][1:0], y_q[8][1:0], y_q[7][1:0], y_q[6][1:0], y_q[5][1:0], y_q[4][1:0], y_q[3][1:0],
+              y_q[2][1:0], y_q[1][1:0], y_q[0][1:0]}),
     .push(push),
-    .push_bad(bad_q[5]),
+    .push_bad(bad_q[STAGES-1]),
     .push_pilot(u_release.push_pilot),
     .push_half_end(u_release.half_end),
     .hq_full(u_release.hq_full),
@@ -57,5 +63,8 @@ bind mch_chest_outp mch_formal_outp_props #(
     .dq_wr(u_release.dq_wr_q),
     .dq_rd(u_release.dq_rd_q),
     .bk_valid({u_release.vb_q[5], u_release.vb_q[4], u_release.vb_q[3], u_release.vb_q[2], u_release.vb_q[1], u_release.vb_q[0]}),
+    .hrq_count(hrq_wr_q - hrq_rd_q),
+    .pick_pending(pick_vld_q),
+    .hrq_pop(hrq_pop),
     .bk_mark({u_release.yb_q[5][1:0], u_release.yb_q[4][1:0], u_release.yb_q[3][1:0], u_release.yb_q[2][1:0], u_release.yb_q[1][1:0], u_release.yb_q[0][1:0]})
 );
