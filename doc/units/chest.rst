@@ -780,7 +780,9 @@ at least six cycles ago, so at most seven values.
 
 The PN edge case (``chest_pn_edge_df8``) puts pilots at bins 32m + 29 to
 32m + 31 (Df = 8, offsets 5, 6 and 7) at full rate, so that the bin after
-each of them moves the PN table address two cycles later.
+each of them moves the PN table address two cycles later. The macro cases
+(``chest_macro_*``) run the hand-over and the full hold queue with both
+stores on the simulation models of the PDK's 256 x 256 macro.
 
 The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
