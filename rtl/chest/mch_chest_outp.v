@@ -1,11 +1,12 @@
 // Output pass: each corrected data bin reads H from its burst's blocks (one word per
 // four bins), raises the snapshot for symbol j+2 from the value read and forms the
-// pilot delta. Beats then wait in a hold queue until the delta of the next pilot is
-// known, and the release side interpolates between the two deltas, updates H and
-// sends Y, H and the noise variances. The updated word is written back after its
-// fourth bin; a read wins the port and the write waits one cycle in a buffer. The
-// per-burst state is kept by the burst's first channel-store block, which the unit
-// gives with every bin.
+// pilot delta. The stored value comes back a fixed time after the take and waits in
+// the Hr queue until the beat reaches it in the taking stages. Beats then wait in a
+// hold queue until the delta of the next pilot is known, and the release side
+// interpolates between the two deltas, updates H and sends Y, H and the noise
+// variances. The updated word is written back after its fourth bin; a read wins the
+// port and the write waits one cycle in a buffer. The per-burst state is kept by the
+// burst's first channel-store block, which the unit gives with every bin.
 module mch_chest_outp (
     clk,
     rst_n,
@@ -122,8 +123,8 @@ module mch_chest_outp (
   output wire outp_sdone_valid;
   output wire [MCH_CTX_W-1:0] outp_sdone_ctx;
   output wire [MCH_SYM_W-1:0] outp_sdone_sym;
-  output reg outp_end_valid;
-  output reg [MCH_CHEST_BLK_W-1:0] outp_end_slot;
+  output wire outp_end_valid;
+  output wire [MCH_CHEST_BLK_W-1:0] outp_end_slot;
   output wire outp_out_valid;
   input wire outp_out_ready;
   output wire [MCH_CHAINS*MCH_CPLX_W-1:0] outp_out_y;
@@ -138,15 +139,17 @@ module mch_chest_outp (
   output wire [MCH_CHEST_MOD_W-1:0] outp_out_mod;
   output wire [MCH_CHEST_SCALE_W-1:0] outp_out_scale;
 
-  localparam integer STAGES = 6;
+  localparam integer STAGES = MCH_CHEST_TAKE_STAGES;
+  localparam integer HR_STAGE = MCH_CHEST_HR_STAGE;
+  localparam integer PN_STAGE = 2;
+  localparam integer PN_CARRY = HR_STAGE - PN_STAGE;
+  localparam integer PICK_D = MCH_CHEST_STORE_LAT;
   localparam integer YP_W = MCH_FFT_W + 1;
   localparam integer PR_W = YP_W + MCH_CHEST_RHO_W + 1;
   localparam integer D_W = MCH_CHEST_DELTA_W;
   localparam signed [PR_W-1:0] RND_P = {{(PR_W - 14) {1'b0}}, 1'b1, 13'd0};
   localparam signed [D_W-1:0] D_MAX = 17'sh0FFFF;
   localparam signed [D_W-1:0] D_MIN = -17'sh10000;
-  localparam signed [MCH_FFT_W-1:0] H_MAX = 16'sh7FFF;
-  localparam signed [MCH_FFT_W-1:0] H_MIN = 16'sh8000;
 
   integer c;
   integer st;
@@ -184,7 +187,7 @@ module mch_chest_outp (
     {(BLOCK_PAD * MCH_CHEST_SCALE_W) {1'b0}}, outp_slot_scale
   };
 
-  // taking side, stage 0 to 5
+  // taking side, stage 0 to 9
   reg vld_q[0:STAGES-1];
   reg bad_q[0:STAGES-1];
   reg [MCH_CHEST_BLK_W-1:0] slot_q[0:STAGES-1];
@@ -262,13 +265,11 @@ module mch_chest_outp (
   reg wb_pend_q;
   reg [MCH_CHEST_BLK_W-1:0] wb_slot_q;
   reg [MCH_CHEST_STORE_AW-1:0] wb_addr_q;
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_data_q;
 
-  assign outp_h_en = rd_word | wb_pend_q;
-  assign outp_h_we = ~rd_word;
+  assign outp_h_en   = rd_word | wb_pend_q;
+  assign outp_h_we   = ~rd_word;
   assign outp_h_slot = rd_word ? in_slot : wb_slot_q;
   assign outp_h_addr = rd_word ? outp_cy_bin[MCH_BIN_W-1:2] : wb_addr_q;
-  assign outp_h_wdata = wb_data_q;
 
   // The PN read is registered at the take and held until the next take, so the
   // table's word stays in place for a beat that waits in the taking stages.
@@ -336,39 +337,93 @@ module mch_chest_outp (
     end
   end
 
-  // stage 2 to 3: word and PN capture
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_q;
+  // PN capture at stage 2. The table address moves only when a bin of another word is
+  // taken, and at most two bins follow bin 32m before it leaves stage 2, so each bin takes
+  // its PN bit there and carries it down to the pilot products.
   reg [MCH_TBL_PN_DW-1:0] pn_q;
-  wire cap_word = advance & vld_q[2] & ~bad_q[2] & (bin_q[2][1:0] == 2'b00);
-  wire cap_pn = advance & vld_q[2] & ~bad_q[2] & (bin_q[2][4:0] == 5'd0);
-  wire [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] word_now = cap_word ? outp_h_rdata : word_q;
+  reg [PN_CARRY-1:0] pn_bits_q;
+  wire cap_pn = advance & vld_q[PN_STAGE] & ~bad_q[PN_STAGE] & (bin_q[PN_STAGE][4:0] == 5'd0);
   wire [MCH_TBL_PN_DW-1:0] pn_now = cap_pn ? outp_pn_data : pn_q;
 
   always @(posedge clk) begin
-    if (cap_word) begin
-      word_q <= outp_h_rdata;
-    end
     if (cap_pn) begin
       pn_q <= outp_pn_data;
     end
+    if (advance) begin
+      pn_bits_q <= {pn_bits_q[PN_CARRY-2:0], pn_now[bin_q[PN_STAGE][4:0]]};
+    end
   end
 
-  // stage 3: stored H and pilot products
-  reg [MCH_CPLX_W-1:0] hr_s3[0:MCH_CHAINS-1];
-  reg signed [PR_W-1:0] pre_s3[0:MCH_CHAINS-1];
-  reg signed [PR_W-1:0] pim_s3[0:MCH_CHAINS-1];
-  reg pn_s3;
-  reg [MCH_CHEST_RHO_W-1:0] rho_s2;
-  wire signed [MCH_CHEST_RHO_W:0] rho_s = {1'b0, rho_s2};
-  wire signed [YP_W-1:0] y2_re[0:MCH_CHAINS-1];
-  wire signed [YP_W-1:0] y2_im[0:MCH_CHAINS-1];
+  // Hr queue. Every beat or terminator entering stage 0 picks its lane off the store's
+  // output exactly PICK_D cycles later, whatever the stalls, because the word stays there
+  // until the next read returns. A beat takes its value when it leaves stage HR_STAGE,
+  // which is at least one cycle after the pick.
+  localparam integer HRQ_DEPTH = MCH_CHEST_HRQ_DEPTH;
+  localparam integer HRQ_AW = MCH_CHEST_HRQ_AW;
+  reg [PICK_D-1:0] pick_vld_q;
+  reg [1:0] pick_lane_q[0:PICK_D-1];
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] hrq_mem[0:HRQ_DEPTH-1];
+  reg [HRQ_AW:0] hrq_wr_q;
+  reg [HRQ_AW:0] hrq_rd_q;
+  reg [MCH_CHAINS*MCH_CPLX_W-1:0] pick_value;
+  wire hrq_push = pick_vld_q[PICK_D-1];
+  wire hrq_pop = advance & vld_q[HR_STAGE];
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] hrq_head = hrq_mem[hrq_rd_q[HRQ_AW-1:0]];
+
+  always @(*) begin
+    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
+      pick_value[c*MCH_CPLX_W+:MCH_CPLX_W] =
+          outp_h_rdata[c*MCH_CHEST_WORD_W+pick_lane_q[PICK_D-1]*MCH_CPLX_W+:MCH_CPLX_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_vld_q <= {PICK_D{1'b0}};
+      for (st = 0; st < PICK_D; st = st + 1) begin
+        pick_lane_q[st] <= 2'd0;
+      end
+      hrq_wr_q <= {(HRQ_AW + 1) {1'b0}};
+      hrq_rd_q <= {(HRQ_AW + 1) {1'b0}};
+    end else begin
+      pick_vld_q <= {pick_vld_q[PICK_D-2:0], cy_take | term_take};
+      pick_lane_q[0] <= outp_cy_bin[1:0];
+      for (st = 1; st < PICK_D; st = st + 1) begin
+        pick_lane_q[st] <= pick_lane_q[st-1];
+      end
+      if (hrq_push) begin
+        hrq_wr_q <= hrq_wr_q + 1'b1;
+      end
+      if (hrq_pop) begin
+        hrq_rd_q <= hrq_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hrq_push) begin
+      hrq_mem[hrq_wr_q[HRQ_AW-1:0]] <= pick_value;
+    end
+  end
+
+  // stage 7: stored H and pilot products
+  reg [MCH_CPLX_W-1:0] hr_s7[0:MCH_CHAINS-1];
+  reg signed [PR_W-1:0] pre_s7[0:MCH_CHAINS-1];
+  reg signed [PR_W-1:0] pim_s7[0:MCH_CHAINS-1];
+  reg pn_s7;
+  reg [MCH_CHEST_RHO_W-1:0] rho_s6;
+  wire signed [MCH_CHEST_RHO_W:0] rho_s = {1'b0, rho_s6};
+  wire signed [YP_W-1:0] y6_re[0:MCH_CHAINS-1];
+  wire signed [YP_W-1:0] y6_im[0:MCH_CHAINS-1];
 
   genvar pc;
   generate
     for (pc = 0; pc < MCH_CHAINS; pc = pc + 1) begin : g_sign
-      assign y2_re[pc] = {y_q[2][pc*MCH_CPLX_W+MCH_FFT_W-1], y_q[2][pc*MCH_CPLX_W+:MCH_FFT_W]};
-      assign y2_im[pc] = {
-        y_q[2][pc*MCH_CPLX_W+MCH_CPLX_W-1], y_q[2][pc*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
+      assign y6_re[pc] = {
+        y_q[HR_STAGE][pc*MCH_CPLX_W+MCH_FFT_W-1], y_q[HR_STAGE][pc*MCH_CPLX_W+:MCH_FFT_W]
+      };
+      assign y6_im[pc] = {
+        y_q[HR_STAGE][pc*MCH_CPLX_W+MCH_CPLX_W-1], y_q[HR_STAGE][pc*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]
       };
     end
   endgenerate
@@ -378,28 +433,24 @@ module mch_chest_outp (
   // burst's first bin arrives.
   always @(posedge clk) begin
     if (advance) begin
-      rho_s2 <= rho_all[slot_q[1]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
+      rho_s6 <= rho_all[slot_q[HR_STAGE-1]*MCH_CHEST_RHO_W+:MCH_CHEST_RHO_W];
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      pn_s3 <= pn_now[bin_q[2][4:0]];
+      pn_s7 <= pn_bits_q[PN_CARRY-1];
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hr_s3[c] <= bad_q[2] ? {MCH_CPLX_W{1'b0}} :
-            word_now[c*MCH_CHEST_WORD_W+bin_q[2][1:0]*MCH_CPLX_W+:MCH_CPLX_W];
-        pre_s3[c] <= y2_re[c] * rho_s;
-        pim_s3[c] <= y2_im[c] * rho_s;
+        hr_s7[c]  <= bad_q[HR_STAGE] ? {MCH_CPLX_W{1'b0}} : hrq_head[c*MCH_CPLX_W+:MCH_CPLX_W];
+        pre_s7[c] <= y6_re[c] * rho_s;
+        pim_s7[c] <= y6_im[c] * rho_s;
       end
     end
   end
 
   // Snapshot for symbol j+2, from the value read. It runs beside the stalling
-  // pipeline and picks the lane off the RAM output exactly three cycles after the
-  // beat was taken (a cycle in the request register and two of read latency), so
-  // every write of a symbol ends four cycles after its last beat was taken,
-  // whatever the output backpressure. The word is still on the RAM output then,
-  // because the next read is decided one beat later at the earliest.
+  // pipeline and takes the Hr queue's pick, so every write of a symbol ends seven
+  // cycles after its last beat was taken, whatever the output backpressure.
   //
   // A beat's block comes from chest_cy_tag, a unit port with a full input delay,
   // so the take only registers it, and the pattern lookup runs a cycle later. The
@@ -408,12 +459,11 @@ module mch_chest_outp (
   reg sn_cand_q;
   reg [MCH_CHEST_DF_W-1:0] sn_mod_q;
   reg pp_step_q;
-  reg [1:0] sn_vld_q;
-  reg [1:0] sn_lane_q[0:2];
-  reg [2:0] sn_bank_q;
-  reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:2];
-  reg [2:0] sn_odd_q;
-  reg [MCH_LATTICE_W-1:0] sn_idx_q[0:2];
+  reg [PICK_D-2:0] sn_vld_q;
+  reg [PICK_D-1:0] sn_bank_q;
+  reg [MCH_CHEST_BLK_W-1:0] sn_slot_q[0:PICK_D-1];
+  reg [PICK_D-1:0] sn_odd_q;
+  reg [MCH_LATTICE_W-1:0] sn_idx_q[0:PICK_D-1];
   wire [MCH_CHEST_PAT_NUM*MCH_PAT_W-1:0] sn_pattern = pattern_all[sn_slot_q[0]*MCH_CHEST_PAT_NUM*MCH_PAT_W+:MCH_CHEST_PAT_NUM*MCH_PAT_W];
   wire [MCH_PAT_W-1:0] sn_offset = sn_pattern[pat_ptr_all[sn_slot_q[0]*4+:4]*MCH_PAT_W+:MCH_PAT_W];
   wire sn_hit = sn_cand_q & (sn_mod_q == {1'b0, sn_offset});
@@ -423,33 +473,30 @@ module mch_chest_outp (
       sn_cand_q <= 1'b0;
       sn_mod_q  <= {MCH_CHEST_DF_W{1'b0}};
       pp_step_q <= 1'b0;
-      sn_vld_q  <= 2'b00;
-      sn_bank_q <= 3'b000;
-      sn_odd_q  <= 3'b000;
-      for (st = 0; st < 3; st = st + 1) begin
+      sn_vld_q  <= {(PICK_D - 1) {1'b0}};
+      sn_bank_q <= {PICK_D{1'b0}};
+      sn_odd_q  <= {PICK_D{1'b0}};
+      for (st = 0; st < PICK_D; st = st + 1) begin
         sn_slot_q[st] <= {MCH_CHEST_BLK_W{1'b0}};
-        sn_lane_q[st] <= 2'd0;
         sn_idx_q[st]  <= {MCH_LATTICE_W{1'b0}};
       end
     end else begin
       sn_cand_q <= cy_take & ~in_bad & (outp_cy_class != MCH_CLASS_NULL);
       sn_mod_q <= mod_now;
       pp_step_q <= cy_take & outp_cy_last & ~in_bad;
-      sn_vld_q <= {sn_vld_q[0], sn_hit};
-      sn_bank_q <= {sn_bank_q[1:0], in_parity};
-      sn_odd_q <= {sn_odd_q[1:0], outp_cy_tag[MCH_TAG_SYM_LSB]};
+      sn_vld_q <= {sn_vld_q[PICK_D-3:0], sn_hit};
+      sn_bank_q <= {sn_bank_q[PICK_D-2:0], in_parity};
+      sn_odd_q <= {sn_odd_q[PICK_D-2:0], outp_cy_tag[MCH_TAG_SYM_LSB]};
       sn_slot_q[0] <= in_slot;
-      sn_lane_q[0] <= outp_cy_bin[1:0];
       sn_idx_q[0] <= div_now[MCH_LATTICE_W-1:0];
-      for (st = 1; st < 3; st = st + 1) begin
+      for (st = 1; st < PICK_D; st = st + 1) begin
         sn_slot_q[st] <= sn_slot_q[st-1];
-        sn_lane_q[st] <= sn_lane_q[st-1];
         sn_idx_q[st]  <= sn_idx_q[st-1];
       end
     end
   end
 
-  assign outp_snap_next = sn_vld_q[1];
+  assign outp_snap_next = sn_vld_q[PICK_D-2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,24 +507,21 @@ module mch_chest_outp (
       outp_snap_idx   <= {MCH_LATTICE_W{1'b0}};
     end else begin
       outp_snap_valid <= outp_snap_next;
-      outp_snap_bank  <= sn_bank_q[2];
-      outp_snap_slot  <= sn_slot_q[2];
-      outp_snap_odd   <= sn_odd_q[2];
-      outp_snap_idx   <= sn_idx_q[2];
+      outp_snap_bank  <= sn_bank_q[PICK_D-1];
+      outp_snap_slot  <= sn_slot_q[PICK_D-1];
+      outp_snap_odd   <= sn_odd_q[PICK_D-1];
+      outp_snap_idx   <= sn_idx_q[PICK_D-1];
     end
   end
 
   always @(posedge clk) begin
-    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      outp_snap_data[c*MCH_CPLX_W+:MCH_CPLX_W] <=
-          outp_h_rdata[c*MCH_CHEST_WORD_W+sn_lane_q[2]*MCH_CPLX_W+:MCH_CPLX_W];
-    end
+    outp_snap_data <= pick_value;
   end
 
-  // Snapshots done for symbol j + 2: the last write of symbol j leaves four
+  // Snapshots done for symbol j + 2: the last write of symbol j leaves seven
   // cycles after its last beat was taken, so the notice, registered once more at
   // the unit's port, follows one cycle later, whatever the output backpressure.
-  localparam integer SDONE_D = 4;
+  localparam integer SDONE_D = PICK_D + 1;
   localparam [MCH_SYM_W-1:0] SYM_AHEAD = 12'd2;
   reg [  SDONE_D-1:0] sd_vld_q;
   reg [MCH_CTX_W-1:0] sd_ctx_q [0:SDONE_D-1];
@@ -505,7 +549,7 @@ module mch_chest_outp (
   assign outp_sdone_ctx   = sd_ctx_q[SDONE_D-1];
   assign outp_sdone_sym   = sd_sym_q[SDONE_D-1];
 
-  // stage 4: signed and rounded pilot estimate
+  // stage 8: signed and rounded pilot estimate
   function signed [D_W-1:0] sat_delta;
     input signed [D_W+2:0] value;
     begin
@@ -534,22 +578,22 @@ module mch_chest_outp (
   endfunction
 
   // A negative pilot sign takes -x + r as ~x + r + 1, so one adder rounds and negates.
-  wire [PR_W-1:0] rnd_add = pn_s3 ? (RND_P + 1'b1) : RND_P;
+  wire [PR_W-1:0] rnd_add = pn_s7 ? (RND_P + 1'b1) : RND_P;
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PR_W-1:0] pre_rnd[0:MCH_CHAINS-1];
   wire signed [PR_W-1:0] pim_rnd[0:MCH_CHAINS-1];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [D_W+2:0] hp_re[0:MCH_CHAINS-1];
   wire signed [D_W+2:0] hp_im[0:MCH_CHAINS-1];
-  reg [MCH_CPLX_W-1:0] hr_s4[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] hpre_s4[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] hpim_s4[0:MCH_CHAINS-1];
+  reg [MCH_CPLX_W-1:0] hr_s8[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] hpre_s8[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] hpim_s8[0:MCH_CHAINS-1];
 
   genvar ch;
   generate
     for (ch = 0; ch < MCH_CHAINS; ch = ch + 1) begin : g_delta
-      assign pre_rnd[ch] = (pn_s3 ? ~pre_s3[ch] : pre_s3[ch]) + rnd_add;
-      assign pim_rnd[ch] = (pn_s3 ? ~pim_s3[ch] : pim_s3[ch]) + rnd_add;
+      assign pre_rnd[ch] = (pn_s7 ? ~pre_s7[ch] : pre_s7[ch]) + rnd_add;
+      assign pim_rnd[ch] = (pn_s7 ? ~pim_s7[ch] : pim_s7[ch]) + rnd_add;
       assign hp_re[ch] = {{(D_W + 3 - (PR_W - 14)) {pre_rnd[ch][PR_W-1]}}, pre_rnd[ch][PR_W-1:14]};
       assign hp_im[ch] = {{(D_W + 3 - (PR_W - 14)) {pim_rnd[ch][PR_W-1]}}, pim_rnd[ch][PR_W-1:14]};
     end
@@ -558,522 +602,100 @@ module mch_chest_outp (
   always @(posedge clk) begin
     if (advance) begin
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hr_s4[c]   <= hr_s3[c];
-        hpre_s4[c] <= sat_delta(hp_re[c]);
-        hpim_s4[c] <= sat_delta(hp_im[c]);
+        hr_s8[c]   <= hr_s7[c];
+        hpre_s8[c] <= sat_delta(hp_re[c]);
+        hpim_s8[c] <= sat_delta(hp_im[c]);
       end
     end
   end
 
-  // stage 5: pilot delta
-  reg [MCH_CPLX_W-1:0] hr_s5[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] dre_s5[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] dim_s5[0:MCH_CHAINS-1];
-  wire [MCH_CHAINS*MCH_CPLX_W-1:0] hr_pack_s5;
+  // stage 9: pilot delta
+  reg [MCH_CPLX_W-1:0] hr_s9[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] dre_s9[0:MCH_CHAINS-1];
+  reg signed [D_W-1:0] dim_s9[0:MCH_CHAINS-1];
+  wire [MCH_CHAINS*MCH_CPLX_W-1:0] hr_pack_s9;
 
   genvar hc;
   generate
     for (hc = 0; hc < MCH_CHAINS; hc = hc + 1) begin : g_hr_pack
-      assign hr_pack_s5[hc*MCH_CPLX_W+:MCH_CPLX_W] = hr_s5[hc];
+      assign hr_pack_s9[hc*MCH_CPLX_W+:MCH_CPLX_W] = hr_s9[hc];
     end
   endgenerate
 
   always @(posedge clk) begin
     if (advance) begin
       for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hr_s5[c]  <= hr_s4[c];
-        dre_s5[c] <= sat_delta(sat_ext(hpre_s4[c]) - hr_ext(hr_s4[c][MCH_FFT_W-1:0]));
-        dim_s5[c] <= sat_delta(sat_ext(hpim_s4[c]) - hr_ext(hr_s4[c][MCH_CPLX_W-1:MCH_FFT_W]));
+        hr_s9[c]  <= hr_s8[c];
+        dre_s9[c] <= sat_delta(sat_ext(hpre_s8[c]) - hr_ext(hr_s8[c][MCH_FFT_W-1:0]));
+        dim_s9[c] <= sat_delta(sat_ext(hpim_s8[c]) - hr_ext(hr_s8[c][MCH_CPLX_W-1:MCH_FFT_W]));
       end
     end
   end
 
-  // ---------------------------------------------------------------------------------------
-  // hold queue: a beat waits until the delta of the pilot after it is known
-  localparam integer HQ_DEPTH = MCH_CHEST_HOLD_DEPTH;
-  localparam integer HQ_AW = MCH_CHEST_HOLD_AW;
-  localparam integer ENTRY_W = 2 * MCH_CHAINS * MCH_CPLX_W + MCH_CLASS_W + MCH_BIN_W + 5 + MCH_TAG_W + MCH_CHEST_BLK_W;
-  localparam integer SLICE_W = 64;
-  localparam integer SLICES = (ENTRY_W + SLICE_W - 1) / SLICE_W;
-  localparam integer PF_DEPTH = 4;
-  localparam integer DQ_DEPTH = 16;
-  localparam integer DQ_AW = 4;
-  localparam integer DQ_W = 1 + 2 * MCH_CHAINS * D_W;
-  localparam integer W_W = 17;
-  localparam integer PROD_W = D_W + 1 + W_W;
-  localparam integer BACK = 6;
-
+  // hold queue and release side
   wire push = advance & vld_q[STAGES-1];
-  wire [MCH_NLOG2_W-1:0] nlog2_5 = nlog2_all[slot_q[5]*MCH_NLOG2_W+:MCH_NLOG2_W];
-  wire [MCH_CHEST_DF_W-1:0] df_5 = df_all[slot_q[5]*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
-  wire [MCH_BIN_W-1:0] half_bin = 12'd2048 >> (MCH_CHEST_NLOG2_TOP - nlog2_5);
-  wire half_start = first_q[5] | (bin_q[5] == half_bin);
-  wire half_end = last_q[5] | (bin_q[5] == half_bin - 1'b1);
-  wire is_pilot5 = ~bad_q[5] & (cls_q[5] == MCH_CLASS_PILOT);
-
-  // segment state of the taking side
-  reg seg_have_q;
-  reg seg_open_q;
-  reg [MCH_CHEST_DF_W-1:0] seg_dist_q;
-  reg [HQ_AW:0] wr_ptr_q;
-  reg [HQ_AW:0] rel_ptr_q;
-  reg [HQ_AW:0] rd_ptr_q;
-  wire have_now = ~half_start & seg_have_q;
-  wire open_now = ~half_start & seg_open_q;
-  wire [MCH_CHEST_DF_W-1:0] dist_next = seg_dist_q + 1'b1;
-  wire seg_close = open_now & ((dist_next == df_5) | half_end);
-  wire entry_has = ~bad_q[5] & (is_pilot5 | have_now);
-
-  assign hq_full = (wr_ptr_q - rd_ptr_q) == HQ_DEPTH[HQ_AW:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_have_q <= 1'b0;
-      seg_open_q <= 1'b0;
-      seg_dist_q <= {MCH_CHEST_DF_W{1'b0}};
-      wr_ptr_q   <= {(HQ_AW + 1) {1'b0}};
-      rel_ptr_q  <= {(HQ_AW + 1) {1'b0}};
-    end else if (push) begin
-      wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (bad_q[5]) begin
-        seg_have_q <= 1'b0;
-        seg_open_q <= 1'b0;
-        rel_ptr_q  <= wr_ptr_q + 1'b1;
-      end else if (is_pilot5) begin
-        seg_have_q <= 1'b1;
-        seg_open_q <= ~half_end;
-        seg_dist_q <= {MCH_CHEST_DF_W{1'b0}};
-        rel_ptr_q  <= half_end ? wr_ptr_q + 1'b1 : wr_ptr_q;
-      end else begin
-        seg_have_q <= have_now;
-        seg_open_q <= open_now & ~seg_close;
-        seg_dist_q <= dist_next;
-        if (!open_now || seg_close) begin
-          rel_ptr_q <= wr_ptr_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  // pilot deltas beside the queue, each with a mark that it continues the previous pilot
-  reg  [DQ_W-1:0] dq_mem  [0:DQ_DEPTH-1];
-  reg  [ DQ_AW:0] dq_wr_q;
-  reg  [ DQ_AW:0] dq_rd_q;
-  wire [DQ_W-1:0] dq_in;
+  wire wb_push;
+  wire [MCH_CHEST_BLK_W-1:0] wb_push_slot;
+  wire [MCH_CHEST_STORE_AW-1:0] wb_push_addr;
+  wire [2*MCH_CHAINS*D_W-1:0] delta_s9;
 
   genvar dc;
   generate
-    for (dc = 0; dc < MCH_CHAINS; dc = dc + 1) begin : g_dq_in
-      assign dq_in[2*dc*D_W+:D_W] = dre_s5[dc];
-      assign dq_in[(2*dc+1)*D_W+:D_W] = dim_s5[dc];
-    end
-  endgenerate
-  assign dq_in[DQ_W-1] = open_now;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dq_wr_q <= {(DQ_AW + 1) {1'b0}};
-    end else if (push & is_pilot5) begin
-      dq_wr_q <= dq_wr_q + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push & is_pilot5) begin
-      dq_mem[dq_wr_q[DQ_AW-1:0]] <= dq_in;
-    end
-  end
-
-  // queue storage, split into arrays of at most 4,096 bits
-  wire [SLICES*SLICE_W-1:0] entry_in;
-  // the last slice is padded
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLICES*SLICE_W-1:0] entry_out;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire rd_issue;
-
-  generate
-    if (SLICES * SLICE_W > ENTRY_W) begin : g_pad
-      assign entry_in[SLICES*SLICE_W-1:ENTRY_W] = {(SLICES * SLICE_W - ENTRY_W) {1'b0}};
+    for (dc = 0; dc < MCH_CHAINS; dc = dc + 1) begin : g_delta_pack
+      assign delta_s9[2*dc*D_W+:D_W] = dre_s9[dc];
+      assign delta_s9[(2*dc+1)*D_W+:D_W] = dim_s9[dc];
     end
   endgenerate
 
-  assign entry_in[ENTRY_W-1:0] = {
-    y_q[5],
-    hr_pack_s5,
-    cls_q[5],
-    bin_q[5],
-    first_q[5],
-    last_q[5],
-    bad_q[5],
-    term_q[5],
-    entry_has,
-    tag_q[5],
-    slot_q[5]
-  };
-
-  genvar sl;
-  generate
-    for (sl = 0; sl < SLICES; sl = sl + 1) begin : g_slice
-      mch_ram_tp #(
-          .DEPTH(HQ_DEPTH),
-          .WIDTH(SLICE_W),
-          .AW(HQ_AW)
-      ) u_hold (
-          .clk(clk),
-          .ram_we(push),
-          .ram_waddr(wr_ptr_q[HQ_AW-1:0]),
-          .ram_wdata(entry_in[sl*SLICE_W+:SLICE_W]),
-          .ram_re(rd_issue),
-          .ram_raddr(rd_ptr_q[HQ_AW-1:0]),
-          .ram_rdata(entry_out[sl*SLICE_W+:SLICE_W])
-      );
-    end
-  endgenerate
-
-  // reads run two cycles ahead into a small prefetch buffer
-  reg [1:0] rd_pipe_q;
-  reg [2:0] pf_count_q;
-  reg [1:0] pf_wr_q;
-  reg [1:0] pf_rd_q;
-  reg [ENTRY_W-1:0] pf_mem[0:PF_DEPTH-1];
-  wire [2:0] pf_busy = pf_count_q + {2'b00, rd_pipe_q[0]} + {2'b00, rd_pipe_q[1]};
-  wire pf_pop;
-
-  assign rd_issue = (rd_ptr_q != rel_ptr_q) & (pf_busy < PF_DEPTH[2:0]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_ptr_q   <= {(HQ_AW + 1) {1'b0}};
-      rd_pipe_q  <= 2'b00;
-      pf_count_q <= 3'd0;
-      pf_wr_q    <= 2'd0;
-      pf_rd_q    <= 2'd0;
-    end else begin
-      rd_pipe_q <= {rd_pipe_q[0], rd_issue};
-      if (rd_issue) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      if (rd_pipe_q[1]) begin
-        pf_wr_q <= pf_wr_q + 1'b1;
-      end
-      if (pf_pop) begin
-        pf_rd_q <= pf_rd_q + 1'b1;
-      end
-      pf_count_q <= pf_count_q + {2'b00, rd_pipe_q[1]} - {2'b00, pf_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_pipe_q[1]) begin
-      pf_mem[pf_wr_q] <= entry_out[ENTRY_W-1:0];
-    end
-  end
-
-  // head of the prefetch buffer
-  wire [ENTRY_W-1:0] head = pf_mem[pf_rd_q];
-  wire [MCH_CHAINS*MCH_CPLX_W-1:0] head_y;
-  wire [MCH_CHAINS*MCH_CPLX_W-1:0] head_hr;
-  wire [MCH_CLASS_W-1:0] head_cls;
-  wire [MCH_BIN_W-1:0] head_bin;
-  wire head_first;
-  wire head_last;
-  wire head_bad;
-  wire head_term;
-  wire head_has;
-  wire [MCH_TAG_W-1:0] head_tag;
-  wire [MCH_CHEST_BLK_W-1:0] head_slot;
-
-  assign {head_y, head_hr, head_cls, head_bin, head_first, head_last, head_bad, head_term, head_has, head_tag,
-          head_slot} = head;
-
-  // ---------------------------------------------------------------------------------------
-  // release side, stalls as a whole
-  reg vb_q[0:BACK-1];
-  reg bb_q[0:BACK-1];
-  reg [MCH_CHEST_BLK_W-1:0] sb_q[0:BACK-1];
-  reg [MCH_CHAINS*MCH_CPLX_W-1:0] yb_q[0:BACK-1];
-  reg [MCH_CHAINS*MCH_CPLX_W-1:0] hb_q[0:BACK-1];
-  reg [MCH_BIN_W-1:0] nb_q[0:BACK-1];
-  reg [MCH_CLASS_W-1:0] cb_q[0:BACK-1];
-  reg fb_q[0:BACK-1];
-  reg lb_q[0:BACK-1];
-  reg [MCH_TAG_W-1:0] tb_q[0:BACK-1];
-  reg xb_q[0:BACK-1];
-  reg ub_q[0:BACK-1];
-
-  wire advance_b = ~vb_q[BACK-1] | outp_out_ready;
-  assign pf_pop = advance_b & (pf_count_q != 3'd0);
-  wire head_pilot = ~head_bad & (head_cls == MCH_CLASS_PILOT);
-  wire head_live = head_has & (head_cls != MCH_CLASS_NULL);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (st = 0; st < BACK; st = st + 1) begin
-        vb_q[st] <= 1'b0;
-        bb_q[st] <= 1'b0;
-        sb_q[st] <= {MCH_CHEST_BLK_W{1'b0}};
-        nb_q[st] <= {MCH_BIN_W{1'b0}};
-        cb_q[st] <= {MCH_CLASS_W{1'b0}};
-        fb_q[st] <= 1'b0;
-        lb_q[st] <= 1'b0;
-        tb_q[st] <= {MCH_TAG_W{1'b0}};
-        xb_q[st] <= 1'b0;
-        ub_q[st] <= 1'b0;
-      end
-    end else if (advance_b) begin
-      vb_q[0] <= pf_pop;
-      bb_q[0] <= head_bad;
-      sb_q[0] <= head_slot;
-      nb_q[0] <= head_bin;
-      cb_q[0] <= head_cls;
-      fb_q[0] <= head_first;
-      lb_q[0] <= head_last;
-      tb_q[0] <= head_tag;
-      xb_q[0] <= head_term;
-      ub_q[0] <= pf_pop & head_live;
-      for (st = 1; st < BACK; st = st + 1) begin
-        vb_q[st] <= vb_q[st-1];
-        bb_q[st] <= bb_q[st-1];
-        sb_q[st] <= sb_q[st-1];
-        nb_q[st] <= nb_q[st-1];
-        cb_q[st] <= cb_q[st-1];
-        fb_q[st] <= fb_q[st-1];
-        lb_q[st] <= lb_q[st-1];
-        tb_q[st] <= tb_q[st-1];
-        xb_q[st] <= xb_q[st-1];
-        ub_q[st] <= ub_q[st-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance_b) begin
-      yb_q[0] <= head_y;
-      hb_q[0] <= head_hr;
-      for (st = 1; st < BACK; st = st + 1) begin
-        yb_q[st] <= yb_q[st-1];
-        hb_q[st] <= hb_q[st-1];
-      end
-    end
-  end
-
-  // B0: the pilot deltas around the beat and its distance from the pilot below
-  reg [DQ_W-1:0] d0_q;
-  reg [DQ_W-1:0] d1_q;
-  reg [MCH_CHEST_DF_W-1:0] dist_q;
-  reg [DQ_W-1:0] d0_b0;
-  reg [DQ_W-1:0] d1_b0;
-  reg [MCH_CHEST_DF_W-1:0] dist_b0;
-  wire [DQ_AW:0] dq_rd_next = dq_rd_q + 1'b1;
-  wire [DQ_W-1:0] dq_head = dq_mem[dq_rd_q[DQ_AW-1:0]];
-  wire [DQ_W-1:0] dq_after = dq_mem[dq_rd_next[DQ_AW-1:0]];
-  wire dq_two = (dq_wr_q - dq_rd_q) > {{(DQ_AW - 1) {1'b0}}, 2'd1};
-  wire [DQ_W-1:0] d1_pick = (dq_two & dq_after[DQ_W-1]) ? dq_after : dq_head;
-  wire [MCH_CHEST_DF_W-1:0] dist_more = (dist_q == {MCH_CHEST_DF_W{1'b1}}) ? dist_q : dist_q + 1'b1;
-  wire take_pilot = pf_pop & head_pilot;
-  wire [MCH_CHEST_DF_W-1:0] head_df = df_all[head_slot*MCH_CHEST_DF_W+:MCH_CHEST_DF_W];
-  wire [MCH_TRK_LRCP_W-1:0] head_recip;
-  reg [MCH_TRK_LRCP_W-1:0] recip_b0;
-
-  mch_track_lrcp u_lrcp (
-      .lrcp_spacing(head_df),
-      .lrcp_value  (head_recip)
+  mch_chest_release u_release (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rel_push(push),
+      .rel_y(y_q[STAGES-1]),
+      .rel_hr(hr_pack_s9),
+      .rel_class(cls_q[STAGES-1]),
+      .rel_bin(bin_q[STAGES-1]),
+      .rel_first(first_q[STAGES-1]),
+      .rel_last(last_q[STAGES-1]),
+      .rel_bad(bad_q[STAGES-1]),
+      .rel_term(term_q[STAGES-1]),
+      .rel_tag(tag_q[STAGES-1]),
+      .rel_slot(slot_q[STAGES-1]),
+      .rel_delta(delta_s9),
+      .rel_full(hq_full),
+      .rel_nlog2_all(nlog2_all),
+      .rel_df_all(df_all),
+      .rel_shift_all(shift_all),
+      .rel_nv_all(nv_all),
+      .rel_mask_all(mask_all),
+      .rel_mod_all(mod_all),
+      .rel_scale_all(scale_all),
+      .rel_wb_push(wb_push),
+      .rel_wb_slot(wb_push_slot),
+      .rel_wb_addr(wb_push_addr),
+      .rel_wb_data(outp_h_wdata),
+      .rel_end_valid(outp_end_valid),
+      .rel_end_slot(outp_end_slot),
+      .rel_out_valid(outp_out_valid),
+      .rel_out_ready(outp_out_ready),
+      .rel_out_y(outp_out_y),
+      .rel_out_h(outp_out_h),
+      .rel_out_nv(outp_out_nv),
+      .rel_out_class(outp_out_class),
+      .rel_out_bin(outp_out_bin),
+      .rel_out_first(outp_out_first),
+      .rel_out_last(outp_out_last),
+      .rel_out_tag(outp_out_tag),
+      .rel_out_mask(outp_out_mask),
+      .rel_out_mod(outp_out_mod),
+      .rel_out_scale(outp_out_scale)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dq_rd_q <= {(DQ_AW + 1) {1'b0}};
-      dist_q  <= {MCH_CHEST_DF_W{1'b0}};
-    end else if (pf_pop) begin
-      if (head_pilot) begin
-        dq_rd_q <= dq_rd_next;
-        dist_q  <= {MCH_CHEST_DF_W{1'b0}};
-      end else begin
-        dist_q <= dist_more;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take_pilot) begin
-      d0_q <= dq_head;
-      d1_q <= d1_pick;
-    end
-    if (advance_b) begin
-      d0_b0 <= take_pilot ? dq_head : d0_q;
-      d1_b0 <= take_pilot ? d1_pick : d1_q;
-      dist_b0 <= take_pilot ? {MCH_CHEST_DF_W{1'b0}} : dist_more;
-      recip_b0 <= head_recip;
-    end
-  end
-
-  // B1: difference and weight w = (i R) >> 4
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCH_CHEST_DF_W+MCH_TRK_LRCP_W-1:0] weight_full = dist_b0 * recip_b0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [W_W-1:0] w_b1;
-  reg signed [D_W-1:0] base_re_b1[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] base_im_b1[0:MCH_CHAINS-1];
-  reg signed [D_W:0] diff_re_b1[0:MCH_CHAINS-1];
-  reg signed [D_W:0] diff_im_b1[0:MCH_CHAINS-1];
-
-  always @(posedge clk) begin
-    if (advance_b) begin
-      w_b1 <= weight_full[4+:W_W];
-      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        base_re_b1[c] <= d0_b0[2*c*D_W+:D_W];
-        base_im_b1[c] <= d0_b0[(2*c+1)*D_W+:D_W];
-        diff_re_b1[c] <= $signed(
-            {d1_b0[(2*c+1)*D_W-1], d1_b0[2*c*D_W+:D_W]}
-        ) - $signed(
-            {d0_b0[(2*c+1)*D_W-1], d0_b0[2*c*D_W+:D_W]}
-        );
-        diff_im_b1[c] <= $signed(
-            {d1_b0[(2*c+2)*D_W-1], d1_b0[(2*c+1)*D_W+:D_W]}
-        ) - $signed(
-            {d0_b0[(2*c+2)*D_W-1], d0_b0[(2*c+1)*D_W+:D_W]}
-        );
-      end
-    end
-  end
-
-  // B2: products, registered on both sides
-  reg signed [D_W-1:0] base_re_b2[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] base_im_b2[0:MCH_CHAINS-1];
-  reg signed [PROD_W-1:0] prod_re_b2[0:MCH_CHAINS-1];
-  reg signed [PROD_W-1:0] prod_im_b2[0:MCH_CHAINS-1];
-
-  always @(posedge clk) begin
-    if (advance_b) begin
-      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        base_re_b2[c] <= base_re_b1[c];
-        base_im_b2[c] <= base_im_b1[c];
-        prod_re_b2[c] <= diff_re_b1[c] * $signed({1'b0, w_b1});
-        prod_im_b2[c] <= diff_im_b1[c] * $signed({1'b0, w_b1});
-      end
-    end
-  end
-
-  // B3: interpolated delta, which stays between its two pilot deltas
-  localparam signed [PROD_W-1:0] RND_W = {{(PROD_W - 16) {1'b0}}, 1'b1, 15'd0};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W-1:0] prod_re_rnd[0:MCH_CHAINS-1];
-  wire signed [PROD_W-1:0] prod_im_rnd[0:MCH_CHAINS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [D_W-1:0] d_re_b3[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] d_im_b3[0:MCH_CHAINS-1];
-
-  genvar ic;
-  generate
-    for (ic = 0; ic < MCH_CHAINS; ic = ic + 1) begin : g_interp
-      assign prod_re_rnd[ic] = prod_re_b2[ic] + RND_W;
-      assign prod_im_rnd[ic] = prod_im_b2[ic] + RND_W;
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (advance_b) begin
-      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        d_re_b3[c] <= base_re_b2[c] + prod_re_rnd[c][16+:D_W];
-        d_im_b3[c] <= base_im_b2[c] + prod_im_rnd[c][16+:D_W];
-      end
-    end
-  end
-
-  // B4: the update step rnd(d, s)
-  wire [MCH_CHEST_SHIFT_W-1:0] shift_b3 = shift_all[sb_q[3]*MCH_CHEST_SHIFT_W+:MCH_CHEST_SHIFT_W];
-  wire signed [D_W:0] half_step = (shift_b3 == 4'd0) ? {(D_W + 1) {1'b0}} :
-      ({{D_W{1'b0}}, 1'b1} <<< (shift_b3 - 4'd1));
-  reg signed [D_W:0] rnd_re[0:MCH_CHAINS-1];
-  reg signed [D_W:0] rnd_im[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] step_re_b4[0:MCH_CHAINS-1];
-  reg signed [D_W-1:0] step_im_b4[0:MCH_CHAINS-1];
-
-  always @(*) begin
-    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      rnd_re[c] = $signed({d_re_b3[c][D_W-1], d_re_b3[c]} + half_step) >>> shift_b3;
-      rnd_im[c] = $signed({d_im_b3[c][D_W-1], d_im_b3[c]} + half_step) >>> shift_b3;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance_b) begin
-      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        if (ub_q[3] && (shift_b3 != 4'd0)) begin
-          step_re_b4[c] <= rnd_re[c][D_W-1:0];
-          step_im_b4[c] <= rnd_im[c][D_W-1:0];
-        end else begin
-          step_re_b4[c] <= {D_W{1'b0}};
-          step_im_b4[c] <= {D_W{1'b0}};
-        end
-      end
-    end
-  end
-
-  // B5: updated H, output and write-back
-  function [MCH_FFT_W-1:0] sat_h;
-    input signed [D_W:0] value;
-    begin
-      if (value > $signed({{(D_W + 1 - MCH_FFT_W) {1'b0}}, H_MAX})) begin
-        sat_h = H_MAX;
-      end else if (value < $signed({{(D_W + 1 - MCH_FFT_W) {1'b1}}, H_MIN})) begin
-        sat_h = H_MIN;
-      end else begin
-        sat_h = value[MCH_FFT_W-1:0];
-      end
-    end
-  endfunction
-
-  reg [MCH_CPLX_W-1:0] hn_b5[0:MCH_CHAINS-1];
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_word_q;
-
-  always @(posedge clk) begin
-    if (advance_b) begin
-      for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-        hn_b5[c] <= {
-          sat_h(
-              {{2{hb_q[4][c*MCH_CPLX_W+MCH_CPLX_W-1]}}, hb_q[4][c*MCH_CPLX_W+MCH_FFT_W+:MCH_FFT_W]} +
-                           {step_im_b4[c][D_W-1], step_im_b4[c]}
-          ),
-          sat_h(
-              {{2{hb_q[4][c*MCH_CPLX_W+MCH_FFT_W-1]}}, hb_q[4][c*MCH_CPLX_W+:MCH_FFT_W]} +
-                           {step_re_b4[c][D_W-1], step_re_b4[c]}
-          )
-        };
-      end
-    end
-  end
-
-  wire leave = vb_q[BACK-1] & outp_out_ready;
-  wire [MCH_CHEST_BLK_W-1:0] out_slot = sb_q[BACK-1];
-  wire [MCH_BIN_W-1:0] out_bin = nb_q[BACK-1];
-  wire out_bad = bb_q[BACK-1];
-  reg [MCH_CHAINS*MCH_CHEST_WORD_W-1:0] wb_d;
-
-  always @(*) begin
-    wb_d = wb_word_q;
-    for (c = 0; c < MCH_CHAINS; c = c + 1) begin
-      wb_d[c*MCH_CHEST_WORD_W+out_bin[1:0]*MCH_CPLX_W+:MCH_CPLX_W] = hn_b5[c];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (leave & ~out_bad) begin
-      wb_word_q <= wb_d;
-    end
-    if (leave & ~out_bad & (out_bin[1:0] == 2'b11)) begin
-      wb_data_q <= wb_d;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_pend_q <= 1'b0;
       wb_slot_q <= {MCH_CHEST_BLK_W{1'b0}};
       wb_addr_q <= {MCH_CHEST_STORE_AW{1'b0}};
-      outp_end_valid <= 1'b0;
-      outp_end_slot <= {MCH_CHEST_BLK_W{1'b0}};
       for (st = 0; st < MCH_CHEST_BLOCKS; st = st + 1) begin
         pat_ptr_q[st] <= 4'd0;
       end
@@ -1081,14 +703,11 @@ module mch_chest_outp (
       if (wb_pend_q & ~rd_word) begin
         wb_pend_q <= 1'b0;
       end
-      if (leave & ~out_bad & (out_bin[1:0] == 2'b11)) begin
+      if (wb_push) begin
         wb_pend_q <= 1'b1;
-        wb_slot_q <= out_slot;
-        wb_addr_q <= out_bin[MCH_BIN_W-1:2];
+        wb_slot_q <= wb_push_slot;
+        wb_addr_q <= wb_push_addr;
       end
-      // A terminator holds no channel-store blocks, so it frees nothing.
-      outp_end_valid <= leave & lb_q[BACK-1] & ~xb_q[BACK-1] & (out_bad | tb_q[BACK-1][MCH_TAG_LAST_BIT]);
-      outp_end_slot <= out_slot;
       if (pp_step_q) begin
         if ({1'b0, pat_ptr_all[sn_slot_q[0]*4+:4]} + 5'd1 == period_all[sn_slot_q[0]*MCH_DESC_PPERIOD_W+:MCH_DESC_PPERIOD_W]) begin
           pat_ptr_q[sn_slot_q[0]] <= 4'd0;
@@ -1101,28 +720,5 @@ module mch_chest_outp (
       end
     end
   end
-
-  // output
-  genvar oc;
-  generate
-    for (oc = 0; oc < MCH_CHAINS; oc = oc + 1) begin : g_out
-      assign outp_out_h[oc*MCH_CPLX_W+:MCH_CPLX_W] = out_bad ? {MCH_CPLX_W{1'b0}} : hn_b5[oc];
-    end
-  endgenerate
-
-  assign outp_out_valid = vb_q[BACK-1];
-  assign outp_out_y = yb_q[BACK-1];
-  assign outp_out_nv = out_bad ? {(MCH_CHAINS * MCH_NV_W) {1'b0}} :
-      nv_all[out_slot*MCH_CHAINS*MCH_NV_W+:MCH_CHAINS*MCH_NV_W];
-  assign outp_out_class = cb_q[BACK-1];
-  assign outp_out_bin = out_bin;
-  assign outp_out_first = fb_q[BACK-1];
-  assign outp_out_last = lb_q[BACK-1];
-  assign outp_out_tag = tb_q[BACK-1];
-  assign outp_out_mask = out_bad ? {MCH_CHAINS{1'b0}} : mask_all[out_slot*MCH_CHAINS+:MCH_CHAINS];
-  assign outp_out_mod = out_bad ? {MCH_CHEST_MOD_W{1'b0}} :
-      mod_all[out_slot*MCH_CHEST_MOD_W+:MCH_CHEST_MOD_W];
-  assign outp_out_scale = out_bad ? {MCH_CHEST_SCALE_W{1'b0}} :
-      scale_all[out_slot*MCH_CHEST_SCALE_W+:MCH_CHEST_SCALE_W];
 
 endmodule

@@ -11,7 +11,9 @@ rtl/chest/mch_chest_lane.v
 rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
 rtl/chest/mch_chest_noise.v
+rtl/chest/mch_chest_release.v
 rtl/chest/mch_chest_outp.v
+rtl/chest/mch_chest_store.v
 rtl/chest/mch_chest.v
 dv/checkers/mch_ioff_chk.sv
 dv/checkers/mch_ioff_bind.sv
@@ -19,6 +21,10 @@ dv/checkers/mch_chest_chk.sv
 dv/checkers/mch_chest_bind.sv
 dv/checkers/mch_chest_outp_chk.sv
 dv/checkers/mch_chest_outp_bind.sv
+dv/checkers/mch_chest_store_chk.sv
+dv/checkers/mch_chest_store_bind.sv
+dv/checkers/mch_chest_take_chk.sv
+dv/checkers/mch_chest_take_bind.sv
 dv/checkers/mch_formal_chest_pass_chk.sv
 dv/checkers/mch_formal_chest_pass_bind.sv
 dv/tb/mch_tb_rec_store.sv
