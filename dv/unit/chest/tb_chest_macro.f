@@ -29,6 +29,8 @@ dv/checkers/mch_chest_store_chk.sv
 dv/checkers/mch_chest_store_bind.sv
 dv/checkers/mch_chest_take_chk.sv
 dv/checkers/mch_chest_take_bind.sv
+dv/checkers/mch_formal_chest_pass_chk.sv
+dv/checkers/mch_formal_chest_pass_bind.sv
 dv/tb/mch_tb_rec_store.sv
 dv/unit/chest/tb_chest.sv
 dv/checkers/mch_rec_client_chk.sv
