@@ -146,7 +146,7 @@ module mch_formal_bbuf_read_chk (
   end
 
   a_written_window_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) in_read |-> long_streak_q <= int'(n) + 12)
+  assert property (@(posedge clk) disable iff (!rst_n) in_read |-> long_streak_q <= int'(n) + 11)
   else $error("window %0d written and ready for %0d cycles without its end", k, long_streak_q);
 
   a_job_bound :

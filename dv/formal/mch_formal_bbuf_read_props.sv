@@ -217,7 +217,7 @@ module mch_formal_bbuf_read_props (
     end
   end
 
-  localparam [AgeW-1:0] StreakSlack = 14'd12;
+  localparam [AgeW-1:0] StreakSlack = 14'd11;
 `endif
 
   // read slots from the 4th cycle on, and the samples they have taken
@@ -289,7 +289,7 @@ module mch_formal_bbuf_read_props (
         assert (job_clock_q <= (last_clock + 1'b1) * (n_clock + Stride) + 26'd3);
       end
 
-      // a window that is written and has the port ready ends within N + 12 such cycles
+      // a window that is written and has the port ready ends within N + 11 such cycles
       if (in_read) begin
         assert (long_streak_q <= n_age + StreakSlack);
       end
