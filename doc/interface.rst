@@ -365,13 +365,13 @@ size is 9,448 samples, so L <= 1,760 + 2 x 591 = 2,942.
 
 **Channel store.** The channel store is 24 blocks of 512 bins per chain,
 and a burst holds max(1, N/512) consecutive blocks from its FULL window's
-first beat until its last output pass ends, at most Q + 108 <= 7,460
-cycles after its last data symbol left the FFT (64 cycles of pipeline and
+first beat until its last output pass ends, at most Q + 112 <= 7,464
+cycles after its last data symbol left the FFT (68 cycles of pipeline and
 the output pass's hold queue, at most 44 cycles at Df = 32). Every later
 burst that leaves the FFT in that time brings at least three windows of its
 own size, at least 768 cycles. So when a FULL window of size Ni arrives, the blocks in use,
 its own included, are at most the oldest holder's 8, one for each of at
-most (7,460 - Ni)/768 later bursts, and its own: 8 + 5 + 8 = 21 at
+most (7,464 - Ni)/768 later bursts, and its own: 8 + 5 + 8 = 21 at
 Ni = 4,096 and 8 + 10 + 1 = 19 at Ni = 256, of 24. A FULL window therefore
 never waits for blocks. Tracking's snapshot store gives every 256 bins of
 channel store 64 entries, so it follows the same bound.
@@ -422,11 +422,11 @@ One burst at N = 256, CP = 16, W = 2,048,     272 per      256 per      2,728
 ============================================  ===========  ===========  ===============
 
 In the first case the backlog falls by 704 samples per burst until the
-reader waits for each decision, L stays below 1,776, and two bursts hold 32
+reader waits for each decision, L stays below 1,776, and two bursts hold 16
 channel-store blocks. In the second the FFT gains 2,304 cycles per group,
-and B2's FULL window finds 31 free blocks while A's symbol is still in its
+and B2's FULL window finds 15 free blocks while A's symbol is still in its
 output pass. A's blocks can still be held when the next A's FULL window
-arrives, about 290 cycles too early, and that window finds 30 free blocks.
+arrives, about 294 cycles too early, and that window finds 14 free blocks.
 The B bursts need a short window: B2's window is armed only after B1's
 decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 16 samples per
 symbol for the first 171 symbols, L peaks below 662 cycles (three symbols of

@@ -48,7 +48,9 @@ rtl/chest/mch_chest_lane.v
 rtl/chest/mch_chest_pass.v
 rtl/chest/mch_chest_cordic.v
 rtl/chest/mch_chest_noise.v
+rtl/chest/mch_chest_release.v
 rtl/chest/mch_chest_outp.v
+rtl/chest/mch_chest_store.v
 rtl/chest/mch_chest.v
 rtl/track/mch_track_sine.v
 rtl/track/mch_track_lrcp.v
@@ -60,6 +62,7 @@ rtl/track/mch_track_div.v
 rtl/track/mch_track_geom.v
 rtl/track/mch_track_loop.v
 rtl/track/mch_track_walk.v
+rtl/track/mch_track_sum.v
 rtl/track/mch_track_est.v
 rtl/track/mch_track_out.v
 rtl/track/mch_track.v

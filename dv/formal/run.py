@@ -43,7 +43,7 @@ PROOFS = [
     ("spacing.sby", ["prove"]),
     ("spacing_ctrl.sby", ["prove_ctx4"]),
     ("derot.sby", ["prove"]),
-    ("bbuf_read.sby", ["prove"]),
+    ("bbuf_read.sby", ["prove", "job"]),
     ("derot_flow.sby", ["prove"]),
     ("ioff.sby", ["prove"]),
     ("walk.sby", ["prove"]),
@@ -54,6 +54,8 @@ PROOFS = [
     ("fft.sby", ["prove"]),
     ("eqdm.sby", ["prove", "ready"]),
     ("reorder_time.sby", ["prove"]),
+    ("chest_pass.sby", ["prove"]),
+    ("dcor_arm.sby", ["prove"]),
 ]
 NAMED_ONLY = [
     ("ctx_arb.sby", ["bmc"]),
@@ -78,6 +80,7 @@ NAMED_ONLY = [
     ("fft.sby", ["bmc"]),
     ("eqdm.sby", ["bmc", "bmc_stall"]),
     ("reorder_time.sby", ["bmc"]),
+    ("dcor_arm.sby", ["bmc"]),
 ]
 
 
