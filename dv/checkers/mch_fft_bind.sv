@@ -25,3 +25,23 @@ bind mch_fft mch_fft_chk u_fft_chk (
     .tagq_full(tagq_full),
     .tagq_empty(tagq_empty)
 );
+
+// the per-chain twiddle copies of each multiplier
+bind mch_fft_twiddle mch_copy_chk #(
+    .WIDTH(2 * MCH_FFT_TW_W),
+    .COPIES(MCH_CHAINS)
+) u_twiddle_copy_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .copy_load(tw_step),
+    .copy_data({
+      g_chain[3].tw_im_q,
+      g_chain[3].tw_re_q,
+      g_chain[2].tw_im_q,
+      g_chain[2].tw_re_q,
+      g_chain[1].tw_im_q,
+      g_chain[1].tw_re_q,
+      g_chain[0].tw_im_q,
+      g_chain[0].tw_re_q
+    })
+);

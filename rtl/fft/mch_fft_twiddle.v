@@ -2,6 +2,8 @@
 // The exponent n3*(b1 + 2*b2) comes from the position bits of the sample. It is folded
 // into the first octant, looked up, given its quadrant signs, and applied with rounded,
 // saturated 18x18 products. Every step is registered, and the data waits alongside.
+// Each product is formed over two steps: half products of the data's upper and lower
+// nine bits first, then their shifted sum inside the rounded sum.
 module mch_fft_twiddle (
     clk,
     rst_n,
@@ -28,6 +30,9 @@ module mch_fft_twiddle (
   localparam integer EXP_SHIFT = 2 * PAIR;
   localparam integer PROD_W = 2 * MCH_FFT_TW_W;
   localparam integer ACC_W = PROD_W + 2;
+  localparam integer SPLIT = MCH_FFT_INT_W / 2;
+  localparam integer HI_W = MCH_FFT_INT_W - SPLIT + MCH_FFT_TW_W;
+  localparam integer LO_W = SPLIT + 1 + MCH_FFT_TW_W;
   localparam integer DELAY = 4;
   localparam [MCH_FFT_TW_ROM_AW-1:0] OCTANT = 512;
   localparam signed [ACC_W-1:0] ROUND = 1 <<< (MCH_FFT_TW_FRAC - 1);
@@ -60,11 +65,19 @@ module mch_fft_twiddle (
     end
   endfunction
 
-  // sign extension of a product to the sum width
-  function signed [ACC_W-1:0] widen;
-    input signed [PROD_W-1:0] value;
+  // upper half product, sign extended and shifted to its weight in the sum
+  function signed [ACC_W-1:0] widen_hi;
+    input signed [HI_W-1:0] value;
     begin
-      widen = {{(ACC_W - PROD_W) {value[PROD_W-1]}}, value};
+      widen_hi = {{(ACC_W - HI_W - SPLIT) {value[HI_W-1]}}, value, {SPLIT{1'b0}}};
+    end
+  endfunction
+
+  // lower half product, sign extended
+  function signed [ACC_W-1:0] widen_lo;
+    input signed [LO_W-1:0] value;
+    begin
+      widen_lo = {{(ACC_W - LO_W) {value[LO_W-1]}}, value};
     end
   endfunction
 
@@ -171,33 +184,31 @@ module mch_fft_twiddle (
   // quadrant signs: W = (c, -s), (-s, -c), (-c, s), (s, c)
   wire signed [MCH_FFT_TW_W-1:0] octant_c;
   wire signed [MCH_FFT_TW_W-1:0] octant_s;
-  reg signed  [MCH_FFT_TW_W-1:0] tw_re_q;
-  reg signed  [MCH_FFT_TW_W-1:0] tw_im_q;
+  reg signed  [MCH_FFT_TW_W-1:0] tw_re;
+  reg signed  [MCH_FFT_TW_W-1:0] tw_im;
 
   assign octant_c = {1'b0, swap_rom_q ? sin_q : cos_q};
   assign octant_s = {1'b0, swap_rom_q ? cos_q : sin_q};
 
-  always @(posedge clk) begin
-    if (tw_step) begin
-      case (quadrant_rom_q)
-        2'd0: begin
-          tw_re_q <= octant_c;
-          tw_im_q <= -octant_s;
-        end
-        2'd1: begin
-          tw_re_q <= -octant_s;
-          tw_im_q <= -octant_c;
-        end
-        2'd2: begin
-          tw_re_q <= -octant_c;
-          tw_im_q <= octant_s;
-        end
-        default: begin
-          tw_re_q <= octant_s;
-          tw_im_q <= octant_c;
-        end
-      endcase
-    end
+  always @(*) begin
+    case (quadrant_rom_q)
+      2'd0: begin
+        tw_re = octant_c;
+        tw_im = -octant_s;
+      end
+      2'd1: begin
+        tw_re = -octant_s;
+        tw_im = -octant_c;
+      end
+      2'd2: begin
+        tw_re = -octant_c;
+        tw_im = octant_s;
+      end
+      default: begin
+        tw_re = octant_s;
+        tw_im = octant_c;
+      end
+    endcase
   end
 
   // data waits for the twiddle
@@ -212,38 +223,74 @@ module mch_fft_twiddle (
     end
   end
 
-  // products, rounded sums, saturation
+  // half products, rounded sums, saturation
   genvar c;
   generate
     for (c = 0; c < MCH_CHAINS; c = c + 1) begin : g_chain
-      wire signed [MCH_FFT_INT_W-1:0] a_re;
-      wire signed [MCH_FFT_INT_W-1:0] a_im;
-      reg signed [PROD_W-1:0] prod_rr_q;
-      reg signed [PROD_W-1:0] prod_ii_q;
-      reg signed [PROD_W-1:0] prod_ri_q;
-      reg signed [PROD_W-1:0] prod_ir_q;
+      // Every chain registers its own copy of the twiddle, so that no register drives the
+      // multipliers of all four chains. Synthesis must keep the copies apart.
+      (* keep = "true" *) reg signed [MCH_FFT_TW_W-1:0] tw_re_q;
+      (* keep = "true" *) reg signed [MCH_FFT_TW_W-1:0] tw_im_q;
+      wire signed [MCH_FFT_INT_W-SPLIT-1:0] re_hi;
+      wire signed [MCH_FFT_INT_W-SPLIT-1:0] im_hi;
+      wire signed [SPLIT:0] re_lo;
+      wire signed [SPLIT:0] im_lo;
+      reg signed [HI_W-1:0] rr_hi_q;
+      reg signed [HI_W-1:0] ii_hi_q;
+      reg signed [HI_W-1:0] ri_hi_q;
+      reg signed [HI_W-1:0] ir_hi_q;
+      reg signed [LO_W-1:0] rr_lo_q;
+      reg signed [LO_W-1:0] ii_lo_q;
+      reg signed [LO_W-1:0] ri_lo_q;
+      reg signed [LO_W-1:0] ir_lo_q;
       // the fraction bits fall away in the shift
       /* verilator lint_off UNUSEDSIGNAL */
       reg signed [ACC_W-1:0] acc_re_q;
       reg signed [ACC_W-1:0] acc_im_q;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [ACC_W-1:0] prod_rr;
+      wire signed [ACC_W-1:0] prod_ii;
+      wire signed [ACC_W-1:0] prod_ri;
+      wire signed [ACC_W-1:0] prod_ir;
       wire signed [ACC_W-MCH_FFT_TW_FRAC-1:0] shift_re;
       wire signed [ACC_W-MCH_FFT_TW_FRAC-1:0] shift_im;
 
-      assign a_re = $signed(data_q[DELAY-1][c*MCH_FFT_ICPLX_W+:MCH_FFT_INT_W]);
-      assign a_im = $signed(data_q[DELAY-1][c*MCH_FFT_ICPLX_W+MCH_FFT_INT_W+:MCH_FFT_INT_W]);
+      always @(posedge clk) begin
+        if (tw_step) begin
+          tw_re_q <= tw_re;
+          tw_im_q <= tw_im;
+        end
+      end
+
+      // a = hi * 2^SPLIT + lo, with the lower half unsigned
+      assign re_hi = $signed(data_q[DELAY-1][c*MCH_FFT_ICPLX_W+SPLIT+:MCH_FFT_INT_W-SPLIT]);
+      assign im_hi = $signed(
+          data_q[DELAY-1][c*MCH_FFT_ICPLX_W+MCH_FFT_INT_W+SPLIT+:MCH_FFT_INT_W-SPLIT]
+      );
+      assign re_lo = {1'b0, data_q[DELAY-1][c*MCH_FFT_ICPLX_W+:SPLIT]};
+      assign im_lo = {1'b0, data_q[DELAY-1][c*MCH_FFT_ICPLX_W+MCH_FFT_INT_W+:SPLIT]};
 
       always @(posedge clk) begin
         if (tw_step) begin
-          prod_rr_q <= a_re * tw_re_q;
-          prod_ii_q <= a_im * tw_im_q;
-          prod_ri_q <= a_re * tw_im_q;
-          prod_ir_q <= a_im * tw_re_q;
-          acc_re_q <= widen(prod_rr_q) - widen(prod_ii_q) + ROUND;
-          acc_im_q <= widen(prod_ri_q) + widen(prod_ir_q) + ROUND;
+          rr_hi_q <= re_hi * tw_re_q;
+          ii_hi_q <= im_hi * tw_im_q;
+          ri_hi_q <= re_hi * tw_im_q;
+          ir_hi_q <= im_hi * tw_re_q;
+          rr_lo_q <= re_lo * tw_re_q;
+          ii_lo_q <= im_lo * tw_im_q;
+          ri_lo_q <= re_lo * tw_im_q;
+          ir_lo_q <= im_lo * tw_re_q;
+          acc_re_q <= prod_rr - prod_ii + ROUND;
+          acc_im_q <= prod_ri + prod_ir + ROUND;
           tw_out_data[c*MCH_FFT_ICPLX_W+:MCH_FFT_ICPLX_W] <= {sat_int(shift_im), sat_int(shift_re)};
         end
       end
+
+      // full products, summed with the rounding constant in one step
+      assign prod_rr  = widen_hi(rr_hi_q) + widen_lo(rr_lo_q);
+      assign prod_ii  = widen_hi(ii_hi_q) + widen_lo(ii_lo_q);
+      assign prod_ri  = widen_hi(ri_hi_q) + widen_lo(ri_lo_q);
+      assign prod_ir  = widen_hi(ir_hi_q) + widen_lo(ir_lo_q);
 
       assign shift_re = acc_re_q[ACC_W-1:MCH_FFT_TW_FRAC];
       assign shift_im = acc_im_q[ACC_W-1:MCH_FFT_TW_FRAC];

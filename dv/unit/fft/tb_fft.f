@@ -7,4 +7,5 @@ rtl/fft/mch_fft_twiddle.v
 rtl/fft/mch_fft.v
 dv/unit/fft/tb_fft.sv
 dv/checkers/mch_fft_chk.sv
+dv/checkers/mch_copy_chk.sv
 dv/checkers/mch_fft_bind.sv
