@@ -579,7 +579,6 @@ module mch_eqdm (
   // LLR scaling, rounding and saturation
   wire [MCH_LLR_NUM*MCH_LLR_W-1:0] llr_s27;
   reg [2*4*LLR_P_W-1:0] prod_s25;
-  reg [1:0] mod_s25;
 
   // every axis metric is scaled before the pick, so the multipliers see registers only
   genvar m;
@@ -595,16 +594,15 @@ module mch_eqdm (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    mod_s25 <= mod_s24;
-  end
-
   genvar l;
   generate
     for (l = 0; l < MCH_LLR_NUM; l = l + 1) begin : g_llr
       // LLR l is bit l of the axis pair: I bits first, then Q bits
       wire signed [LLR_P_W-1:0] prod_s25_l;
       wire used;
+      // Each lane registers its own copy of the modulation, so that no register drives the
+      // picks of all eight lanes. Synthesis must keep the copies apart.
+      (* keep = "true" *) reg [1:0] mod_s25;
       reg signed [MCH_EQ_EXP_W-1:0] shift_s25;
       reg signed [RANGE_W+8:0] round_s26;
       reg [MCH_EQ_EXP_W-1:0] amount_s26;
@@ -631,6 +629,7 @@ module mch_eqdm (
       assign left_amount_l = (shift_s25 < -7'sd8) ? 7'd8 : -shift_s25;
 
       always @(posedge clk) begin
+        mod_s25   <= mod_s24;
         shift_s25 <= shift_s24;
 
         if (shift_s25 > 7'sd0) begin

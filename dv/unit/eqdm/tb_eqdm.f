@@ -12,3 +12,5 @@ rtl/eqdm/mch_eqdm.v
 dv/unit/eqdm/tb_eqdm.sv
 dv/checkers/mch_eqdm_chk.sv
 dv/checkers/mch_eqdm_bind.sv
+dv/checkers/mch_copy_chk.sv
+dv/checkers/mch_eqdm_copy_bind.sv
