@@ -1,7 +1,13 @@
 # Timing constraints of both builds (ASAP7, times in picoseconds)
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Setup keeps 50 ps for the clock's period jitter and margin. A hold check launches and
+# captures on the same edge, so jitter drops out of it, and after clock tree synthesis the
+# timer sees the tree's own skew. The 20 ps left for hold cover the variation between the
+# clock arrivals of two registers that the timer does not derate, several percent of the
+# tree's insertion delay at the fast corner.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports are registered on both sides of the boundary, so each side may take 40 % of the period.
 set io_max [expr {0.4 * $clk_period}]
