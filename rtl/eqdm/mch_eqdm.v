@@ -540,8 +540,9 @@ module mch_eqdm (
   // gain from the post-combining SINR, the register scale and the constellation
   wire [MCH_EQ_GAIN_W-1:0] gain_s17;
   wire signed [MCH_EQ_EXP_W-1:0] shift_s17;
-  wire [MCH_EQ_GAIN_W-1:0] gain_s24;
-  wire signed [MCH_EQ_EXP_W-1:0] shift_s24;
+  wire [MCH_EQ_GAIN_W-1:0] gain_s23;
+  wire signed [MCH_EQ_EXP_W-1:0] shift_s23;
+  reg signed [MCH_EQ_EXP_W-1:0] shift_s24;
   wire [1:0] mod_s24;
 
   mch_eqdm_gain u_gain (
@@ -556,14 +557,18 @@ module mch_eqdm (
 
   mch_eqdm_delay #(
       .WIDTH(MCH_EQ_GAIN_W + MCH_EQ_EXP_W),
-      .DEPTH(DEPTH_GAIN_WAIT),
+      .DEPTH(DEPTH_GAIN_WAIT - 1),
       .RESET(0)
   ) u_gain_dly (
       .clk(clk),
       .rst_n(rst_n),
       .dly_in({gain_s17, shift_s17}),
-      .dly_out({gain_s24, shift_s24})
+      .dly_out({gain_s23, shift_s23})
   );
+
+  always @(posedge clk) begin
+    shift_s24 <= shift_s23;
+  end
 
   mch_eqdm_delay #(
       .WIDTH(2),
@@ -580,15 +585,18 @@ module mch_eqdm (
   wire [MCH_LLR_NUM*MCH_LLR_W-1:0] llr_s27;
   reg [2*4*LLR_P_W-1:0] prod_s25;
 
-  // every axis metric is scaled before the pick, so the multipliers see registers only
+  // Every axis metric is scaled before the pick, so the multipliers see registers only. Each
+  // multiplier has its own copy of the gain, and synthesis must keep the copies apart.
   genvar m;
   generate
     for (m = 0; m < 2 * 4; m = m + 1) begin : g_scale
       wire signed [MCH_EQ_U_W-1:0] metric;
+      (* keep = "true" *) reg [MCH_EQ_GAIN_W-1:0] gain_s24;
 
       assign metric = metric_s24[m*MCH_EQ_U_W+:MCH_EQ_U_W];
 
       always @(posedge clk) begin
+        gain_s24 <= gain_s23;
         prod_s25[m*LLR_P_W+:LLR_P_W] <= metric * $signed({1'b0, gain_s24});
       end
     end
@@ -600,10 +608,10 @@ module mch_eqdm (
       // LLR l is bit l of the axis pair: I bits first, then Q bits
       wire signed [LLR_P_W-1:0] prod_s25_l;
       wire used;
-      // Each lane registers its own copy of the modulation, so that no register drives the
-      // picks of all eight lanes. Synthesis must keep the copies apart.
+      // Each lane registers its own copy of the modulation and the shift, so that no register
+      // drives the picks and roundings of all eight lanes. Synthesis must keep the copies apart.
       (* keep = "true" *) reg [1:0] mod_s25;
-      reg signed [MCH_EQ_EXP_W-1:0] shift_s25;
+      (* keep = "true" *) reg signed [MCH_EQ_EXP_W-1:0] shift_s25;
       reg signed [RANGE_W+8:0] round_s26;
       reg [MCH_EQ_EXP_W-1:0] amount_s26;
       reg left_s26;
