@@ -32,8 +32,11 @@ elab:
 	  $(MCH_ELAB) $$top rtl/$$top.f || exit 1; \
 	done
 
+# proofs run at once
+FORMAL_JOBS ?= 4
+
 formal:
-	@python3 dv/formal/run.py --build $(BUILD_DIR)/formal
+	@python3 dv/formal/run.py -j $(FORMAL_JOBS) --build $(BUILD_DIR)/formal
 
 mutants:
 	@MCH_SIM=$(MCH_SIM) python3 dv/mutants/run.py -j $(MUTANT_JOBS) --build $(BUILD_DIR)/mutants
