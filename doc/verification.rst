@@ -259,8 +259,8 @@ generator, against the floating-point model on the same bursts. Short
 versions of 20 bursts run in CI (``dv/tb/targets.tests``) with every
 register at its reset value. The 1,000-burst runs are ``make targets``. The
 timing, offset and back-to-back rows were measured on the RTL before the
-channel estimator's request registers and input skid, which change no output
-value, with every register at reset, and each chunk of bursts starts from
+channel estimator's request registers, input skid and pipelined channel
+store, which change no output value, with every register at reset, and each chunk of bursts starts from
 reset. The four-chain timing run took 600 bursts in chunks of 100 and 400 in
 chunks of 25 (``targets.py run timing_4ch --bursts 400 --chunk 25 --seed
 3007``), and the offset and five-preamble runs took chunks of 25
@@ -315,7 +315,7 @@ against a budget of 11,872. The
 long-then-short pattern passes bit-exact in both builds with the FFT never
 waiting and a peak backlog of 4,558 samples. The 100 random bursts of
 ``make targets`` (seed 5001) pass in both builds on the RTL before the
-channel estimator's request registers and input skid. Every burst is received bit-exact with its report in order, at
+channel estimator's request registers, input skid and pipelined channel store. Every burst is received bit-exact with its report in order, at
 most six contexts are in use, the peak backlog is 7,940 samples, and the
 FFT output never waits.
 
