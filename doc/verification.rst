@@ -306,8 +306,10 @@ Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuo
 ======================================  ==============================================================
 
 The timing, offset, back-to-back and first EVM rows were measured with these
-commands on the RTL before the channel estimator's request registers and
-input skid, which change no output value. The first EVM row has the twin's
+commands on the RTL before the channel estimator's request registers, input
+skid and pipelined channel store, which change no output value, and before
+the coarse detector's energy floor and gain compensation, which change the
+detection of some bursts. The first EVM row has the twin's
 points limited (the twin gave -21.15 dB on the same bursts before the
 limits). The model's vector generation now grows with the number of bursts
 (reference model README, Conditioner, hold and front end), so the chunk
@@ -364,7 +366,7 @@ against a budget of 11,872. The
 long-then-short pattern passes bit-exact in both builds with the FFT never
 waiting and a peak backlog of 4,558 samples. The 100 random bursts of
 ``make targets`` (seed 5001) pass in both builds on the RTL before the
-channel estimator's request registers and input skid. Every burst is received bit-exact with its report in order, at
+channel estimator's request registers, input skid and pipelined channel store. Every burst is received bit-exact with its report in order, at
 most six contexts are in use, the peak backlog is 7,940 samples, and the
 FFT output never waits.
 
