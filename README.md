@@ -33,8 +33,9 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   that skips each CP, applies timing shifts, slips and stuffs at a fixed
   window k + D(N) after the symbol that asked for them, and tags any window
   that lost a sample to overflow.
-- Multi-lag Schmidl-Cox detection combined across chains with an energy
-  floor below which no burst is declared, a second
+- Multi-lag Schmidl-Cox detection combined across chains, on samples in
+  which the AGC loop's own gain steps are undone rather than blanked, with
+  an energy floor below which no burst is declared, a second
   correlation with a fractional-edge rule, accumulation over up to five
   preamble pairs, a back-off computed per burst from N and CP, a three-lag
   fractional offset estimate and a differential PN search for the integer
@@ -43,7 +44,9 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   constant latency, so the size can change between adjacent symbols. Its
   output waits only for output backpressure: data symbols wait in a reorder
   store of 48 blocks allocated by size, the channel store is 24 blocks of
-  512 bins allocated by size, and the integer offset search keeps its grid
+  512 bins allocated by size (six groups of four blocks on 48 wide macros,
+  with registered request and read trees so that no bus crosses the die in
+  one cycle), and the integer offset search keeps its grid
   bins in two banks, so a short preamble never waits for the channel pass.
 - Least-squares channel estimation on both preambles, smoothing with the
   ramp measured by fine timing removed, an unbiased noise-variance estimate
@@ -79,7 +82,7 @@ make lint test elab coverage formal mutants
 | `test` | every suite (`dv/**/*.tests`): unit testbenches, the top-level testbench of both builds against the reference model, and the model's own checks |
 | `elab` | both builds read in synthesis, refusing latches, loops and undriven or multiply driven nets |
 | `coverage` | line, branch and cover-point coverage in Verilator of the tests in `dv/coverage/tests.txt`; fails below 90 % of line or branch points, on any unhit cover point or on a failing test |
-| `formal` | SymbiYosys proofs of the controller and its record-store arbiter, reorder buffer, channel-store allocation and input skid, output pass and hold queue, tap-power range, divider, derotator job rule, sync-only last stage and FIFOs, the double correlator's decision bounds and arming guard and the spacing of decisions, and the progress of a bound burst link by link (job, read start, derotator, FFT latency, integer offset decision, pilot walk and estimate, tracking output) (`dv/formal/README.rst`) |
+| `formal` | SymbiYosys proofs of the controller and its record-store arbiter, reorder buffer, channel-store allocation and input skid, output pass and hold queue, tap-power range, divider, derotator job rule, sync-only last stage and FIFOs, the double correlator's arming, decision bounds and arming guard and the spacing of decisions, and the progress of a bound burst link by link (job, read start and read job, derotator, FFT latency, integer offset decision, channel pass, pilot walk and estimate, tracking output) (`dv/formal/README.rst`) |
 | `mutants` | the planted-fault table `dv/mutants/mutants.rst`, each fault applied to a copy and run against its test |
 | `targets` | the 1,000-burst target measurements and the long continuous-reception runs (outside CI) |
 | `synth` | synthesis at the ASAP7 slow corner (outside CI, `syn/README.rst`) |
@@ -94,28 +97,29 @@ their versions, are described in `tools/README.rst`.
 
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
-| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 1000`) |
-| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000 (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5`) |
-| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000`) |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
+| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000 (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
 | Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm`) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
 | Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
-| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100`) |
+| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
 | Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model, on the RTL of the previous release (not rerun on this one) | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
-| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error within the bound | | `make test` (`target_*`) |
+| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error 0.0236 spacings against the floating-point model's 0.0244 (this release) | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
 | Mean noise variance against the truth, -3 to 30 dB, DC removal on | +0.01 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
 | Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
+| One AGC loop step in each quarter of the short preamble, N = 256 and 4,096 (CP = 128), on every chain and on one chain of four, and an 8 dB step late in the preamble | timing inside the CP in all 22 tests of both builds, bit-exact with the model; at N = 4,096 the first two quarters were decided outside the CP before the gain compensation | timing inside the CP | `make test` (`top_agc_n256_*`, `top_agc_n4096_q*`, `top_agc_*_one_chain_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,558 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
-| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,117,872 cells, +25 ps; sync-only build 1,067,984 cells, +28 ps; no array over 4,096 bits, no read that can pass the end of an array | 450 MHz | `make synth` (`syn/README.rst`) |
-| Synthesis per unit | every unit meets, the double correlator with 0 ps to spare; channel estimator 369,027 cells, +71 ps, no input reaching a RAM pin; controller 134,955 cells with 56 contexts in the record store | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,131,080 cells, +65 ps by the estimate, -208 ps on the netlist's own timing; sync-only build 1,075,589 cells, +2 ps, -283 ps on the netlist; no array over 4,096 bits (RTL with the register copies in the demapper and the FFT, before the pipelined channel store and the detection changes) | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
+| Synthesis per unit | every unit meets by the estimate, the double correlator with 0 ps to spare; controller 134,955 cells with 56 contexts in the record store (RTL before this release's changes) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
 | Layout, 450 MHz, WC and BC | every unit of the build but the channel estimator passes (13 of 14) on the flow with hold repaired again after detailed routing: routed, no DRC, no negative setup or hold slack at WC and BC (BC hold +19.5 to +22.5 ps), port delays counted from the clock tree, equivalent to the RTL; `mch_chest` fails in all three attempts (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset (final RTL) | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,215 of 3,231), 99.6 % of branch points (1,782 of 1,790), 37 of 37 cover points, no exclusions, 321 tests (2 known failures) in 501 s at -j 8 | 90 %, every cover point | `make coverage` |
@@ -156,66 +160,65 @@ conditioner's DC snapshots.
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- Layout of the channel estimator fails in each of its three attempts
-  (`pnr/README.rst`, Failing runs). The first two missed WC setup by 272 and
-  294 ps on the input beat going straight into the channel store's
-  addresses. The RTL now registers every request to the store per block,
-  registers the PN read and takes `chest_in_ready` from an input skid, and
-  synthesized alone the unit meets with +71 ps and no input reaching a RAM
-  pin. The third attempt (request registers, before the input skid) was
-  past the clock tree with one failing endpoint (`chest_in_ready`, -104 ps,
-  fixed since) but ended detailed routing with 64 violations, in a column at
-  the die's centre where the read data of the 96 block RAMs converges on the
-  store's read multiplexer. The best result is therefore the first
-  attempt's (every net routed, no DRC, equivalent to its RTL, WC setup
-  -272 ps, BC hold -12 ps). The final RTL, with the input skid, has not been
-  laid out. A register on each block's read data ahead of the multiplexer,
-  or more room for this unit, is the next step.
+- The 1,000-burst targets, the long-burst EVM, the 100-burst back-to-back
+  runs and the long continuous suite were measured on earlier RTL (see
+  Measured results). The coarse detector's energy floor and gain
+  compensation, added since, change the detection of some bursts, and the
+  pipelined channel store moves output beats later. The 20-burst versions of
+  the target runs and every top-level test pass on this RTL, bit-exact with
+  the model, but the long runs have not been repeated.
 - With the AGC loop stepping in almost every period of a long preamble
   (N = 4,096, CP = 56, P = 32 with L + S = 40, 12 dB SNR), a burst is
   decided 16 to 24 samples ahead of its CP, against 13 to 15 samples inside
   it with the AGC off (`doc/units/cdet.rst`, Why the metric sees
   compensated, unblanked samples). The settle samples, which the detector
   compensates but cannot correct for the front end's ramp, cost most of it,
-  and the DC estimate, which does not follow a gain step, the rest. No test
-  covers this scene yet. Loop steps ahead of the crossing are otherwise
-  compensated in the coarse detector's input.
-- The timing, offset, back-to-back and EVM targets were measured on the RTL
-  before the channel estimator's request registers and input skid. Those
-  change no output value (every test compares the same beats with the
-  model), but the runs were not repeated on the final RTL.
-- Proofs of progress from binding to DONE are link by link
-  (`dv/formal/README.rst`, Binding to DONE). The channel pass link
-  (N + 160 cycles) is proved nowhere, so no end-to-end bound is proved; the
-  composed figure is arithmetic on the proved links. The controller,
-  reorder, channel-store and output-pass proofs run at reduced sizes, and
-  the FFT's RAM delay lines are proved at depths 32 and 64 only.
-- One top-level case is not compared with the model yet: a preset window
-  queued behind a detected window and followed by a burst on the same chains
-  with DC removal on, because a detected window's decision cycle is only
-  bounded (`doc/verification.rst`, Top-level reach).
+  and the DC estimate, which does not follow a gain step, the rest.
+  `top_agc_n4096_cp56_p32_rx` and `_sync` show it and are listed in
+  `dv/known_failures.txt`. A single step anywhere in the short preamble, at
+  N = 256 and 4,096, on every chain or on one, is timed inside the CP.
+- Software must change a chain's `AGC_EN` only between windows. Toggling it
+  inside a window can move the loop offset more than 512 codes from the
+  detector's reference and flip the compensation's sign
+  (`doc/units/cond.rst`).
+- No top-level test arms a weak burst's window while a loud burst's hold
+  freezes the loop, the case in which the energy floor judges compensated
+  samples (`doc/design_review.rst`, J1). A unit test covers steps on both
+  sides of the relatch sample.
+- Layout is unit by unit. Every unit of the build list passes in its own
+  `make pnr UNIT=...`, but on three flows (`pnr/README.rst`, Results), and
+  several rows are from RTL before this release's changes to that unit;
+  `make pnr` with no unit has not been run. A unit's port delays count from
+  its median register's clock arrival, an estimate of its neighbours'
+  clock. The macro placer puts each channel-store block's two macros on
+  opposite edges of the die, so a group's request bits still cross it in
+  one cycle.
+- Synthesis: the builds' netlist slack before layout repair is -208 ps (full
+  build) and -283 ps (sync-only build), in multiplier stages of about ten
+  units, on the RTL with the register copies in the demapper and the FFT
+  (`syn/README.rst`). The two paths named before (one modulation register
+  into the demapper's rounding, an FFT twiddle product) no longer limit.
+  Both builds meet by the estimate, and each unit is repaired in its own
+  layout. The split of the FFT's twiddle products adds 10,664 cells and did
+  not improve the FFT's own netlist timing.
+- Clock uncertainty on hold is 20 ps (setup keeps 50 ps), an estimate for a
+  check that sees no period jitter; the platform gives no derating to
+  measure it against. `mch_fft` ends routing with +16.5 ps of BC hold, under
+  the 20 ps repair margin but not negative.
+- Every link from binding to DONE is proved on its own ports and the
+  composed bound is their sum (`dv/formal/README.rst`, Binding to DONE), but
+  no single proof covers the chain. The controller, reorder, channel-store,
+  channel-pass and output-pass proofs run at reduced sizes, and the FFT's
+  RAM delay lines are proved at depths 32 and 64 only. The record rule of
+  the coarse detector and double correlator (one arming per record read)
+  is asserted in simulation only.
 - The slot count of 56 rests on the channel store's 24 blocks, which bound
   the bursts past their FULL window during an output stall; it must be
   worked again whenever the channel store changes. Tracking's and the
   reorder buffer's per-burst state is still indexed by slot (each array
   under 4,096 bits).
-- Synthesis: the builds' netlist slack before layout repair is -301 ps (full
-  build, the demapper's rounding fed by one modulation register) and -388 ps
-  (sync-only build, an FFT twiddle product). Both builds meet by the
-  estimate, and each unit is repaired in its own layout; the builds are not
-  laid out whole.
-- A unit's port delays in layout count from its median register's clock
-  arrival, an estimate of its neighbours' clock. Hold repair after routing
-  adds many buffers (about 96,000 in `mch_fft`).
 - A burst within about 4,096 unheld samples of reset freezes a less settled
   DC estimate, and with bursts close together the snapshot still holds part
   of an earlier burst. With bursts 1,024 samples apart in a DC-only scene the
   model's mean noise variance is about 12 % above that of an estimate frozen
   at the hold's rise, and its EVM 0.13 to 0.45 dB lower.
-- The model's vector generation grows faster than the number of bursts in a
-  run, because the conditioner's DC loop runs over the whole scene for each
-  burst. A 100-burst back-to-back run takes about 40 minutes per build, and
-  `make targets` uses the default chunks of 100, not the chunks of 25 used
-  for the figures above.
-- `mch_chest.v`, `mch_chest_outp.v` and `mch_track_est.v` are past the size
-  at which a module is split (about 1,100, 1,050 and 820 lines).
