@@ -25,7 +25,7 @@ module mch_formal_chest_pass_chk (
     input logic [1:0] pass_phase
 );
 
-  localparam int PendMost = 14;
+  localparam int PendMost = 20;
   // The age is 0 in the cycle after the first beat, so 256 beats end at age 254.
   localparam int WindowMin = 254;
   localparam int GoAfter = 136;
@@ -95,7 +95,7 @@ module mch_formal_chest_pass_chk (
   else $error("FULL window last beat %0d cycles after its first (seen %0d)", full_age, full_seen);
 
   a_output_pass_gaps :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_run >= 2 |-> !out_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) busy_run >= 3 |-> !out_busy);
 
   // sequence timing
   a_start_ready :

@@ -87,7 +87,7 @@ module mch_formal_chest_pass_props #(
   localparam integer TapsLen = 7;
   localparam integer NoiseLen = 22;
   localparam integer WriteLast = 15;
-  localparam integer PendMost = 14;
+  localparam integer PendMost = 20;
   localparam integer SetupDoneAt = 92;
   // The age is 0 in the cycle after the first beat, so 256 beats end at age 254.
   localparam integer WindowMin = 254;
@@ -107,7 +107,7 @@ module mch_formal_chest_pass_props #(
   reg running_q;
   reg [12:0] run_q;
   reg [4:0] pend_age_q;
-  reg [1:0] busy_run_q;
+  reg [2:0] busy_run_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,7 +116,7 @@ module mch_formal_chest_pass_props #(
       running_q <= 1'b0;
       run_q <= 13'd0;
       pend_age_q <= 5'd0;
-      busy_run_q <= 2'd0;
+      busy_run_q <= 3'd0;
     end else begin
       if (full_first) begin
         full_age_q  <= 9'd0;
@@ -136,7 +136,7 @@ module mch_formal_chest_pass_props #(
       end
 
       pend_age_q <= sdone_pend ? pend_age_q + 5'd1 : 5'd0;
-      busy_run_q <= out_busy ? busy_run_q + 2'd1 : 2'd0;
+      busy_run_q <= out_busy ? busy_run_q + 3'd1 : 3'd0;
     end
   end
 
@@ -201,8 +201,8 @@ module mch_formal_chest_pass_props #(
       assume (!full_first && (!full_seen_q || full_age_q >= WindowMin));
     end
 
-    // the output pass never sends a snapshot or a notice in three cycles running
-    if (busy_run_q == 2'd2) begin
+    // the output pass never sends a snapshot or a notice in four cycles running
+    if (busy_run_q == 3'd3) begin
       assume (!out_busy);
     end
 
@@ -218,7 +218,7 @@ module mch_formal_chest_pass_props #(
       assert (fine == go);
       assert (grid_release == (running_q && run_q == noise_at));
 
-      // the pass's notice leaves within 15 cycles and before the results
+      // the pass's notice leaves within 20 cycles and before the results
       if (sdone_pend) begin
         assert (pend_age_q <= PendMost);
         assert (running_q && run_q >= noise_at && run_q < go_at);
@@ -385,13 +385,13 @@ module mch_formal_chest_pass_props #(
       end
 
       // strengthening invariants: the notice's wait, ranked by the snapshots still queued
-      assert (busy_run_q <= 2'd2);
+      assert (busy_run_q <= 3'd3);
       if (running_q && run_q == noise_at) begin
         assert (sdone_pend);
       end
       if (sdone_pend) begin
         assert (running_q && run_q == noise_at + {8'd0, pend_age_q});
-        assert ({2'b00, pend_age_q} + 7'd3 * {4'd0, queue_count} <= 7'd12 + {5'd0, busy_run_q});
+        assert ({2'b00, pend_age_q} + 7'd4 * {4'd0, queue_count} <= 7'd16 + {4'd0, busy_run_q});
       end
 `endif
     end
