@@ -305,16 +305,18 @@ Back-to-back, 100 random bursts         ``run back_to_back --bursts 100 --seed 5
 Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuous_long.suite``
 ======================================  ==============================================================
 
-The timing, offset, back-to-back and first EVM rows were measured with these
-commands on the RTL before the channel estimator's request registers, input
-skid and pipelined channel store, which change no output value, and before
-the coarse detector's energy floor and gain compensation, which change the
-detection of some bursts. The first EVM row has the twin's
+The four-chain timing, five-preamble timing, offset, first EVM and
+back-to-back rows were measured with these commands on the RTL of this
+release (integration commit 0802355). The long-burst EVM and the long
+continuous suite were measured on earlier RTL, before the channel
+estimator's request registers, input skid and pipelined channel store,
+which change no output value, and before the coarse detector's energy
+floor and gain compensation, which change the detection of some bursts. The first EVM row has the twin's
 points limited (the twin gave -21.15 dB on the same bursts before the
 limits). The model's vector generation now grows with the number of bursts
 (reference model README, Conditioner, hold and front end), so the chunk
 sizes no longer matter for the run time, but they are kept to repeat the
-published figures. Each command was checked on this release with a short
+published figures. Before those runs, each command was checked with a short
 run against the RTL (four bursts in one chunk of each kind, two for the
 long-burst EVM, four back-to-back bursts in both builds, the four-chain
 timing run's sum over two such chunks and ``top_b2b_slots_sync`` of the
@@ -365,8 +367,8 @@ waiting. The S3 case receives every burst bit-exact with a peak backlog of 7,924
 against a budget of 11,872. The
 long-then-short pattern passes bit-exact in both builds with the FFT never
 waiting and a peak backlog of 4,558 samples. The 100 random bursts of
-``make targets`` (seed 5001) pass in both builds on the RTL before the
-channel estimator's request registers, input skid and pipelined channel store. Every burst is received bit-exact with its report in order, at
+``make targets`` (seed 5001) pass in both builds on the RTL of this
+release. Every burst is received bit-exact with its report in order, at
 most six contexts are in use, the peak backlog is 7,940 samples, and the
 FFT output never waits.
 

@@ -97,13 +97,13 @@ their versions, are described in `tools/README.rst`.
 
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
-| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
-| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000 (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
-| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
-| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247 (1) | within 10 % of the model | `make targets` (same run) |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000, this release (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
+| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000, this release (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct, this release (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
+| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247, this release (1) | within 10 % of the model | `make targets` (same run) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts, this release (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
 | Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
-| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
+| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds, this release (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
 | Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model, on the RTL of the previous release (not rerun on this one) | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error 0.0236 spacings against the floating-point model's 0.0244 (this release) | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
@@ -128,25 +128,21 @@ their versions, are described in `tools/README.rst`.
 | Proofs | 43 tasks pass in 400 s at -j 2 (the arming guard's task, added since, passes alone in 3 s); every property unbounded (k-induction or pdr) at the sizes stated: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and the links from binding to DONE but the channel pass (FFT 4,144 steps exactly, read start, integer offset, walk and estimate, reorder, tracking, equalizer) | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
-(1) Measured with the reset registers on the RTL before the channel
-estimator's request registers and input skid, which change no output value,
-in chunks that each start from reset. The four-chain timing run took 600
-bursts in chunks of 100 and the last 400 in chunks of 25 (`--chunk 25 --seed
-3007`), and the offset and five-preamble runs took chunks of 25. Every chunk
-also matched the model beat for beat. The offset run's bursts (one chain,
-one preamble, -3 dB) are timed inside the CP in 993 of 1,000, which is not a
-target.
+(1) Measured with the reset registers on the RTL of this release
+(integration commit 0802355, whose RTL is the final one), in chunks that
+each start from reset, with the commands given; every chunk also matched
+the model beat for beat. The offset run's bursts (one chain, one preamble,
+-3 dB) are timed inside the CP in 993 of 1,000, which is not a target.
 (2) On the same RTL as (1), in chunks of 20 bursts that each start from
 reset, so the first two bursts of a chunk take a DC estimate 11 LSB off the
 scene's offset. The scene's IQ imbalance, uncorrected at the reset
 registers, lowers the absolute figure by about 1.5 dB for the RTL and the
 model alike (`doc/verification.rst`, Targets). The model's points are
-limited to the output's ranges. Before that, the model gave -21.15 dB on the
-same bursts.
+limited to the output's ranges. Every burst was timed inside the CP.
 (3) Both builds on the same RTL as (1) (seed 5001). In each, all 100 bursts
 were timed inside the CP, and the core checker and `BUF_PEAK` gave the same
 peak backlog. The ten-burst version in `make test` (`top_b2b_random10_*`)
-passes on this release.
+passes on this release too.
 (4) The router's figures for each unit, the flows they ran on and the
 earlier failing attempts at `mch_chest` are in `pnr/README.rst`. `make pnr`
 with no unit has not been run, and the rows of `mch_ctrl` and `mch_track`
@@ -163,13 +159,12 @@ conditioner's DC snapshots.
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- The 1,000-burst targets, the long-burst EVM, the 100-burst back-to-back
-  runs and the long continuous suite were measured on earlier RTL (see
-  Measured results). The coarse detector's energy floor and gain
-  compensation, added since, change the detection of some bursts, and the
-  pipelined channel store moves output beats later. The 20-burst versions of
-  the target runs and every top-level test pass on this RTL, bit-exact with
-  the model, but the long runs have not been repeated.
+- The long-burst EVM and the long continuous suite were measured on
+  earlier RTL (see Measured results). The coarse detector's energy floor and
+  gain compensation, added since, change the detection of some bursts, and
+  the pipelined channel store moves output beats later. The 1,000-burst
+  timing, offset and EVM runs and the 100-burst back-to-back runs were
+  repeated on this release's RTL and meet their targets.
 - With the AGC loop stepping in almost every period of a long preamble
   (N = 4,096, CP = 56, P = 32 with L + S = 40, 12 dB SNR), a burst is
   decided 16 to 24 samples ahead of its CP, against 13 to 15 samples inside
