@@ -307,11 +307,12 @@ Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuo
 
 The four-chain timing, five-preamble timing, offset, first EVM and
 back-to-back rows were measured with these commands on the RTL of this
-release (integration commit 0802355). The long-burst EVM and the long
-continuous suite were measured on earlier RTL, before the channel
-estimator's request registers, input skid and pipelined channel store,
-which change no output value, and before the coarse detector's energy
-floor and gain compensation, which change the detection of some bursts. The first EVM row has the twin's
+release (integration commit 0802355), and so was the long-burst EVM
+(-20.88 against -20.93 dB). The long continuous suite was last run on the
+RTL of the previous release, before the channel estimator's request
+registers, input skid and pipelined channel store, which change no output
+value, and before the coarse detector's energy floor and gain compensation,
+which change the detection of some bursts. The first EVM row has the twin's
 points limited (the twin gave -21.15 dB on the same bursts before the
 limits). The model's vector generation now grows with the number of bursts
 (reference model README, Conditioner, hold and front end), so the chunk

@@ -102,7 +102,7 @@ their versions, are described in `tools/README.rst`.
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct, this release (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
 | Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247, this release (1) | within 10 % of the model | `make targets` (same run) |
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts, this release (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
-| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers, this release) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
 | Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds, this release (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
 | Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model, on the RTL of the previous release (not rerun on this one) | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error 0.0236 spacings against the floating-point model's 0.0244 (this release) | | `make test` (`target_*`) |
@@ -124,8 +124,8 @@ their versions, are described in `tools/README.rst`.
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset (RTL with the register copies, before the pipelined channel store and the detection changes) | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Hold buffers added by layout, `mch_ctrl` and `mch_fft` | 6,389 and 17,950, against 65,914 and 96,446 before; hold uncertainty 20 ps (50 ps kept for setup), BC hold +21.8 and +16.5 ps after routing | | `make pnr UNIT=mch_ctrl`, `make pnr UNIT=mch_fft` (`pnr/README.rst`, Hold repair cost) |
 | Model vector generation, 100 random back-to-back bursts | 96 s, against 2,132 s before the model conditioned each scene once; the vectors of 126 scenario and build pairs byte-identical | grows with the burst count | `python3 -m mchmodel.vectors` (`dv/model/README.rst`) |
-| Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,215 of 3,231), 99.6 % of branch points (1,782 of 1,790), 37 of 37 cover points, no exclusions, 321 tests (2 known failures) in 501 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 43 tasks pass in 400 s at -j 2 (the arming guard's task, added since, passes alone in 3 s); every property unbounded (k-induction or pdr) at the sizes stated: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and the links from binding to DONE but the channel pass (FFT 4,144 steps exactly, read start, integer offset, walk and estimate, reorder, tracking, equalizer) | | `make formal` (`dv/formal/README.rst`) |
+| Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,262 of 3,278), 99.6 % of branch points (1,832 of 1,840), 37 of 37 cover points, no exclusions, 358 tests (2 known failures) in 793 s at -j 8 on a loaded machine | 90 %, every cover point | `make coverage` |
+| Proofs | 47 tasks pass in 395 s at -j 4; every property unbounded (k-induction or pdr) at the sizes stated: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's arming guard, its first beat within 22 cycles of arming and its decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and every link from binding to DONE on its own ports (FFT 4,144 steps exactly, read start and read job, integer offset, channel pass N + 136 exactly, walk and estimate, reorder, tracking, equalizer), with the composed bound stated | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on the RTL of this release
@@ -159,12 +159,9 @@ conditioner's DC snapshots.
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- The long-burst EVM and the long continuous suite were measured on
-  earlier RTL (see Measured results). The coarse detector's energy floor and
-  gain compensation, added since, change the detection of some bursts, and
-  the pipelined channel store moves output beats later. The 1,000-burst
-  timing, offset and EVM runs and the 100-burst back-to-back runs were
-  repeated on this release's RTL and meet their targets.
+- The long continuous suite (`dv/tb/continuous_long.suite`) was last run
+  on the RTL of the previous release. Every other target of Measured
+  results was repeated on this release's RTL and meets its requirement.
 - With the AGC loop stepping in almost every period of a long preamble
   (N = 4,096, CP = 56, P = 32 with L + S = 40, 12 dB SNR), a burst is
   decided 16 to 24 samples ahead of its CP, against 13 to 15 samples inside
