@@ -380,9 +380,10 @@ It is cleared:
 
   (the sample after the last data sample), with a registered 13 x 13
   multiply and two 32-bit additions, in 4 cycles. The time is compared with
-  ``ctrl_now`` as two registered 32-bit halves. If cycle t is the first
-  cycle with ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is
-  cleared at the end of cycle t + 2.
+  ``ctrl_now`` as two registered 32-bit halves. If the decision falls in
+  cycle d and cycle t is the first cycle from d + 3 on with
+  ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is cleared at
+  the end of cycle t + 2.
   For example, timing 10,000 with N = 256, CP = 32 and ndata = 3 gives
   end = 10,000 + 256 + 4 * 288 = 11,408.
 
@@ -421,8 +422,10 @@ Event                                        ``agc_hold`` (chains of the mask)
 ===========================================  ===================================
 ``ctrl_cross_valid`` in cycle x              rises in cycle x + 2
 Commit of a preset window in cycle m         rises in cycle m + 2
-Bound burst, sample ``end`` presented in     falls in cycle c + 9, unless another
-cycle c                                      slot holds the chain
+Bound burst decided in cycle d, sample       falls in cycle c + 9, unless another
+``end`` presented in cycle c >= d - 2        slot holds the chain
+Bound burst decided in cycle d, sample       falls in cycle d + 7, unless another
+``end`` presented before cycle d - 2         slot holds the chain
 Decision other than OK in cycle d            falls in cycle d + 2
 Window abort acted on in cycle a             falls in cycle a + 2
 Report accepted in cycle r                   falls in cycle r + 2
@@ -440,7 +443,9 @@ slot's DC stage samples the hold one cycle after the slot is presented and
 its update four cycles after.
 
 * A bound burst's hold is seen low by the DC stage from sample end + 8 and
-  by the update from sample end + 5.
+  by the update from sample end + 5. When sample end was presented before
+  cycle d - 2, the two see it low from the samples presented in cycles
+  d + 6 and d + 3.
 * ``ctrl_cross_valid`` comes X = 38 cycles after the conditioner's beat of
   the crossing's sample s leaves (double correlator document, Last pass), so
   the hold is seen high by the DC stage from sample s + 44 and by the update
