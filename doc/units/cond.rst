@@ -85,8 +85,12 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    coarse detector takes that copy together with ``cond_out_offset`` (see
    Offset below), and every other user takes the blanked one.
 
-The DC accumulator never overflows for k up to 15, because ``acc`` stays
-within ``2^k * 2048`` of zero.
+The DC accumulator never overflows for a constant k up to 15, because
+``acc`` stays within ``2^k * 2048`` of zero. When ``DC.SHIFT`` is lowered
+while acc holds a large estimate, dc and y are cut to 14 bits and acc
+(acc + x - dc) to 28 bits, each wrapping in two's complement. Software
+must therefore change ``SHIFT`` only while ``DC_EN`` is low, which clears
+acc.
 
 Latency is 5 cycles: input register, DC stage, products, sums, then
 saturation and blanking into the output register.
@@ -167,9 +171,10 @@ each window the words are replaced by
 ``Q2 = S_q2 >> (m - 8)``, ``IQ = S_iq >>> (m - 8)``
 
 that is, the mean over the window in units of 2^-8 LSB^2 (floor). ``IQ`` is
-signed. A window starts with the first slot after METER_EN is set, and with
-METER_EN low the sums are cleared and the words keep their last values
-(zero after reset).
+signed. When the window's last slot is presented in cycle c, a register read
+accepted in cycle c + 8 or later returns the new words. A window starts
+with the first slot after METER_EN is set, and with METER_EN low the sums
+are cleared and the words keep their last values (zero after reset).
 
 The five read-only words per chain, in ``cond_stat`` order:
 
@@ -310,10 +315,15 @@ slot presented on ``s_adc_*`` in cycle c, the events fall in these cycles:
 =====================================================  ==============
 Event                                                  Cycle
 =====================================================  ==============
-Bit of ``cond_tvalid_err`` (``CHAIN_ERR`` set)         c + 1
+Bit of ``cond_tvalid_err``                             c + 1
 ``agc_hold`` sampled for the slot's DC stage           c + 1
 ``cond_time_err``                                      c + 2
+A read of ``CHAIN_ERR`` or ``IRQ_STATUS`` accepted     c + 2
+from this cycle shows the tvalid error
+``irq`` high for the tvalid error (bit enabled)        c + 3
+A read accepted from this cycle shows the time error   c + 3
 ``agc_hold`` sampled for an update (event cycle)       c + 4
+``irq`` high for the time error (bit enabled)          c + 4
 A step of the slot shows on ``agc_gain``               c + 5
 The slot's beat leaves on ``cond_out_*``               c + 5
 =====================================================  ==============
@@ -353,8 +363,12 @@ METER      [4:0]   LOG2LEN    16      Meter window 2^m samples, m clamped to 8..
 ========== ======= ========== ======= ==============================================
 
 Bits not listed read as written and have no effect. The conditioner's words
-are not shadowed: a change takes effect one cycle after it reaches
-``cond_cfg``, because the unit registers its configuration.
+are not shadowed. A write accepted in cycle t reaches ``cond_cfg`` in cycle
+t + 1 and the unit's own configuration registers in cycle t + 2. The slot
+presented in cycle t + 1 is the first to use the new word in every stage.
+Slots presented earlier that are still in the pipeline can see it in
+their later stages (the IQ products of the slot presented in cycle t, for
+example).
 
 Verification
 ------------
