@@ -86,7 +86,8 @@ zero. Chains that are not enabled are ignored.
 ``sample_time`` gives the absolute index of the sample slot. It must advance
 by exactly one from one sample slot to the next. When it does not, the block
 sets a sticky error and interrupt status bit and resynchronises its internal
-counter to the input. Descriptors and reports give times in this count.
+counter to the input. Descriptors and reports give times in this count,
+which must stay below 2^62.
 
 Job descriptors
 ---------------
@@ -107,7 +108,7 @@ Bits       Name    Meaning
 [42:32]    cp      Cyclic prefix length, a multiple of 8 from L(N) to N/4
 [55:44]    win     Arrival window W in sample positions, legal 1 to 2,048
 [63:56]    space   Pair spacing S in symbols, at least 2 when K > 1
-[127:64]   start   Absolute sample index of the first window position
+[127:64]   start   Absolute sample index of the first window position, below 2^62
 [139:128]  ndata   Number of data symbols, legal 1 to 4,095
 [155:144]  used    Used band U in bins, even, from 2 to N - 2
 [165:160]  pspace  Pilot spacing Df in bins, legal 8 to 32
@@ -136,7 +137,8 @@ and gives an INVALID report in its turn and no window, when any field is out
 of its legal range, or when, with K > 1, the passes overlap:
 W + 2 * span > S * (N + CP), because the window RAM takes one update per
 clock. Here span is the edge-search span latched from the ``SPAN`` register,
-or N/2 + CP where that register is zero or larger.
+or N/2 + CP where that register is zero or larger. A start of 2^62 or more
+is not checked, and such a descriptor must not be sent.
 
 L(N), the smallest legal CP, is 16 for N = 256 and 512, 24 for 1,024, 32
 for 2,048 and 56 for 4,096. No legal descriptor can overrun the burst buffer
@@ -226,7 +228,7 @@ Bit  tuser flag      Meaning
 ===  ==============  ==========================================================
 0    burst_first     First beat of a burst
 1    symbol_first    First beat of a data symbol
-2    terminator      The burst was cut short: no data, ``tlast`` set
+2    terminator      The burst was cut short: no data, ``tlast`` set, no other flag
 3    header          Sync-only build: the beat carries noise variances
 ===  ==============  ==========================================================
 

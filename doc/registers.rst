@@ -93,7 +93,9 @@ non-zero, and low in the cycle after it becomes zero.
 
 A table set is in use while any context slot that is not free holds a
 descriptor naming it, from the cycle the descriptor leaves the queue to the
-cycle its report is accepted, both included.
+cycle its report is accepted, both included. A read of ``TABLE_BUSY``
+accepted in cycle t shows the sets in use in cycle t, by the same rule as a
+table access in that cycle.
 
 Conditioner block
 -----------------
