@@ -36,8 +36,14 @@ macro-tiled form.
 
 Suites are the ``*.tests`` files under ``dv/``. ``make test`` runs all of
 them and closes with the number passed and failed. A test that fails for a
-known reason is listed with the reason in ``dv/known_failures.txt``, and the
-run then still succeeds. Such a test is never removed or weakened.
+known reason is listed in ``dv/known_failures.txt``, one line for each
+failure it waives, with the text of that failing line of its log and the
+reason. A listed test still runs, and it is reported as KNOWN without
+failing the run only when its testbench reaches its own verdict and every
+failing line of its log holds a listed text. Any other failure of a listed
+test fails the run (a model mismatch, an assertion, the watchdog, a missing
+verdict or a crash), and so does a listed test that passes, until its
+entries come off the list. Such a test is never removed or weakened.
 
 Assertions
 ----------
@@ -477,8 +483,9 @@ The target fails when
 
 * line or branch points are below 90 %,
 * a cover point is not hit,
-* a test fails, unless it is listed in ``dv/known_failures.txt`` (a listed
-  test is reported, and its coverage is not counted),
+* a test fails, unless it is a known failure by the rule of ``make test``
+  (which is reported, and whose coverage is not counted), or a listed test
+  passes,
 * a model does not build, a simulation crashes or times out, or the merge
   fails,
 * the merged data has no line, branch or cover points, or a file of either

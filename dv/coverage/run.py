@@ -147,7 +147,7 @@ def generate(test, folder):
     return code == 0, time.time() - start, cpu
 
 
-def simulate(test, binary, folder):
+def simulate(test, binary, folder, listed):
     out = os.path.join(folder, test["name"])
     data = os.path.join(out, "coverage.dat")
     log_path = os.path.join(out, "run.log")
@@ -161,24 +161,28 @@ def simulate(test, binary, folder):
         plusargs.append(argument.replace("{out}", out))
     command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
                f"+verilator+coverage+file+{data}"] + plusargs
+    # A listed known failure runs on past its first error to the testbench's verdict, so that every
+    # failing line of its log can be held against the list.
+    if listed:
+        command.append("+verilator+error+limit+1000000")
     start = time.time()
     with open(log_path, "w") as log:
         code, cpu = execute(command, timeout=SIM_TIMEOUT, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
     took = time.time() - start
     if code is None:
-        return False, "wall-clock time-out", took, cpu
+        return False, "wall-clock time-out", took, cpu, code
     text = open(log_path, errors="replace").read()
     if code != 0:
-        return False, f"exit {code}", took, cpu
+        return False, f"exit {code}", took, cpu, code
     if run_tests.PASS_LINE not in text:
-        return False, "no pass line", took, cpu
+        return False, "no pass line", took, cpu, code
     for word in run_tests.FAIL_WORDS:
         if word in text:
-            return False, f"log contains '{word}'", took, cpu
+            return False, f"log contains '{word}'", took, cpu, code
     if not os.path.exists(data):
-        return False, "no coverage file", took, cpu
+        return False, "no coverage file", took, cpu, code
     open(os.path.join(out, "passed"), "w").close()
-    return True, "", took, cpu
+    return True, "", took, cpu, code
 
 
 def read_exclusions():
@@ -312,14 +316,14 @@ def main():
         key = compile_key(test)
         binary = state[key]["binary"]
         if binary is None:
-            outcome[test["name"]] = (False, f"build failed, log {folders[key]}/build.log")
+            outcome[test["name"]] = (False, f"build failed, log {folders[key]}/build.log", None)
             return
-        pool.add(1, 1, lambda _given: simulate(test, binary, folders[key]),
+        pool.add(1, 1, lambda _given: simulate(test, binary, folders[key], test["name"] in known),
                  lambda result: sim_done(test, result))
 
     def sim_done(test, result):
-        ok, why, took, cpu = result
-        outcome[test["name"]] = (ok, why)
+        ok, why, took, cpu, code = result
+        outcome[test["name"]] = (ok, why, code)
         _, gen_took, gen_cpu = generated[test["name"]]
         cpu_used["vectors"] += gen_cpu
         cpu_used["simulations"] += cpu
@@ -329,7 +333,7 @@ def main():
     def gen_done(test, result):
         generated[test["name"]] = result
         if not result[0]:
-            outcome[test["name"]] = (False, "vector generation failed")
+            outcome[test["name"]] = (False, "vector generation failed", None)
             return
         key = compile_key(test)
         if state[key]["built"]:
@@ -367,19 +371,23 @@ def main():
     ran = time.time()
 
     failed = []
+    expected = 0
     data_files = []
     lines = []
     for test in tests:
-        ok, why = outcome[test["name"]]
+        ok, why, code = outcome[test["name"]]
         folder = os.path.join(build_folder(test), test["name"])
         if ok:
             data_files.append(os.path.join(folder, "coverage.dat"))
+        verdict, note = run_tests.judge(test["name"], ok, code, os.path.join(folder, "run.log"), known)
+        if verdict == "PASS":
             lines.append(f"PASS  {test['name']}")
-        elif test["name"] in known:
-            lines.append(f"KNOWN {test['name']} ({why}; listed: {known[test['name']]})")
+        elif verdict == "KNOWN":
+            expected += 1
+            lines.append(f"KNOWN {test['name']} ({why}; listed: {note})")
         else:
             failed.append(test["name"])
-            lines.append(f"FAIL  {test['name']} ({why}) log {folder}")
+            lines.append(f"FAIL  {test['name']} ({'; '.join(filter(None, (why, note)))}) log {folder}")
     with open(os.path.join(build, "tests.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(build, "times.txt"), "w") as handle:
@@ -388,7 +396,7 @@ def main():
         if not line.startswith("PASS"):
             print(line)
     print(f"{len(data_files)} of {len(tests)} tests passed, {len(failed)} failed, "
-          f"{len(tests) - len(data_files) - len(failed)} known failures (list in {build}/tests.txt, "
+          f"{expected} known failures (list in {build}/tests.txt, "
           f"times in {build}/times.txt)")
     print(f"CPU time: builds {cpu_used['builds']:.0f} s, vectors {cpu_used['vectors']:.0f} s, "
           f"simulations {cpu_used['simulations']:.0f} s; wall {ran - start:.0f} s at -j {args.jobs}")
