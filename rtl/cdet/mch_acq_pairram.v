@@ -1,7 +1,8 @@
 // Read-modify-write engine for a stream of entries on a single-port RAM.
 // A word holds two entries, even in the low half. The word is read when its even entry
 // arrives (or its odd entry when a run starts there) and written back, with both new
-// entries, in the next cycle that has no read. Every request returns the old entry exactly
+// entries, in the next cycle that has no read. An even entry that ends its run is written
+// back alone, with the odd entry as it was read. Every request returns the old entry exactly
 // three cycles later, and the client answers with the new entry in that same cycle.
 module mch_acq_pairram (
     clk,
@@ -11,6 +12,7 @@ module mch_acq_pairram (
     pr_req_addr,
     pr_req_odd,
     pr_req_start,
+    pr_req_last,
     pr_out_valid,
     pr_out_old,
     pr_new,
@@ -34,6 +36,7 @@ module mch_acq_pairram (
   input wire [AW-1:0] pr_req_addr;
   input wire pr_req_odd;
   input wire pr_req_start;
+  input wire pr_req_last;
   output wire pr_out_valid;
   output wire [LANES*ENTRY_W-1:0] pr_out_old;
   input wire [LANES*ENTRY_W-1:0] pr_new;
@@ -53,25 +56,30 @@ module mch_acq_pairram (
   reg odd_s1;
   reg read_s1;
   reg start_s1;
+  reg last_s1;
   reg [AW-1:0] addr_s1;
   reg valid_s2;
   reg odd_s2;
   reg read_s2;
   reg start_s2;
+  reg last_s2;
   reg [AW-1:0] addr_s2;
   reg [LANES*WordW-1:0] hold_q;
 
   reg out_valid_q;
   reg out_odd_q;
   reg out_start_q;
+  reg out_last_q;
   reg [AW-1:0] out_addr_q;
   reg [LANES*ENTRY_W-1:0] out_old_q;
-  reg [LANES*ENTRY_W-1:0] out_low_q;
+  reg [LANES*ENTRY_W-1:0] out_other_q;
   reg [LANES*ENTRY_W-1:0] wlow_q;
 
   reg wpend_q;
   reg [AW-1:0] waddr_q;
   reg [LANES*WordW-1:0] wdata_q;
+
+  wire out_complete;
 
   // request slot
   assign req_read = pr_req_valid & (~pr_req_odd | pr_req_start);
@@ -99,10 +107,12 @@ module mch_acq_pairram (
     odd_s1   <= pr_req_odd;
     read_s1  <= req_read;
     start_s1 <= pr_req_start;
+    last_s1  <= pr_req_last;
     addr_s1  <= pr_req_addr;
     odd_s2   <= odd_s1;
     read_s2  <= read_s1;
     start_s2 <= start_s1;
+    last_s2  <= last_s1;
     addr_s2  <= addr_s1;
   end
 
@@ -121,7 +131,8 @@ module mch_acq_pairram (
       always @(posedge clk) begin
         out_old_q[lane*ENTRY_W+:ENTRY_W] <= odd_s2 ? word_s2[lane*WordW+ENTRY_W+:ENTRY_W]
                                                    : word_s2[lane*WordW+:ENTRY_W];
-        out_low_q[lane*ENTRY_W+:ENTRY_W] <= word_s2[lane*WordW+:ENTRY_W];
+        out_other_q[lane*ENTRY_W+:ENTRY_W] <= odd_s2 ? word_s2[lane*WordW+:ENTRY_W]
+                                                     : word_s2[lane*WordW+ENTRY_W+:ENTRY_W];
       end
 
       mch_ram_sp #(
@@ -142,10 +153,13 @@ module mch_acq_pairram (
   always @(posedge clk) begin
     out_odd_q   <= odd_s2;
     out_start_q <= start_s2;
+    out_last_q  <= last_s2;
     out_addr_q  <= addr_s2;
   end
 
   // write-back of completed pairs
+  assign out_complete = out_valid_q && (out_odd_q || out_last_q);
+
   always @(posedge clk) begin
     if (out_valid_q && !out_odd_q) begin
       wlow_q <= pr_new;
@@ -159,7 +173,11 @@ module mch_acq_pairram (
         if (out_valid_q && out_odd_q) begin
           wdata_q[wl*WordW+:WordW] <= {
             pr_new[wl*ENTRY_W+:ENTRY_W],
-            out_start_q ? out_low_q[wl*ENTRY_W+:ENTRY_W] : wlow_q[wl*ENTRY_W+:ENTRY_W]
+            out_start_q ? out_other_q[wl*ENTRY_W+:ENTRY_W] : wlow_q[wl*ENTRY_W+:ENTRY_W]
+          };
+        end else if (out_valid_q && out_last_q) begin
+          wdata_q[wl*WordW+:WordW] <= {
+            out_other_q[wl*ENTRY_W+:ENTRY_W], pr_new[wl*ENTRY_W+:ENTRY_W]
           };
         end
       end
@@ -172,7 +190,7 @@ module mch_acq_pairram (
       waddr_q <= {AW{1'b0}};
     end else if (pr_restart) begin
       wpend_q <= 1'b0;
-    end else if (out_valid_q && out_odd_q) begin
+    end else if (out_complete) begin
       wpend_q <= 1'b1;
       waddr_q <= out_addr_q;
     end else if (ram_we) begin

@@ -294,6 +294,8 @@ module mch_cdet (
       .pr_req_addr(pos_q[MCH_ACQ_TAP_AW:1]),
       .pr_req_odd(pos_q[0]),
       .pr_req_start(1'b0),
+      // The line wraps after an odd entry, and a run ends only at a restart.
+      .pr_req_last(1'b0),
       .pr_out_valid(tap_valid),
       .pr_out_old(tap_old),
       .pr_new(tap_new),

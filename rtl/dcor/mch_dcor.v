@@ -112,6 +112,7 @@ module mch_dcor (
   reg [MCH_SPAN_W-1:0] span_q;
   reg [IdxW-1:0] range_q;
   reg [IdxW-1:0] win_end_q;
+  reg [IdxW-1:0] win_last_q;
   reg [MCH_ACQ_KCP_W-1:0] kcp_q;
   reg [DposW-1:0] delta_q;
   reg [DposW-1:0] pass_base_q[0:Passes-1];
@@ -153,6 +154,7 @@ module mch_dcor (
   wire pos_old_ok;
   wire pos_curve_start;
   wire pos_lag_start;
+  wire pos_lag_last;
   wire [IdxW-1:0] pos_index;
   wire [IdxW-1:0] pos_index_span;
   wire [MCH_ACQ_LAG_AW:0] pos_lag_index;
@@ -450,6 +452,7 @@ module mch_dcor (
         3'd1: begin
           range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
           win_end_q <= {2'b00, win_q} + {2'b00, span_q};
+          win_last_q <= {2'b00, win_q} + {2'b00, span_q} - 1'b1;
           thr_det_q <= thresh_q * kcp_q;
           delta_q <= spacing_q * symbol_len_q;
           bo_sum_s2 <= $signed(
@@ -549,6 +552,7 @@ module mch_dcor (
       .pos_range(range_q),
       .pos_span(span_q),
       .pos_win_end(win_end_q),
+      .pos_win_last(win_last_q),
       .pos_out_valid(pos_valid),
       .pos_out_past(pos_past),
       .pos_out_inrange(pos_inrange),
@@ -558,6 +562,7 @@ module mch_dcor (
       .pos_out_old_ok(pos_old_ok),
       .pos_out_curve_start(pos_curve_start),
       .pos_out_lag_start(pos_lag_start),
+      .pos_out_lag_last(pos_lag_last),
       .pos_out_index(pos_index),
       .pos_out_index_span(pos_index_span),
       .pos_out_lag_index(pos_lag_index),
@@ -588,6 +593,8 @@ module mch_dcor (
       .pr_req_addr(pos_index[MCH_ACQ_CURVE_AW:1]),
       .pr_req_odd(pos_index[0]),
       .pr_req_start(pos_curve_start),
+      // every pass ends on the odd index L - 1
+      .pr_req_last(1'b0),
       .pr_out_valid(curve_out_valid),
       .pr_out_old(curve_old),
       .pr_new(curve_new),
@@ -644,6 +651,7 @@ module mch_dcor (
       .pr_req_addr(pos_lag_index[MCH_ACQ_LAG_AW:1]),
       .pr_req_odd(pos_lag_index[0]),
       .pr_req_start(pos_lag_start),
+      .pr_req_last(pos_lag_last),
       .pr_out_old(lag_old),
       .pr_new(lag_new),
       .pr_scan_valid(lag_scan_valid_q),

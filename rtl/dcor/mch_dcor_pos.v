@@ -14,6 +14,7 @@ module mch_dcor_pos (
     pos_range,
     pos_span,
     pos_win_end,
+    pos_win_last,
     pos_out_valid,
     pos_out_past,
     pos_out_inrange,
@@ -23,6 +24,7 @@ module mch_dcor_pos (
     pos_out_old_ok,
     pos_out_curve_start,
     pos_out_lag_start,
+    pos_out_lag_last,
     pos_out_index,
     pos_out_index_span,
     pos_out_lag_index,
@@ -51,6 +53,7 @@ module mch_dcor_pos (
   input wire [IdxW-1:0] pos_range;
   input wire [MCH_SPAN_W-1:0] pos_span;
   input wire [IdxW-1:0] pos_win_end;
+  input wire [IdxW-1:0] pos_win_last;
   output wire pos_out_valid;
   output wire pos_out_past;
   output wire pos_out_inrange;
@@ -60,6 +63,7 @@ module mch_dcor_pos (
   output wire pos_out_old_ok;
   output wire pos_out_curve_start;
   output wire pos_out_lag_start;
+  output wire pos_out_lag_last;
   output wire [IdxW-1:0] pos_out_index;
   output wire [IdxW-1:0] pos_out_index_span;
   output wire [MCH_ACQ_LAG_AW:0] pos_out_lag_index;
@@ -87,6 +91,7 @@ module mch_dcor_pos (
   reg old_ok_s5;
   reg curve_start_s5;
   reg lag_start_s5;
+  reg lag_last_s5;
   reg [IdxW-1:0] index_s5;
   reg [IdxW-1:0] index_span_s5;
   reg [IdxW-1:0] lag_index_s5;
@@ -98,6 +103,7 @@ module mch_dcor_pos (
   reg [1:0] old_ok_delay_q;
   reg [1:0] curve_start_delay_q;
   reg [1:0] lag_start_delay_q;
+  reg [1:0] lag_last_delay_q;
   reg [IdxW-1:0] index_delay_q[0:1];
   reg [IdxW-1:0] index_span_delay_q[0:1];
   // A window index is below 2^11.
@@ -234,6 +240,7 @@ module mch_dcor_pos (
                  ((index_s4 >= first_index_q) || (pass_s4 >= first_pass_q + 3'd2));
     curve_start_s5 <= !have_first_q || (pass_s4 != last_pass_q);
     lag_start_s5 <= !have_window_q || (pass_s4 != last_window_pass_q);
+    lag_last_s5 <= index_s4 == pos_win_last;
     index_s5 <= index_s4;
     index_span_s5 <= index_s4 + {2'b00, pos_span};
     lag_index_s5 <= index_s4 - {2'b00, pos_span};
@@ -249,6 +256,7 @@ module mch_dcor_pos (
     old_ok_delay_q <= {old_ok_delay_q[0], old_ok_s5};
     curve_start_delay_q <= {curve_start_delay_q[0], curve_start_s5};
     lag_start_delay_q <= {lag_start_delay_q[0], lag_start_s5};
+    lag_last_delay_q <= {lag_last_delay_q[0], lag_last_s5};
     index_delay_q[0] <= index_s5;
     index_delay_q[1] <= index_delay_q[0];
     index_span_delay_q[0] <= index_span_s5;
@@ -266,6 +274,7 @@ module mch_dcor_pos (
   assign pos_out_old_ok = old_ok_delay_q[1];
   assign pos_out_curve_start = curve_start_delay_q[1];
   assign pos_out_lag_start = lag_start_delay_q[1];
+  assign pos_out_lag_last = lag_last_delay_q[1];
   assign pos_out_index = index_delay_q[1];
   assign pos_out_index_span = index_span_delay_q[1];
   assign pos_out_lag_index = lag_index_delay_q[1][MCH_ACQ_LAG_AW:0];

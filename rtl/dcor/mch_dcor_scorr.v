@@ -91,6 +91,8 @@ module mch_dcor_scorr (
       .pr_req_addr(sc_in_first ? {MCH_ACQ_SC_AW{1'b0}} : pos_q[MCH_ACQ_SC_AW:1]),
       .pr_req_odd(sc_in_first ? 1'b0 : pos_q[0]),
       .pr_req_start(1'b0),
+      // The line wraps after an odd entry, and a run ends only at a restart.
+      .pr_req_last(1'b0),
       .pr_out_valid(tap_valid),
       .pr_out_old(tap_old),
       .pr_new(tap_new),

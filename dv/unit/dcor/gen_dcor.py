@@ -291,6 +291,21 @@ def build(case, seed):
         dp = time0 + s2 + 32 + 255
         windows.append(Window(4, 8, 32, 256, dp - 100, 8000, mask=0x3,
                               backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
+    elif case == "odd_window":
+        # W = 64, then W = 1 with the burst at the window start and W = 5 with the decision clamped
+        # to the last position, so both odd windows read the lags of an even last entry
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0, s1, s2 = 300, 2000, 3600
+        backoff = calibrated_backoff(8, 32, seed)
+        place_burst(signal, rng, table, 8, 32, s0, offset=14.78, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=-14.28, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s2, offset=5.4, time0=time0)
+        dp = [time0 + s + 32 + 255 for s in (s0, s1, s2)]
+        windows.append(Window(0, 8, 32, 64, dp[0] - 32, 10, backoff=backoff,
+                              truth=(time0 + s0, time0 + s0 + 32)))
+        windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
+        windows.append(Window(2, 8, 32, 5, dp[2] - 24, 2800, backoff=backoff))
     elif case == "gaps_n512":
         length = 5000
         signal = np.zeros((4, length), complex)
@@ -540,6 +555,8 @@ def main():
         raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
     if case == "floor_edge" and found != [True, False]:
         raise SystemExit(f"floor_edge: windows found {found}, expected the first only")
+    if case == "odd_window" and not all(found):
+        raise SystemExit(f"odd_window: windows found {found}, expected all three")
     if case.startswith("rearm_") and found[1]:
         raise SystemExit("the window after the hazard must find nothing above its threshold")
 
