@@ -276,6 +276,11 @@ including a left scan in progress, and no decision is sent. An abort for any
 other context is ignored. An arming in the same cycle as an abort takes
 precedence, and the abort then has no further effect.
 
+The scan and lag reads are registered requests, so each is issued one cycle
+before it reaches the RAM. Neither is issued in a cycle in which an abort or
+an arming closes the window, which keeps every read inside the state that
+asked for it.
+
 Why the record starts at the arming
 -----------------------------------
 

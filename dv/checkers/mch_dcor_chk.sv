@@ -90,11 +90,9 @@ module mch_dcor_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     (state_q == StArm || state_q == StSetup) |-> !(beat_valid_s1 && beat_first_s1));
 
+  // a read never lands after the window closed
   a_scan_in_scan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    curve_scan_valid |-> state_q == StScan || $past(
-      state_q
-  ) == StScan);
+  assert property (@(posedge clk) disable iff (!rst_n) curve_scan_valid |-> state_q == StScan);
 
   a_lag_read_in_lag :
   assert property (@(posedge clk) disable iff (!rst_n) lag_scan_valid_q |-> state_q == StLag);

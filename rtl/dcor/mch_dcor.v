@@ -231,11 +231,13 @@ module mch_dcor (
 
   wire arm_hit;
   wire abort_hit;
+  wire window_close;
   wire [MCH_CP_W-1:0] cp_half;
   wire [MCH_SPAN_W:0] span_default;
 
   assign arm_hit = dcor_arm_valid;
   assign abort_hit = dcor_abort_valid && (dcor_abort_ctx == ctx_q) && (state_q != StIdle);
+  assign window_close = arm_hit || abort_hit;
   assign cp_half = {1'b0, cp_q[MCH_CP_W-1:1]};
   assign span_default = {1'b0, size_q[MCH_ACQ_SIZE_W-1:1]} + {2'b00, cp_q};
 
@@ -688,7 +690,7 @@ module mch_dcor (
       .edge_flush(state_q == StArm),
       .edge_stream(state_q == StStream),
       .edge_prep(state_q == StPrep),
-      .edge_scan(state_q == StScan),
+      .edge_scan((state_q == StScan) && !window_close),
       .edge_in_curve(curve_out_valid && cv_valid_q[2]),
       .edge_in_past(cv_past_only_q[2]),
       .edge_in_window(cv_window_q[2]),
@@ -767,7 +769,7 @@ module mch_dcor (
       lag_ok_q <= 1'b0;
       if (state_q == StLag) begin
         lag_wait_q <= lag_wait_q + 1'b1;
-        if (lag_wait_q == 3'd0) begin
+        if ((lag_wait_q == 3'd0) && !window_close) begin
           lag_scan_valid_q <= 1'b1;
           lag_scan_addr_q  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
         end

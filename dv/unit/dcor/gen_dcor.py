@@ -34,6 +34,8 @@ THRESH_MAX = (1 << 18) - 1
 # cycles from the sample at a window's range end to its pass end: 23 in the detector, 15 here
 PASS_END_AFTER_SAMPLE = 38
 DIVIDE_CYCLES = 33
+# cycles from the sample at a window's range end to its first lag-read cycle, less one per left-scan read
+LAG_READ_AFTER_SAMPLE = 52
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
 AMPLITUDE = 350.0
@@ -306,6 +308,31 @@ def build(case, seed):
                               truth=(time0 + s0, time0 + s0 + 32)))
         windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
         windows.append(Window(2, 8, 32, 5, dp[2] - 24, 2800, backoff=backoff))
+    elif case == "abort_lag":
+        # Aborts from three cycles before to three after the first cycle of the lag-read state,
+        # then armings that replace a window one cycle before, in and one after that cycle.
+        slot, count = 1500, 11
+        length = slot * count
+        signal = np.zeros((4, length), complex)
+        backoff = calibrated_backoff(8, 32, seed)
+        for index in range(count):
+            s0 = index * slot + 700
+            place_burst(signal, rng, table, 8, 32, s0, ndata=1, offset=rng.uniform(-3, 3), time0=time0)
+            dp = time0 + s0 + 32 + 255
+            windows.append(Window(index % 8, 8, 32, 16, dp - 8, index * slot + 10, backoff=backoff))
+        shapes = expected(time0, quantize(signal, np.random.default_rng(seed), 0.0), windows)
+        for index, shape in enumerate(shapes):
+            decision = shape["decision"]
+            if not decision["found"]:
+                raise SystemExit(f"abort_lag: window {index} must find its burst")
+            end = decision["base"] + decision["length"] - 1 - time0
+            reads = (decision["peak_index"] - 1) // 2 - decision["left"] // 2 + 1
+            lag_read = end + LAG_READ_AFTER_SAMPLE + reads
+            if index < 7:
+                windows[index].abort = lag_read + index - 3
+            elif index < count - 1:
+                windows[index].replaced = True
+                windows[index + 1].arm = lag_read + index - 8
     elif case == "gaps_n512":
         length = 5000
         signal = np.zeros((4, length), complex)

@@ -8,8 +8,8 @@ module tb_dcor;
 
   localparam integer MAX_SAMPLES = 1 << 15;
   localparam integer MAX_MET = 1 << 16;
-  localparam integer MAX_EVENTS = 16;
-  localparam integer MAX_WINDOWS = 8;
+  localparam integer MAX_EVENTS = 32;
+  localparam integer MAX_WINDOWS = 16;
   localparam integer SAMPLE_W = 136;
   localparam integer EVENT_W = 104;
   localparam integer MET_W = 184;
