@@ -126,10 +126,12 @@ is N + CP samples long.
 
 The window position d of a burst is the sample index at which the short
 preamble's last sample of pair 0 arrives, and the window covers positions
-``start`` to ``start + win - 1``. The carrier frequency applied before
-detection is ``dopp + ramp * 2^-24 * (t - start)`` in 2^-32 cycles per sample
-at absolute sample index t. The residual offset to acquire after this
-pre-compensation is within ±34 subcarrier spacings.
+``start`` to ``start + win - 1``. A window that opens after its start
+(``late_open``) is searched only from its opening to ``start + win - 1``, and
+one that has no position left gives a LATE report. The carrier frequency
+applied before detection is ``dopp + ramp * 2^-24 * (t - start)`` in 2^-32
+cycles per sample at absolute sample index t. The residual offset to acquire
+after this pre-compensation is within ±34 subcarrier spacings.
 
 A descriptor is checked when it reaches the head of the queue. It is illegal,
 and gives an INVALID report in its turn and no window, when any field is out

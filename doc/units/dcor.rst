@@ -114,12 +114,25 @@ rule at this unit's ports.
 Geometry
 --------
 
+The window searches the positions from its opening O to the end of its
+descriptor's window, start + W - 1. That is W' = start + W - O positions,
+and W' = W for a window that opens on time (O = start). A late window
+searches fewer, so a burst past its descriptor's window is never bound to
+it, even when it lies within W positions of the opening. The controller
+arms a late window only while at least one position is left (controller
+document, Opening time), so W' is 1 to W, and the unit forms it from the low
+12 bits of start, W and O when the record is loaded.
+
 With Δ = S (N + CP), the base B = O - span and the range length
-L = W + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
+L = W' + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
 the positions B + kΔ + i for i = 0 .. L-1. Index i is the curve index. The
-window proper, where the peak may lie, is i = span .. span + W - 1, and the
-lag index is j = i - span. L is at most 8,192 and W at most 2,048. For K > 1
+window proper, where the peak may lie, is i = span .. span + W' - 1, and the
+lag index is j = i - span. L is at most 8,192 and W' at most 2,048. For K > 1
 the controller guarantees L <= Δ, so passes never overlap.
+
+For example, a window with start = 10,000 and W = 1,024 that opens late at
+O = 10,600 has W' = 424 and searches positions 10,600 to 11,023 in pass 0.
+A burst at position 11,424 lies outside it, and the window times out.
 
 Second correlation
 ------------------
@@ -157,8 +170,8 @@ is kept as a 20-bit signed sum, which cannot overflow for K <= 5.
 Both RAMs take one read and one write per pair of positions, so the unit
 takes one beat per cycle. A word is written back once its odd entry has
 passed, or after its even entry alone when that entry ends a run, and the
-odd entry then keeps what the word held. The lag runs end at j = W - 1,
-which is even for an odd W, so the request of that position is marked as
+odd entry then keeps what the word held. The lag runs end at j = W' - 1,
+which is even for an odd W', so the request of that position is marked as
 the end of its run. Every curve run ends on the odd index L - 1. Positions come from the beat times. If the sample
 time jumps forward inside a range, the skipped positions keep whatever the
 RAMs held before. The controller flags such a burst with ``time_err``.
@@ -202,7 +215,7 @@ FFT window, which the burst buffer takes as the job start. A timing inside
 the CP means timing in [s, s + CP] for a short preamble whose CP starts at
 s.
 
-The lags are read at j = pd - span, clamped into 0 .. W-1. A clamp sets the
+The lags are read at j = pd - span, clamped into 0 .. W'-1. A clamp sets the
 ``window_clamp`` flag. Each 20-bit part is sign-extended to 24 bits on
 ``dcor_dec_lags``.
 

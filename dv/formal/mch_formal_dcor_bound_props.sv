@@ -296,8 +296,8 @@ module mch_formal_dcor_bound_props #(
     end
     if (rst_n && !init_q) begin
       // The controller arms only legal descriptors: sizes 256 to 4,096, CP a multiple of 8 from
-      // 16 to N/4 and windows of 1 to 2,048. The pass length is free, as every multiplier is cut,
-      // but passes do not overlap.
+      // 16 to N/4 and windows of 1 to 2,048, of which a late window keeps at least one position.
+      // The pass length is free, as every multiplier is cut, but passes do not overlap.
       if (loaded) begin
         assume (nlog2 >= 4'd8 && nlog2 <= 4'd12);
         assume (cp[2:0] == 3'd0 && cp >= 11'd16 && {2'b00, cp} <= size_full[SIZE_W:2]);

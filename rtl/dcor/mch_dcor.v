@@ -265,6 +265,8 @@ module mch_dcor (
   wire [MCH_NLOG2_W-1:0] cfg_nlog2 = cfg_head[MCH_FCFG_NLOG2_LSB+:MCH_NLOG2_W];
   wire [MCH_CP_W-1:0] cfg_cp = cfg_head[MCH_FCFG_CP_LSB+:MCH_CP_W];
   wire [MCH_PAIRS_W-1:0] cfg_pairs = cfg_head[MCH_FCFG_PAIRS_LSB+:MCH_PAIRS_W];
+  wire [MCH_WIN_W-1:0] cfg_win = cfg_head[CfgWinLsb+:MCH_WIN_W];
+  wire [MCH_WIN_W-1:0] cfg_start = cfg_head[MCH_FCFG_START_LSB+:MCH_WIN_W];
   wire [MCH_SPACING_W-1:0] cfg_spacing = cfg_head[MCH_FCFG_SPACING_LSB+:MCH_SPACING_W];
   reg [MCH_FCFG_W-1:0] fcfg_q;
 
@@ -401,7 +403,9 @@ module mch_dcor (
       open_q <= dcor_arm_open;
     end else if (cfg_load) begin
       cp_q  <= cfg_cp;
-      win_q <= cfg_head[CfgWinLsb+:MCH_WIN_W];
+      // A late window keeps only its positions up to start + W - 1. The controller arms it only
+      // while one is left, so W' lies in 1 .. W and its low bits suffice.
+      win_q <= late_q ? cfg_win + cfg_start - open_q[MCH_WIN_W-1:0] : cfg_win;
       if (cfg_pairs == 0) begin
         pairs_q <= 3'd1;
       end else if (cfg_pairs > 3'd5) begin

@@ -144,13 +144,20 @@ def backoff_samples(word, n, cp):
     return (size_coef * n + 4 * cp_coef * cp + (1 << 15)) >> 16
 
 
+def searched_length(cfg):
+    """A late window searches its opening to start + W - 1 only."""
+    if cfg.get("late") and cfg["open"] > cfg["start"]:
+        return cfg["start"] + cfg["win"] - cfg["open"]
+    return cfg["win"]
+
+
 def dcor(first_time, metric, lags, cfg):
     """Decision of one window.
 
     first_time: sample time of the beat marked first; metric and lags run on from it.
     cfg: dict with n, cp, win, pairs, spacing, open, edge_x, edge_y, backoff, span, thresh, late.
     """
-    n, cp, win = cfg["n"], cfg["cp"], cfg["win"]
+    n, cp, win = cfg["n"], cfg["cp"], searched_length(cfg)
     pairs = min(max(cfg["pairs"], 1), 5)
     span_default = n // 2 + cp
     span = cfg["span"]

@@ -308,6 +308,18 @@ def build(case, seed):
                               truth=(time0 + s0, time0 + s0 + 32)))
         windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
         windows.append(Window(2, 8, 32, 5, dp[2] - 24, 2800, backoff=backoff))
+    elif case == "late_extent":
+        # Two windows of W = 1,024 that open 600 positions after their start. The first burst lies
+        # wholly past start + 1,023 and times out, the second lies inside and is found.
+        length = 4700
+        signal = np.zeros((4, length), complex)
+        start0, start1 = 500, 2900
+        place_burst(signal, rng, table, 8, 32, start0 + 1424 - 287, offset=1.2, time0=time0)
+        place_burst(signal, rng, table, 8, 32, start1 + 850 - 287, offset=-0.7, time0=time0)
+        backoff = calibrated_backoff(8, 32, seed)
+        windows.append(Window(3, 8, 32, 1024, time0 + start0, start0 + 600 - 288, backoff=backoff))
+        windows.append(Window(4, 8, 32, 1024, time0 + start1, start1 + 600 - 288, backoff=backoff,
+                              truth=(time0 + start1 + 850 - 287, time0 + start1 + 850 - 255)))
     elif case == "abort_lag":
         # Aborts from three cycles before to three after the first cycle of the lag-read state,
         # then armings that replace a window one cycle before, in and one after that cycle.
@@ -529,7 +541,7 @@ def cross_check(chunk, offset, relatch, window, cfg, arm_time, metric, lags, dec
         # a model from before the two-coefficient word reads BACKOFF[15:0] as samples
         backoff = acq_ref.backoff_samples(window.backoff, 1 << window.nlog2, window.cp) & 0xFFFF
     model = model_dcor.decide(model_metric, model_lags, arm_time, cfg["open"], window.nlog2,
-                              window.cp, window.win, window.pairs, window.spacing,
+                              window.cp, acq_ref.searched_length(cfg), window.pairs, window.spacing,
                               decision["span"], window.edge_x, window.edge_y, backoff,
                               window.thresh, late=bool(cfg["late"]))
     same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
@@ -582,6 +594,8 @@ def main():
         raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
     if case == "floor_edge" and found != [True, False]:
         raise SystemExit(f"floor_edge: windows found {found}, expected the first only")
+    if case == "late_extent" and (found != [False, True] or [r["late"] for r in results] != [1, 1]):
+        raise SystemExit(f"late_extent: windows found {found}, expected a time-out and then a detection")
     if case == "odd_window" and not all(found):
         raise SystemExit(f"odd_window: windows found {found}, expected all three")
     if case.startswith("rearm_") and found[1]:
