@@ -179,10 +179,10 @@ warm-up = N + CP + ``MCH_WARMUP_EXTRA`` and ``MCH_WARMUP_EXTRA`` = 64:
 * ``open`` = T + warm-up if late, otherwise start
 * the window has nothing left when late and T + warm-up >= start + W.
 
-An armed window is searched from ``open`` to start + W - 1, so a late
-window keeps only the positions of its descriptor's window that are left at
-its opening, and it always has at least one (double correlator document,
-Geometry).
+An armed window is searched from ``open`` to start + W - 1 (double
+correlator document, Geometry). A late window therefore keeps only the
+positions of its descriptor's window that are left at its opening, and the
+last rule above arms it only while one is left.
 
 All sums are 64-bit and unsigned. ``MCH_WARMUP_EXTRA`` covers the 6 cycles
 from the capture to ``ctrl_arm_valid`` and leaves 58 samples for the

@@ -168,13 +168,16 @@ three normalised lags over the window positions in the same way. Each part
 is kept as a 20-bit signed sum, which cannot overflow for K <= 5.
 
 Both RAMs take one read and one write per pair of positions, so the unit
-takes one beat per cycle. A word is written back once its odd entry has
-passed, or after its even entry alone when that entry ends a run, and the
-odd entry then keeps what the word held. The lag runs end at j = W' - 1,
-which is even for an odd W', so the request of that position is marked as
-the end of its run. Every curve run ends on the odd index L - 1. Positions come from the beat times. If the sample
+takes one beat per cycle. Positions come from the beat times. If the sample
 time jumps forward inside a range, the skipped positions keep whatever the
 RAMs held before. The controller flags such a burst with ``time_err``.
+
+A word is written back once its odd entry has passed, or after its even
+entry alone when that entry ends a run, and the odd entry then keeps what
+the word held. Every curve run ends on the odd index L - 1, but a lag run
+ends at j = W' - 1, which is even for an odd W'. The unit therefore marks the
+lag request of that position as the end of its run, so that a window of
+W' = 1, for example, has its one lag entry written in every pass.
 
 Last pass
 ---------
