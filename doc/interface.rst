@@ -300,7 +300,7 @@ Skid stage                            1 cycle of latency, no bubble             
 Bin pipeline per data symbol          N + e cycles, e <= 2 for the whole chain        ``reo_fast``, ``top_b2b_*``
 Channel pass (P)                      at most N + 160 cycles from the FULL window's   ``chest_*``
                                       last beat to its snapshot-done pulse
-Pilot walk and estimate               at most max(3 ceil(N/Df) + 56, 93) cycles       ``track_*``
+Pilot walk and estimate               at most max(3 ceil(N/Df) + 56, 106) cycles      ``track_*``
                                       after the symbol's snapshot-done pulse
 Snapshot-done pulse for symbol j + 2  at most 32 cycles after the channel estimator   ``chest_*``
                                       took symbol j's last bin
@@ -324,19 +324,21 @@ bottleneck.
 preamble store and ends with the snapshot-done pulse of symbols 0 and 1 at
 most P = N + 160 cycles after the FULL window's last beat. Its snapshot
 writes and those of an earlier burst's output pass go into tracking's
-snapshot store at any rate, and tracking's walk gives way to them, so a walk
-reads at least three words every eight cycles.
+snapshot store, at most (5 L + 23) / 8 of them in any L cycles (channel
+estimator document, Snapshot rate). Tracking's walk gives way to them, so
+a walk of R reads issues its last read at most 3 R + 2 cycles after it
+starts reading.
 
 **Steady state within a burst.** The output pass of symbol j + 2 may start
 once its phase estimate is ready. The channel estimator takes symbol j's
 last bin at most 24 cycles after the reorder buffer read it (four cycles
 of reorder buffer, nine of tracking's output pipeline, the skid stages), it
 sends the snapshot-done pulse for j + 2 at most 32 cycles later, and the
-walk and estimate take at most max(3 ceil(N/Df) + 56, 93) cycles. Symbol
+walk and estimate take at most max(3 ceil(N/Df) + 56, 106) cycles. Symbol
 j + 1's output pass lasts N cycles in between, so consecutive output passes
 follow each other with no wait when
 
-    max(3 ceil(N/Df) + 112, 149) <= N
+    max(3 ceil(N/Df) + 112, 162) <= N
 
 The worst case is N = 256 with Df = 8: 208 <= 256.
 
@@ -345,7 +347,7 @@ cycles for every data symbol that has left the FFT and whose output pass
 has not ended. The first symbol of a burst also waits for its estimate,
 which adds at most
 
-    L(0) <= max(0, P - N) + 3 ceil(N/Df) + 64
+    L(0) <= max(0, P - N) + max(3 ceil(N/Df) + 64, 114)
 
 cycles, at most 320 at N = 256 and 1,760 at N = 4,096 (Df = 8). Otherwise Q
 grows only while the FFT runs at full rate on data symbols, by at most e

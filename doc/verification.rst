@@ -458,8 +458,10 @@ Formal proofs and planted faults
 ``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``.
 Every property it proves holds without a bound, at reduced sizes for the
 controller, the reorder buffer and the channel estimator (its README gives the
-sizes, and the sync-only last stage's drain check in two steps). The older
-bounded tasks run only when named. ``make mutants`` applies each row of
+sizes, and the sync-only last stage's drain check in two steps), except the
+channel estimator's snapshot port rate, which is bounded to 20 cycles from
+reset and asserted in every simulation. The older bounded tasks run only
+when named. ``make mutants`` applies each row of
 ``dv/mutants/mutants.rst`` to a copy of the RTL and runs its test.
 
 Coverage

@@ -491,6 +491,37 @@ notice can meet the pass's notice only as before (the pass's waits a cycle),
 and the bound that tracking relies on is 32 cycles (see the tracking
 document, Snapshot store).
 
+Snapshot rate
+-------------
+
+Both passes write to ``chest_snap``, which has no ready, and tracking's
+pilot walk gives way to every write (see the tracking document, Pilot
+walk). The port therefore keeps to one rule: over any L consecutive cycles
+it writes at most (5 L + 23) / 8 snapshots. On average that is five writes
+every eight cycles, which a channel pass at Df = 8 beside another burst's
+output pass reaches, and the constant 23 covers the short runs above it.
+For example, at most 7 writes can come in 8 cycles, 12 in 16 and 42 in
+64. Six writes in eight cycles do occur: four of the channel pass between
+two of the output pass at a symbol boundary.
+
+The rule follows from the way the two passes write:
+
+* The output pass writes a fixed seven cycles after it takes a bin, and it
+  takes at most one bin a cycle. Within a symbol its snapshots lie at least
+  Df >= 8 bins apart, and a symbol of N bins has at most N/Df of them, so
+  over any L cycles it writes at most (L + 14) / 8, two in eight cycles only
+  across a symbol boundary.
+* The channel pass keeps its snapshots in four slots, one for each stream
+  and each of data symbols 0 and 1. A slot is loaded at most once every
+  eight cycles, because each stream visits its bins in increasing order,
+  at most one a cycle, and one symbol's pilots lie Df >= 8 bins apart. The
+  slots send one snapshot a cycle, lowest slot first, and hold while the
+  output pass writes (they see its write a cycle ahead).
+
+Under these two rules the port keeps to its bound, and no slot is loaded
+while it still holds a snapshot that has not been sent. The bound is
+reached, so 23 cannot be lowered.
+
 AGC steps
 ---------
 

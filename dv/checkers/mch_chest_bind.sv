@@ -40,6 +40,12 @@ bind mch_chest mch_chest_chk u_chest_chk (
     .pass_snap_valid(pass_snap_valid),
     .outp_snap_valid(outp_snap_valid),
     .snap_hit(u_outp.sn_hit),
+    .snap_arrive({
+      u_pass.ctrl_q[1][16][3], u_pass.ctrl_q[1][16][2], u_pass.ctrl_q[0][16][3], u_pass.ctrl_q[0][16][2]
+    }),
+    .snap_queue(u_pass.snap_vld_q),
+    .snap_pick(u_pass.snap_pick),
+    .snap_block(outp_snap_next),
     .out_count(out_count_q),
     .copy_ready(copy_ready),
     .copy_ctx(u_copy.rec_head_ctx),

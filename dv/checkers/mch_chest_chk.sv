@@ -40,6 +40,10 @@ module mch_chest_chk (
     pass_snap_valid,
     outp_snap_valid,
     snap_hit,
+    snap_arrive,
+    snap_queue,
+    snap_pick,
+    snap_block,
     out_count,
     copy_ready,
     copy_ctx,
@@ -95,6 +99,10 @@ module mch_chest_chk (
   input wire pass_snap_valid;
   input wire outp_snap_valid;
   input wire snap_hit;
+  input wire [3:0] snap_arrive;
+  input wire [3:0] snap_queue;
+  input wire [1:0] snap_pick;
+  input wire snap_block;
   input wire [MCH_CHEST_BLK_W:0] out_count;
   input wire copy_ready;
   input wire [MCH_CTX_W-1:0] copy_ctx;
@@ -196,6 +204,59 @@ module mch_chest_chk (
   // the snapshot port has one source a cycle
   a_snap_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(pass_snap_valid && outp_snap_valid));
+
+  // Write credits of the snapshot port (8 per write, less 5 a cycle) and of the output pass
+  // alone (8 per write, less 1 a cycle), never below 0, and the cycles since each slot of the
+  // pass's snapshot queue was loaded
+  localparam int SnapRateMost = 23;
+  localparam int OutpRateMost = 14;
+  int rate_q;
+  int outp_rate_q;
+  int slot_age_q[4];
+  wire [3:0] snap_send = (snap_queue != 4'd0 && !snap_block) ? (4'd1 << snap_pick) : 4'd0;
+  wire [31:0] rate_next = (rate_q + (chest_snap_valid ? 8 : 0) > 5) ?
+      rate_q + (chest_snap_valid ? 8 : 0) - 5 : 0;
+  wire [31:0] outp_rate_next = (outp_rate_q + (outp_snap_valid ? 8 : 0) > 1) ?
+      outp_rate_q + (outp_snap_valid ? 8 : 0) - 1 : 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_q <= 0;
+      outp_rate_q <= 0;
+      for (int i = 0; i < 4; i++) slot_age_q[i] <= 8;
+    end else begin
+      rate_q <= rate_next;
+      outp_rate_q <= outp_rate_next;
+      for (int i = 0; i < 4; i++) begin
+        if (snap_arrive[i]) slot_age_q[i] <= 1;
+        else if (slot_age_q[i] < 8) slot_age_q[i] <= slot_age_q[i] + 1;
+      end
+    end
+  end
+
+  // the port writes at most (5 L + 23) / 8 snapshots in any L cycles and the output pass at most
+  // (L + 14) / 8; the port's proof assumes the second and the two slot rules below
+  a_snap_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_next <= SnapRateMost)
+  else $error("snapshot write credit %0d above %0d", rate_next, SnapRateMost);
+
+  a_outp_snap_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) outp_rate_next <= OutpRateMost)
+  else $error("output pass snapshot write credit %0d above %0d", outp_rate_next, OutpRateMost);
+
+  // a slot of the pass's snapshot queue is loaded at most once in 8 cycles, and never while it
+  // still holds a snapshot that is not being sent
+  generate
+    for (genvar slot = 0; slot < 4; slot++) begin : g_snap_slot
+      a_snap_slot_gap :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        snap_arrive[slot] |-> slot_age_q[slot] >= 8);
+
+      a_snap_slot_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        snap_arrive[slot] |-> !snap_queue[slot] || snap_send[slot]);
+    end
+  endgenerate
 
   // go and the channel result leave together
   a_go_result :

@@ -1,6 +1,6 @@
 // Tracking's pilot walk: reads from the 4th cycle after a start, one per cycle without a snapshot
-// write, in lattice order, and within 3 cycles per read plus 5 under the estimator's write rate
-// unless the estimate pipeline holds the last read
+// write, in lattice order, and within (8 r + 23) / 3 cycles for r reads under the estimator's write
+// rate unless the estimate pipeline holds the last read
 module mch_formal_walk_chk (
     clk,
     rst_n,
@@ -22,8 +22,8 @@ module mch_formal_walk_chk (
   `include "mch_all.vh"
 
   localparam [2:0] Walk = 3'd3;
-  localparam int WriteWindow = 8;
-  localparam int WriteMost = 5;
+  localparam int RateMost = 23;
+  localparam int WaitLimit = 15;
 
   input wire clk;
   input wire rst_n;
@@ -45,7 +45,12 @@ module mch_formal_walk_chk (
   wire walk_last = (n + {{(MCH_BIN_W + 1 - MCH_DESC_PSPACE_W) {1'b0}}, spacing} >= size);
   wire read_now = in_walk && !snap_busy && (!walk_last || (age >= 4'd8 && est_ready));
 
-  logic [WriteWindow-2:0] writes_q;
+  // write credit: 8 per snapshot write, less 5 a cycle, never below 0
+  int rate_q;
+  int rate_most;
+  int rate_next;
+  assign rate_next = (rate_q + (snap_busy ? 8 : 0) > 5) ? rate_q + (snap_busy ? 8 : 0) - 5 : 0;
+
   logic [2:0] since_start_q;
   int walk_cycles_q;
   int reads_q;
@@ -61,7 +66,8 @@ module mch_formal_walk_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writes_q <= '0;
+      rate_q <= 0;
+      rate_most <= 0;
       since_start_q <= '0;
       walk_cycles_q <= 0;
       reads_q <= 0;
@@ -75,7 +81,8 @@ module mch_formal_walk_chk (
       held_now <= 0;
       held_most <= 0;
     end else begin
-      writes_q <= {writes_q[WriteWindow-3:0], snap_busy};
+      rate_q <= rate_next;
+      if (rate_next > rate_most) rate_most <= rate_next;
       read_q <= read_now;
       pop_due_q <= read_now && walk_last;
       bad_pop_q <= start_bad;
@@ -105,6 +112,7 @@ module mch_formal_walk_chk (
   final begin
     $display("track: walks %0d, last read held by the estimate pipeline in %0d, at most %0d cycles",
              walks, held_walks, held_most);
+    $display("track: snapshot write credit at most %0d of %0d", rate_most, RateMost);
   end
 
   a_walk_entry :
@@ -125,14 +133,13 @@ module mch_formal_walk_chk (
   a_walk_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_walk && unheld_q |->
-      walk_cycles_q <= 3 * reads_q + 5 || (walk_last && walk_cycles_q <= 13))
+      3 * walk_cycles_q <= 8 * reads_q + RateMost || (walk_last && walk_cycles_q <= WaitLimit))
   else $error("walk of %0d reads still running after %0d cycles", reads_q, walk_cycles_q);
 
-  // the rules that the walk proof assumes
+  // the rules that the walk proof assumes: at most (5 L + 23) / 8 snapshot writes in any L cycles
   a_write_rate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $countones({writes_q, snap_busy}) <= WriteMost)
-  else $error("more than %0d snapshot writes in %0d cycles", WriteMost, WriteWindow);
+  assert property (@(posedge clk) disable iff (!rst_n) rate_next <= RateMost)
+  else $error("snapshot write credit %0d above %0d", rate_next, RateMost);
 
   a_walk_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)

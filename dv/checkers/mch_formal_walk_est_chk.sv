@@ -1,5 +1,6 @@
 // Tracking's walk with its estimate pipeline: the dividers release the last read 37 cycles after
-// the symbol's first walk request, so a walk of R reads ends within max(3 R + 2, 48) WALK cycles
+// the symbol's first walk request, so a walk of r reads spends at most (8 r + 23) / 3 WALK cycles,
+// or 52 while its last read is due
 module mch_formal_walk_est_chk (
     clk,
     rst_n,
@@ -21,7 +22,8 @@ module mch_formal_walk_est_chk (
 
   localparam [2:0] Walk = 3'd3;
   localparam int ReadyAt = 37;
-  localparam int HoldLimit = 48;
+  localparam int HoldLimit = 52;
+  localparam int RateMost = 23;
 
   input wire clk;
   input wire rst_n;
@@ -83,7 +85,8 @@ module mch_formal_walk_est_chk (
 
   a_walk_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_walk |-> walk_cycles_q <= 3 * reads_q + 5 || (walk_last && walk_cycles_q <= HoldLimit))
+      in_walk |-> 3 * walk_cycles_q <= 8 * reads_q + RateMost ||
+      (walk_last && walk_cycles_q <= HoldLimit))
   else $error("walk of %0d reads still running after %0d cycles", reads_q, walk_cycles_q);
 
   // the rule of the reorder buffer that the proof assumes

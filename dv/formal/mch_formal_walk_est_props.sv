@@ -1,7 +1,7 @@
 // Tracking's pilot walk with its estimate pipeline, for the prover, bound into mch_track: the
 // dividers that the last read waits for finish 37 cycles after the symbol's first walk
-// request, so under the estimator's write rate a walk of R reads ends within max(3 R + 2, 48)
-// WALK cycles
+// request, so under the estimator's write rate a walk of r reads has spent at most (8 r + 23) / 3
+// WALK cycles, or 52 while its last read is due
 module mch_formal_walk_est_props (
     clk,
     rst_n,
@@ -45,10 +45,10 @@ module mch_formal_walk_est_props (
   localparam [2:0] Finish = 3'd4;
   localparam integer Lat = MCH_REO_WALK_LAT;
   localparam integer CountW = 13;
-  localparam integer WriteWindow = 8;
-  localparam integer WriteMost = 5;
+  localparam integer RateMost = 23;
   localparam [5:0] ReadyAt = 6'd37;
-  localparam [CountW-1:0] HoldLimit = 13'd48;
+  localparam [CountW-1:0] HoldLimit = 13'd52;
+  localparam [CountW-1:0] FirstLast = 13'd7;
 
   input wire clk;
   input wire rst_n;
@@ -92,40 +92,41 @@ module mch_formal_walk_est_props (
   wire walk_last = (n_next >= size);
   wire read_now = in_walk & ~snap_busy & (~walk_last | (age >= 4'd8 & est_ready));
 
-  // the estimator's write rate over the last 8 cycles
-  reg [WriteWindow-2:0] writes_q;
-  wire [WriteWindow-1:0] writes_now = {writes_q, snap_busy};
+  // the estimator's write credit (8 per snapshot write, less 5 a cycle, never below 0) and the run
+  // of writes in consecutive cycles
+  reg [5:0] rate_q;
+  reg [3:0] run_q;
+  wire [6:0] rate_sum = {1'b0, rate_q} + (snap_busy ? 7'd8 : 7'd0);
+  wire [6:0] rate_next = (rate_sum >= 7'd5) ? rate_sum - 7'd5 : 7'd0;
   integer i;
-  reg [3:0] write_count;
 
-  always @(*) begin
-    write_count = 4'd0;
-    for (i = 0; i < WriteWindow; i = i + 1) begin
-      write_count = write_count + writes_now[i];
-    end
-  end
-
-  // ghost: cycles since the last first-marked walk request (saturating), cycles and reads of the
-  // walk, and the WALK cycle of its first read
+  // ghost: cycles since the last first-marked walk request (saturating), cycles, reads, writes and
+  // other cycles of the walk, and the WALK cycle of its first read
   wire first_request = beat_issue & req_first;
   reg seen_q;
   reg was_ready_q;
   reg [5:0] since_q;
   reg [CountW-1:0] walk_cycles_q;
   reg [CountW-1:0] reads_q;
+  reg [CountW-1:0] walk_writes_q;
+  reg [CountW-1:0] idle_q;
   reg [CountW-1:0] first_at_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writes_q <= {(WriteWindow - 1) {1'b0}};
+      rate_q <= 6'd0;
+      run_q <= 4'd0;
       seen_q <= 1'b0;
       was_ready_q <= 1'b0;
       since_q <= 6'd0;
       walk_cycles_q <= {CountW{1'b0}};
       reads_q <= {CountW{1'b0}};
+      walk_writes_q <= {CountW{1'b0}};
+      idle_q <= {CountW{1'b0}};
       first_at_q <= {CountW{1'b0}};
     end else begin
-      writes_q <= writes_now[WriteWindow-2:0];
+      rate_q <= rate_next[5:0];
+      run_q <= snap_busy ? ((run_q == 4'd15) ? run_q : run_q + 4'd1) : 4'd0;
       if (first_request) begin
         seen_q <= 1'b1;
         was_ready_q <= est_ready;
@@ -136,11 +137,15 @@ module mch_formal_walk_est_props (
       if (!in_walk) begin
         walk_cycles_q <= {CountW{1'b0}};
         reads_q <= {CountW{1'b0}};
+        walk_writes_q <= {CountW{1'b0}};
+        idle_q <= {CountW{1'b0}};
       end else begin
         if (walk_cycles_q != {CountW{1'b1}}) begin
           walk_cycles_q <= walk_cycles_q + 1'b1;
         end
         reads_q <= reads_q + read_now;
+        walk_writes_q <= walk_writes_q + snap_busy;
+        idle_q <= idle_q + (!read_now && !snap_busy);
         if (read_now && reads_q == 0) begin
           first_at_q <= walk_cycles_q;
         end
@@ -148,7 +153,10 @@ module mch_formal_walk_est_props (
     end
   end
 
-  wire [CountW+1:0] budget = {2'b00, reads_q} + {1'b0, reads_q, 1'b0} + 15'd5;
+  wire [CountW+3:0] spent = {3'b000, walk_cycles_q} + {2'b00, walk_cycles_q, 1'b0};
+  wire [CountW+3:0] budget = {reads_q, 3'b000} + RateMost;
+  wire [CountW+3:0] credit = {1'b0, walk_writes_q, 3'b000};
+  wire [CountW+3:0] drain = {3'b000, walk_cycles_q} + {1'b0, walk_cycles_q, 2'b00} + rate_q;
   wire [5:0] m = since_q;
 
   always @(*) begin
@@ -157,7 +165,7 @@ module mch_formal_walk_est_props (
     end
 
     // the estimator's write rate, a legal pilot spacing, and DATA records at the walk head
-    assume (write_count <= WriteMost);
+    assume (rate_next <= RateMost);
     if (start_good) begin
       assume (rec_spacing >= 6'd8 && rec_spacing <= 6'd32);
     end
@@ -166,13 +174,13 @@ module mch_formal_walk_est_props (
     end
 
     if (rst_n && !init_q) begin
-      // the estimate is ready 37 cycles after the symbol's first walk request, and the walk ends
-      // within 3 cycles per read plus 5, or by its 48th cycle
+      // the estimate is ready 37 cycles after the symbol's first walk request, and a walk of r
+      // reads has spent at most (8 r + 23) / 3 cycles, or 52 while its last read is due
       if (seen_q && m >= ReadyAt) begin
         assert (est_ready);
       end
       if (in_walk) begin
-        assert ({2'b00, walk_cycles_q} <= budget || (walk_last && walk_cycles_q <= HoldLimit));
+        assert (spent <= budget || (walk_last && walk_cycles_q <= HoldLimit));
       end
 
 `ifndef MCH_FORMAL_NO_LEMMAS
@@ -192,14 +200,22 @@ module mch_formal_walk_est_props (
         assert (n == offset + reads_q * spacing);
         assert (first == (reads_q == 0));
         assert (walk_cycles_q >= reads_q);
-      end
-      if (in_walk && reads_q == 0) begin
-        assert (walk_cycles_q <= 13'd5);
-        for (i = 0; i < WriteWindow - 1; i = i + 1) begin
-          if (i < walk_cycles_q) begin
-            assert (writes_q[i]);
-          end
+        assert ({8'd0, reads_q} * {15'd0, spacing} < {8'd0, size});
+        assert (walk_cycles_q <= 13'd1400);
+        assert (walk_cycles_q == reads_q + walk_writes_q + idle_q);
+        assert (credit <= drain);
+        if (idle_q != 0) begin
+          assert (walk_last);
         end
+        if (walk_last && idle_q != 0 && reads_q != 0 && walk_cycles_q > first_at_q + ReadyAt) begin
+          assert ({9'd0, run_q} + first_at_q + ReadyAt + 1'b1 >= walk_cycles_q);
+        end
+      end
+      assert (rate_q <= RateMost);
+      assert ({2'b00, run_q} + {1'b0, run_q, 1'b0} <= {1'b0, rate_q});
+      if (in_walk && reads_q == 0) begin
+        assert (walk_cycles_q <= FirstLast);
+        assert ({9'd0, run_q} >= walk_cycles_q);
       end
 
       // strengthening invariants: the first-marked beat through the walk delay and the estimate
@@ -234,7 +250,7 @@ module mch_formal_walk_est_props (
         assert (!seen_q || m >= 6'd36);
       end
       if (in_walk && reads_q != 0) begin
-        assert (first_at_q <= 13'd5);
+        assert (first_at_q <= FirstLast);
         assert (walk_cycles_q >= first_at_q + reads_q);
         if (walk_cycles_q == first_at_q + 1'b1) begin
           assert (first_request);

@@ -1,7 +1,7 @@
 // Tracking's pilot walk for the prover, bound into mch_track_walk: a started walk reads from its
 // 4th cycle, reads the bins o, o + Df, ... below N in order, one in every cycle without a snapshot
-// write, and under the estimator's write rate ends within 3 cycles per read plus 5 unless the
-// estimate pipeline holds its last read
+// write, and under the estimator's write rate spends at most (8 r + 23) / 3 cycles on r reads, or
+// 15 waiting for its last read, unless the estimate pipeline holds that read
 module mch_formal_walk_props (
     clk,
     rst_n,
@@ -30,8 +30,8 @@ module mch_formal_walk_props (
   localparam [2:0] Walk = 3'd3;
   localparam [2:0] Finish = 3'd4;
   localparam integer CountW = 13;
-  localparam integer WriteWindow = 8;
-  localparam integer WriteMost = 5;
+  localparam integer RateMost = 23;
+  localparam integer WaitLimit = 15;
 
   input wire clk;
   input wire rst_n;
@@ -62,24 +62,20 @@ module mch_formal_walk_props (
   wire walk_last = (n_next >= size);
   wire read_now = in_walk & ~snap_busy & (~walk_last | (age >= 4'd8 & est_ready));
 
-  // ghost: snapshot writes of the last cycles
-  reg [WriteWindow-2:0] writes_q;
-  wire [WriteWindow-1:0] writes_now = {writes_q, snap_busy};
-  integer i;
-  reg [3:0] write_count;
+  // ghost: the write credit (8 per snapshot write, less 5 a cycle, never below 0) and the run of
+  // writes in consecutive cycles
+  reg [5:0] rate_q;
+  reg [3:0] run_q;
+  wire [6:0] rate_sum = {1'b0, rate_q} + (snap_busy ? 7'd8 : 7'd0);
+  wire [6:0] rate_next = (rate_sum >= 7'd5) ? rate_sum - 7'd5 : 7'd0;
 
-  always @(*) begin
-    write_count = 4'd0;
-    for (i = 0; i < WriteWindow; i = i + 1) begin
-      write_count = write_count + writes_now[i];
-    end
-  end
-
-  // ghost: cycles since the start, cycles in WALK, reads of this walk, the bin of the last read,
-  // and whether the estimate pipeline has held the last read
+  // ghost: cycles since the start, cycles in WALK, its reads, writes and other cycles, the bin of
+  // the last read, and whether the estimate pipeline has held the last read
   reg [2:0] since_start_q;
   reg [CountW-1:0] walk_cycles_q;
   reg [CountW-1:0] reads_q;
+  reg [CountW-1:0] writes_q;
+  reg [CountW-1:0] idle_q;
   reg [MCH_BIN_W:0] last_bin_q;
   reg read_q;
   reg pop_due_q;
@@ -88,10 +84,13 @@ module mch_formal_walk_props (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writes_q <= {(WriteWindow - 1) {1'b0}};
+      rate_q <= 6'd0;
+      run_q <= 4'd0;
       since_start_q <= 3'd0;
       walk_cycles_q <= {CountW{1'b0}};
       reads_q <= {CountW{1'b0}};
+      writes_q <= {CountW{1'b0}};
+      idle_q <= {CountW{1'b0}};
       last_bin_q <= {(MCH_BIN_W + 1) {1'b0}};
       read_q <= 1'b0;
       pop_due_q <= 1'b0;
@@ -99,7 +98,8 @@ module mch_formal_walk_props (
       unheld_q <= 1'b0;
     end else begin
       bad_pop_q <= start_bad;
-      writes_q <= writes_now[WriteWindow-2:0];
+      rate_q <= rate_next[5:0];
+      run_q <= snap_busy ? ((run_q == 4'd15) ? run_q : run_q + 4'd1) : 4'd0;
       read_q <= read_now;
       pop_due_q <= read_now & walk_last;
       if (start_good) begin
@@ -110,12 +110,16 @@ module mch_formal_walk_props (
       if (!in_walk) begin
         walk_cycles_q <= {CountW{1'b0}};
         reads_q <= {CountW{1'b0}};
+        writes_q <= {CountW{1'b0}};
+        idle_q <= {CountW{1'b0}};
         unheld_q <= 1'b1;
       end else begin
         if (walk_cycles_q != {CountW{1'b1}}) begin
           walk_cycles_q <= walk_cycles_q + 1'b1;
         end
         reads_q <= reads_q + read_now;
+        writes_q <= writes_q + snap_busy;
+        idle_q <= idle_q + (!read_now && !snap_busy);
         unheld_q <= unheld_q & ~(walk_last & ~snap_busy & age >= 4'd8 & ~est_ready);
       end
       if (read_now) begin
@@ -124,15 +128,19 @@ module mch_formal_walk_props (
     end
   end
 
-  wire [CountW+1:0] budget = {2'b00, reads_q} + {1'b0, reads_q, 1'b0} + 15'd5;
+  wire [CountW+3:0] spent = {3'b000, walk_cycles_q} + {2'b00, walk_cycles_q, 1'b0};
+  wire [CountW+3:0] budget = {reads_q, 3'b000} + RateMost;
+  wire [CountW+3:0] credit = {1'b0, writes_q, 3'b000};
+  wire [CountW+3:0] drain = {3'b000, walk_cycles_q} + {1'b0, walk_cycles_q, 2'b00} + rate_q;
 
   always @(*) begin
     if (init_q) begin
       assume (!rst_n);
     end
 
-    // the estimator's write rate, and a legal pilot spacing in the burst's copy
-    assume (write_count <= WriteMost);
+    // the estimator's write rate (at most (5 L + 23) / 8 writes in any L cycles), and a legal pilot
+    // spacing in the burst's copy
+    assume (rate_next <= RateMost);
     if (start_good) begin
       assume (rec_spacing >= 6'd8 && rec_spacing <= 6'd32);
     end
@@ -151,15 +159,15 @@ module mch_formal_walk_props (
       end
       assert (pop == (pop_due_q || bad_pop_q));
 
-      // under the write rate, and unless the estimate pipeline has held the last read, the walk has
-      // issued a read for every 3 of its cycles, less 5, or waits up to its 13th cycle for the last
+      // under the write rate, and unless the estimate pipeline has held the last read, a walk of
+      // r reads has spent at most (8 r + 23) / 3 cycles, or waits up to its 15th for the last read
       if (in_walk && unheld_q) begin
-        assert ({2'b00, walk_cycles_q} <= budget || (walk_last && walk_cycles_q <= 13'd13));
+        assert (spent <= budget || (walk_last && walk_cycles_q <= WaitLimit));
       end
 
-      // a walk ends, and one reaches its budget exactly
+      // a walk ends, and one comes within two cycles of its budget
       cover (pop_due_q);
-      cover (in_walk && unheld_q && !walk_last && {2'b00, walk_cycles_q} == budget);
+      cover (in_walk && unheld_q && !walk_last && spent + 4'd6 > budget);
 
 `ifndef MCH_FORMAL_NO_LEMMAS
       // strengthening invariants
@@ -181,7 +189,21 @@ module mch_formal_walk_props (
         assert (n == offset + reads_q * spacing);
         assert (first == (reads_q == 0));
         assert (walk_cycles_q >= reads_q);
+        assert ({8'd0, reads_q} * {15'd0, spacing} < {8'd0, size});
+        if (unheld_q) begin
+          assert (walk_cycles_q <= 13'd1400);
+          assert (walk_cycles_q == reads_q + writes_q + idle_q);
+          assert (credit <= drain);
+        end
+        if (unheld_q && idle_q != 0) begin
+          assert (walk_last);
+        end
+        if (unheld_q && walk_last && idle_q != 0 && walk_cycles_q >= 13'd8) begin
+          assert ({9'd0, run_q} + 13'd8 >= walk_cycles_q);
+        end
       end
+      assert (rate_q <= RateMost);
+      assert ({2'b00, run_q} + {1'b0, run_q, 1'b0} <= {1'b0, rate_q});
       if (req_valid) begin
         assert (last_bin_q < size);
       end

@@ -56,6 +56,7 @@ PROOFS = [
     ("reorder_time.sby", ["prove"]),
     ("chest_pass.sby", ["prove"]),
     ("dcor_arm.sby", ["prove"]),
+    ("chest_snap.sby", ["bmc"]),
 ]
 NAMED_ONLY = [
     ("ctx_arb.sby", ["bmc"]),
@@ -81,6 +82,7 @@ NAMED_ONLY = [
     ("eqdm.sby", ["bmc", "bmc_stall"]),
     ("reorder_time.sby", ["bmc"]),
     ("dcor_arm.sby", ["bmc"]),
+    ("chest_snap.sby", ["cover"]),
 ]
 
 
