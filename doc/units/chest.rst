@@ -501,8 +501,8 @@ it writes at most (5 L + 23) / 8 snapshots. On average that is five writes
 every eight cycles, which a channel pass at Df = 8 beside another burst's
 output pass reaches, and the constant 23 covers the short runs above it.
 For example, at most 7 writes can come in 8 cycles, 12 in 16 and 42 in
-64. Six writes in eight cycles do occur: four of the channel pass between
-two of the output pass at a symbol boundary.
+64. Six writes in eight cycles do occur: four of the channel pass and two
+of the output pass at a symbol boundary.
 
 The rule follows from the way the two passes write:
 
@@ -520,7 +520,8 @@ The rule follows from the way the two passes write:
 
 Under these two rules the port keeps to its bound, and no slot is loaded
 while it still holds a snapshot that has not been sent. The bound is
-reached, so 23 cannot be lowered.
+reached, so 23 cannot be lowered. ``make formal`` proves this for 20 cycles
+from reset, and every simulation asserts the three rules and the bound.
 
 AGC steps
 ---------
