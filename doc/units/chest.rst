@@ -508,7 +508,7 @@ The rule follows from the way the two passes write:
 
 * The output pass writes a fixed seven cycles after it takes a bin, and it
   takes at most one bin a cycle. Within a symbol its snapshots lie at least
-  Df >= 8 bins apart, and a symbol of N bins has at most N/Df of them, so
+  Df >= 8 bins apart, and a symbol of N bins has at most N/8 of them, so
   over any L cycles it writes at most (L + 14) / 8, two in eight cycles only
   across a symbol boundary.
 * The channel pass keeps its snapshots in four slots, one for each stream
