@@ -22,7 +22,7 @@ BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndat
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
                       present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None,
-                      abort_window=None, abort_exact=False)
+                      abort_window=None, abort_exact=False, abort_after_end=None)
 FRAC_TOLERANCE = 0.05
 
 
@@ -402,6 +402,7 @@ def run_model(built, arith, build_name="rx"):
     built.preset_ranges = []
     previous_decision = None
     capture_cycles = None
+    pending_abort = None
     for placement in built.placements:
         descriptor = placement["descriptor"]
         horizon = reach(built, descriptor)
@@ -426,6 +427,12 @@ def run_model(built, arith, build_name="rx"):
             placement["offered"] = offered
             capture = max(capture, offered)
             capture_cycles = None
+        if pending_abort is not None:
+            # captured before the write acts, the window could be armed by then and take the abort
+            if offered is None or cycle_of(built, offered - built.first_time) <= pending_abort:
+                raise ValueError("tag %d: offer the descriptor after the window abort of the window before "
+                                 "acts in cycle %d" % (descriptor.tag, pending_abort))
+            pending_abort = None
         arm = capture + ARM_LATENCY
         metric_from = arm
         if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
@@ -538,6 +545,28 @@ def run_model(built, arith, build_name="rx"):
                         cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank, metric_from, detector_input(built))
+        if placement["spec"]["abort_after_end"] is not None:
+            if late or arith != "fixed":
+                raise ValueError("tag %d: abort_after_end needs a window that opens on time and the bit-true "
+                                 "chain" % descriptor.tag)
+            written, counted = range_abort(built, descriptor, registers, open_time, result,
+                                           int(placement["spec"]["abort_after_end"]))
+            built.cycle_writes.append((written, defs.MCH_REG_ABORT, 1))
+            if counted:
+                pending_abort = written + 1
+            else:
+                if own_hold is not None:
+                    own_hold[2] = written + ABORT_ACCEPTED_FALL
+                    if matter:
+                        condition(horizon)
+                result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
+                when = built.first_time + written
+                outcomes.append(Outcome(placement, result, capture, when + WINDOW_ABORT_MARGIN))
+                capture = when + WINDOW_ABORT_CAPTURE
+                capture_cycles = (written + CAPTURE_AFTER_ABORT, written + CAPTURE_AFTER_ABORT)
+                previous_decision = None
+                built.detector_window = None
+                continue
         if late:
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
                               metric_from, build_name, detector_input(built))
@@ -692,6 +721,27 @@ def held_abort(built, placement, samples, blank, registers, tables, arm, open_ti
         return
     built.holds.append([descriptor.chains, rise, written + ABORT_HOLD_FALL])
     built.hold_free.append((descriptor.chains, written, None, ABORT_HOLD_FREE))
+def range_abort(built, descriptor, registers, open_time, result, after):
+    """ABORT.WINDOW accepted ``after`` cycles past the cycle that presents the sample at the end of the window's
+    range at the block's input, around the decision.
+
+    The write is acted on in the next cycle, and the window is aborted unless its decision is counted in that
+    cycle or before (burst controller document, Abort and Meeting events). Returns the write's cycle and
+    whether the decision was counted. A write within a cycle of the decision is refused, because the model's
+    decision cycle is exact only as the documents give it.
+    """
+    end, _span = range_end(descriptor, registers, open_time)
+    written = cycle_of(built, end - built.first_time) + after
+    found = result.status == defs.MCH_STATUS_OK
+    earliest, latest = decision_cycles(built, descriptor, registers, open_time, found, result.decision)
+    if earliest != latest:
+        raise ValueError("tag %d: the decision cycle is not known exactly" % descriptor.tag)
+    if abs(earliest - (written + 1)) <= 1:
+        raise ValueError("tag %d: the window abort acts in cycle %d, within a cycle of the decision in %d"
+                         % (descriptor.tag, written + 1, earliest))
+    return written, earliest <= written + 1
+
+
 # A late window's arm time T against the offered sample, and the detector's first sample against T, as
 # the controller document gives them: the capture comes a few cycles after the offer and T is the
 # conditioner's output time then, and the detector's record arrives 9 to 16 cycles after the capture.
