@@ -100,9 +100,9 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
         reference = cdet.references(offsets[:, begin:], relatch, detector[2] if len(detector) > 2 else None)
         metric, lags, _sums = cdet.correlations(raw[:, begin:], nlog2, descriptor.chains, None,
                                                 shadow["DET_FLOOR"], offsets[:, begin:], reference)
-    decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, descriptor.win, pairs,
-                           descriptor.space, span, shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"],
-                           shadow["THRESH"], late)
+    searched = ctrl.searched(descriptor, open_time)
+    decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, searched, pairs, descriptor.space, span,
+                           shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"], shadow["THRESH"], late)
     result.decision = decision
     result.peak = decision["peak"]
     if not decision["found"]:

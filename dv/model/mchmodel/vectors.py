@@ -237,8 +237,8 @@ def decision_time(descriptor, registers, open_time):
 def range_end(descriptor, registers, open_time):
     """The sample of index L-1 in the window's last pass, and the edge-search span."""
     span = ctrl.span_of(descriptor, registers.shadow["SPAN"])
-    shape = dcor.geometry(open_time, descriptor.nlog2, descriptor.cp, descriptor.win, descriptor.pairs,
-                          descriptor.space, span)
+    shape = dcor.geometry(open_time, descriptor.nlog2, descriptor.cp, ctrl.searched(descriptor, open_time),
+                          descriptor.pairs, descriptor.space, span)
     return shape["base"] + (shape["pairs"] - 1) * shape["delta"] + shape["length"] - 1, span
 
 

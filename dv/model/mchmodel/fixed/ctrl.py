@@ -87,3 +87,8 @@ def opening(arm_time, descriptor):
     open_time = ready if late else descriptor.start
     nothing_left = late and ready >= ((descriptor.start + descriptor.win) & mask)
     return late, open_time, nothing_left
+
+
+def searched(descriptor, open_time):
+    """W', the positions a window searches: O .. start + W - 1, so a late window searches what is left."""
+    return descriptor.start + descriptor.win - open_time if open_time > descriptor.start else descriptor.win

@@ -279,7 +279,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, detect
         detector_samples = (raw[:, begin:, 0] + 1j * raw[:, begin:, 1]) * factor
     metric, lags = metric_and_lags(detector_samples, nlog2, descriptor.chains, shadow["DET_FLOOR"])
     backoff = fixed_dcor.backoff_samples(shadow["BACKOFF"], nlog2, cp)
-    decision = decide(metric, lags, arm_time, open_time, nlog2, cp, descriptor.win, pairs, descriptor.space, span,
+    searched = ctrl.searched(descriptor, open_time)
+    decision = decide(metric, lags, arm_time, open_time, nlog2, cp, searched, pairs, descriptor.space, span,
                       (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
                       (shadow["THRESH"] & 0x3FFFF) / 65536.0)
     result = dict(status=defs.MCH_STATUS_TIMEOUT, peak=decision["peak"], decision=decision)
