@@ -123,6 +123,8 @@ Sink stall until overflow in mid-burst                      ``bbuf_overflow``, `
                                                             ``top_b2b_overflow_dc_off_*``,
                                                             ``top_b2b_overflow_slip_*``
 Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
+Short bursts one CP apart after N = 4,096, pilot walk rate  ``top_snapshot_rate_rx``,
+                                                            ``top_snapshot_rate_sync``
 Abort or overflow right after a slip                        ``top_b2b_abort_slip_*`` (the aborted burst's
                                                             report accepted in a cycle the model sets,
                                                             ``agc_hold`` compared in every cycle),
@@ -159,6 +161,18 @@ Window aborted while armed, next window after the guard     ``top_window_abort_r
                                                             ``top_window_abort_dc_sync`` (after the hold,
                                                             DC removal and the AGC on, the write accepted
                                                             in a cycle the model names)
+Window abort around the decision, in the lag-read cycle     ``top_abort_lag_read_rx``,
+                                                            ``top_abort_lag_read_sync`` (60 + 9k cycles
+                                                            after the range's last sample, k = 0 to 15),
+                                                            ``top_abort_lag_read_fine_rx``,
+                                                            ``top_abort_lag_read_fine_sync`` (84 to 106
+                                                            cycles in single steps)
+Window opened late, burst past start + W - 1                ``top_late_window_extent_rx``,
+                                                            ``top_late_window_extent_sync`` (TIMEOUT, and
+                                                            two bursts inside what is left, found)
+Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx``,
+                                                            ``top_odd_window_sync`` (the decision on the
+                                                            last position and clamped to it)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A hold rising with a DC snapshot due in every held slot     ``top_dc_snapshot_hold_rx``,
