@@ -114,12 +114,25 @@ rule at this unit's ports.
 Geometry
 --------
 
+The window searches the positions from its opening O to the end of its
+descriptor's window, start + W - 1. That is W' = start + W - O positions,
+and W' = W for a window that opens on time (O = start). A late window
+searches fewer, so a burst past its descriptor's window is never bound to
+it, even when it lies within W positions of the opening. The controller
+arms a late window only while at least one position is left (controller
+document, Opening time), so W' is 1 to W, and the unit forms it from the low
+12 bits of start, W and O when the record is loaded.
+
 With Δ = S (N + CP), the base B = O - span and the range length
-L = W + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
+L = W' + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
 the positions B + kΔ + i for i = 0 .. L-1. Index i is the curve index. The
-window proper, where the peak may lie, is i = span .. span + W - 1, and the
-lag index is j = i - span. L is at most 8,192 and W at most 2,048. For K > 1
+window proper, where the peak may lie, is i = span .. span + W' - 1, and the
+lag index is j = i - span. L is at most 8,192 and W' at most 2,048. For K > 1
 the controller guarantees L <= Δ, so passes never overlap.
+
+For example, a window with start = 10,000 and W = 1,024 that opens late at
+O = 10,600 has W' = 424 and searches positions 10,600 to 11,023 in pass 0.
+A burst at position 11,424 lies outside it, and the window times out.
 
 Second correlation
 ------------------
@@ -158,6 +171,13 @@ Both RAMs take one read and one write per pair of positions, so the unit
 takes one beat per cycle. Positions come from the beat times. If the sample
 time jumps forward inside a range, the skipped positions keep whatever the
 RAMs held before. The controller flags such a burst with ``time_err``.
+
+A word is written back once its odd entry has passed, or after its even
+entry alone when that entry ends a run, and the odd entry then keeps what
+the word held. Every curve run ends on the odd index L - 1, but a lag run
+ends at j = W' - 1, which is even for an odd W'. The unit therefore marks the
+lag request of that position as the end of its run, so that a window of
+W' = 1, for example, has its one lag entry written in every pass.
 
 Last pass
 ---------
@@ -198,7 +218,7 @@ FFT window, which the burst buffer takes as the job start. A timing inside
 the CP means timing in [s, s + CP] for a short preamble whose CP starts at
 s.
 
-The lags are read at j = pd - span, clamped into 0 .. W-1. A clamp sets the
+The lags are read at j = pd - span, clamped into 0 .. W'-1. A clamp sets the
 ``window_clamp`` flag. Each 20-bit part is sign-extended to 24 bits on
 ``dcor_dec_lags``.
 
@@ -271,6 +291,11 @@ Abort
 including a left scan in progress, and no decision is sent. An abort for any
 other context is ignored. An arming in the same cycle as an abort takes
 precedence, and the abort then has no further effect.
+
+The scan and lag reads are registered requests, so each is issued one cycle
+before it reaches the RAM. Neither is issued in a cycle in which an abort or
+an arming closes the window, which keeps every read inside the state that
+asked for it.
 
 Why the record starts at the arming
 -----------------------------------

@@ -34,6 +34,8 @@ THRESH_MAX = (1 << 18) - 1
 # cycles from the sample at a window's range end to its pass end: 23 in the detector, 15 here
 PASS_END_AFTER_SAMPLE = 38
 DIVIDE_CYCLES = 33
+# cycles from the sample at a window's range end to its first lag-read cycle, less one per left-scan read
+LAG_READ_AFTER_SAMPLE = 52
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
 AMPLITUDE = 350.0
@@ -291,6 +293,58 @@ def build(case, seed):
         dp = time0 + s2 + 32 + 255
         windows.append(Window(4, 8, 32, 256, dp - 100, 8000, mask=0x3,
                               backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
+    elif case == "odd_window":
+        # W = 64, then W = 1 with the burst at the window start and W = 5 with the decision clamped
+        # to the last position, so both odd windows read the lags of an even last entry
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0, s1, s2 = 300, 2000, 3600
+        backoff = calibrated_backoff(8, 32, seed)
+        place_burst(signal, rng, table, 8, 32, s0, offset=14.78, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=-14.28, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s2, offset=5.4, time0=time0)
+        dp = [time0 + s + 32 + 255 for s in (s0, s1, s2)]
+        windows.append(Window(0, 8, 32, 64, dp[0] - 32, 10, backoff=backoff,
+                              truth=(time0 + s0, time0 + s0 + 32)))
+        windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
+        windows.append(Window(2, 8, 32, 5, dp[2] - 24, 2800, backoff=backoff))
+    elif case == "late_extent":
+        # Two windows of W = 1,024 that open 600 positions after their start. The first burst lies
+        # wholly past start + 1,023 and times out, the second lies inside and is found.
+        length = 4700
+        signal = np.zeros((4, length), complex)
+        start0, start1 = 500, 2900
+        place_burst(signal, rng, table, 8, 32, start0 + 1424 - 287, offset=1.2, time0=time0)
+        place_burst(signal, rng, table, 8, 32, start1 + 850 - 287, offset=-0.7, time0=time0)
+        backoff = calibrated_backoff(8, 32, seed)
+        windows.append(Window(3, 8, 32, 1024, time0 + start0, start0 + 600 - 288, backoff=backoff))
+        windows.append(Window(4, 8, 32, 1024, time0 + start1, start1 + 600 - 288, backoff=backoff,
+                              truth=(time0 + start1 + 850 - 287, time0 + start1 + 850 - 255)))
+    elif case == "abort_lag":
+        # Aborts from three cycles before to three after the first cycle of the lag-read state,
+        # then armings that replace a window one cycle before, in and one after that cycle.
+        slot, count = 1500, 11
+        length = slot * count
+        signal = np.zeros((4, length), complex)
+        backoff = calibrated_backoff(8, 32, seed)
+        for index in range(count):
+            s0 = index * slot + 700
+            place_burst(signal, rng, table, 8, 32, s0, ndata=1, offset=rng.uniform(-3, 3), time0=time0)
+            dp = time0 + s0 + 32 + 255
+            windows.append(Window(index % 8, 8, 32, 16, dp - 8, index * slot + 10, backoff=backoff))
+        shapes = expected(time0, quantize(signal, np.random.default_rng(seed), 0.0), windows)
+        for index, shape in enumerate(shapes):
+            decision = shape["decision"]
+            if not decision["found"]:
+                raise SystemExit(f"abort_lag: window {index} must find its burst")
+            end = decision["base"] + decision["length"] - 1 - time0
+            reads = (decision["peak_index"] - 1) // 2 - decision["left"] // 2 + 1
+            lag_read = end + LAG_READ_AFTER_SAMPLE + reads
+            if index < 7:
+                windows[index].abort = lag_read + index - 3
+            elif index < count - 1:
+                windows[index].replaced = True
+                windows[index + 1].arm = lag_read + index - 8
     elif case == "gaps_n512":
         length = 5000
         signal = np.zeros((4, length), complex)
@@ -487,7 +541,7 @@ def cross_check(chunk, offset, relatch, window, cfg, arm_time, metric, lags, dec
         # a model from before the two-coefficient word reads BACKOFF[15:0] as samples
         backoff = acq_ref.backoff_samples(window.backoff, 1 << window.nlog2, window.cp) & 0xFFFF
     model = model_dcor.decide(model_metric, model_lags, arm_time, cfg["open"], window.nlog2,
-                              window.cp, window.win, window.pairs, window.spacing,
+                              window.cp, acq_ref.searched_length(cfg), window.pairs, window.spacing,
                               decision["span"], window.edge_x, window.edge_y, backoff,
                               window.thresh, late=bool(cfg["late"]))
     same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
@@ -540,6 +594,10 @@ def main():
         raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
     if case == "floor_edge" and found != [True, False]:
         raise SystemExit(f"floor_edge: windows found {found}, expected the first only")
+    if case == "late_extent" and (found != [False, True] or [r["late"] for r in results] != [1, 1]):
+        raise SystemExit(f"late_extent: windows found {found}, expected a time-out and then a detection")
+    if case == "odd_window" and not all(found):
+        raise SystemExit(f"odd_window: windows found {found}, expected all three")
     if case.startswith("rearm_") and found[1]:
         raise SystemExit("the window after the hazard must find nothing above its threshold")
 
