@@ -18,10 +18,13 @@ set_input_delay -min $io_min -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset has port delays like every input, but no path from it is timed,
-# because it is asserted asynchronously and released through the synchronizer.
-# A unit laid out alone may have no reset port.
+# The top's rst_n is asynchronous and reaches only the two registers of the
+# reset synchronizer, so that path is not timed. Everything behind the
+# synchronizer is released on a clock edge. A unit's rst_n is that released
+# reset, so it keeps the port delays above and is timed into every data pin
+# and, as recovery and removal, into every asynchronous reset pin.
 set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
+set reset_synchronizer [get_cells -quiet u_rst_sync.sync_q*]
+if {[llength $reset_port] > 0 && [llength $reset_synchronizer] > 0} {
+  set_false_path -from $reset_port -to $reset_synchronizer
 }
