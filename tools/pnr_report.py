@@ -83,6 +83,42 @@ def check_unit(root, unit):
             elif slack < 0:
                 problems.append(f"negative {kind} slack at {corner}")
 
+    # recovery and removal of every asynchronous reset pin, at both corners
+    match = re.search(r"^reset_pins (\d+) timed (\d+)$", signoff, re.M)
+    if match:
+        total, timed = int(match.group(1)), int(match.group(2))
+        fields.append(f"reset pins {timed:,}/{total:,} timed")
+        if total == 0:
+            problems.append("no asynchronous reset pin")
+        elif timed != total:
+            problems.append(f"{total - timed} reset pins untimed")
+    elif signoff:
+        problems.append("no reset pin line")
+    for corner in CORNERS:
+        match = re.search(rf"^reset corner {corner} recovery (\S+) removal (\S+)$", signoff, re.M)
+        if not match:
+            if signoff:
+                problems.append(f"no {corner} recovery line")
+            continue
+        figures = []
+        for kind, text in (("recovery", match.group(1)), ("removal", match.group(2))):
+            try:
+                slack = float(text)
+            except ValueError:
+                problems.append(f"no timed {kind} path at {corner}")
+                continue
+            figures.append(f"{kind} {slack:+.1f}")
+            if abs(slack) >= UNTIMED:
+                problems.append(f"no timed {kind} path at {corner}")
+            elif slack < 0:
+                problems.append(f"negative {kind} slack at {corner}")
+        fields.append(f"{corner} " + " ".join(figures) + " ps")
+    match = re.search(r"^reset_tree buffers (\d+) area (\S+) depth (\d+)$", signoff, re.M)
+    if match:
+        fields.append(f"reset tree {int(match.group(1)):,} buffers {float(match.group(2)):.1f} um2 depth {match.group(3)}")
+    elif signoff:
+        problems.append("no reset tree line")
+
     # every port delay counts from the clock tree of the unit
     match = re.search(r"^port_delays (\d+) on_tree (\d+)$", signoff, re.M)
     if match:
