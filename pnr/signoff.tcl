@@ -90,7 +90,11 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
     }
   }
 }
-puts $signoff "reset_pins [llength $reset_pins] timed $timed"
+if {[llength [get_ports -quiet rst_n]] == 0} {
+  puts $signoff "reset_pins none"
+} else {
+  puts $signoff "reset_pins [llength $reset_pins] timed $timed"
+}
 foreach corner $::env(CORNERS) {
   if {[llength $reset_pins] == 0} {
     puts $signoff "reset corner $corner recovery none removal none"
