@@ -85,7 +85,10 @@ def check_unit(root, unit):
 
     # recovery and removal of every asynchronous reset pin, at both corners
     match = re.search(r"^reset_pins (\d+) timed (\d+)$", signoff, re.M)
-    if match:
+    no_reset = re.search(r"^reset_pins none$", signoff, re.M) is not None
+    if no_reset:
+        fields.append("no reset port")
+    elif match:
         total, timed = int(match.group(1)), int(match.group(2))
         fields.append(f"reset pins {timed:,}/{total:,} timed")
         if total == 0:
@@ -99,6 +102,10 @@ def check_unit(root, unit):
         if not match:
             if signoff:
                 problems.append(f"no {corner} recovery line")
+            continue
+        if no_reset:
+            if match.group(1) != "none" or match.group(2) != "none":
+                problems.append(f"reset slack at {corner} without a reset port")
             continue
         figures = []
         for kind, text in (("recovery", match.group(1)), ("removal", match.group(2))):
