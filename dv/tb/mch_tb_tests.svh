@@ -1160,6 +1160,7 @@
     else if ($value$plusargs("targets=%s", targets)) measure_targets(directory, targets);
     else check_bounds(bounds);
     if ($test$plusargs("nv_check")) check_noise_truth(directory);
+    if ($test$plusargs("quiet_check")) check_quiet(directory);
     if ($test$plusargs("sticky_check")) check_sticky(directory);
   endtask
 

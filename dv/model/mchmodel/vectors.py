@@ -11,7 +11,7 @@ import sys
 import numpy as np
 
 from . import burst as burst_module
-from . import channel, defs, receiver_fixed, tables as tables_module
+from . import channel, constellation, defs, receiver_fixed, tables as tables_module
 from .desc import Descriptor, Report, to_hex
 from .fixed import cond, ctrl, dcor
 from .floating import chain as float_chain, eqdm as float_eqdm
@@ -1198,6 +1198,8 @@ def write(built, outcomes, out, arith, build_name):
 
     if built.scenario.get("nv_check"):
         write_noise_check(built, outcomes, out)
+    if built.scenario.get("quiet_check"):
+        write_quiet_check(built, outcomes, out, build_name)
     if built.scenario.get("meter_check"):
         write_meter_check(built, out)
     if built.scenario.get("gain_check"):
@@ -1405,6 +1407,65 @@ def write_noise_check(built, outcomes, out):
             truth = (built.noise_rms[chain] ** 2 + 1 / 6.0) * scale
             handle.write("%d %.3f %.3f %.3f\n" % (chain, truth * 10 ** (-NOISE_BOUND_DB / 10),
                                                    truth * 10 ** (NOISE_BOUND_DB / 10), truth))
+
+
+# a noiseless burst's noise variance is the rounding of the fixed-point chain only, far below one unit
+# of 256 LSB^2, so its word stays at the floor of 1 and one LSB above it covers the quotient's rounding
+QUIET_NV_MAX = 2
+
+
+def quiet_bursts(built):
+    """The bursts of a quiet_check scenario, which must all be noiseless over a flat channel."""
+    if any(rms > 0 for rms in built.noise_rms):
+        raise ValueError("quiet_check: the scene has noise")
+    for placement in built.placements:
+        spec = placement["spec"]
+        if spec["snr_db"] is not None or spec["taps"] is not None or spec["ppm"] or spec["ramp_error"]:
+            raise ValueError("quiet_check: tag %d is not a noiseless burst over a flat channel"
+                             % placement["descriptor"].tag)
+        if spec["agc_steps"]:
+            raise ValueError("quiet_check: tag %d has a gain step" % placement["descriptor"].tag)
+    if any(dc != 0 or gain_db or phase_deg for dc, gain_db, phase_deg in built.impairments):
+        raise ValueError("quiet_check: the scene has a DC offset or IQ imbalance")
+    return [p for p in built.placements if p["spec"]["present"]]
+
+
+def write_quiet_check(built, outcomes, out, build_name):
+    """Ground truth of noiseless bursts: each chain's nv at its floor, and every data bin decided right.
+
+    quiet_check.txt lists the tag, chain mask and largest nv of every burst with a burst in its window.
+    points.txt gives, for each line of bits.txt, the transmitted point of a data beat (unit mean power)
+    and the constellation's smallest distance, or zeros for a header beat.
+    """
+    placements = quiet_bursts(built)
+    with open(os.path.join(out, "quiet_check.txt"), "w") as handle:
+        handle.write("# tag chains nv_max\n")
+        for placement in placements:
+            descriptor = placement["descriptor"]
+            handle.write("%d %d %d\n" % (descriptor.tag, descriptor.chains, QUIET_NV_MAX))
+    with open(os.path.join(out, "bits.txt")) as bits_handle, \
+            open(os.path.join(out, "points.txt"), "w") as handle:
+        handle.write("# used re im dmin\n")
+        beat_mods = []
+        for outcome in outcomes:
+            descriptor = outcome.placement["descriptor"]
+            if not receiver_fixed.output_beats(outcome.result, descriptor, build_name):
+                continue
+            if build_name == "sync":
+                beat_mods.append(None)
+            for entry in outcome.result.symbols:
+                beat_mods += [descriptor.mod] * len(entry["bins"])
+        rows = [line.split() for line in bits_handle if not line.startswith("#")]
+        if len(rows) != len(beat_mods):
+            raise ValueError("quiet_check: %d bit rows for %d beats" % (len(rows), len(beat_mods)))
+        for row, mod in zip(rows, beat_mods):
+            bits = [int(b) for b in row]
+            if mod is None or bits[0] < 0:
+                handle.write("0 0 0 0\n")
+                continue
+            width = 2 * (mod + 1)
+            point = constellation.map_bits(np.asarray(bits[:width]).reshape(1, width), mod)[0]
+            handle.write("1 %.9f %.9f %.9f\n" % (point.real, point.imag, 2 * constellation.SCALE[mod]))
 
 
 def main(argv=None):

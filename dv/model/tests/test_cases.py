@@ -3,6 +3,8 @@ import glob
 import os
 import tempfile
 
+import numpy as np
+
 from mchmodel import vectors
 
 CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))), "tests", "cases")
@@ -41,4 +43,25 @@ def check_top_cases_meet_truth():
             fraction = result.frac / 8192.0
             if not float(frac_low) <= fraction <= float(frac_high):
                 failures.append("%s: frac %.4f outside [%s, %s]" % (name, fraction, frac_low, frac_high))
+            if scenario.get("quiet_check"):
+                failures += _quiet_failures(name, outcome)
     assert not failures, "\n".join(failures)
+
+
+def _quiet_failures(name, outcome):
+    """A noiseless burst keeps nv at its floor and decides every data bit right (a zero LLR decides none)."""
+    failures = []
+    result = outcome.result
+    descriptor = outcome.placement["descriptor"]
+    signal = outcome.placement["burst"]
+    for chain in range(len(result.noise)):
+        if (descriptor.chains >> chain) & 1 and result.noise[chain] > vectors.QUIET_NV_MAX:
+            failures.append("%s: chain %d nv %d above %d" % (name, chain, result.noise[chain], vectors.QUIET_NV_MAX))
+    wrong = 0
+    for symbol, entry in enumerate(result.symbols[:len(signal.data_bits)]):
+        bits = np.asarray(signal.data_bits[symbol], dtype=np.int64)
+        llrs = np.asarray(entry["llrs"])[:, :bits.shape[1]]
+        wrong += int(np.sum(np.any((llrs > 0) != (bits == 0), axis=1)))
+    if wrong:
+        failures.append("%s: %d wrong decisions" % (name, wrong))
+    return failures
