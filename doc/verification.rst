@@ -208,9 +208,16 @@ DC removal and the AGC with idle cycles on every chain      ``top_idle_agc_rx``,
                                                             after its hold)
 N = 4,096, CP = 1,024, fine-timing shift on data windows    ``top_n4096_cp1024_shift_rx``,
                                                             ``top_n4096_cp1024_shift_sync``
+Noiseless bursts held to the transmitted data: a weaker     ``top_louder_before_*`` (one CP after a burst
+burst after a louder one, several pairs at CP = L(N), and   1.7 to 3 times louder), ``top_pairs_cp_low_*``
+the DC estimate that a burst takes                          (two and three pairs at N = 512, CP = 16),
+                                                            ``top_dc_pairs_*``,
+                                                            ``top_dc_earlier_preambles_*``,
+                                                            ``top_dc_after_reset_*`` (DC removal on, no DC
+                                                            offset), all with ``+quiet_check``
 ==========================================================  =============================================
 
-The tests of the last thirteen rows compare every output beat and report with
+The tests of the thirteen rows above the last one compare every output beat and report with
 the model. All of them but ``top_overflow_mid_window_*`` also read
 ``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report against the model's
 ``sticky.txt`` (``+sticky_check``), and so do ``top_meter_*``,
