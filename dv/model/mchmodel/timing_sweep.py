@@ -2,14 +2,22 @@
 
 Usage: python3 -m mchmodel.timing_sweep [--tables 300] [--jobs 3] [--sizes 8,9,10,11,12]
            [--before X,Y] [--after X,Y] [--backoff WORD] [--margin 4] [--fit] [--out FILE] [--load FILE]
+           [--pairs 1,2,3,4,5] [--steps 4,6,9]
 
 Every burst is noiseless on one chain after silence, with its own random
 table set, data and carrier offset, and the double correlator decides with a
 back-off of zero. t is then the decided window start less the start s of the
-short preamble's CP. With a back-off z the burst is inside its CP, in
-(s, s + CP], exactly when t - CP <= z <= t - 1. The margin asked of L(N) on
-both sides is max(--margin, N/256) samples, because the spread between table
-sets grows with N.
+last pair's short-preamble CP. With a back-off z the burst is inside its CP,
+in (s, s + CP], exactly when t - CP <= z <= t - 1. The margin asked of L(N)
+on both sides is max(--margin, N/256) samples, because the spread between
+table sets grows with N.
+
+``--pairs`` sweeps every K of the list at the smallest spacing (S = 2), with
+the same table set and offset for every K of one set, and every K enters the
+row of its N and CP. ``--steps`` places a louder burst A (another size, CP
+N/8, three QPSK data symbols, its own table set) one CP of A before a single
+pair B with W = 14, A louder by each step in dB, and reports t - z of B per
+N, CP and step. Those rows enter neither the fit nor L(N).
 """
 import argparse
 import json
@@ -27,6 +35,12 @@ RESET_THRESH = 0x2000
 RESET_FLOOR = defs.MCH_SHD_RESET_DET_FLOOR & 0xFFFF
 WINDOW = 256
 EARLY = 128
+SPACE = 2
+# the burst after a louder one: its window, and the louder burst's table seed and data
+STEP_WINDOW = 14
+STEP_EARLY = 7
+STEP_TABLES = 7777
+STEP_DATA = 3
 
 
 def cps(nlog2):
@@ -56,44 +70,72 @@ def edges(curve, ip, span, edge_x, edge_y):
     return left, right
 
 
-def one(nlog2, cp, table_seed, offset, settings):
-    """t of one noiseless burst for each (EDGE_X, EDGE_Y) word pair of settings."""
+def used_bins(nlog2):
+    return (1 << nlog2) * 25 // 32 // 2 * 2
+
+
+def one(nlog2, cp, table_seed, offset, settings, pairs=1, step=None, index=0):
+    """t of one noiseless burst for each (EDGE_X, EDGE_Y) word pair of settings.
+
+    pairs: preamble pairs K at spacing S = 2. step: None after silence, or the level of the louder burst
+    A before it in dB, A's numerology following from ``index``, the table set's number.
+    """
     n = 1 << nlog2
     table = tables.random_tables(table_seed, 8)
-    numerology = burst.Numerology(nlog2=nlog2, cp=cp, used=n * 25 // 32 // 2 * 2, ndata=1, mod=0)
-    signal = burst.generate(numerology, table, np.random.default_rng(table_seed))
+    numerology = burst.Numerology(nlog2=nlog2, cp=cp, used=used_bins(nlog2), pairs=pairs, space=SPACE, ndata=1,
+                                  mod=0)
+    rng = np.random.default_rng(table_seed)
+    signal = burst.generate(numerology, table, rng)
     span = n // 2 + cp
     arrival = 2 * n + 2 * cp + 600
+    window, early = WINDOW, EARLY
+    louder = None
+    if step is not None:
+        # A is never B's size, ends one CP of A before B, and its detector sums are in B's
+        nlog2_a = 8 + (nlog2 - 8 + 1 + index % 4) % 5
+        cp_a = (1 << nlog2_a) // 8
+        numerology_a = burst.Numerology(nlog2=nlog2_a, cp=cp_a, used=used_bins(nlog2_a), ndata=STEP_DATA, mod=0)
+        signal_a = burst.generate(numerology_a, tables.random_tables(table_seed + STEP_TABLES, 8), rng)
+        arrival = max(arrival, 200 + signal_a.length + cp_a)
+        louder = (signal_a, arrival - cp_a - signal_a.length,
+                  channel.Path(offset_spacings=-offset / 2, level=256.0 * 10 ** (step / 20)))
+        window, early = STEP_WINDOW, STEP_EARLY
     position = arrival + signal.window_position()
-    descriptor = Descriptor(nlog2=nlog2, cp=cp, used=numerology.used, ndata=1, mod=0, win=WINDOW,
-                            start=position - EARLY, chains=1)
+    descriptor = Descriptor(nlog2=nlog2, cp=cp, used=numerology.used, pairs=pairs, space=SPACE if pairs > 1 else 0,
+                            ndata=1, mod=0, win=window, start=position - early, chains=1)
     scene = channel.Scene(arrival + signal.length + span + 2 * n, 0, 1, 0.0, table_seed)
+    if louder is not None:
+        signal_a, arrival_a, path_a = louder
+        scene.add_burst(signal_a, arrival_a, path_a, arrival_a, 1)
     scene.add_burst(signal, arrival, channel.Path(offset_spacings=offset, level=256.0), descriptor.start, 1)
     real, imag = scene.digitize()
     metric, lags, _sums = cdet.correlations(np.stack([real, imag], axis=-1), nlog2, 1, None, RESET_FLOOR)
     _late, open_time, _nothing = ctrl.opening(0, descriptor)
     first_x, first_y = settings[0]
-    reference = dcor.decide(metric, lags, 0, open_time, nlog2, cp, WINDOW, 1, 0, span, first_x, first_y, 0,
-                            RESET_THRESH)
+    reference = dcor.decide(metric, lags, 0, open_time, nlog2, cp, window, pairs, SPACE, span, first_x, first_y,
+                            0, RESET_THRESH)
     if not reference["found"]:
-        raise RuntimeError("no detection: N=%d CP=%d tables %d" % (n, cp, table_seed))
+        raise RuntimeError("no detection: N=%d CP=%d K=%d tables %d" % (n, cp, pairs, table_seed))
+    # t counts from the start of the last pair's short-preamble CP
+    start = arrival + signal.last_short_window() - cp
+    last = reference["base"] + (min(pairs, 5) - 1) * reference["delta"]
     result = []
     for edge_x, edge_y in settings:
         left, right = edges(reference["curve"], reference["ip"], span, edge_x, edge_y)
-        result.append(reference["base"] + ((left + right) >> 1) - (n - 1) - arrival)
+        result.append(last + ((left + right) >> 1) - (n - 1) - start)
     # the search above must be the double correlator's own
-    if result[0] != reference["timing"] - arrival:
+    if result[0] != reference["timing"] - start:
         raise RuntimeError("edge search differs from the double correlator model")
     return result
 
 
 def _task(arguments):
-    nlog2, cp, table_seed, offset, settings = arguments
-    return nlog2, cp, one(nlog2, cp, table_seed, offset, settings)
+    nlog2, cp, table_seed, offset, settings, pairs, step, index = arguments
+    return nlog2, cp, step, one(nlog2, cp, table_seed, offset, settings, pairs, step, index)
 
 
-def sweep(sizes, count, jobs, settings, seed=1):
-    """{(nlog2, cp): array (count, settings)} of t."""
+def sweep(sizes, count, jobs, settings, seed=1, pairs=(1,), steps=()):
+    """({(nlog2, cp): array (count * len(pairs), settings)}, {(nlog2, cp, step): array (count, settings)}) of t."""
     draw = np.random.default_rng(seed)
     tasks = []
     for index in range(count):
@@ -103,12 +145,19 @@ def sweep(sizes, count, jobs, settings, seed=1):
             offset = float(draw.choice([-2.0, 2.0, -1.999, 1.999]))
         for nlog2 in sizes:
             for cp in cps(nlog2):
-                tasks.append((nlog2, cp, 10000 + index, offset, settings))
-    rows = {}
+                for k in pairs:
+                    tasks.append((nlog2, cp, 10000 + index, offset, settings, k, None, index))
+                for step in steps:
+                    tasks.append((nlog2, cp, 10000 + index, offset, settings, 1, step, index))
+    rows, step_rows = {}, {}
     with ProcessPoolExecutor(max_workers=jobs) as pool:
-        for nlog2, cp, values in pool.map(_task, tasks, chunksize=8):
-            rows.setdefault((nlog2, cp), []).append(values)
-    return {key: np.array(value) for key, value in rows.items()}
+        for nlog2, cp, step, values in pool.map(_task, tasks, chunksize=8):
+            if step is None:
+                rows.setdefault((nlog2, cp), []).append(values)
+            else:
+                step_rows.setdefault((nlog2, cp, step), []).append(values)
+    return ({key: np.array(value) for key, value in rows.items()},
+            {key: np.array(value) for key, value in step_rows.items()})
 
 
 def _reset_task(arguments):
@@ -179,16 +228,23 @@ def main(argv=None):
     parser.add_argument("--fit", action="store_true", help="choose the BACKOFF word from the sweep")
     parser.add_argument("--out", default=None, help="JSON file with every t")
     parser.add_argument("--load", default=None, help="take t from a JSON file of --out instead of sweeping")
+    parser.add_argument("--pairs", default="1", help="preamble pairs K to sweep, each at spacing S = 2")
+    parser.add_argument("--steps", default="", help="levels in dB of a louder burst one CP before the swept one")
     args = parser.parse_args(argv)
     sizes = [int(value) for value in args.sizes.split(",")]
     settings = [tuple(int(value, 0) for value in args.before.split(",")),
                 tuple(int(value, 0) for value in args.after.split(","))]
+    pairs = [int(value) for value in args.pairs.split(",")]
+    steps = [float(value) for value in args.steps.split(",") if value]
     if args.load:
         with open(args.load) as handle:
-            rows = {tuple(int(value) for value in key.split(",")): np.array(series)
-                    for key, series in json.load(handle).items()}
+            loaded = json.load(handle)
+        rows = {tuple(int(value) for value in key.split(",")): np.array(series)
+                for key, series in loaded.items() if key != "steps"}
+        step_rows = {(int(key.split(",")[0]), int(key.split(",")[1]), float(key.split(",")[2])): np.array(series)
+                     for key, series in loaded.get("steps", {}).items()}
     else:
-        rows = sweep(sizes, args.tables, args.jobs, settings)
+        rows, step_rows = sweep(sizes, args.tables, args.jobs, settings, pairs=pairs, steps=steps)
     word = fit(rows, 1, args.margin) if args.fit else int(args.backoff, 0)
     bounds = lower_bounds(rows, 1, word, args.margin)
 
@@ -204,9 +260,20 @@ def main(argv=None):
             1 << nlog2, cp, "%d..%d" % (series[:, 0].min(), series[:, 0].max()), np.ptp(series[:, 0]),
             "%d..%d" % (series[:, 1].min(), series[:, 1].max()), np.ptp(series[:, 1]), z, early, late))
     print("L(N): " + ", ".join("N=%d: %s" % (1 << nlog2, bound) for nlog2, bound in sorted(bounds.items())))
+    if step_rows:
+        print("After a louder burst (edges after, BACKOFF 0x%08X): t - z per N, CP and step" % (word & 0xFFFFFFFF))
+        print("%6s %5s %6s  %-13s %8s" % ("N", "CP", "dB", "t - z", "outside"))
+        for (nlog2, cp, step), series in sorted(step_rows.items()):
+            shifted = series[:, 1] - dcor.backoff_samples(word, nlog2, cp)
+            outside = int(np.sum((shifted < 1) | (shifted > cp)))
+            print("%6d %5d %6g  %-13s %4d/%d" % (1 << nlog2, cp, step, "%d..%d" % (shifted.min(), shifted.max()),
+                                                 outside, len(shifted)))
     if args.out:
+        saved = {"%d,%d" % key: value.tolist() for key, value in rows.items()}
+        if step_rows:
+            saved["steps"] = {"%d,%d,%g" % key: value.tolist() for key, value in step_rows.items()}
         with open(args.out, "w") as handle:
-            json.dump({"%d,%d" % key: value.tolist() for key, value in rows.items()}, handle)
+            json.dump(saved, handle)
     return 0
 
 

@@ -138,7 +138,7 @@ def normalise(p1, p2, p3, ef, eh, floor_den=0):
 
     A beat whose denominator is zero or below floor_den carries a zero metric and zero lags.
     """
-    den = np.maximum(2 * eh, ef)
+    den = np.maximum(2 * eh, ef >> 1)
     zero = (den == 0) | (den < floor_den)
     k = floor_log2(np.where(zero, 1, den))
     m = _shift(np.where(zero, 1 << 17, den), k - 17)
