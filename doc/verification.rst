@@ -214,7 +214,9 @@ the DC estimate that a burst takes                          (two and three pairs
                                                             ``top_dc_pairs_*``,
                                                             ``top_dc_earlier_preambles_*``,
                                                             ``top_dc_after_reset_*`` (DC removal on, no DC
-                                                            offset), all with ``+quiet_check``
+                                                            offset), ``top_empty_after_burst_*`` (a window
+                                                            without a burst opened at a burst's end), all
+                                                            with ``+quiet_check``
 ==========================================================  =============================================
 
 The tests of the thirteen rows above the last one compare every output beat and report with

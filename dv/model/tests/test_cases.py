@@ -34,6 +34,8 @@ def check_top_cases_meet_truth():
             result = outcome.result
             tag, status, step, nsym, low, high, frac_low, frac_high = check
             name = "%s tag %s" % (os.path.basename(path), tag)
+            if int(status) == 1 and result.status == 0:
+                failures.append("%s: a burst found in a window without one" % name)
             if int(status) != 0 or result.status != 0:
                 continue
             if not int(low) <= result.timing <= int(high):
