@@ -136,10 +136,12 @@ def floor_denominator(floor_word, nlog2, chain_mask):
 def normalise(p1, p2, p3, ef, eh, floor_den=0):
     """Metric M (18 bits, 16 fraction) and the normalised lags (T, 3, 2) of 16 bits, 14 fraction.
 
-    A beat whose denominator is zero or below floor_den carries a zero metric and zero lags.
+    A beat whose denominator is zero or below floor_den, or whose full-window energy has outgrown its
+    half-window energy (a fading signal), carries a zero metric and zero lags.
     """
-    den = np.maximum(2 * eh, ef >> 1)
-    zero = (den == 0) | (den < floor_den)
+    den = 2 * eh
+    fade = ef > 2 * eh + (eh >> 1) + (eh >> 2)
+    zero = (den == 0) | (den < floor_den) | fade
     k = floor_log2(np.where(zero, 1, den))
     m = _shift(np.where(zero, 1 << 17, den), k - 17)
     y0 = RECIP[(m >> 9) & 255]

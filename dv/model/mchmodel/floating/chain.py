@@ -12,9 +12,10 @@ from ..tables import G_STEPS, qpsk_point, rotation
 
 
 def metric_and_lags(samples, nlog2, chain_mask, floor_word=0):
-    """M = sum of |P| over max(2 EH, EF / 2) and the lags P/den, per sample from index 0 (zero before).
+    """M = sum of |P| over 2 EH and the lags P/den, per sample from index 0 (zero before).
 
-    Beats whose den lies below the energy floor f C N are zero, as in the bit-true detector.
+    Beats whose den lies below the energy floor f C N, or whose EF exceeds 2.75 EH, are zero, as in the
+    bit-true detector.
     """
     n = 1 << nlog2
     enabled = [chain for chain in range(samples.shape[0]) if (chain_mask >> chain) & 1]
@@ -35,8 +36,8 @@ def metric_and_lags(samples, nlog2, chain_mask, floor_word=0):
     power = np.abs(selected) ** 2
     ef = windowed(power, n).sum(axis=0)
     eh = windowed(power, n // 2).sum(axis=0)
-    den = np.maximum(2 * eh, ef / 2)
-    live = (den > 0) & (den >= (floor_word & 0xFFFF) * len(enabled) * n)
+    den = 2 * eh
+    live = (den > 0) & (den >= (floor_word & 0xFFFF) * len(enabled) * n) & ~(ef > 2.75 * eh)
     safe = np.where(live, den, 1.0)
     metric = np.where(live, sum(np.abs(p) for p in lags) / safe, 0.0)
     normalised = np.stack([np.where(live, p / safe, 0) for p in lags], axis=-1)
