@@ -21,14 +21,15 @@ import numpy as np
 
 from . import burst, channel, metrics, receiver_fixed, tables
 from .desc import Descriptor
-from .fixed import cond, track
+from .fixed import cond, ctrl, track
 from .floating import chain as float_chain
 from .registers import Registers
 
 # equal smoother taps (146, 146, 146), under which the specification states the EVM bound
 EQUAL_TAPS = {"CE_FIR0": 0x00920092, "CE_FIR1": 0x00000092}
 LEVEL = 256.0
-# noise runs with DC removal: the first chain's offset of the vector scenarios, and a lead past two snapshots
+# noise runs with DC removal: the first chain's offset of the vector scenarios, and a lead that lets the
+# loop converge before the window's snapshot slot
 NOISE_DC_OFFSET = complex(23.0, -17.0)
 NOISE_LEAD = 10000
 
@@ -85,22 +86,25 @@ def registers_for(extra=None, dc_removal=False):
 
 
 def held_receive(noisy, descriptor, registers, table):
-    """The bit-true chain on one burst with the hold that the burst's crossing raises.
+    """The bit-true chain on one burst with the DC estimate frozen as the controller freezes it.
 
-    With DC removal on the hold freezes the DC loop, so the burst is received
-    twice, the second time with its hold in place as the controller sets it.
+    With DC removal on the window freezes the DC loop from its snapshot slot
+    and the burst's own hold keeps it frozen to the burst's end time, which
+    the first reception gives, so the burst is received twice.
     """
     samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers)
     result = receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
     dc_on = any(registers.cond[chain]["CTRL"] & 1 for chain in range(noisy.shape[0]))
-    if not dc_on or result.decision is None or result.decision["hold_index"] is None:
+    if not dc_on:
         return result
-    shape = result.decision
-    rise = shape["base"] + (descriptor.pairs - 1) * shape["delta"] + shape["hold_index"] + cond.HOLD_RISE_AFTER_BEAT
+    # the window freezes the estimate from the slot after its snapshot slot, armed at time 0, and the
+    # burst's DC hold keeps it frozen until its hold falls
+    _late, open_time, _nothing = ctrl.opening(0, descriptor)
+    frozen = ctrl.dc_snapshot_time(open_time, descriptor) + 2
     fall = result.ends + cond.HOLD_FALL_AFTER_END if result.status == 0 else noisy.shape[1] + 1
-    hold = np.zeros((noisy.shape[0], noisy.shape[1] + 1), dtype=bool)
-    hold[:, rise:fall] = True
-    samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers, hold)
+    dc_hold = np.zeros(noisy.shape[1] + 1, dtype=bool)
+    dc_hold[frozen:fall] = True
+    samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers, dc_hold)
     return receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
 
 
@@ -155,7 +159,7 @@ def noise_ratios(snr_db, bursts, seed=1, chains=1, dc_removal=True):
     ratios = []
     for index in range(bursts):
         if dc_removal:
-            # a converged loop against the demodulator's DC offset: the frozen snapshot is a real estimate
+            # a converged loop against the demodulator's DC offset: the frozen estimate is a real one
             case = scene(seed * 100000 + index, chains, snr_db, 0.0, ndata=1, mod=0, lead=NOISE_LEAD,
                          dc_offset=NOISE_DC_OFFSET)
         else:

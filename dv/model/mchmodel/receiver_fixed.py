@@ -37,19 +37,19 @@ class FixedResult:
     ends: int = 0                                   # sample after the last data sample
 
 
-def conditioned(adc_i, adc_q, registers, hold=None):
+def conditioned(adc_i, adc_q, registers, dc_hold=None):
     """Conditioner output of every chain: int (chains, T, 2); disabled chains are zero.
 
-    hold: bool (chains, T + 1) level of cond_hold in each input cycle, or None.
+    dc_hold: bool (T + 1,) level of the DC hold of every chain in each input cycle, or None.
     """
     samples = np.stack([adc_i, adc_q], axis=-1).astype(np.int64)
     enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
     out = np.zeros_like(samples)
     count = samples.shape[1]
+    # the DC stage samples the hold one cycle after the sample's input cycle
+    level = None if dc_hold is None else np.asarray(dc_hold, dtype=bool)[1:count + 1]
     for chain in range(samples.shape[0]):
         if (enabled >> chain) & 1:
-            # the DC stage samples the hold one cycle after the sample's input cycle
-            level = None if hold is None else hold[chain, 1:count + 1]
             out[chain] = cond.condition(samples[chain], registers, chain, level)
     return out
 

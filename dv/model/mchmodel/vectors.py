@@ -369,6 +369,7 @@ def run_model(built, arith, build_name="rx"):
     registers = copy.deepcopy(built.registers)
     adc = np.stack([built.adc_i, built.adc_q], axis=-1)
     built.holds = []
+    built.dc_freezes = []
     built.hold_free = []
     built.gain_free = []
     built.presets = []
@@ -379,16 +380,18 @@ def run_model(built, arith, build_name="rx"):
 
     def condition(upto=None):
         levels = hold_levels(built.holds, cycle_count(built), built.reset)
+        dc_hold = dc_hold_levels(built)
         if built.reset is None:
-            built.scene = cache.run(levels, built.presets, upto)
+            built.scene = cache.run(levels, built.presets, upto, dc_hold)
         else:
             # a reset clears every conditioner state, so the scene restarts at the first slot after it
             release = built.reset["release"]
             parts = [cond.condition_scene(adc[:, :release], built.registers, levels[:, :release + cond.LATENCY],
-                                          [p for p in built.presets if p[0] < release], built.frontend),
+                                          [p for p in built.presets if p[0] < release], built.frontend,
+                                          dc_hold=dc_hold[:release + cond.LATENCY]),
                      cond.condition_scene(adc[:, release:], built.registers, levels[:, release:],
                                           [(p[0] - release, p[1], p[2]) for p in built.presets if p[0] >= release],
-                                          built.frontend)]
+                                          built.frontend, dc_hold=dc_hold[release:])]
             built.scene = {key: np.concatenate([part[key] for part in parts], axis=1)
                            for key in ("out", "blank", "gain", "applied", "raw", "offset")}
             built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
@@ -456,6 +459,10 @@ def run_model(built, arith, build_name="rx"):
         elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
+        # the window freezes the DC estimate of every chain from the slot after its snapshot slot
+        freeze = dc_freeze(built, descriptor, open_time, capture, capture_cycles)
+        if dc_matters(built.registers):
+            samples, blank = condition(horizon)
         # the detector sees no beat past the conditioned samples, so a range beyond them would change the curve
         if range_end(descriptor, registers, open_time)[0] - built.first_time + REACH_MARGIN > horizon:
             raise ValueError("tag %d: the window's range reaches past the conditioned samples" % descriptor.tag)
@@ -481,8 +488,17 @@ def run_model(built, arith, build_name="rx"):
                 written = cycle_of(built, when - built.first_time)
                 built.cycle_writes.append((written, defs.MCH_REG_ABORT, 1))
                 capture_cycles = (written + CAPTURE_AFTER_ABORT, written + CAPTURE_AFTER_ABORT)
+                freeze[1] = written + ABORT_ACCEPTED_FALL + 1
             else:
                 built.timed_writes.append((when, defs.MCH_REG_ABORT, 1))
+                # the close is known only to the write's latency, which matters once the freeze has begun
+                if dc_matters(built.registers) and \
+                        cycle_of(built, when - built.first_time) + WINDOW_ABORT_MARGIN > freeze[0]:
+                    raise ValueError("tag %d: a window abort after the DC snapshot slot needs DC removal off or "
+                                     "abort_exact" % descriptor.tag)
+                freeze[1] = freeze[0]
+            if dc_matters(built.registers):
+                samples, blank = condition(horizon)
             result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
             outcomes.append(Outcome(placement, result, capture, when + WINDOW_ABORT_MARGIN))
             capture = when + WINDOW_ABORT_CAPTURE
@@ -538,6 +554,19 @@ def run_model(built, arith, build_name="rx"):
                         cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank, metric_from, detector_input(built))
+        # the freeze ends at the close, two cycles after the decision, and a bound burst's DC hold takes over
+        # there until its hold falls
+        if result.status == defs.MCH_STATUS_OK:
+            freeze[1] = cycle_of(built, hold_end(result, descriptor) - built.first_time) + cond.HOLD_FALL_AFTER_END
+        else:
+            low, high = decision_cycles(built, descriptor, registers, open_time, found=False)
+            freeze[1] = low + DECISION_DC_CLOSE + 1
+        if dc_matters(built.registers):
+            samples, blank = condition(horizon)
+            if result.status == defs.MCH_STATUS_OK and \
+                    cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
+                result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
+                                                arm, build_name, blank, metric_from, detector_input(built))
         if late:
             check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
                               metric_from, build_name, detector_input(built))
@@ -857,7 +886,8 @@ def condition_chains(built, mask, save_at=None, resume=None):
     registers.ctrl = (registers.ctrl & ~field) | (registers.ctrl & field & (mask << defs.MCH_CTRL_CHAIN_EN_LSB))
     levels = hold_levels(built.holds, cycle_count(built), built.reset)
     return cond.condition_scene(np.stack([built.adc_i, built.adc_q], axis=-1), registers, levels, built.presets,
-                                built.frontend, getattr(built, "slot_cycle", None), save_at, resume)
+                                built.frontend, getattr(built, "slot_cycle", None), save_at, resume,
+                                dc_hold_levels(built))
 
 
 # the conditioner's outputs that a later window can read: the burst buffer's samples, blanking and gain words,
@@ -906,8 +936,8 @@ def check_preset_range(built, entry):
 
     The chains of its mask are conditioned for every commit cycle, with every other hold as placed, and
     must come out the same from a sample on that lies ahead of everything the window's detector reads.
-    The later bursts on those chains are covered too, because a different commit also moves the DC
-    snapshots that their rises load.
+    The later bursts on those chains are covered too, because a chain that removes DC learns the samples
+    around the preset's gain step, whose cycle moves with the commit.
     """
     hold = entry["hold"]
     nominal = hold[1]
@@ -941,10 +971,78 @@ def check_preset_range(built, entry):
 
 
 def holds_matter(registers, chain_mask):
-    """A hold changes the samples only through DC removal or the AGC loop of a chain in the mask."""
+    """A hold changes the samples only through the AGC loop of a chain in the mask."""
     enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
-    return any((chain_mask >> chain) & (enabled >> chain) & 1 and registers.cond[chain]["CTRL"] & 0x5
+    return any((chain_mask >> chain) & (enabled >> chain) & 1 and registers.cond[chain]["CTRL"] & 0x4
                for chain in range(defs.MCH_CHAINS))
+
+
+def dc_matters(registers):
+    """Some enabled chain removes DC, so the window freezes and DC holds change its samples."""
+    enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
+    return any((enabled >> chain) & 1 and registers.cond[chain]["CTRL"] & 0x1 for chain in range(defs.MCH_CHAINS))
+
+
+# cycles from the controller's decision to the close of the window's DC freeze
+DECISION_DC_CLOSE = 2
+
+
+# cycles from the capture to the slot from which the conditioner compares a window's snapshot time
+DC_SNAP_AFTER_CAPTURE = defs.MCH_ARM_LAT + 2
+# samples either side of the schedule's arming estimate when no capture cycle is known
+DC_SNAP_SPREAD = 64
+
+
+def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
+    """The DC freeze of an armed window: [first cycle, end], open until its close.
+
+    The freeze holds the slots after the window's snapshot slot, the slot with time s = open - 2(N + CP)
+    - 32, or the first slot that the conditioner compares when s has passed by then, so its level is
+    high from the cycle after the DC stage of that slot. It ends at the close, or for a bound burst
+    where the DC hold falls (end, exclusive). A close before the snapshot slot leaves it empty.
+    Where the compare can start before or after slot s, or where s has passed and the compare's first
+    slot is not known exactly, the scenario is refused unless the DC loops do not move over those slots.
+    """
+    slot = ctrl.dc_snapshot_time(open_time, descriptor) - built.first_time
+    if capture_cycles is not None:
+        low, high = (cycle + DC_SNAP_AFTER_CAPTURE for cycle in capture_cycles)
+        first = [int(np.searchsorted(built.slot_cycle, cycle)) if getattr(built, "slot_cycle", None) is not None
+                 else cycle for cycle in (low, high)]
+    else:
+        arm = capture + ARM_LATENCY - built.first_time
+        first = [arm - DC_SNAP_SPREAD, arm + DC_SNAP_SPREAD]
+    if slot < first[1]:
+        if first[0] != first[1] and dc_matters(built.registers):
+            still_dc(built, max(min(slot, first[0]), 0), first[1] + 1, descriptor.tag)
+        slot = max(slot, first[1])
+    freeze = [cycle_of(built, slot) + 2, None]
+    built.dc_freezes.append(freeze)
+    return freeze
+
+
+def still_dc(built, low, high, tag):
+    """Refuse a window whose snapshot slot lies somewhere in low .. high - 1 unless no DC loop moves there.
+
+    A loop moves only in a slot that it does not hold and whose corrected sample is not zero.
+    """
+    scene = getattr(built, "scene", None)
+    if scene is None or scene["raw"].shape[1] < high:
+        raise ValueError("tag %d: the DC snapshot slot depends on the arming cycle" % tag)
+    held = dc_hold_levels(built)[[cycle_of(built, index) + 1 for index in range(low, high)]]
+    moving = (scene["raw"][:, low:high] != 0).any(axis=(0, 2)) & ~held
+    if moving.any():
+        raise ValueError("tag %d: the DC snapshot slot depends on the arming cycle, and the DC loops move "
+                         "over slots %d to %d" % (tag, built.first_time + low, built.first_time + high - 1))
+
+
+def dc_hold_levels(built):
+    """The DC hold of every chain in each input cycle, the OR of the window freezes and DC holds.
+
+    A reset drops it as it drops agc_hold, and a freeze that would start in reset never does.
+    """
+    count = cycle_count(built)
+    intervals = [[1, start, end] for start, end in built.dc_freezes]
+    return hold_levels(intervals, count, built.reset)[0]
 
 
 SAFE_ARMING = 64
@@ -1433,11 +1531,14 @@ def quiet_bursts(built):
 def write_quiet_check(built, outcomes, out, build_name):
     """Ground truth of noiseless bursts: each chain's nv at its floor, and every data bin decided right.
 
-    quiet_check.txt lists the tag, chain mask and largest nv of every burst with a burst in its window.
+    quiet_check.txt lists the tag, chain mask and largest nv of every legal descriptor with a burst in
+    its window.
     points.txt gives, for each line of bits.txt, the transmitted point of a data beat (unit mean power)
     and the constellation's smallest distance, or zeros for a header beat.
     """
-    placements = quiet_bursts(built)
+    # a descriptor that breaks a rule gets its INVALID report from the bounds, and no data
+    placements = [placement for placement in quiet_bursts(built)
+                  if not ctrl.invalid_reasons(placement["descriptor"], built.registers.shadow["SPAN"])]
     with open(os.path.join(out, "quiet_check.txt"), "w") as handle:
         handle.write("# tag chains nv_max\n")
         for placement in placements:

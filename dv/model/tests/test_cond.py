@@ -19,7 +19,11 @@ def _unit_rules():
 
 
 def _stimulus(rng, count, chains):
-    """One slot per cycle on every chain, with holds on chain 0 and presets on chains 0 and 1."""
+    """One slot per cycle on every chain, with holds on chains 0 and 1, presets on chains 0 and 1 and a DC hold.
+
+    A row is valid, data, time, hold, preset, preset gain, manual gain, snapshot pulse, snapshot time,
+    close, DC_EN per chain and DC hold, as the unit bench's generator takes it.
+    """
     cycles = []
     amplitude = 300
     for cycle in range(count):
@@ -33,7 +37,8 @@ def _stimulus(rng, count, chains):
         hold = (0b0001 if (cycle // 1300) % 3 == 1 else 0) | (0b0010 if (cycle // 37) % 2 else 0)
         preset = 0b0011 if rng.random() < 0.001 else 0
         preset_gain = rng.getrandbits(8) if preset else 0
-        cycles.append((chains, data, cycle, hold, preset, preset_gain, 0x40))
+        dc_hold = int((cycle // 700) % 3 == 1)
+        cycles.append([chains, data, cycle, hold, preset, preset_gain, 0x40, 0, 0, 0, 0xF, dc_hold])
     return cycles
 
 
@@ -55,15 +60,17 @@ def check_scene_follows_unit_rules():
             registers.cond[chain][name] = words[chain][index]
     adc = np.zeros((4, count, 2), dtype=np.int64)
     hold = np.zeros((4, count + cond.LATENCY), dtype=bool)
+    dc_hold = np.zeros(count + cond.LATENCY, dtype=bool)
     presets = []
-    for t, (_valid, data, _time, hold_bits, preset, preset_gain, _manual) in enumerate(cycles):
+    for t, (_valid, data, _time, hold_bits, preset, preset_gain, _manual, *_dc, dc_hold_bit) in enumerate(cycles):
+        dc_hold[t] = bool(dc_hold_bit)
         for chain in range(4):
             word = (data >> (24 * chain)) & 0xFFFFFF
             adc[chain, t] = ((word & 0xFFF) - ((word & 0x800) << 1), (word >> 12) - ((word & 0x800000) >> 11))
             hold[chain, t] = bool((hold_bits >> chain) & 1)
         if preset:
             presets.append((t, preset, preset_gain))
-    scene = cond.condition_scene(adc, registers, hold, presets, None)
+    scene = cond.condition_scene(adc, registers, hold, presets, None, dc_hold=dc_hold)
 
     checked = 0
     for t in range(count - cond.LATENCY):
@@ -93,30 +100,39 @@ def check_front_end_settles_in_integers():
     assert cond.FrontEnd.apply(-2048, front.table[76]) == -2048
 
 
-def check_dc_estimate_converges_across_close_bursts():
-    # Twelve bursts 1,024 samples apart after a DC offset of (120, -90) LSB. The first rise loads an
-    # estimate from the first slots after reset, about 55 LSB short. Later rises must load estimates
-    # learned in the gaps, which a snapshot count that also ran in held slots never reaches.
+def _frozen_estimates(gap):
+    """Twelve bursts ``gap`` samples apart after a DC offset of (120, -90) LSB: each burst's estimate error.
+
+    The estimate subtracted while the DC estimate is frozen is x - y, constant over the frozen slots.
+    """
     offset = complex(120.0, -90.0)
     offsets = np.random.default_rng(11).uniform(-34.0, 34.0, 12)
     scenario = dict(seed=11, tables_seed=7, impairments=dict(dc=[offset.real, offset.imag]),
-                    bursts=[dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, ndata=1, mod=0,
+                    bursts=[dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, ndata=1, mod=0, gap=gap,
                                  offset=round(float(value), 3)) for value in offsets])
     built = vectors.build(scenario)
     outcomes = vectors.run_model(built, "fixed", "sync")
     assert all(outcome.result.status == 0 for outcome in outcomes)
-
-    # the estimate subtracted while a hold is high is x - y, constant over the held slots
-    count = built.adc_i.shape[1]
-    held = vectors.hold_levels(built.holds, count)[0, 1:count + 1]
-    rises = np.flatnonzero(held & ~np.concatenate([[False], held[:-1]]))
-    assert len(rises) == 12, rises
     x = built.adc_i[0] + 1j * built.adc_q[0]
     y = built.scene["out"][0, :, 0] + 1j * built.scene["out"][0, :, 1]
     errors = []
-    for rise in rises:
-        estimate = x[rise:rise + 64] - y[rise:rise + 64]
-        assert np.all(estimate[1:] == estimate[1]), rise
-        errors.append(abs(estimate[1] - offset))
-    assert errors[0] > 40.0, errors
+    for outcome in outcomes:
+        first = outcome.placement["arrival"] - built.first_time
+        estimate = x[first:first + 64] - y[first:first + 64]
+        assert np.all(estimate == estimate[0]), first
+        errors.append(abs(estimate[0] - offset))
+    return errors
+
+
+def check_dc_estimate_converges_across_close_bursts():
+    # Every burst gets the estimate of its window's snapshot slot, and no sample of a burst enters the
+    # estimate. Bursts 6,000 samples apart leave the loop about 3,600 slots between them, so the
+    # estimate converges across the bursts. The first burst's estimate is learned over the 1,900
+    # slots or so from reset to its snapshot slot, short of the offset.
+    errors = _frozen_estimates(6000)
+    assert errors[0] > 15.0, errors
     assert np.mean(errors[-6:]) < 12.0, errors
+    # 1,024 samples apart, each window's snapshot slot lies inside the burst before it, so the loop
+    # learns nothing between them and every burst gets the estimate frozen before the first one
+    errors = _frozen_estimates(1024)
+    assert max(errors) - min(errors) < 1e-9 and errors[0] > 15.0, errors

@@ -38,21 +38,30 @@ def check_scene_cache_matches_whole_scene():
     frontend = cond.FrontEnd(latency=16, settle=16)
     cache = cond.SceneCache(adc, registers, frontend, cycles)
 
-    holds, presets = [], []
-    steps = [("hold", 0b0011, 2000, 3600), ("preset", 0b0110, 5000, 52), ("hold", 0b0111, 6100, None),
-             ("fall", None, 8500, None), ("hold", 0b0101, 11000, 11900), ("preset", 0b0010, 9800, 70),
-             ("hold", 0b0010, 4400, 4500), ("hold", 0b0111, 15000, 17000)]
+    # the DC freezes come with the holds, as the vector writer adds them
+    holds, presets, freezes = [], [], []
+    steps = [("freeze", None, 1500, 2100), ("hold", 0b0011, 2000, 3600), ("preset", 0b0110, 5000, 52),
+             ("freeze", None, 5600, None), ("hold", 0b0111, 6100, None), ("fall", None, 8500, None),
+             ("hold", 0b0101, 11000, 11900), ("freeze", None, 10200, 12000), ("preset", 0b0010, 9800, 70),
+             ("hold", 0b0010, 4400, 4500), ("freeze", None, 14000, 14100), ("hold", 0b0111, 15000, 17000)]
     for kind, mask, cycle, value in steps:
         if kind == "hold":
             holds.append([mask, cycle, value])
         elif kind == "fall":
             holds[-1][2] = cycle
+            freezes[-1][2] = cycle
+        elif kind == "freeze":
+            freezes.append([1, cycle, value])
         else:
             presets.append((cycle, mask, value))
         hold = vectors.hold_levels(holds, total)
+        dc_hold = vectors.hold_levels(freezes, total)[0]
         upto = int(np.searchsorted(cycles, cycle)) + 5000
-        whole = cond.condition_scene(adc, registers, hold, presets, frontend, cycles)
-        _compare(cache.run(hold, presets, upto), whole, min(upto, COUNT))
-    whole = cond.condition_scene(adc, registers, hold, presets, frontend, cycles)
-    _compare(cache.run(hold, presets), whole, COUNT)
+        whole = cond.condition_scene(adc, registers, hold, presets, frontend, cycles, dc_hold=dc_hold)
+        _compare(cache.run(hold, presets, upto, dc_hold), whole, min(upto, COUNT))
+    whole = cond.condition_scene(adc, registers, hold, presets, frontend, cycles, dc_hold=dc_hold)
+    _compare(cache.run(hold, presets, None, dc_hold), whole, COUNT)
     assert len(whole["steps"]) > 10 and whole["blank"].any(), len(whole["steps"])
+    # the freezes must have moved the DC estimate
+    plain = cond.condition_scene(adc, registers, hold, presets, frontend, cycles)
+    assert not np.array_equal(plain["out"][0], whole["out"][0])

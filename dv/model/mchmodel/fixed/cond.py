@@ -18,9 +18,6 @@ UPDATE_SLOT = 16
 PERIOD_MIN = 32
 SINCE_MAX = (1 << 18) - 1
 DC_LIMIT = 1 << 27
-# the DC accumulators' snapshots: unheld slots between them, and how many are kept
-DC_SNAPSHOT_PERIOD = 1024
-DC_SNAPSHOTS = 4
 GAIN_MAX = 255
 GAIN_RESET = 0x40
 # the loop offset and its pending sum are taken modulo 1,024
@@ -30,8 +27,8 @@ OFFSET_MODULO = 1 << 10
 def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
     """DC removal and IQ correction of one chain's slots.
 
-    samples: int (T, 2) 12-bit {I, Q}; hold: bool (T,) sampled at each
-    sample's DC stage, or None. Returns int (T, 2) before blanking.
+    samples: int (T, 2) 12-bit {I, Q}; hold: bool (T,) the DC hold sampled
+    at each sample's DC stage, or None. Returns int (T, 2) before blanking.
     """
     samples = np.asarray(samples, dtype=np.int64)
     count = samples.shape[0]
@@ -44,10 +41,9 @@ def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
 
 
 def dc_removal(samples, shift, hold, state):
-    """y = x - (acc >>> k), acc += y unless held, and acc = the oldest snapshot at a rise of the hold.
+    """y = x - (acc >>> k), and acc += y unless the slot is held.
 
-    state: (acc_i, acc_q) at the first slot, which has slot count 0 (the
-    first slot after reset). Returns (y (T, 2), acc after the last sample).
+    state: (acc_i, acc_q) at the first slot. Returns (y (T, 2), acc after the last sample).
     """
     loops = [DcLoop(state[0]), DcLoop(state[1])]
     out = dc_run(samples, shift, hold, loops)
@@ -62,63 +58,38 @@ def dc_run(samples, shift, hold, loops):
     samples = np.asarray(samples, dtype=np.int64)
     out = np.zeros((len(samples), 2), dtype=np.int64)
     frozen = np.asarray(hold, dtype=bool).tolist()
-    last = DC_SNAPSHOT_PERIOD - 1
     for part in range(2):
         # DcLoop.slot written out, because this loop runs over every sample of a scene
         loop = loops[part]
         accumulator = loop.accumulator
-        snapshots = list(loop.snapshots)
-        was_held = loop.held
-        count = loop.count
         values = samples[:, part].tolist()
         result = [0] * len(values)
         for index, x in enumerate(values):
             before = accumulator
             result[index] = x - (before >> shift)
-            held = frozen[index]
-            if held:
-                if not was_held and snapshots:
-                    accumulator = snapshots[-1]
-            else:
+            if not frozen[index]:
                 accumulator = before + result[index]
                 if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
                     accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
-                if count & last == last:
-                    snapshots = [before] + snapshots[:DC_SNAPSHOTS - 1]
-                count += 1
-            was_held = held
         out[:, part] = result
         loop.accumulator = accumulator
-        loop.snapshots = snapshots
-        loop.held = was_held
-        loop.count = count
     return out
 
 
 class DcLoop:
-    """One component's DC accumulator with its snapshots (conditioner document, DC estimate of a burst)."""
+    """One component's DC accumulator (conditioner document, DC estimate of a burst)."""
 
     def __init__(self, accumulator=0):
         self.accumulator = accumulator
-        self.snapshots = []          # newest first, only those taken
-        self.held = False
-        self.count = 0               # slots with the hold low
 
     def slot(self, x, shift, held):
         before = self.accumulator
         y = x - (before >> shift)
-        if held and not self.held:
-            if self.snapshots:
-                self.accumulator = self.snapshots[-1]
-        elif not held:
+        if not held:
             value = before + y
             if value >= DC_LIMIT or value < -DC_LIMIT:
                 value = ((value + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
             self.accumulator = value
-            if self.count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
-                self.snapshots = [before] + self.snapshots[:DC_SNAPSHOTS - 1]
-            self.count += 1
-        self.held = held
         return y
 
 
@@ -233,14 +204,16 @@ class ChainState:
 
 
 def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles=None, save_at=None,
-                    resume=None):
+                    resume=None, dc_hold=None):
     """Every chain of a scene through the conditioner, one input slot per sample.
 
     adc: int (chains, T, 2) samples before the front end's gain stage.
     cycles: int (T,) the input cycle that presents each sample, increasing,
     or None for one sample per cycle from cycle 0 (sample t in cycle t).
     hold: bool (chains, C + LATENCY) level of cond_hold in each input cycle,
-    C being the cycle after the last sample's, or None.
+    C being the cycle after the last sample's, or None. It holds the AGC
+    loops only. dc_hold: bool (C + LATENCY) the DC estimate's hold of every
+    chain in each input cycle (the window freeze or cond_dc_hold), or None.
     presets: (cycle, chain mask, word) pulses of cond_preset_valid.
     frontend: FrontEnd applying the gain words, or None for none.
     Returns dict: out (chains, T, 2) after blanking, blank (chains, T), gain
@@ -262,6 +235,7 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
     if hold is None:
         hold = np.zeros((chains, total + LATENCY), dtype=bool)
     hold = np.asarray(hold, dtype=bool)
+    dc_hold = np.zeros(hold.shape[1], dtype=bool) if dc_hold is None else np.asarray(dc_hold, dtype=bool)
     out = np.zeros_like(adc)
     raw = np.zeros_like(adc)
     blank = np.zeros((chains, count), dtype=bool)
@@ -280,7 +254,7 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
             # no gain word can move: the datapath alone
             y = adc[chain]
             if state.ctrl & 1:
-                y, _ = dc_removal(y, state.shift, hold[chain, cycles + 1], (0, 0))
+                y, _ = dc_removal(y, state.shift, dc_hold[cycles + 1], (0, 0))
             out[chain] = iq_correction(y, state.ctrl, *registers_iq(registers, chain))
             raw[chain] = out[chain]
             continue
@@ -294,7 +268,7 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
                 target[chain, :start] = resume[key][chain, :start]
             steps += [(c, t, word) for c, t, word in resume["steps"] if c == chain and t < start]
         result = _chain_loop(adc[chain], state, hold[chain], chain_presets, frontend, cycles.tolist(), start,
-                             save_at)
+                             save_at, dc_hold)
         (out[chain, start:], blank[chain, start:], gains[chain, start:], applied[chain, start:],
          raw[chain, start:], offsets[chain, start:]) = result[:6]
         steps += [(chain, t, word) for t, word in result[6]]
@@ -311,8 +285,10 @@ def registers_iq(registers, chain):
     return words["IQ_A"], words["IQ_B"]
 
 
-def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_at=None):
+def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_at=None, dc_hold=None):
     """One chain's slots from ``start`` on, with ``state`` as it stands before that slot.
+
+    hold is the chain's AGC hold and dc_hold the DC hold in each cycle (none when None).
 
     Returns the outputs from ``start`` on, the steps and a copy of the state before slot ``save_at``.
     """
@@ -357,7 +333,7 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
 
         # DC removal, hold sampled at the DC stage (one cycle after the input cycle)
         if dc_on:
-            held_dc = bool(hold[cycle + 1])
+            held_dc = dc_hold is not None and bool(dc_hold[cycle + 1])
             y_i = state.dc_loops[0].slot(x_i, state.shift, held_dc)
             y_q = state.dc_loops[1].slot(x_q, state.shift, held_dc)
         else:
@@ -470,12 +446,14 @@ class SceneCache:
         self.offset = np.zeros((chains, count), dtype=np.int64)
         self.steps = [[] for _ in range(chains)]
         self.hold = None
+        self.dc_hold = None
         self.presets = [None] * chains
         self.states = [None] * chains
         self.valid = [0] * chains
 
-    def run(self, hold, presets=(), upto=None):
-        """``condition_scene(adc, registers, hold, presets, frontend, cycles)`` for the slots before ``upto``.
+    def run(self, hold, presets=(), upto=None, dc_hold=None):
+        """``condition_scene(adc, registers, hold, presets, frontend, cycles, dc_hold=dc_hold)`` for the slots
+        before ``upto``.
 
         The arrays hold only those slots, and the steps only theirs. None
         stands for the whole scene. The arrays are views of the cache's own,
@@ -487,12 +465,20 @@ class SceneCache:
         if hold is None:
             hold = np.zeros((chains, total + LATENCY), dtype=bool)
         hold = np.asarray(hold, dtype=bool)
+        dc_hold = np.zeros(hold.shape[1], dtype=bool) if dc_hold is None else np.asarray(dc_hold, dtype=bool)
+        dc_changed = None
+        if self.dc_hold is not None:
+            differ = np.flatnonzero(self.dc_hold != dc_hold) if len(self.dc_hold) == len(dc_hold) else [0]
+            dc_changed = int(differ[0]) if len(differ) else None
+        self.dc_hold = dc_hold.copy()
         enabled = (self.registers.ctrl >> 4) & 0xF
         for chain in range(chains):
             if not (enabled >> chain) & 1:
                 continue
             chain_presets = sorted((cycle, word) for cycle, mask, word in presets if (mask >> chain) & 1)
             changed = self._first_change(chain, hold[chain], chain_presets)
+            if dc_changed is not None and self.registers.cond[chain]["CTRL"] & 1:
+                changed = dc_changed if changed is None else min(changed, dc_changed)
             if changed is not None:
                 first = int(np.searchsorted(self.cycles, changed - RESUME_MARGIN))
                 self.valid[chain] = min(self.valid[chain], first)
@@ -554,7 +540,7 @@ class SceneCache:
             # no gain word can move: the datapath alone, as condition_scene runs it
             y = self.adc[chain, start:stop]
             if words["CTRL"] & 1:
-                y = dc_run(y, words["DC"] & 0xF, hold[self.cycles[start:stop] + 1], state)
+                y = dc_run(y, words["DC"] & 0xF, self.dc_hold[self.cycles[start:stop] + 1], state)
             self.out[chain, start:stop] = iq_correction(y, words["CTRL"], words["IQ_A"], words["IQ_B"])
             self.raw[chain, start:stop] = self.out[chain, start:stop]
             return state
@@ -562,7 +548,7 @@ class SceneCache:
         end = min(stop + 1, self.adc.shape[1])
         keep = stop - start if stop < self.adc.shape[1] else None
         result = _chain_loop(self.adc[chain, start:end], state, hold, presets, self.frontend,
-                             self.cycle_list[start:end], 0, keep)
+                             self.cycle_list[start:end], 0, keep, self.dc_hold)
         length = stop - start
         self.out[chain, start:stop] = result[0][:length]
         self.blank[chain, start:stop] = result[1][:length]

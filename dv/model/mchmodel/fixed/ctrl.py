@@ -87,3 +87,13 @@ def opening(arm_time, descriptor):
     open_time = ready if late else descriptor.start
     nothing_left = late and ready >= ((descriptor.start + descriptor.win) & mask)
     return late, open_time, nothing_left
+
+
+# samples from a window's DC snapshot time back to open - 2(N + CP) (burst controller document, DC snapshot
+# time and hold)
+DC_SNAP_AHEAD = 32
+
+
+def dc_snapshot_time(open_time, descriptor):
+    """The snapshot time s = open - 2(N + CP) - 32 of an armed window, or 0 where that is negative."""
+    return max(open_time - 2 * (descriptor.n + descriptor.cp) - DC_SNAP_AHEAD, 0)
