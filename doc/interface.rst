@@ -266,6 +266,15 @@ closes without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
+DC removal follows the same holds. While any chain's ``agc_hold`` is high
+the DC estimates of all chains are frozen. Every armed window marks the
+sample open - N - CP - 32, where ``open`` is its first position, and at its
+crossing every chain's estimate returns to its value after that sample,
+so a burst is corrected with an estimate that holds none of its samples.
+When the holds fall the estimate resumes from there, and the samples of a
+detected burst never enter it. The conditioner document (DC estimate of a
+burst) gives the exact slots.
+
 Interrupt
 ---------
 

@@ -25,6 +25,9 @@ cond_cfg               in    4 x 256       Conditioner words 0 to 7 of each chai
 cond_hold              in    4             AGC hold per chain
 cond_preset_valid      in    4             Load ``cond_preset_gain`` into the chain's gain word
 cond_preset_gain       in    8             Preset gain word
+cond_dc_snap_valid     in    1             Pulse: ``cond_dc_snap_time`` is a window's snapshot time
+cond_dc_snap_time      in    64            Sample time of the DC snapshot slot
+cond_dc_restore        in    1             Pulse: every chain's DC accumulator returns to its snapshot
 cond_agc_gain          out   4 x 8         Gain word per chain, to the front end
 cond_out_valid         out   1             One conditioned slot
 cond_out_time          out   64            Its sample time
@@ -62,15 +65,14 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
 
 1. DC removal (``CTRL.DC_EN``). The accumulator ``acc`` (28 bits, reset to
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
-   ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except while the chain's
-   ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
-   but still subtracted). In the slot where the hold rises, acc is instead
-   loaded with one of its own snapshots (see `DC estimate of a burst`_).
-   With DC_EN low, ``y = x`` and acc and its snapshots are cleared.
-   The hold is sampled in the cycle after the sample's input cycle, when the
-   sample is in the DC stage, so a hold that rises in cycle h freezes the
-   estimate from the slot presented in cycle h - 1. A disabled chain keeps
-   acc and its snapshots cleared.
+   ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except in a slot that
+   is held, when acc keeps its value (the estimate is frozen but still
+   subtracted). A slot is held when any bit of ``cond_hold`` is high, so
+   the DC hold is common to all chains (see `DC estimate of a burst`_).
+   The hold is sampled in the cycle after the slot's input cycle, when the
+   slot is in the DC stage. With DC_EN low, ``y = x`` and acc and its
+   snapshot are cleared. A disabled chain keeps acc and its snapshot
+   cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -105,54 +107,133 @@ inside the band, where the channel estimate cannot follow it and the noise
 variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
 variance by 1.5 dB and single bursts by up to 5 dB.
 
-We therefore freeze an estimate from before the burst. Every chain counts
-its slots whose hold is low, modulo 1,024 from reset (the first such slot
-has count 0), and keeps four snapshots of each accumulator, ``snap[0]``
-(newest) to ``snap[3]`` (oldest), 28 bits each, with the number of
-snapshots taken since acc was last cleared, which saturates at 4 (call it
-``taken``). The snapshots and ``taken`` are cleared with acc:
+We therefore subtract from a burst an estimate taken before its first
+sample, and we keep the burst's samples out of the estimate afterwards. The
+burst controller sends, for every window it arms, a snapshot time
+s = open - N - CP - 32 (controller document, DC snapshot and restore). A
+burst's window position is the last sample of its first short preamble
+(interface document, Job descriptors), and the window's positions begin at
+``open``, so a burst whose position lies in the window has no sample before
+open - N - CP + 1, 33 samples after s. Each chain keeps one snapshot
+``snap`` of each accumulator, 28 bits, cleared with acc. (A burst found at
+the window's first position whose true position lies more than 32 samples
+before ``open`` can have samples before s. Such a burst belongs to an
+earlier window.)
 
-* In a slot whose hold is low and whose count is 1,023, the snapshots move
-  one place older (``snap[3]`` takes ``snap[2]`` and so on) and ``snap[0]``
-  takes acc as it was before the slot. ``taken`` counts up.
-* A slot whose hold is high while the chain's hold in the previous slot was
-  low (or that is the first slot after reset) is a rise slot. It forms y
-  from the current acc as usual, and acc is then loaded with the oldest
-  snapshot taken, ``snap[taken - 1]``. With ``taken`` = 0 acc keeps its
-  value.
+**Snapshot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
+``cond_dc_snap_time`` the pending snapshot time from cycle p + 1, and
+replaces a time that is still pending. The snapshot slot is the first slot
+presented in cycle p or later whose sample time is at least the pending
+time. In the cycle after the snapshot slot's DC stage, the snap of every
+chain takes acc, which then includes the snapshot slot's own update (or
+its frozen value, when the slot is held), and the time is no longer
+pending. A pulse in the cycle of the snapshot slot's DC stage does not stop
+that snapshot, and its own time is pending afterwards. The controller's
+timing makes the snapshot slot the slot with sample time s whenever the
+sample time advances by one per slot.
 
-Once four snapshots exist, the estimate loaded at a rise is the one from
-3,072 to 4,095 unheld slots earlier. Held slots do not count, because the
-loop learns nothing in them, so a burst keeps what the loop learned in the
-gaps between earlier bursts. Counting every slot instead would load, after
-bursts with short gaps, the estimate the previous burst froze, and a poor
-estimate from soon after reset would never improve. The unheld slots before
-a rise are at least the stretch from the burst's start to its crossing,
-and 3,072 is more than any crossing lies behind its burst's
-start at high SNR, where the false offset matters, for N = 4,096 with CP up
-to 512 (about 2,600 samples). With CP = 1,024 the crossing can come up to
-about 3,100 samples in, and at low SNR later still, so a few hundred
-samples of preamble can be left in the snapshot, which matters only against
-a small noise. Within 4,096 unheld slots of reset, or of DC_EN being set, the
-oldest snapshot there is stands in, so an early burst takes a younger and
-less converged estimate. A gain step between the snapshot and the rise
-leaves the offset at the old gain. When bursts follow each other closely,
-the gaps are too short to hold 3,072 unheld slots, and the snapshot then
-comes from the gaps and preambles of earlier bursts, whose preambles it
-partly contains, as the estimate did before the snapshots.
+**Restore.** A ``cond_dc_restore`` pulse in cycle r loads every chain's acc
+with its snap at the end of cycle r. A slot in the DC stage in cycle r
+forms y from acc as it was. The controller sends the pulse for every
+crossing of an armed window, in the cycle in which the crossing's hold
+reaches ``cond_hold``, so that slot is the first one held by the crossing.
 
-The short EVM run shows the difference (the 20 bursts of ``targets.py run
-evm --bursts 20``, 1,024 samples apart at N = 1,024, 30 dB, a DC offset of
-(23, -17) LSB on chain 0). With a count of every slot, all 20 rises load the
-estimate taken 1,023 slots after reset, which is 11 LSB off, and the EVM of
-the bit-true model and of the twin falls to -19.88 dB. Counting unheld
-slots, the first two rises are 11 LSB off and later ones 2 to 9 LSB, and the
-EVM is -20.76 dB for the model, the twin and the RTL alike. An estimate
-frozen at the rise, as before the snapshots, gives -20.81 dB on the same
-bursts, because its preamble content costs little EVM at this SNR. What it
-costs is the noise variance bias described above. Subtracting the true
-offset would give -21.22 dB. The model figures come from variants applied to
-a copy of its conditioner.
+**Clear.** In a cycle with DC_EN low, or with the chain disabled, acc and
+snap are cleared, whatever else happens in that cycle. Reset clears acc,
+snap and the pending time. A snapshot and a restore in the same cycle
+exchange acc and snap. The controller never sends them that close, because
+a crossing comes at least N/2 + 76 samples after its window's snapshot
+slot.
+
+A burst that is detected therefore goes through these steps:
+
+#. Up to the snapshot slot the loop learns as usual. The snapshot holds
+   nothing of the burst.
+#. From the snapshot slot to the crossing the loop learns the burst's
+   preambles, every pair before the last and the last up to the crossing.
+#. At the crossing acc returns to the snapshot, and the held slots from the
+   crossing to the burst's end time subtract that estimate and leave acc
+   as it is.
+#. When the hold falls, the loop resumes from the snapshot, so nothing of
+   the burst from the snapshot slot to its end stays in the estimate.
+
+The DC hold is common to all chains because a burst reaches every antenna,
+including chains outside its mask. Back-to-back bursts may differ in their
+masks, and a chain that learned from an earlier burst outside its mask would
+carry that burst's preamble into a later burst that uses the chain.
+
+The restore is tied to the crossing rather than to a rise of the hold,
+because a hold can rise without one and a crossing can come without a
+rise. A window with ``preset`` set raises its hold at its commit, at least
+20 samples before its snapshot slot. The estimate then stays frozen from
+before the snapshot, the snapshot copies it, and the restore at the
+crossing finds acc equal to snap. When an earlier burst still holds the
+chains at the snapshot slot, the snapshot copies the frozen estimate, which
+is clean because it was restored at that burst's own crossing. If that hold
+is still high at the crossing, acc has not moved since the snapshot and the
+restore changes nothing. Otherwise the loop learned the gap and the new
+burst's preambles after the fall, and the restore drops them.
+
+A window that closes without a crossing (a timeout or an abort before the
+crossing) sends no restore, and the loop keeps what it learned, because no
+burst was detected. A clear between the snapshot and the crossing clears
+snap as well, so the burst gets the cleared estimate rather than its own
+preamble. The estimate is in input units at the gain of the snapshot slot,
+so a gain step between the snapshot and the burst leaves it at the old gain.
+A burst that no window detects is learned like any other signal.
+
+Worked cases
+~~~~~~~~~~~~
+
+The cases below assume one sample per cycle and the sample times of the
+controller document (At the ports), where a crossing's hold is seen by the
+DC stage from sample c + 44 for a crossing at sample c.
+
+* One burst after 6,000 samples of silence, N = 2,048, CP = 32, K = 2,
+  S = 2, window position d = 6,000 (a window that is not late). Then
+  s = 6,000 - 2,080 - 32 = 3,888, and the burst's first sample is 3,921.
+  The crossing comes in the last pass, near the second pair's short
+  preamble, about 2 x 2,080 + 1,024 samples after d. Slot c + 44 is held and
+  formed from acc as it was, and from slot c + 45 on every slot of the
+  burst subtracts the estimate of slot 3,888.
+* K = 5 with S = 255 and N = 4,096, CP = 1,024. The crossing comes about
+  4 x 255 x 5,120 + 3,072 samples after the burst's start. The snapshot
+  register keeps slot s for as long as that takes.
+* Back-to-back bursts one CP apart. Burst A is bound and held until its
+  end time e, and the DC stage sees its hold low from sample e + 8. The
+  next window is armed at A's decision. Its burst B starts at e + CP, and
+  with B's position at the window's start s = e + CP - 33. For CP up to 40 the snapshot slot is held and copies
+  A's frozen estimate. For a larger CP it copies that estimate plus what
+  the loop learned from e + 8 to s, which is silence between the bursts.
+  B's preamble is learned from e + 8 on and dropped at B's crossing.
+* A window that opens late, with arm time T. Then open = T + N + CP + 64
+  and s = T + 32, later than any slot the conditioner can still compare
+  when the time arrives (controller document, DC snapshot and restore).
+* A window with ``preset``, committed in cycle m. Its hold is seen by the
+  DC stage from the slot presented in cycle m + 1, sample T + 12 at the
+  latest, and s >= T + 32, so the snapshot copies the estimate frozen after
+  slot T + 11 or an earlier one. Its crossing comes with the hold already high, and the restore
+  changes nothing.
+* A timeout without a crossing, and an abort before the crossing: the
+  snapshot is taken if its slot comes before the next window's time
+  arrives, and nothing loads it. An abort after the crossing: the restore
+  has happened, the hold falls two cycles after the abort is acted on, and
+  the loop resumes from the snapshot.
+* An earlier burst's hold still high at the crossing: acc equals snap, and
+  the restore changes nothing.
+* DC_EN written low and high again about 100 samples before a burst. If
+  DC_EN is low at the snapshot slot, snap is zero. If it goes low after the
+  snapshot slot, snap is cleared then. If it is high again before the
+  snapshot slot, snap holds what the loop learned since, which is no
+  sample of the burst. In each case the restore gives the burst no sample
+  of its own preamble.
+* Reset in mid-burst clears acc, snap, the pending time and every hold of
+  the controller, so the next burst gets the estimate learned from the
+  reset to its own snapshot slot.
+
+A time jump on the input (``cond_time_err``) moves the snapshot slot to the
+first slot at or past s, which can be a different sample, and the burst is
+flagged ``time_err``.
 
 Power meter
 -----------
@@ -298,9 +379,9 @@ Hold and timing at the ports
 ----------------------------
 
 The hold is set by the burst controller (see the AGC hold section of its
-document). While a chain's ``cond_hold`` is high its DC estimate is frozen
-at the snapshot loaded at the rise, and its loop makes no update. Presets
-and a manual gain change still apply.
+document). While any chain's ``cond_hold`` is high the DC estimates of all
+chains are frozen, and while a chain's own ``cond_hold`` is high its loop
+makes no update. Presets and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -387,28 +468,29 @@ cond_edges                  Gain words driven into both clamps, IQ outputs into
                             16, and a chain with its meter off
 ==========================  ====================================================
 
-Every test also holds chain 3 for 600 of every 1,200 cycles, so its holds
-rise with none to four DC snapshots taken. A fault that lets a snapshot be
-taken in a held slot shows only when a hold rises with the count at exactly
-1,023, which no unit test reaches. The top-level tests
-``top_dc_snapshot_hold_rx`` and ``top_dc_snapshot_hold_sync`` reach it and
-fail on that fault (verification plan, Corner cases). Before the snapshots were added
-the four tests reached all 150 line and branch points of the conditioner's
-RTL in Verilator's coverage build (run by hand on the unit's file list, not
-part of CI). That has not been measured again since.
+Every test also holds chain 3 for 600 of every 1,200 cycles, which freezes
+the DC estimate of every chain, and sends snapshot times and restores.
+``cond_dc_snapshot`` works the rules of `DC estimate of a burst`_ one by
+one: a pending time replaced before its slot, a time already passed, a
+snapshot slot that is held, a restore with the chains held and unheld, a
+snapshot and a restore in one cycle, DC_EN low across a snapshot and
+across a restore, a chain disabled between snapshot and restore, and tvalid
+gaps around the snapshot slot. The expected values come from
+``gen_cond.py``, which implements this document.
 
 The unit tests hold the RTL to this document but cannot show that the
-estimate is a good one. For that the model's
-``check_dc_estimate_converges_across_close_bursts`` runs twelve bursts
-1,024 samples apart after a DC offset of (120, -90) LSB. Its first rise
-loads an estimate about 55 LSB off, and the last six rises must average
-under 12 LSB. A count of every slot fails it with 55 LSB at every rise.
+estimate is a good one. The top-level tests of the verification plan
+(Corner cases, DC estimate of a burst) compare the RTL with the reference
+model on the bursts that exposed the preamble content: several pairs after
+silence, back-to-back bursts on four chains with different masks, and a
+clear of DC_EN shortly before a burst. They check that the noise variance
+stays at its floor and every bin is decoded.
 
 Reset
 -----
 
 Reset clears the pipeline, the DC accumulators, their snapshots, the
-slot count, the meter and the AGC state (the loop offset and its pending
+pending snapshot time, the meter and the AGC state (the loop offset and its pending
 sum included), and sets every gain word to 64
 (the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in

@@ -62,6 +62,28 @@ The walk port between tracking and the reorder buffer has no ready. Its
 request is registered in tracking and again in the reorder buffer before
 the RAM address, and its answer comes from a register.
 
+Controller to conditioner
+-------------------------
+
+The controller drives the conditioner's hold, preset and DC snapshot inputs
+straight from its registers, with no stage, because the cycle of each one
+is part of the conditioner's specification:
+
+=========================  =========================  =======================================
+Controller output          Conditioner input          Content
+=========================  =========================  =======================================
+``ctrl_hold``              ``cond_hold``              AGC hold per chain, also ``agc_hold``
+``ctrl_preset_valid``      ``cond_preset_valid``      Gain preset per chain
+``ctrl_preset_gain``       ``cond_preset_gain``       Preset word
+``ctrl_dc_snap_valid``     ``cond_dc_snap_valid``     An armed window's snapshot time
+``ctrl_dc_snap_time``      ``cond_dc_snap_time``      Snapshot time s (64 bits)
+``ctrl_dc_restore``        ``cond_dc_restore``        A crossing of the armed window
+=========================  =========================  =======================================
+
+The controller document (DC snapshot and restore) gives the cycles and the
+conditioner document (DC estimate of a burst) what the conditioner does
+with them.
+
 FFT output fork
 ---------------
 

@@ -29,7 +29,8 @@ Module                      Contents
 ``mch_ctrl_ctx``            Record store: the two record RAMs, the read
                             arbiter and the response register
 ``mch_ctrl_arm``            Descriptor checks, window opening time
-``mch_ctrl_hold``           Per-slot AGC hold and gain preset
+``mch_ctrl_hold``           Per-slot AGC hold and gain preset, DC snapshot
+                            time and restore
 ``mch_ctrl_report``         Per-slot results, slot-order queue, report
                             register
 ``mch_ctrl_fifo``           Small flop FIFO used for the descriptor queue and
@@ -456,6 +457,56 @@ check the rules above at the ports: every fall of a bound burst's hold is
 exact, and a preset window's rise and preset step come before its window
 opens.
 
+DC snapshot and restore
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The conditioner keeps the DC estimate that it subtracts from a burst free
+of the burst's samples (conditioner document, DC estimate of a burst). For
+that the controller tells it, for every window, where the window's bursts
+can begin and when one was found. Both signals leave ``mch_ctrl_hold``
+from registers.
+
+=========================  =====  ====================================================
+Output                     Width  Meaning
+=========================  =====  ====================================================
+``ctrl_dc_snap_valid``     1      Pulse: a window entered ARMED
+``ctrl_dc_snap_time``      64     Its snapshot time s, valid with the pulse
+``ctrl_dc_restore``        1      Pulse: a crossing of the armed window reached the hold
+=========================  =====  ====================================================
+
+For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
+high in cycle m + 2 with
+
+  s = open - N - CP - ``MCH_DC_SNAP_AHEAD``, with ``MCH_DC_SNAP_AHEAD`` = 32,
+
+a 64-bit unsigned difference formed in two 32-bit halves from
+``ctrl_arm_open`` and the arming pipeline's N + CP. INVALID and LATE
+descriptors send nothing. Because open >= T + warm-up (`Opening time`_),
+s >= T + 32, and s = T + 32 for a late window. The conditioner compares s
+from the slot presented in cycle m + 2, which is capture + 8. Sample T
+was presented at the latest in capture - 5, because ``ctrl_now`` is the
+conditioner's output time, so that slot's time is at most T + 13 when the
+time advances by one per slot, and the snapshot slot is always the slot
+with time s. No subtraction can wrap: a window that is not late has
+start >= T + warm-up > N + CP + 32.
+
+For a crossing counted in cycle x (``ctrl_cross_valid`` with its slot
+ARMED, the event that sets the hold bit), ``ctrl_dc_restore`` is high in
+cycle x + 2, together with the rise of the window's hold on ``ctrl_hold``.
+It is sent for every counted crossing, also when the window's hold is
+already set by its preset or the chains are held by an earlier burst. Ignored
+crossings send none. A preset window's commit raises the hold but sends no
+restore.
+
+The double correlator finds a window only when its peak reaches the
+threshold, which its first crossing did before, so every bound burst gets a
+restore. Between the snapshot time and the restore the window stays ARMED, and only
+one window is armed at a time, so the restore always follows its own
+window's snapshot. A window that closes before its snapshot slot leaves its
+time pending in the conditioner until the next window's time replaces it,
+which is harmless because only a crossing of an armed window loads the
+snapshot. Reset clears both pulses.
+
 Interrupt and sticky status
 ---------------------------
 
@@ -731,6 +782,10 @@ invalid         Every descriptor rule broken once, legal corners, CP on
 timeout         TIMEOUT report, hold from a crossing to the timeout
 hold            Hold until the burst's end time, preset held back by
                 another burst's hold
+dcsnap          Snapshot time and cycle for windows that open on time,
+                late and with a preset, none for INVALID and LATE ones,
+                restore at counted crossings only, with the hold already
+                high, after an abort and across a reset
 shadow          Register write and descriptor push in the capture cycle,
                 register write in the decision cycle
 tables          Loads of both sets, SLVERR and nothing written on a set in
