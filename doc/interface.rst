@@ -266,14 +266,14 @@ closes without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
-DC removal follows the same holds. While any chain's ``agc_hold`` is high
-the DC estimates of all chains are frozen. Every armed window marks the
-sample open - N - CP - 32, where ``open`` is its first position, and at its
-crossing every chain's estimate returns to its value after that sample,
-so a burst is corrected with an estimate that holds none of its samples.
-When the holds fall the estimate resumes from there, and the samples of a
-detected burst never enter it. The conditioner document (DC estimate of a
-burst) gives the exact slots.
+DC removal has a hold of its own. Every armed window marks the sample
+open - N - CP - 32, where ``open`` is its first position. At the window's
+crossing the DC estimate of every chain returns to its value after that
+sample and is frozen on all chains until the window's ``agc_hold`` falls.
+So a burst is corrected with an estimate that holds none of its samples,
+and the samples of a detected burst never enter it. A preset window's
+``agc_hold`` from its arming does not freeze the estimate. The
+conditioner document (DC estimate of a burst) gives the exact slots.
 
 Interrupt
 ---------

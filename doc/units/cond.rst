@@ -28,6 +28,7 @@ cond_preset_gain       in    8             Preset gain word
 cond_dc_snap_valid     in    1             Pulse: ``cond_dc_snap_time`` is a window's snapshot time
 cond_dc_snap_time      in    64            Sample time of the DC snapshot slot
 cond_dc_restore        in    1             Pulse: every chain's DC accumulator returns to its snapshot
+cond_dc_hold           in    1             DC hold, common to all chains
 cond_agc_gain          out   4 x 8         Gain word per chain, to the front end
 cond_out_valid         out   1             One conditioned slot
 cond_out_time          out   64            Its sample time
@@ -67,10 +68,10 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
    ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except in a slot that
    is held, when acc keeps its value (the estimate is frozen but still
-   subtracted). A slot is held when any bit of ``cond_hold`` is high, so
-   the DC hold is common to all chains (see `DC estimate of a burst`_).
-   The hold is sampled in the cycle after the slot's input cycle, when the
-   slot is in the DC stage. With DC_EN low, ``y = x`` and acc and its
+   subtracted). A slot is held when ``cond_dc_hold`` is high, which holds
+   all chains at once (see `DC estimate of a burst`_). The hold is sampled
+   in the cycle after the slot's input cycle, when the slot is in the DC
+   stage. With DC_EN low, ``y = x`` and acc and its
    snapshot are cleared. A disabled chain keeps acc and its snapshot
    cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
@@ -135,8 +136,15 @@ sample time advances by one per slot.
 **Restore.** A ``cond_dc_restore`` pulse in cycle r loads every chain's acc
 with its snap at the end of cycle r. A slot in the DC stage in cycle r
 forms y from acc as it was. The controller sends the pulse for every
-crossing of an armed window, in the cycle in which the crossing's hold
-reaches ``cond_hold``, so that slot is the first one held by the crossing.
+crossing of an armed window, in the cycle in which the crossing raises
+``cond_dc_hold`` (and ``cond_hold``), so that slot is the first one held by
+the crossing.
+
+**DC hold.** The controller raises ``cond_dc_hold`` at a crossing, together
+with the restore, and keeps it high for as long as the hold of that
+crossing's window stays set (until the burst's end time, or until the
+window closes without a detection). It is the OR of these holds over all
+windows in flight, whatever their chain masks.
 
 **Clear.** In a cycle with DC_EN low, or with the chain disabled, acc and
 snap are cleared, whatever else happens in that cycle. Reset clears acc,
@@ -157,22 +165,31 @@ A burst that is detected therefore goes through these steps:
 #. When the hold falls, the loop resumes from the snapshot, so nothing of
    the burst from the snapshot slot to its end stays in the estimate.
 
+The end time comes from the decided timing, and the DC stage sees the fall
+8 samples after it (controller document, At the ports). A burst timed d
+samples early inside its CP therefore leaves its last d - 8 data samples,
+and never a preamble sample, to the loop.
+
 The DC hold is common to all chains because a burst reaches every antenna,
 including chains outside its mask. Back-to-back bursts may differ in their
 masks, and a chain that learned from an earlier burst outside its mask would
 carry that burst's preamble into a later burst that uses the chain.
 
-The restore is tied to the crossing rather than to a rise of the hold,
-because a hold can rise without one and a crossing can come without a
-rise. A window with ``preset`` set raises its hold at its commit, at least
-20 samples before its snapshot slot. The estimate then stays frozen from
-before the snapshot, the snapshot copies it, and the restore at the
-crossing finds acc equal to snap. When an earlier burst still holds the
-chains at the snapshot slot, the snapshot copies the frozen estimate, which
-is clean because it was restored at that burst's own crossing. If that hold
-is still high at the crossing, acc has not moved since the snapshot and the
-restore changes nothing. Otherwise the loop learned the gap and the new
-burst's preambles after the fall, and the restore drops them.
+The DC hold starts at the crossing and not with ``cond_hold``, because a
+window with ``preset`` set raises its AGC hold at its commit, whose cycle
+depends on when the window before it closed. A DC hold from the commit would
+make the snapshot, and every estimate after it, depend on that cycle. From
+the crossing on, the DC hold and the restore fall on samples that the
+crossing places, and the snapshot slot on the sample s, so the estimate
+depends on samples only. Until its crossing a preset window's chains keep
+learning, as any other window's do.
+
+When an earlier burst still holds at the snapshot slot, the snapshot
+copies the frozen estimate, which is clean because it was restored at that
+burst's own crossing. If that hold is still high at the crossing, acc has
+not moved since the snapshot and the restore changes nothing. Otherwise
+the loop learned the gap and the new burst's preambles after the fall, and
+the restore drops them.
 
 A window that closes without a crossing (a timeout or an abort before the
 crossing) sends no restore, and the loop keeps what it learned, because no
@@ -202,18 +219,17 @@ DC stage from sample c + 44 for a crossing at sample c.
 * Back-to-back bursts one CP apart. Burst A is bound and held until its
   end time e, and the DC stage sees its hold low from sample e + 8. The
   next window is armed at A's decision. Its burst B starts at e + CP, and
-  with B's position at the window's start s = e + CP - 33. For CP up to 40 the snapshot slot is held and copies
-  A's frozen estimate. For a larger CP it copies that estimate plus what
+  with B's position at the window's start s = e + CP - 33. For CP up to 40
+  the snapshot slot is held and copies A's frozen estimate. For a larger CP it copies that estimate plus what
   the loop learned from e + 8 to s, which is silence between the bursts.
   B's preamble is learned from e + 8 on and dropped at B's crossing.
 * A window that opens late, with arm time T. Then open = T + N + CP + 64
   and s = T + 32, later than any slot the conditioner can still compare
   when the time arrives (controller document, DC snapshot and restore).
-* A window with ``preset``, committed in cycle m. Its hold is seen by the
-  DC stage from the slot presented in cycle m + 1, sample T + 12 at the
-  latest, and s >= T + 32, so the snapshot copies the estimate frozen after
-  slot T + 11 or an earlier one. Its crossing comes with the hold already high, and the restore
-  changes nothing.
+* A window with ``preset``. Its AGC hold rises at its commit, but the DC
+  hold does not, so the snapshot slot s is an unheld slot unless an
+  earlier burst holds. At the crossing the restore and the DC hold come as
+  for any window, although ``cond_hold`` is already high.
 * A timeout without a crossing, and an abort before the crossing: the
   snapshot is taken if its slot comes before the next window's time
   arrives, and nothing loads it. An abort after the crossing: the restore
@@ -379,9 +395,9 @@ Hold and timing at the ports
 ----------------------------
 
 The hold is set by the burst controller (see the AGC hold section of its
-document). While any chain's ``cond_hold`` is high the DC estimates of all
-chains are frozen, and while a chain's own ``cond_hold`` is high its loop
-makes no update. Presets and a manual gain change still apply.
+document). While ``cond_dc_hold`` is high the DC estimates of all chains
+are frozen, and while a chain's own ``cond_hold`` is high its AGC loop makes
+no update. Presets and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -468,14 +484,14 @@ cond_edges                  Gain words driven into both clamps, IQ outputs into
                             16, and a chain with its meter off
 ==========================  ====================================================
 
-Every test also holds chain 3 for 600 of every 1,200 cycles, which freezes
-the DC estimate of every chain, and sends snapshot times and restores.
+Every test also holds chain 3 for 600 of every 1,200 cycles, raises the DC
+hold for 700 of every 2,100 cycles, and sends snapshot times and restores.
 ``cond_dc_snapshot`` works the rules of `DC estimate of a burst`_ one by
 one: a pending time replaced before its slot, a time already passed, a
-snapshot slot that is held, a restore with the chains held and unheld, a
-snapshot and a restore in one cycle, DC_EN low across a snapshot and
-across a restore, a chain disabled between snapshot and restore, and tvalid
-gaps around the snapshot slot. The expected values come from
+snapshot slot that is held, a restore with the chains held and unheld, an
+AGC hold without the DC hold and the reverse, a snapshot and a restore in
+one cycle, DC_EN low across a snapshot and across a restore, and tvalid
+gaps around the snapshot slot. Chain 2 is disabled throughout. The expected values come from
 ``gen_cond.py``, which implements this document.
 
 The unit tests hold the RTL to this document but cannot show that the

@@ -78,6 +78,7 @@ Controller output          Conditioner input          Content
 ``ctrl_dc_snap_valid``     ``cond_dc_snap_valid``     An armed window's snapshot time
 ``ctrl_dc_snap_time``      ``cond_dc_snap_time``      Snapshot time s (64 bits)
 ``ctrl_dc_restore``        ``cond_dc_restore``        A crossing of the armed window
+``ctrl_dc_hold``           ``cond_dc_hold``           DC hold of all chains
 =========================  =========================  =======================================
 
 The controller document (DC snapshot and restore) gives the cycles and the

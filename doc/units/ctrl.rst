@@ -472,6 +472,7 @@ Output                     Width  Meaning
 ``ctrl_dc_snap_valid``     1      Pulse: a window entered ARMED
 ``ctrl_dc_snap_time``      64     Its snapshot time s, valid with the pulse
 ``ctrl_dc_restore``        1      Pulse: a crossing of the armed window reached the hold
+``ctrl_dc_hold``           1      DC hold of all chains
 =========================  =====  ====================================================
 
 For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
@@ -497,6 +498,15 @@ It is sent for every counted crossing, also when the window's hold is
 already set by its preset or the chains are held by an earlier burst. Ignored
 crossings send none. A preset window's commit raises the hold but sends no
 restore.
+
+Each slot has a DC bit besides its hold bit. It is set at a counted
+crossing and cleared whenever the slot's hold bit is cleared, so it is set
+exactly while the hold bit is set and the window has crossed.
+``ctrl_dc_hold`` is the registered OR of the DC bits of all slots, without
+the chain masks, so it rises in cycle x + 2 with ``ctrl_dc_restore`` and
+falls in the same cycle as the window's contribution to ``ctrl_hold``. A
+preset window's own hold from its commit does not raise it, because its
+commit cycle is not fixed by samples (`At the ports`_).
 
 The double correlator finds a window only when its peak reaches the
 threshold, which its first crossing did before, so every bound burst gets a
@@ -784,8 +794,9 @@ hold            Hold until the burst's end time, preset held back by
                 another burst's hold
 dcsnap          Snapshot time and cycle for windows that open on time,
                 late and with a preset, none for INVALID and LATE ones,
-                restore at counted crossings only, with the hold already
-                high, after an abort and across a reset
+                restore and DC hold at counted crossings only, with the
+                hold already high, no DC hold from a preset commit, and
+                across a reset
 shadow          Register write and descriptor push in the capture cycle,
                 register write in the decision cycle
 tables          Loads of both sets, SLVERR and nothing written on a set in
