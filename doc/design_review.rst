@@ -10,8 +10,8 @@ reception added cases C1 to C9. Later changes between units were reviewed
 the same way: the record store (D1 to D11), the second grid-store bank (E1
 to E3), the interpolated pilot update (F1, F2), the registered channel-store
 requests (G1 to G5), the channel estimator's input skid (H1 to H4), the
-pipelined channel store (I1 to I5) and the detection hold under AGC steps
-(J1 to J6). Each
+pipelined channel store (I1 to I5), the detection hold under AGC steps
+(J1 to J6) and the DC estimate of a burst (K1 to K4). Each
 row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -1007,3 +1007,49 @@ conditioner document, Offset).
        and on one chain come from the verification side.
      - ``dcor_comp_steps``, the top-level AGC cases
 
+Review of the DC estimate of a burst
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A window can be found for a burst whose position lies before the
+       window's opening, because its curve's tail clears the threshold at
+       the first position. A late window with the burst 116 positions
+       before its opening left 84 preamble samples in the snapshot.
+     - high
+     - The double correlator does not find a window whose decided position
+       lies more than 32 positions before its opening, so every bound burst
+       starts after the snapshot slot.
+     - not yet run (double correlator tests of that rule)
+   * - K2
+     - With the snapshot restored at the crossing, every sample of the
+       burst before the crossing, half of the last short preamble's FFT
+       window included, was corrected with the live estimate, which held
+       the burst's own preambles.
+     - high
+     - The estimate of all chains is frozen from the slot after the
+       snapshot slot until the window closes, and for a bound burst until
+       its end time. The restore is gone.
+     - ``cond_dc_snapshot``, ``ctrl_dcsnap``, the top-level DC cases
+       against the model
+   * - K3
+     - A preset window's hold from its commit froze the estimate, so the
+       snapshot depended on the commit cycle, which the ports fix only to
+       within four cycles.
+     - medium
+     - The DC freeze and hold do not follow ``cond_hold``. The freeze
+       starts at the snapshot slot of every window.
+     - ``ctrl_dcsnap``, ``top_preset_alone_rx`` and ``_sync``
+   * - K4
+     - A worked case placed the crossing after the last pass's peak.
+     - low
+     - The worked case no longer depends on the crossing.
+     - document only

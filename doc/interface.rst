@@ -269,13 +269,13 @@ of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
 DC removal has a hold of its own. Every armed window marks the sample
-open - N - CP - 32, where ``open`` is its first position. At the window's
-crossing the DC estimate of every chain returns to its value after that
-sample and is frozen on all chains until the window's ``agc_hold`` falls.
-So a burst is corrected with an estimate that holds none of its samples,
-and the samples of a detected burst never enter it. A preset window's
-``agc_hold`` from its arming does not freeze the estimate. The
-conditioner document (DC estimate of a burst) gives the exact slots.
+open - N - CP - 32, where ``open`` is its first position. From the next
+sample the DC estimates of all chains are frozen, until the window closes
+without a detection or, for a bound burst, until its ``agc_hold`` falls. So
+a burst is corrected with an estimate that holds none of its samples, and
+the samples of a detected burst never enter it. A preset window's
+``agc_hold`` from its arming does not freeze the estimate. The conditioner
+document (DC estimate of a burst) gives the exact slots.
 
 Interrupt
 ---------

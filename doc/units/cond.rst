@@ -25,10 +25,10 @@ cond_cfg               in    4 x 256       Conditioner words 0 to 7 of each chai
 cond_hold              in    4             AGC hold per chain
 cond_preset_valid      in    4             Load ``cond_preset_gain`` into the chain's gain word
 cond_preset_gain       in    8             Preset gain word
-cond_dc_snap_valid     in    1             Pulse: ``cond_dc_snap_time`` is a window's snapshot time
-cond_dc_snap_time      in    64            Sample time of the DC snapshot slot
-cond_dc_restore        in    1             Pulse: every chain's DC accumulator returns to its snapshot
-cond_dc_hold           in    1             DC hold, common to all chains
+cond_dc_snap_valid     in    1             Pulse: ``cond_dc_snap_time`` is an armed window's snapshot time
+cond_dc_snap_time      in    64            Sample time of the window's DC snapshot slot
+cond_dc_close          in    1             Pulse: the armed window closed, its DC freeze ends
+cond_dc_hold           in    1             DC hold of bound bursts, common to all chains
 cond_agc_gain          out   4 x 8         Gain word per chain, to the front end
 cond_out_valid         out   1             One conditioned slot
 cond_out_time          out   64            Its sample time
@@ -68,12 +68,11 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
    ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except in a slot that
    is held, when acc keeps its value (the estimate is frozen but still
-   subtracted). A slot is held when ``cond_dc_hold`` is high, which holds
-   all chains at once (see `DC estimate of a burst`_). The hold is sampled
-   in the cycle after the slot's input cycle, when the slot is in the DC
-   stage. With DC_EN low, ``y = x`` and acc and its
-   snapshot are cleared. A disabled chain keeps acc and its snapshot
-   cleared.
+   subtracted). A slot is held by an armed window's freeze or by
+   ``cond_dc_hold``, which hold all chains at once (see `DC estimate of a
+   burst`_). Both are applied in the slot's DC stage, the cycle after its
+   input cycle. With DC_EN low, ``y = x`` and acc is cleared. A disabled
+   chain keeps acc cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -101,155 +100,126 @@ saturation and blanking into the output register.
 DC estimate of a burst
 ----------------------
 
-The burst controller raises a chain's hold at the coarse detector's
-crossing, which comes about CP + N/2 samples after the start of the burst
-(672 samples at N = 1,024 and CP = 128). By then the loop has integrated
-several hundred samples of the preamble, mostly the short preamble's
-subcarrier nearest DC, and an estimate frozen at that point would be
-subtracted from the rest of the burst as a false DC offset. After
-derotation it lands on the transmitted bin at minus the carrier offset,
-inside the band, where the channel estimate cannot follow it and the noise
-variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
-variance by 1.5 dB and single bursts by up to 5 dB.
+A loop that keeps learning during a burst takes in its preamble, mostly the
+short preamble's subcarrier nearest DC, and subtracts it from the rest of
+the burst as a false DC offset. After derotation it lands on the
+transmitted bin at minus the carrier offset, inside the band, where the
+channel estimate cannot follow it and the noise variance counts it. The
+same happens with an estimate frozen at the coarse detector's crossing,
+about CP + N/2 samples into the last pair, and with an estimate that still
+holds part of an earlier burst's preamble, because its time constant is
+2^k slots.
 
-We therefore subtract from a burst an estimate taken before its first
-sample, and we keep the burst's samples out of the estimate afterwards. The
-burst controller sends, for every window it arms, a snapshot time
-s = open - N - CP - 32 (controller document, DC snapshot and restore). A
-burst's window position is the last sample of its first short preamble
-(interface document, Job descriptors), and the window's positions begin at
-``open``, so a burst whose position lies in the window has no sample before
-open - N - CP + 1, 33 samples after s. Each chain keeps one snapshot
-``snap`` of each accumulator, 28 bits, cleared with acc. (A burst found at
-the window's first position whose true position lies more than 32 samples
-before ``open`` can have samples before s. Such a burst belongs to an
-earlier window.)
+We therefore freeze the estimate of all chains before the burst begins and
+keep it frozen until the burst ends. The burst controller sends, for every
+window it arms, a snapshot time s = open - N - CP - 32 (controller
+document, DC snapshot time and hold). A burst's window position is the last
+sample of its first short preamble (interface document, Job descriptors),
+and the double correlator finds a window only for a position at or after
+open - 32 (double correlator document, Decision), so a burst that the
+window can bind has no sample before open - N - CP - 31, after s.
 
-**Snapshot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
-``cond_dc_snap_time`` the pending snapshot time from cycle p + 1, and
-replaces a time that is still pending. The snapshot slot is the first slot
-presented in cycle p or later whose sample time is at least the pending
-time. In the cycle after the snapshot slot's DC stage, the snap of every
-chain takes acc, which then includes the snapshot slot's own update (or
-its frozen value, when the slot is held), and the time is no longer
-pending. A pulse in the cycle of the snapshot slot's DC stage does not stop
-that snapshot, and its own time is pending afterwards. The controller's
-timing makes the snapshot slot the slot with sample time s whenever the
-sample time advances by one per slot.
+**Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
+``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
+that is still pending. The snapshot slot is the first slot presented in
+cycle p or later whose sample time is at least the pending time. The slot
+itself is formed and learned as usual. From the next slot on, the window
+freeze holds every chain's acc, and the time is no longer pending. The
+controller's timing makes the snapshot slot the slot with sample time s
+whenever the sample time advances by one per slot.
 
-**Restore.** A ``cond_dc_restore`` pulse in cycle r loads every chain's acc
-with its snap at the end of cycle r. A slot in the DC stage in cycle r
-forms y from acc as it was. The controller sends the pulse for every
-crossing of an armed window, in the cycle in which the crossing raises
-``cond_dc_hold`` (and ``cond_hold``), so that slot is the first one held by
-the crossing.
+**Close.** A ``cond_dc_close`` pulse in cycle r ends the window freeze and
+drops a pending time at the end of cycle r. A slot in its DC stage in cycle
+r is still held by the freeze. The controller sends the pulse when the armed
+window closes, by a decision of any status or a window abort.
 
-**DC hold.** The controller raises ``cond_dc_hold`` at a crossing, together
-with the restore, and keeps it high for as long as the hold of that
-crossing's window stays set (until the burst's end time, or until the
-window closes without a detection). It is the OR of these holds over all
-windows in flight, whatever their chain masks.
+**DC hold.** ``cond_dc_hold`` holds every chain's acc while it is high. The
+controller raises it for a bound burst in the same cycle as the close of its
+window, and keeps it high until the burst's hold falls at its end time (or
+its report is accepted first). It is the OR over all bound bursts in flight,
+whatever their chain masks.
 
-**Clear.** In a cycle with DC_EN low, or with the chain disabled, acc and
-snap are cleared, whatever else happens in that cycle. Reset clears acc,
-snap and the pending time. A snapshot and a restore in the same cycle
-exchange acc and snap. The controller never sends them that close, because
-a crossing comes at least N/2 + 76 samples after its window's snapshot
-slot.
+A slot is held when the window freeze or ``cond_dc_hold`` holds it in its
+DC stage. The freeze does not depend on ``cond_hold``, so a window with
+``preset`` set, whose AGC hold rises at a commit cycle that samples do not
+fix, freezes at s like any other. A pulse of ``cond_dc_snap_valid`` in the
+cycle of a snapshot slot's DC stage does not stop that freeze, and a close
+in the cycle of a snapshot slot's DC stage wins over it. The controller
+never sends these that close together.
 
-A burst that is detected therefore goes through these steps:
+**Clear.** In a cycle with DC_EN low, or with the chain disabled, acc is
+cleared whatever else happens. The freeze and the pending time belong to
+the unit and are kept. Reset clears acc, the pending time and the freeze.
 
-#. Up to the snapshot slot the loop learns as usual. The snapshot holds
-   nothing of the burst.
-#. From the snapshot slot to the crossing the loop learns the burst's
-   preambles, every pair before the last and the last up to the crossing.
-#. At the crossing acc returns to the snapshot, and the held slots from the
-   crossing to the burst's end time subtract that estimate and leave acc
-   as it is.
-#. When the hold falls, the loop resumes from the snapshot, so nothing of
-   the burst from the snapshot slot to its end stays in the estimate.
+A burst that is bound therefore sees these steps:
+
+#. Up to the snapshot slot s the loop learns as usual. Nothing of the
+   burst has arrived.
+#. From slot s + 1 the estimate is frozen on every chain, and every sample
+   of the burst, its preambles included, is corrected with the estimate of
+   slot s.
+#. At the decision the window freeze hands over to ``cond_dc_hold`` with
+   no gap, and the estimate stays frozen to the burst's end time.
+#. When ``cond_dc_hold`` falls, the loop resumes from the estimate of slot
+   s, so no sample of the burst enters it.
 
 The end time comes from the decided timing, and the DC stage sees the fall
 8 samples after it (controller document, At the ports). A burst timed d
 samples early inside its CP therefore leaves its last d - 8 data samples,
 and never a preamble sample, to the loop.
 
-The DC hold is common to all chains because a burst reaches every antenna,
+The hold is common to all chains because a burst reaches every antenna,
 including chains outside its mask. Back-to-back bursts may differ in their
 masks, and a chain that learned from an earlier burst outside its mask would
 carry that burst's preamble into a later burst that uses the chain.
 
-The DC hold starts at the crossing and not with ``cond_hold``, because a
-window with ``preset`` set raises its AGC hold at its commit, whose cycle
-depends on when the window before it closed. A DC hold from the commit would
-make the snapshot, and every estimate after it, depend on that cycle. From
-the crossing on, the DC hold and the restore fall on samples that the
-crossing places, and the snapshot slot on the sample s, so the estimate
-depends on samples only. Until its crossing a preset window's chains keep
-learning, as any other window's do.
-
-When an earlier burst still holds at the snapshot slot, the snapshot
-copies the frozen estimate, which is clean because it was restored at that
-burst's own crossing. If that hold is still high at the crossing, acc has
-not moved since the snapshot and the restore changes nothing. Otherwise
-the loop learned the gap and the new burst's preambles after the fall, and
-the restore drops them.
-
-A window that closes without a crossing (a timeout or an abort before the
-crossing) sends no restore, and the loop keeps what it learned, because no
-burst was detected. A clear between the snapshot and the crossing clears
-snap as well, so the burst gets the cleared estimate rather than its own
-preamble. The estimate is in input units at the gain of the snapshot slot,
-so a gain step between the snapshot and the burst leaves it at the old gain.
-A burst that no window detects is learned like any other signal.
+A window that closes without a detection drops the samples from s to its
+close as well, so an empty window holds the loop for up to
+N + CP + 32 + W + 2 span + (K - 1) S (N + CP) samples plus the decision
+time. With K = 5, S = 255 and N = 4,096 that is about 5.2 million samples.
+A clear during a freeze leaves the cleared estimate frozen, so a burst
+shortly after a clear gets that estimate rather than its own preamble. The
+estimate is in input units at the gain of slot s, so a gain step between s
+and the burst leaves it at the old gain. A burst that no window finds is
+learned like any other signal.
 
 Worked cases
 ~~~~~~~~~~~~
 
-The cases below assume one sample per cycle and the sample times of the
-controller document (At the ports), where a crossing's hold is seen by the
-DC stage from sample c + 44 for a crossing at sample c.
+The cases below assume one sample per cycle.
 
 * One burst after 6,000 samples of silence, N = 2,048, CP = 32, K = 2,
-  S = 2, window position d = 6,000 (a window that is not late). Then
+  S = 2, window position d = 6,000, in a window that is not late. Then
   s = 6,000 - 2,080 - 32 = 3,888, and the burst's first sample is 3,921.
-  The crossing comes in the last pass, near the second pair's short
-  preamble, about 2 x 2,080 + 1,024 samples after d. Slot c + 44 is held and
-  formed from acc as it was, and from slot c + 45 on every slot of the
-  burst subtracts the estimate of slot 3,888.
-* K = 5 with S = 255 and N = 4,096, CP = 1,024. The crossing comes about
-  4 x 255 x 5,120 + 3,072 samples after the burst's start. The snapshot
-  register keeps slot s for as long as that takes.
-* Back-to-back bursts one CP apart. Burst A is bound and held until its
-  end time e, and the DC stage sees its hold low from sample e + 8. The
-  next window is armed at A's decision. Its burst B starts at e + CP, and
-  with B's position at the window's start s = e + CP - 33. For CP up to 40
-  the snapshot slot is held and copies A's frozen estimate. For a larger CP it copies that estimate plus what
-  the loop learned from e + 8 to s, which is silence between the bursts.
-  B's preamble is learned from e + 8 on and dropped at B's crossing.
+  Every sample from 3,889 on, both pairs and the data, is corrected with
+  the estimate of slot 3,888, which holds only silence.
+* K = 5 with S = 255 and N = 4,096, CP = 1,024. The freeze lasts from s
+  through the four earlier pairs, about 4 x 255 x 5,120 samples, to the
+  decision and then the burst's end time.
+* Back-to-back bursts one CP apart. Burst A is bound, so ``cond_dc_hold``
+  is high until its end time e and the DC stage sees it low from sample
+  e + 8. The next window is armed at A's decision and its burst B starts
+  at e + CP. With B's position at the window's start, s = e + CP - 33. For
+  CP up to 40 the snapshot slot is held by A and the freeze continues A's
+  frozen estimate. For a larger CP the loop learns the silence from e + 8
+  to s. Either way B is corrected with an estimate that holds nothing of A
+  or B, on every chain.
 * A window that opens late, with arm time T. Then open = T + N + CP + 64
   and s = T + 32, later than any slot the conditioner can still compare
-  when the time arrives (controller document, DC snapshot and restore).
-* A window with ``preset``. Its AGC hold rises at its commit, but the DC
-  hold does not, so the snapshot slot s is an unheld slot unless an
-  earlier burst holds. At the crossing the restore and the DC hold come as
-  for any window, although ``cond_hold`` is already high.
-* A timeout without a crossing, and an abort before the crossing: the
-  snapshot is taken if its slot comes before the next window's time
-  arrives, and nothing loads it. An abort after the crossing: the restore
-  has happened, the hold falls two cycles after the abort is acted on, and
-  the loop resumes from the snapshot.
-* An earlier burst's hold still high at the crossing: acc equals snap, and
-  the restore changes nothing.
+  when the time arrives (controller document, DC snapshot time and hold).
+* A window with ``preset``. Its AGC hold rises at its commit, before s,
+  and the loop keeps learning until s, as for any window.
+* A timeout or an abort, with or without a crossing. The freeze runs from
+  s to the close two cycles after the decision (or after the abort is acted
+  on), and the loop then resumes from the estimate of slot s. A window that
+  closes before its snapshot slot drops its pending time and never freezes.
 * DC_EN written low and high again about 100 samples before a burst. If
-  DC_EN is low at the snapshot slot, snap is zero. If it goes low after the
-  snapshot slot, snap is cleared then. If it is high again before the
-  snapshot slot, snap holds what the loop learned since, which is no
-  sample of the burst. In each case the restore gives the burst no sample
-  of its own preamble.
-* Reset in mid-burst clears acc, snap, the pending time and every hold of
-  the controller, so the next burst gets the estimate learned from the
-  reset to its own snapshot slot.
+  DC_EN goes high again before s, the estimate at s holds what the loop
+  learned since, which is no sample of the burst. If it is low at s or
+  later, the frozen estimate is the cleared one.
+* Reset in mid-burst clears acc, the freeze, the pending time and every
+  hold of the controller, so the next burst gets the estimate learned from
+  the reset to its own snapshot slot.
 
 A time jump on the input (``cond_time_err``) moves the snapshot slot to the
 first slot at or past s, which can be a different sample, and the burst is
@@ -400,9 +370,8 @@ Hold and timing at the ports
 ----------------------------
 
 The hold is set by the burst controller (see the AGC hold section of its
-document). While ``cond_dc_hold`` is high the DC estimates of all chains
-are frozen, and while a chain's own ``cond_hold`` is high its AGC loop makes
-no update. Presets and a manual gain change still apply.
+document). A chain's ``cond_hold`` stops its AGC loop only. The DC estimate
+follows the freeze and hold of `DC estimate of a burst`_. Presets and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -499,28 +468,27 @@ cond_edges                  Gain words driven into both clamps, IQ outputs into
 ==========================  ====================================================
 
 Every test also holds chain 3 for 600 of every 1,200 cycles, raises the DC
-hold for 700 of every 2,100 cycles, and sends snapshot times and restores.
+hold for 700 of every 2,100 cycles, and sends snapshot times and closes.
 ``cond_dc_snapshot`` works the rules of `DC estimate of a burst`_ one by
 one: a pending time replaced before its slot, a time already passed, a
-snapshot slot that is held, a restore with the chains held and unheld, an
-AGC hold without the DC hold and the reverse, a snapshot and a restore in
-one cycle, DC_EN low across a snapshot and across a restore, and tvalid
-gaps around the snapshot slot. Chain 2 is disabled throughout. The expected values come from
-``gen_cond.py``, which implements this document.
+snapshot slot that is held, a close before the snapshot slot, a close in
+the snapshot slot's cycle, a close that hands over to the DC hold, an AGC
+hold without the DC hold and the reverse, DC_EN low across a snapshot slot
+and during a freeze, and tvalid gaps around the snapshot slot. Chain 2 is
+disabled throughout. The expected values come from ``gen_cond.py``, which
+implements this document.
 
 The unit tests hold the RTL to this document but cannot show that the
-estimate is a good one. The top-level tests of the verification plan
-(Corner cases, DC estimate of a burst) compare the RTL with the reference
-model on the bursts that exposed the preamble content: several pairs after
-silence, back-to-back bursts on four chains with different masks, and a
-clear of DC_EN shortly before a burst. They check that the noise variance
-stays at its floor and every bin is decoded.
+estimate is a good one. The top-level tests compare the RTL with the
+reference model on bursts that expose preamble content in the estimate:
+several pairs after silence, back-to-back bursts on four chains with
+different masks, and a clear of DC_EN shortly before a burst.
 
 Reset
 -----
 
-Reset clears the pipeline, the DC accumulators, their snapshots, the
-pending snapshot time, the meter and the AGC state (the loop offset and its pending
+Reset clears the pipeline, the DC accumulators, the pending snapshot time
+and the window freeze, the meter and the AGC state (the loop offset and its pending
 sum included), and sets every gain word to 64
 (the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in

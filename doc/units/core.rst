@@ -77,11 +77,11 @@ Controller output          Conditioner input          Content
 ``ctrl_preset_gain``       ``cond_preset_gain``       Preset word
 ``ctrl_dc_snap_valid``     ``cond_dc_snap_valid``     An armed window's snapshot time
 ``ctrl_dc_snap_time``      ``cond_dc_snap_time``      Snapshot time s (64 bits)
-``ctrl_dc_restore``        ``cond_dc_restore``        A crossing of the armed window
-``ctrl_dc_hold``           ``cond_dc_hold``           DC hold of all chains
+``ctrl_dc_close``          ``cond_dc_close``          The armed window closed
+``ctrl_dc_hold``           ``cond_dc_hold``           DC hold of the bound bursts
 =========================  =========================  =======================================
 
-The controller document (DC snapshot and restore) gives the cycles and the
+The controller document (DC snapshot time and hold) gives the cycles and the
 conditioner document (DC estimate of a burst) what the conditioner does
 with them.
 

@@ -30,7 +30,7 @@ Module                      Contents
                             arbiter and the response register
 ``mch_ctrl_arm``            Descriptor checks, window opening time
 ``mch_ctrl_hold``           Per-slot AGC hold and gain preset, DC snapshot
-                            time and restore
+                            time, close and hold
 ``mch_ctrl_report``         Per-slot results, slot-order queue, report
                             register
 ``mch_ctrl_fifo``           Small flop FIFO used for the descriptor queue and
@@ -462,22 +462,22 @@ check the rules above at the ports: every fall of a bound burst's hold is
 exact, and a preset window's rise and preset step come before its window
 opens.
 
-DC snapshot and restore
-~~~~~~~~~~~~~~~~~~~~~~~
+DC snapshot time and hold
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The conditioner keeps the DC estimate that it subtracts from a burst free
-of the burst's samples (conditioner document, DC estimate of a burst). For
-that the controller tells it, for every window, where the window's bursts
-can begin and when one was found. Both signals leave ``mch_ctrl_hold``
-from registers.
+The conditioner freezes the DC estimate of all chains from a slot before
+any sample of the armed window's burst until that burst has ended
+(conditioner document, DC estimate of a burst). The controller tells it
+where the window's bursts can begin, when the window closes, and which
+bursts are bound. These outputs leave ``mch_ctrl_hold`` from registers.
 
 =========================  =====  ====================================================
 Output                     Width  Meaning
 =========================  =====  ====================================================
 ``ctrl_dc_snap_valid``     1      Pulse: a window entered ARMED
 ``ctrl_dc_snap_time``      64     Its snapshot time s, valid with the pulse
-``ctrl_dc_restore``        1      Pulse: a crossing of the armed window reached the hold
-``ctrl_dc_hold``           1      DC hold of all chains
+``ctrl_dc_close``          1      Pulse: the armed window closed
+``ctrl_dc_hold``           1      DC hold of the bound bursts, all chains
 =========================  =====  ====================================================
 
 For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
@@ -496,31 +496,19 @@ time advances by one per slot, and the snapshot slot is always the slot
 with time s. No subtraction can wrap: a window that is not late has
 start >= T + warm-up > N + CP + 32.
 
-For a crossing counted in cycle x (``ctrl_cross_valid`` with its slot
-ARMED, the event that sets the hold bit), ``ctrl_dc_restore`` is high in
-cycle x + 2, together with the rise of the window's hold on ``ctrl_hold``.
-It is sent for every counted crossing, also when the window's hold is
-already set by its preset or the chains are held by an earlier burst. Ignored
-crossings send none. A preset window's commit raises the hold but sends no
-restore.
+``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
+cycle x: a counted decision of any status in x, or a window abort acted on
+in x. For a window that closes without a detection, this is the cycle in
+which its hold, if a crossing set it, falls on ``ctrl_hold``.
 
 Each slot has a DC bit besides its hold bit. It is set at a counted
-crossing and cleared whenever the slot's hold bit is cleared, so it is set
-exactly while the hold bit is set and the window has crossed.
+decision with status OK and cleared whenever the slot's hold bit is cleared
+or released (the burst's end time, or the report's acceptance).
 ``ctrl_dc_hold`` is the registered OR of the DC bits of all slots, without
-the chain masks, so it rises in cycle x + 2 with ``ctrl_dc_restore`` and
-falls in the same cycle as the window's contribution to ``ctrl_hold``. A
-preset window's own hold from its commit does not raise it, because its
-commit cycle is not fixed by samples (`At the ports`_).
-
-The double correlator finds a window only when its peak reaches the
-threshold, which its first crossing did before, so every bound burst gets a
-restore. Between the snapshot time and the restore the window stays ARMED, and only
-one window is armed at a time, so the restore always follows its own
-window's snapshot. A window that closes before its snapshot slot leaves its
-time pending in the conditioner until the next window's time replaces it,
-which is harmless because only a crossing of an armed window loads the
-snapshot. Reset clears both pulses.
+the chain masks. It rises in cycle x + 2 for a decision in cycle x, the
+cycle of the window's close, so the conditioner's freeze hands over to it
+with no gap, and it falls in the same cycle as the burst's contribution to
+``ctrl_hold``. A preset commit and a crossing set no DC bit.
 
 Interrupt and sticky status
 ---------------------------
@@ -799,9 +787,10 @@ hold            Hold until the burst's end time, preset held back by
                 another burst's hold
 dcsnap          Snapshot time and cycle for windows that open on time,
                 late and with a preset, none for INVALID and LATE ones,
-                restore and DC hold at counted crossings only, with the
-                hold already high, no DC hold from a preset commit, and
-                across a reset
+                close at decisions of every status and at a window abort,
+                DC hold from an OK decision to the burst's end time, none
+                from a preset commit or a crossing, and a reset between
+                arming and snapshot time
 shadow          Register write and descriptor push in the capture cycle,
                 register write in the decision cycle
 tables          Loads of both sets, SLVERR and nothing written on a set in
