@@ -269,7 +269,8 @@ of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
 DC removal has a hold of its own. Every armed window marks the sample
-open - N - CP - 32, where ``open`` is its first position. From the next
+open - 2(N + CP) - 32, where ``open`` is its first position, or the first
+sample after its arming where that has passed. From the next
 sample the DC estimates of all chains are frozen, until the window closes
 without a detection or, for a bound burst, until its ``agc_hold`` falls. So
 a burst is corrected with an estimate that holds none of its samples, and

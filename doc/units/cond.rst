@@ -112,12 +112,26 @@ holds part of an earlier burst's preamble, because its time constant is
 
 We therefore freeze the estimate of all chains before the burst begins and
 keep it frozen until the burst ends. The burst controller sends, for every
-window it arms, a snapshot time s = open - N - CP - 32 (controller
-document, DC snapshot time and hold). A burst's window position is the last
-sample of its first short preamble (interface document, Job descriptors),
-and the double correlator finds a window only for a position at or after
-open - 32 (double correlator document, Decision), so a burst that the
-window can bind has no sample before open - N - CP - 31, after s.
+window it arms, a snapshot time s = open - 2(N + CP) - 32, or zero where
+that difference would be negative (controller document, DC snapshot time
+and hold). A burst's window position is the last sample of its first short
+preamble (interface document, Job descriptors). The lag sums of the coarse
+metric reach 3N/4 samples back and the second correlation CP/2 more, so a
+burst adds nothing to the curve at a position N + CP/2 or more after its
+own. A window can therefore find a burst by its curve's tail only if the
+burst's position is at least open - N - CP/2 + 1 (double correlator
+document, Last pass), and such a burst has no sample before
+open - 2N - 3CP/2 + 2, which is after s. Noise can still clear the
+threshold for a burst further back, and then the burst is found with a
+timing outside its CP.
+
+When s has already passed at the arming, as it always has for a late
+window, the snapshot slot is the first slot after the controller's pulse.
+A burst found in such a window from before its opening can then have
+samples in the estimate, namely those that arrived before that slot. A
+burst whose position is ``open`` or later starts at open - N - CP + 1 or
+later, which is at least 52 samples after that slot (controller document,
+DC snapshot time and hold), so its estimate is always clean.
 
 **Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
 ``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
@@ -126,7 +140,8 @@ cycle p or later whose sample time is at least the pending time. The slot
 itself is formed and learned as usual. From the next slot on, the window
 freeze holds every chain's acc, and the time is no longer pending. The
 controller's timing makes the snapshot slot the slot with sample time s
-whenever the sample time advances by one per slot.
+whenever s has not passed at the arming and the sample time advances by
+one per slot.
 
 **Close.** A ``cond_dc_close`` pulse in cycle r ends the window freeze and
 drops a pending time at the end of cycle r. A slot in its DC stage in cycle
@@ -176,7 +191,10 @@ carry that burst's preamble into a later burst that uses the chain.
 A window that closes without a detection drops the samples from s to its
 close as well, so an empty window holds the loop for up to
 N + CP + 32 + W + 2 span + (K - 1) S (N + CP) samples plus the decision
-time. With K = 5, S = 255 and N = 4,096 that is about 5.2 million samples.
+time. With K = 5, S = 255 and N = 4,096 that is about 5.2 million samples. The
+loop learns only from samples outside every armed window's span and every
+bound burst, so with windows back to back the estimate stays at the value
+frozen before the first of them.
 A clear during a freeze leaves the cleared estimate frozen, so a burst
 shortly after a clear gets that estimate rather than its own preamble. The
 estimate is in input units at the gain of slot s, so a gain step between s
@@ -188,27 +206,30 @@ Worked cases
 
 The cases below assume one sample per cycle.
 
-* One burst after 6,000 samples of silence, N = 2,048, CP = 32, K = 2,
-  S = 2, window position d = 6,000, in a window that is not late. Then
-  s = 6,000 - 2,080 - 32 = 3,888, and the burst's first sample is 3,921.
-  Every sample from 3,889 on, both pairs and the data, is corrected with
-  the estimate of slot 3,888, which holds only silence.
+* One burst after 8,000 samples of silence, N = 2,048, CP = 32, K = 2,
+  S = 2, window position d = 8,000 in a window that opens there. Then
+  s = 8,000 - 4,160 - 32 = 3,808, and the burst's first sample is 5,921.
+  Every sample from 3,809 on, both pairs and the data, is corrected with
+  the estimate of slot 3,808, which holds only silence.
 * K = 5 with S = 255 and N = 4,096, CP = 1,024. The freeze lasts from s
   through the four earlier pairs, about 4 x 255 x 5,120 samples, to the
   decision and then the burst's end time.
 * Back-to-back bursts one CP apart. Burst A is bound, so ``cond_dc_hold``
   is high until its end time e and the DC stage sees it low from sample
   e + 8. The next window is armed at A's decision and its burst B starts
-  at e + CP. With B's position at the window's start, s = e + CP - 33. For
-  CP up to 40 the snapshot slot is held by A and the freeze continues A's
-  frozen estimate. For a larger CP the loop learns the silence from e + 8
-  to s. Either way B is corrected with an estimate that holds nothing of A
-  or B, on every chain.
+  at e + CP. With B's position at the window's start,
+  s = e + CP + N + CP - 1 - 2(N + CP) - 32 = e - N - 33 for B's N, which
+  lies inside A, so the snapshot slot is held by A and the
+  freeze continues A's frozen estimate. B is corrected with an estimate
+  that holds nothing of A or B, on every chain, and the loop learns
+  nothing between the bursts.
 * A window that opens late, with arm time T. Then open = T + N + CP + 64
-  and s = T + 32, later than any slot the conditioner can still compare
-  when the time arrives (controller document, DC snapshot time and hold).
-* A window with ``preset``. Its AGC hold rises at its commit, before s,
-  and the loop keeps learning until s, as for any window.
+  and s = T - N - CP + 32, which has passed, so the snapshot slot is the slot
+  presented two cycles after the commit, at most sample T + 13
+  (controller document, DC snapshot time and hold). A burst at ``open`` or
+  later starts at T + 65 at the earliest.
+* A window with ``preset``. Its AGC hold rises at its commit, and the loop
+  keeps learning until s, as for any window.
 * A timeout or an abort, with or without a crossing. The freeze runs from
   s to the close two cycles after the decision (or after the abort is acted
   on), and the loop then resumes from the estimate of slot s. A window that

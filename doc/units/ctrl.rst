@@ -483,18 +483,23 @@ Output                     Width  Meaning
 For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
 high in cycle m + 2 with
 
-  s = open - N - CP - ``MCH_DC_SNAP_AHEAD``, with ``MCH_DC_SNAP_AHEAD`` = 32,
+  s = open - 2(N + CP) - ``MCH_DC_SNAP_AHEAD``, with ``MCH_DC_SNAP_AHEAD`` = 32,
 
-a 64-bit unsigned difference formed in two 32-bit halves from
-``ctrl_arm_open`` and the arming pipeline's N + CP. INVALID and LATE
-descriptors send nothing. Because open >= T + warm-up (`Opening time`_),
-s >= T + 32, and s = T + 32 for a late window. The conditioner compares s
-from the slot presented in cycle m + 2, which is capture + 8. Sample T
-was presented at the latest in capture - 5, because ``ctrl_now`` is the
-conditioner's output time, so that slot's time is at most T + 13 when the
-time advances by one per slot, and the snapshot slot is always the slot
-with time s. No subtraction can wrap: a window that is not late has
-start >= T + warm-up > N + CP + 32.
+or s = 0 where that difference is negative. It is formed in two 32-bit
+halves from ``ctrl_arm_open`` and the arming pipeline's N + CP. INVALID and
+LATE descriptors send nothing. The second N + CP covers a burst that the
+window finds by its curve's tail from before ``open`` (conditioner
+document, DC estimate of a burst).
+
+The conditioner compares s from the slot presented in cycle m + 2, which is
+capture + 8. Sample T was presented at the latest in capture - 5, because
+``ctrl_now`` is the conditioner's output time, so that slot's time is at
+most T + 13 when the time advances by one per slot. A window with
+open >= T + 2(N + CP) + 46 therefore gets its snapshot exactly at s. For a
+late window, open = T + N + CP + 64, s = T - N - CP + 32 has passed, and
+the snapshot slot is the first slot presented from cycle m + 2 on. A burst
+at ``open`` or later starts at T + 65 or later, at least 52 samples after
+that slot.
 
 ``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
 cycle x: a counted decision of any status in x, or a window abort acted on
