@@ -486,6 +486,8 @@ cond_very_long_period       Periods of 36,000 slots, with the loud part of the
 cond_edges                  Gain words driven into both clamps, IQ outputs into
                             both saturations, meter lengths below 8 and above
                             16, and a chain with its meter off
+cond_dc_snapshot            The DC snapshot slot, window freeze, close and DC
+                            hold, case by case
 ==========================  ====================================================
 
 Every test also holds chain 3 for 600 of every 1,200 cycles, raises the DC

@@ -1,7 +1,9 @@
 // Input conditioner: checks the four ADC streams against each other and against the sample-time
 // input, then runs each chain through DC removal, IQ correction, blanking, the power meter and
 // the AGC loop. Every slot in which an enabled chain is valid leaves the unit a fixed five
-// cycles later, with its sample time, as one beat for all four chains.
+// cycles later, with its sample time, as one beat for all four chains. The DC estimates of all
+// chains freeze after the first slot at or past an armed window's snapshot time, until the
+// controller closes the window or holds its bound burst.
 module mch_cond (
     clk,
     rst_n,
@@ -13,6 +15,10 @@ module mch_cond (
     cond_hold,
     cond_preset_valid,
     cond_preset_gain,
+    cond_dc_snap_valid,
+    cond_dc_snap_time,
+    cond_dc_close,
+    cond_dc_hold,
     cond_agc_gain,
     cond_out_valid,
     cond_out_time,
@@ -38,6 +44,10 @@ module mch_cond (
   input wire [MCH_CHAINS-1:0] cond_hold;
   input wire [MCH_CHAINS-1:0] cond_preset_valid;
   input wire [MCH_GAIN_W-1:0] cond_preset_gain;
+  input wire cond_dc_snap_valid;
+  input wire [MCH_TIME_W-1:0] cond_dc_snap_time;
+  input wire cond_dc_close;
+  input wire cond_dc_hold;
   output wire [MCH_CHAINS*MCH_GAIN_W-1:0] cond_agc_gain;
   output wire cond_out_valid;
   output wire [MCH_TIME_W-1:0] cond_out_time;
@@ -121,6 +131,34 @@ module mch_cond (
     end
   end
 
+  // DC snapshot slot and window freeze, common to all chains
+  reg dc_pend_q;
+  reg [MCH_TIME_W-1:0] dc_time_q;
+  reg dc_freeze_q;
+
+  wire dc_hit = valid_s1 & dc_pend_q & (time_s1 >= dc_time_q);
+  wire dc_hold = dc_freeze_q | cond_dc_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_pend_q   <= 1'b0;
+      dc_time_q   <= {MCH_TIME_W{1'b0}};
+      dc_freeze_q <= 1'b0;
+    end else begin
+      if (cond_dc_snap_valid) begin
+        dc_pend_q <= 1'b1;
+        dc_time_q <= cond_dc_snap_time;
+      end else if (dc_hit || cond_dc_close) begin
+        dc_pend_q <= 1'b0;
+      end
+      if (cond_dc_close) begin
+        dc_freeze_q <= 1'b0;
+      end else if (dc_hit) begin
+        dc_freeze_q <= 1'b1;
+      end
+    end
+  end
+
   // chains
   genvar g;
   generate
@@ -131,6 +169,7 @@ module mch_cond (
           .chain_en(cond_chain_en[g]),
           .chain_cfg(cond_cfg[g*MCH_COND_CFG_W+:MCH_COND_CFG_W]),
           .chain_hold(cond_hold[g]),
+          .chain_dc_hold(dc_hold),
           .chain_preset_valid(cond_preset_valid[g]),
           .chain_preset_gain(cond_preset_gain),
           .chain_in_valid(valid_s1),

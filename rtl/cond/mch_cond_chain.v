@@ -7,6 +7,7 @@ module mch_cond_chain (
     chain_en,
     chain_cfg,
     chain_hold,
+    chain_dc_hold,
     chain_preset_valid,
     chain_preset_gain,
     chain_in_valid,
@@ -30,6 +31,7 @@ module mch_cond_chain (
   input wire [MCH_COND_CFG_W-1:0] chain_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire chain_hold;
+  input wire chain_dc_hold;
   input wire chain_preset_valid;
   input wire [MCH_GAIN_W-1:0] chain_preset_gain;
   input wire chain_in_valid;
@@ -104,52 +106,6 @@ module mch_cond_chain (
   reg [YW-1:0] y_i_s2;
   reg [YW-1:0] y_q_s2;
 
-  // At the rise of the hold the accumulator goes back to its oldest snapshot, 3,072 to 4,095
-  // unheld slots old, because by the crossing that raises the hold the loop has taken in the
-  // preamble. Held slots are not counted, so that the loop keeps what it learns between bursts.
-  reg [MCH_COND_DC_COUNT_W-1:0] dc_count_q;
-  reg dc_held_q;
-  reg [MCH_COND_DC_TAKEN_W-1:0] dc_taken_q;
-  reg [DW-1:0] snap0_i_q;
-  reg [DW-1:0] snap0_q_q;
-  reg [DW-1:0] snap1_i_q;
-  reg [DW-1:0] snap1_q_q;
-  reg [DW-1:0] snap2_i_q;
-  reg [DW-1:0] snap2_q_q;
-  reg [DW-1:0] snap3_i_q;
-  reg [DW-1:0] snap3_q_q;
-
-  wire dc_rise = chain_hold & ~dc_held_q;
-  wire dc_snap = &dc_count_q;
-  wire dc_taken_all = (dc_taken_q == MCH_COND_DC_SNAPS[MCH_COND_DC_TAKEN_W-1:0]);
-  reg [DW-1:0] oldest_i;
-  reg [DW-1:0] oldest_q;
-
-  always @(*) begin
-    case (dc_taken_q)
-      3'd1: begin
-        oldest_i = snap0_i_q;
-        oldest_q = snap0_q_q;
-      end
-      3'd2: begin
-        oldest_i = snap1_i_q;
-        oldest_q = snap1_q_q;
-      end
-      3'd3: begin
-        oldest_i = snap2_i_q;
-        oldest_q = snap2_q_q;
-      end
-      3'd4: begin
-        oldest_i = snap3_i_q;
-        oldest_q = snap3_q_q;
-      end
-      default: begin
-        oldest_i = acc_i_q;
-        oldest_q = acc_q_q;
-      end
-    endcase
-  end
-
   wire [XW-1:0] x_i = chain_in_data[0+:XW];
   wire [XW-1:0] x_q = chain_in_data[XW+:XW];
   // The shifted estimate always fits in YW bits, so its top bits are dropped.
@@ -169,63 +125,19 @@ module mch_cond_chain (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      acc_i_q <= {DW{1'b0}};
-      acc_q_q <= {DW{1'b0}};
-      y_i_s2 <= {YW{1'b0}};
-      y_q_s2 <= {YW{1'b0}};
-      dc_count_q <= {MCH_COND_DC_COUNT_W{1'b0}};
-      dc_held_q <= 1'b0;
-      dc_taken_q <= {MCH_COND_DC_TAKEN_W{1'b0}};
-      snap0_i_q <= {DW{1'b0}};
-      snap0_q_q <= {DW{1'b0}};
-      snap1_i_q <= {DW{1'b0}};
-      snap1_q_q <= {DW{1'b0}};
-      snap2_i_q <= {DW{1'b0}};
-      snap2_q_q <= {DW{1'b0}};
-      snap3_i_q <= {DW{1'b0}};
-      snap3_q_q <= {DW{1'b0}};
+      acc_i_q  <= {DW{1'b0}};
+      acc_q_q  <= {DW{1'b0}};
+      y_i_s2   <= {YW{1'b0}};
+      y_q_s2   <= {YW{1'b0}};
     end else begin
       valid_s2 <= chain_in_valid;
-      if (chain_in_valid) begin
-        dc_held_q <= chain_hold;
-      end
-      if (chain_in_valid && !chain_hold) begin
-        dc_count_q <= dc_count_q + 1'b1;
-      end
 
       if (!dc_en_q || !chain_en) begin
         acc_i_q <= {DW{1'b0}};
         acc_q_q <= {DW{1'b0}};
-        dc_taken_q <= {MCH_COND_DC_TAKEN_W{1'b0}};
-        snap0_i_q <= {DW{1'b0}};
-        snap0_q_q <= {DW{1'b0}};
-        snap1_i_q <= {DW{1'b0}};
-        snap1_q_q <= {DW{1'b0}};
-        snap2_i_q <= {DW{1'b0}};
-        snap2_q_q <= {DW{1'b0}};
-        snap3_i_q <= {DW{1'b0}};
-        snap3_q_q <= {DW{1'b0}};
-      end else if (chain_in_valid) begin
-        if (dc_rise) begin
-          acc_i_q <= oldest_i;
-          acc_q_q <= oldest_q;
-        end else if (!chain_hold) begin
-          acc_i_q <= acc_i_q + xa_i - da_i;
-          acc_q_q <= acc_q_q + xa_q - da_q;
-        end
-        if (dc_snap && !chain_hold) begin
-          snap3_i_q <= snap2_i_q;
-          snap3_q_q <= snap2_q_q;
-          snap2_i_q <= snap1_i_q;
-          snap2_q_q <= snap1_q_q;
-          snap1_i_q <= snap0_i_q;
-          snap1_q_q <= snap0_q_q;
-          snap0_i_q <= acc_i_q;
-          snap0_q_q <= acc_q_q;
-          if (!dc_taken_all) begin
-            dc_taken_q <= dc_taken_q + 1'b1;
-          end
-        end
+      end else if (chain_in_valid && !chain_dc_hold) begin
+        acc_i_q <= acc_i_q + xa_i - da_i;
+        acc_q_q <= acc_q_q + xa_q - da_q;
       end
 
       if (chain_in_valid) begin

@@ -160,6 +160,10 @@ module mch_core (
   wire [MCH_CHAINS-1:0] ctrl_hold;
   wire [MCH_CHAINS-1:0] ctrl_preset_valid;
   wire [MCH_GAIN_W-1:0] ctrl_preset_gain;
+  wire ctrl_dc_snap_valid;
+  wire [MCH_TIME_W-1:0] ctrl_dc_snap_time;
+  wire ctrl_dc_close;
+  wire ctrl_dc_hold;
   wire ctrl_arm_valid;
   wire [MCH_CTX_W-1:0] ctrl_arm_ctx;
   wire [MCH_TIME_W-1:0] ctrl_arm_open;
@@ -455,6 +459,10 @@ module mch_core (
       .ctrl_hold(ctrl_hold),
       .ctrl_preset_valid(ctrl_preset_valid),
       .ctrl_preset_gain(ctrl_preset_gain),
+      .ctrl_dc_snap_valid(ctrl_dc_snap_valid),
+      .ctrl_dc_snap_time(ctrl_dc_snap_time),
+      .ctrl_dc_close(ctrl_dc_close),
+      .ctrl_dc_hold(ctrl_dc_hold),
       .ctrl_arm_valid(ctrl_arm_valid),
       .ctrl_arm_ctx(ctrl_arm_ctx),
       .ctrl_arm_open(ctrl_arm_open),
@@ -544,6 +552,10 @@ module mch_core (
       .cond_hold(ctrl_hold),
       .cond_preset_valid(ctrl_preset_valid),
       .cond_preset_gain(ctrl_preset_gain),
+      .cond_dc_snap_valid(ctrl_dc_snap_valid),
+      .cond_dc_snap_time(ctrl_dc_snap_time),
+      .cond_dc_close(ctrl_dc_close),
+      .cond_dc_hold(ctrl_dc_hold),
       .cond_agc_gain(agc_gain),
       .cond_out_valid(cond_out_valid),
       .cond_out_time(cond_out_time),

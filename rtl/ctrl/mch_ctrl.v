@@ -41,6 +41,10 @@ module mch_ctrl (
     ctrl_hold,
     ctrl_preset_valid,
     ctrl_preset_gain,
+    ctrl_dc_snap_valid,
+    ctrl_dc_snap_time,
+    ctrl_dc_close,
+    ctrl_dc_hold,
     ctrl_arm_valid,
     ctrl_arm_ctx,
     ctrl_arm_open,
@@ -159,6 +163,10 @@ module mch_ctrl (
   output wire [MCH_CHAINS-1:0] ctrl_hold;
   output wire [MCH_CHAINS-1:0] ctrl_preset_valid;
   output wire [MCH_GAIN_W-1:0] ctrl_preset_gain;
+  output wire ctrl_dc_snap_valid;
+  output wire [MCH_TIME_W-1:0] ctrl_dc_snap_time;
+  output wire ctrl_dc_close;
+  output wire ctrl_dc_hold;
   output wire ctrl_arm_valid;
   output wire [MCH_CTX_W-1:0] ctrl_arm_ctx;
   output wire [MCH_TIME_W-1:0] ctrl_arm_open;
@@ -871,7 +879,14 @@ module mch_ctrl (
       .hold_preset_gain(win_gain_q),
       .hold_chain(ctrl_hold),
       .hold_preset_valid(ctrl_preset_valid),
-      .hold_preset_gain_out(ctrl_preset_gain)
+      .hold_preset_gain_out(ctrl_preset_gain),
+      .hold_arm_valid(arm_done_fire),
+      .hold_arm_open(ctrl_arm_open),
+      .hold_close(dec_hit | abort_win_fire),
+      .hold_dc_snap_valid(ctrl_dc_snap_valid),
+      .hold_dc_snap_time(ctrl_dc_snap_time),
+      .hold_dc_close(ctrl_dc_close),
+      .hold_dc_hold(ctrl_dc_hold)
   );
 
   // table use and status word

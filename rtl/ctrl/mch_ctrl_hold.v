@@ -1,6 +1,7 @@
-// AGC hold per context slot and the gain preset for the next window.
-// A bound burst's hold ends at its last written sample: the end time is computed once at
-// binding and compared with the sample time in two registered 32-bit halves per slot.
+// AGC hold per context slot, the gain preset for the next window, and the conditioner's DC
+// snapshot time, window close and DC hold. A bound burst's hold ends at its last written
+// sample: the end time is computed once at binding and compared with the sample time in two
+// registered 32-bit halves per slot.
 module mch_ctrl_hold (
     clk,
     rst_n,
@@ -21,10 +22,18 @@ module mch_ctrl_hold (
     hold_preset_gain,
     hold_chain,
     hold_preset_valid,
-    hold_preset_gain_out
+    hold_preset_gain_out,
+    hold_arm_valid,
+    hold_arm_open,
+    hold_close,
+    hold_dc_snap_valid,
+    hold_dc_snap_time,
+    hold_dc_close,
+    hold_dc_hold
 );
 
   `include "mch_all.vh"
+  `include "mch_ctrl.vh"
 
   input wire clk;
   input wire rst_n;
@@ -46,6 +55,13 @@ module mch_ctrl_hold (
   output wire [MCH_CHAINS-1:0] hold_chain;
   output wire [MCH_CHAINS-1:0] hold_preset_valid;
   output wire [MCH_GAIN_W-1:0] hold_preset_gain_out;
+  input wire hold_arm_valid;
+  input wire [MCH_TIME_W-1:0] hold_arm_open;
+  input wire hold_close;
+  output wire hold_dc_snap_valid;
+  output wire [MCH_TIME_W-1:0] hold_dc_snap_time;
+  output wire hold_dc_close;
+  output wire hold_dc_hold;
 
   localparam integer LEN_W = MCH_BIN_W + 1;
   localparam integer PROD_W = LEN_W + MCH_SYM_W + 1;
@@ -135,23 +151,31 @@ module mch_ctrl_hold (
 
   wire [MCH_CTX_NUM-1:0] release_now = cmp_valid_q & (cmp_hi_gt_q | (cmp_hi_eq_q & cmp_lo_q));
 
-  // hold bits
+  // hold bits, and the DC bits of bound bursts
   reg  [MCH_CTX_NUM-1:0] hold_q;
+  reg  [MCH_CTX_NUM-1:0] dc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= {MCH_CTX_NUM{1'b0}};
+      dc_q <= {MCH_CTX_NUM{1'b0}};
       end_valid_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
         if (hold_clear[k]) begin
           hold_q[k] <= 1'b0;
+          dc_q[k] <= 1'b0;
           end_valid_q[k] <= 1'b0;
         end else begin
           if (hold_set[k]) begin
             hold_q[k] <= 1'b1;
           end else if (release_now[k]) begin
             hold_q[k] <= 1'b0;
+          end
+          if (hold_bind_valid & (hold_bind_slot == k[MCH_CTX_W-1:0])) begin
+            dc_q[k] <= 1'b1;
+          end else if (release_now[k]) begin
+            dc_q[k] <= 1'b0;
           end
           if (end_write & (bind_slot_q[2] == k[MCH_CTX_W-1:0])) begin
             end_valid_q[k] <= 1'b1;
@@ -211,6 +235,51 @@ module mch_ctrl_hold (
       end
     end
   end
+
+  // DC snapshot time open - 2(N + CP) - 32, in two halves, and the window close and DC hold two
+  // cycles after the decision, so that the conditioner's freeze hands over with no gap
+  localparam [32:0] SNAP_AHEAD = {1'b0, MCH_DC_SNAP_AHEAD[31:0]};
+
+  reg snap_step_q;
+  reg snap_valid_q;
+  reg [32:0] snap_lo_q;
+  reg [31:0] snap_open_hi_q;
+  reg [MCH_TIME_W-1:0] snap_time_q;
+  reg [1:0] close_q;
+  reg dc_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_step_q <= 1'b0;
+      snap_valid_q <= 1'b0;
+      close_q <= 2'b00;
+      dc_hold_q <= 1'b0;
+    end else begin
+      snap_step_q <= hold_arm_valid;
+      snap_valid_q <= snap_step_q;
+      close_q <= {close_q[0], hold_close};
+      dc_hold_q <= |dc_q;
+    end
+  end
+
+  // A difference below zero is sent as time zero, which the first slot meets.
+  wire [32:0] snap_hi = {1'b0, snap_open_hi_q} - {32'd0, snap_lo_q[32]};
+
+  always @(posedge clk) begin
+    if (hold_arm_valid) begin
+      snap_lo_q <= {1'b0, hold_arm_open[31:0]} - {{(32 - LEN_W) {1'b0}}, hold_win_sym, 1'b0}
+          - SNAP_AHEAD;
+      snap_open_hi_q <= hold_arm_open[63:32];
+    end
+    if (snap_step_q) begin
+      snap_time_q <= snap_hi[32] ? {MCH_TIME_W{1'b0}} : {snap_hi[31:0], snap_lo_q[31:0]};
+    end
+  end
+
+  assign hold_dc_snap_valid = snap_valid_q;
+  assign hold_dc_snap_time = snap_time_q;
+  assign hold_dc_close = close_q[1];
+  assign hold_dc_hold = dc_hold_q;
 
   assign hold_chain = chain_q;
   assign hold_preset_valid = preset_valid_q;

@@ -1,10 +1,6 @@
 // Input conditioner localparams (include after mch_all.vh)
 
 localparam integer MCH_COND_DC_ACC_W = 28;
-// DC snapshots are taken every 2^MCH_COND_DC_COUNT_W slots, and four are kept
-localparam integer MCH_COND_DC_COUNT_W = 10;
-localparam integer MCH_COND_DC_SNAPS = 4;
-localparam integer MCH_COND_DC_TAKEN_W = 3;
 localparam integer MCH_COND_Y_W = 14;
 localparam integer MCH_COND_COEF_W = 16;
 localparam integer MCH_COND_COEF_FRAC = 14;

@@ -3,7 +3,7 @@
 
 The expected values follow the document's rules cycle by cycle: input checks, DC removal, IQ
 correction, saturation, the AGC period, decision, update, preset and settle blanking, the loop
-offset and the power meter. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
+offset and the power meter, with the DC freeze of a window and the DC hold. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
 """
 import os
 import random
@@ -18,8 +18,6 @@ PRESET_IN_HOLD = (2700, 0b0011, 0x55)
 LATENCY = 5
 CHAIN_EN = 0b1011
 SINCE_MAX = (1 << 18) - 1
-DC_SNAPSHOT_PERIOD = 1024
-DC_SNAPSHOTS = 4
 OFFSET_MASK = (1 << 10) - 1
 
 
@@ -39,7 +37,8 @@ def config(case):
         ctrl = 0x4000 | 0x1 | (0x2 if chain in (1, 3) else 0) | (0x4 if chain in (0, 1) else 0) | 0x8
         iq_a = 0xFE20_3F00 if chain == 1 else (0x0110_4080 if chain == 3 else 0x0000_4000)
         iq_b = 0x4120_0150 if chain == 1 else (0x3F80_FF00 if chain == 3 else 0x4000_0000)
-        period = {"agc": 64 + 16 * chain, "edges": 64, "long": 1024, "vlong": LONG_PERIOD + 16 * chain}[case]
+        period = {"agc": 64 + 16 * chain, "dcsnap": 64 + 16 * chain, "edges": 64, "long": 1024,
+                  "vlong": LONG_PERIOD + 16 * chain}[case]
         timing = ((5 + chain) << 16) | period
         target = 0x0304_0F00 if case == "vlong" else 0x0304_1000
         meter = 8 + chain
@@ -81,7 +80,7 @@ def stimulus(rng, count, case):
         else:
             valid, data, sample_time = 0, rng.getrandbits(96), rng.getrandbits(64)
         hold = 0b0001 if (cycle // 2500) % 3 == 1 else 0
-        # short holds on chain 3 rise with none to four DC snapshots taken
+        # chain 3 held for 600 of every 1,200 cycles
         hold |= 0b1000 if (cycle // 600) % 2 == 1 else 0
         preset = 0b0011 if rng.random() < 0.0005 else 0
         preset_gain = rng.getrandbits(8) if preset else 0
@@ -89,18 +88,116 @@ def stimulus(rng, count, case):
         if cycle == PRESET_IN_HOLD[0]:
             preset, preset_gain = PRESET_IN_HOLD[1:]
         manual = 0x40 if cycle < count // 2 else 0x33
-        cycles.append((valid, data, sample_time, hold, preset, preset_gain, manual))
+        # the DC hold of bound bursts, independent of the AGC holds
+        dc_hold = int((cycle // 700) % 3 == 1)
+        cycles.append([valid, data, sample_time, hold, preset, preset_gain, manual, 0, 0, 0, 0xF, dc_hold])
+    if case == "dcsnap":
+        dc_directed(cycles)
+    else:
+        dc_random(rng, cycles)
     return cycles
+
+
+def time_at(cycles, cycle):
+    """Sample time of the next slot presented at or after the cycle."""
+    for valid, _data, sample_time, *_rest in cycles[cycle:]:
+        if valid & CHAIN_EN:
+            return sample_time
+    return cycles[-1][2]
+
+
+def dc_random(rng, cycles):
+    """Snapshot times ahead of the input and window closes at random, as the controller sends them."""
+    for cycle in range(200, len(cycles) - 400, 1000):
+        at = cycle + rng.randint(0, 500)
+        cycles[at][7] = 1
+        cycles[at][8] = (time_at(cycles, at) + rng.randint(0, 300)) % (1 << 64)
+        cycles[at + rng.randint(320, 380)][9] = 1
+
+
+def hit_cycle(cycles, cycle, target):
+    """DC stage cycle of the first slot presented at or after the cycle with a time of at least target."""
+    for k in range(cycle, len(cycles)):
+        valid, _data, sample_time = cycles[k][:3]
+        if valid & CHAIN_EN and sample_time >= target:
+            return k + 1
+    return len(cycles)
+
+
+def dc_directed(cycles):
+    """The rules of the DC freeze one by one (columns 7 to 11: snapshot valid, time, close, DC_EN, DC hold)."""
+    def snap(cycle, ahead):
+        cycles[cycle][7] = 1
+        cycles[cycle][8] = (time_at(cycles, cycle) + ahead) % (1 << 64)
+        return cycles[cycle][8]
+
+    def close(cycle):
+        cycles[cycle][9] = 1
+
+    def bound(first, last):
+        for cycle in range(first, last):
+            cycles[cycle][11] = 1
+
+    for row in cycles:
+        row[11] = 0
+    # a time replaced before its slot, then a close without a detection
+    snap(1000, 200)
+    snap(1100, 150)
+    close(1500)
+    # a time already passed: the next slot presented is the snapshot slot
+    snap(2000, -50)
+    close(2100)
+    # a time equal to the slot presented with the pulse, then a hand-over to the DC hold
+    snap(2300, 0)
+    close(2350)
+    bound(2350, 2600)
+    # a snapshot slot inside the DC hold, and a hand-over with the hold still high
+    bound(2700, 3000)
+    snap(2750, 60)
+    close(2950)
+    bound(2950, 3200)
+    # a close before the snapshot slot drops the pending time
+    snap(3400, 400)
+    close(3500)
+    # a close in the DC stage cycle of the snapshot slot wins over the freeze
+    target = snap(4000, 30)
+    close(hit_cycle(cycles, 4001, target))
+    # a new pulse in the DC stage cycle of a snapshot slot
+    target = snap(4500, 20)
+    at = hit_cycle(cycles, 4501, target)
+    snap(at, 100)
+    close(at + 300)
+    # DC_EN low across a snapshot slot on chains 0 and 1, and during a freeze on chain 3
+    snap(6000, 100)
+    for cycle in range(6050, 6200):
+        cycles[cycle][10] = 0b1100
+    close(6400)
+    snap(7000, 50)
+    for cycle in range(7200, 7210):
+        cycles[cycle][10] = 0b0111
+    close(7400)
+    bound(7400, 7600)
+    # a snapshot right after DC_EN is set again
+    for cycle in range(8000, 8100):
+        cycles[cycle][10] = 0b0000
+    snap(8090, 15)
+    close(8300)
+    # a long freeze handed over to a long DC hold
+    snap(9000, 500)
+    close(12000)
+    bound(12000, 12500)
+    # windows every few cycles through tvalid gaps
+    for cycle in range(13000, 13400, 7):
+        snap(cycle, 2)
+        close(cycle + 5)
+    # DC hold alone, and an AGC hold without any DC hold
+    bound(15000, 15700)
 
 
 class Chain:
     def __init__(self, words):
         self.ctrl, self.dc, self.iq_a, self.iq_b, self.target, self.timing, self.settle, self.meter = words
         self.acc = [0, 0]
-        self.dc_snaps = [[0] * DC_SNAPSHOTS, [0] * DC_SNAPSHOTS]
-        self.taken = 0
-        self.dc_count = 0
-        self.held_dc = 0
         self.gain = 0x40
         self.pcount = 0
         self.since = SINCE_MAX
@@ -115,8 +212,55 @@ class Chain:
         self.snaps = []
 
 
+def dc_stage(words, cycles, chains):
+    """DC removal cycle by cycle. Returns y (I, Q) per chain for the slot presented in each cycle."""
+    ys = {}
+    pending = False
+    pending_time = 0
+    freeze = False
+    for cycle in range(1, len(cycles) + 1):
+        k = cycle - 1
+        valid, data, sample_time = cycles[k][:3]
+        slot = (valid & CHAIN_EN) != 0
+        now = cycles[cycle] if cycle < len(cycles) else [0] * 12
+        # the DC_EN column is registered with the rest of the configuration
+        dc_en_word = cycles[cycle - 1][10]
+        hit = slot and pending and sample_time >= pending_time
+        held = freeze or now[11]
+        close = now[9]
+        row = []
+        for c, s in enumerate(chains):
+            on = (CHAIN_EN >> c) & 1
+            dc_en = (s.ctrl & 1) and (dc_en_word >> c) & 1
+            shift = s.dc & 0xF
+            x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
+            parts = [wrap(x & 0xFFF, 12), wrap(x >> 12, 12)]
+            y = []
+            for part in range(2):
+                dc = (s.acc[part] >> shift) if dc_en else 0
+                y.append(parts[part] - dc)
+                if not dc_en or not on:
+                    s.acc[part] = 0
+                elif slot and not held:
+                    s.acc[part] = wrap(s.acc[part] + parts[part] - dc, 28)
+            row.append(y)
+        if slot:
+            ys[k] = row
+        if now[7]:
+            pending = True
+            pending_time = now[8]
+        elif hit or close:
+            pending = False
+        if close:
+            freeze = False
+        elif hit:
+            freeze = True
+    return ys
+
+
 def expected(words, cycles):
     chains = [Chain(w) for w in words]
+    ys = dc_stage(words, cycles, chains)
     out = [dict(valid=0, time=0, data=0, blank=0, raw=0, offset=0, terr=0, timeerr=0, gain=0x40404040)
            for _ in range(len(cycles) + 8)]
     seen = False
@@ -143,34 +287,10 @@ def expected(words, cycles):
                 on = (CHAIN_EN >> c) & 1
                 x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
                 parts = [wrap(x & 0xFFF, 12), wrap(x >> 12, 12)]
-                dc_en, iq_en, agc_en, meter_en = [(s.ctrl >> bit) & 1 for bit in range(4)]
-                shift = s.dc & 0xF
-                hold_dc = (cycles[k + 1][3] >> c) & 1 if k + 1 < len(cycles) else 0
-                rise = hold_dc and not s.held_dc
-                s.held_dc = hold_dc
-                y = []
-                for part in range(2):
-                    before = s.acc[part]
-                    dc = (before >> shift) if dc_en else 0
-                    y.append(parts[part] - dc)
-                    if not dc_en or not on:
-                        s.acc[part] = 0
-                        s.dc_snaps[part] = [0] * DC_SNAPSHOTS
-                        continue
-                    snapshot = not hold_dc and s.dc_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1
-                    if rise:
-                        if s.taken:
-                            s.acc[part] = s.dc_snaps[part][s.taken - 1]
-                    elif not hold_dc:
-                        s.acc[part] = wrap(before + parts[part] - dc, 28)
-                    if snapshot:
-                        s.dc_snaps[part] = [before] + s.dc_snaps[part][:DC_SNAPSHOTS - 1]
-                if not dc_en or not on:
-                    s.taken = 0
-                elif not hold_dc and s.dc_count % DC_SNAPSHOT_PERIOD == DC_SNAPSHOT_PERIOD - 1:
-                    s.taken = min(DC_SNAPSHOTS, s.taken + 1)
-                if not hold_dc:
-                    s.dc_count += 1
+                iq_en = (s.ctrl >> 1) & 1
+                agc_en = (s.ctrl >> 2) & 1
+                meter_en = (s.ctrl >> 3) & 1
+                y = ys[k][c]
                 if iq_en:
                     a11, a12 = wrap(s.iq_a, 16), wrap(s.iq_a >> 16, 16)
                     a21, a22 = wrap(s.iq_b, 16), wrap(s.iq_b >> 16, 16)
@@ -274,9 +394,11 @@ def main():
         for chain_words in words:
             cfg.write(" ".join(f"{w:08x}" for w in chain_words) + "\n")
     with open(os.path.join(out_dir, "cycles.txt"), "w") as lines:
-        for (valid, data, sample_time, hold, preset, preset_gain, manual), o in zip(cycles, outputs):
+        for (valid, data, sample_time, hold, preset, preset_gain, manual, snap_valid, snap_time, close,
+             dc_en, dc_hold), o in zip(cycles, outputs):
             lines.write(f"{valid:x} {data:024x} {sample_time:016x} {hold:x} {preset:x} {preset_gain:02x} "
-                        f"{manual:02x} {o['valid']} {o['time']:016x} {o['data']:024x} {o['blank']:x} "
+                        f"{manual:02x} {snap_valid:x} {snap_time:016x} {close:x} {dc_en:x} {dc_hold:x} "
+                        f"{o['valid']} {o['time']:016x} {o['data']:024x} {o['blank']:x} "
                         f"{o['gain']:08x} {o['terr']:x} {o['timeerr']} {o['raw']:024x} {o['offset']:010x}\n")
     with open(os.path.join(out_dir, "meter.txt"), "w") as meter:
         for chain, s in enumerate(chains):

@@ -20,6 +20,10 @@ module tb_cond;
   reg [MCH_CHAINS-1:0] hold = 0;
   reg [MCH_CHAINS-1:0] preset_valid = 0;
   reg [MCH_GAIN_W-1:0] preset_gain = 0;
+  reg dc_snap_valid = 1'b0;
+  reg [MCH_TIME_W-1:0] dc_snap_time = 0;
+  reg dc_close = 1'b0;
+  reg dc_hold = 1'b0;
   wire [MCH_CHAINS*MCH_GAIN_W-1:0] gain;
   wire out_valid;
   wire [MCH_TIME_W-1:0] out_time;
@@ -42,6 +46,10 @@ module tb_cond;
       .cond_hold(hold),
       .cond_preset_valid(preset_valid),
       .cond_preset_gain(preset_gain),
+      .cond_dc_snap_valid(dc_snap_valid),
+      .cond_dc_snap_time(dc_snap_time),
+      .cond_dc_close(dc_close),
+      .cond_dc_hold(dc_hold),
       .cond_agc_gain(gain),
       .cond_out_valid(out_valid),
       .cond_out_time(out_time),
@@ -91,6 +99,12 @@ module tb_cond;
     reg [3:0] preset_in;
     reg [7:0] preset_word;
     reg [7:0] manual;
+    reg [3:0] snap_in;
+    reg [63:0] snap_time_in;
+    reg [3:0] close_in;
+    reg [3:0] dc_en_in;
+    reg [3:0] dc_hold_in;
+    reg [3:0] dc_en_base;
     integer exp_valid;
     reg [63:0] exp_time;
     reg [DataW-1:0] exp_data;
@@ -123,6 +137,8 @@ module tb_cond;
       end
     end
     $fclose(file);
+    for (c = 0; c < MCH_CHAINS; c = c + 1)
+      dc_en_base[c] = cfg[c*MCH_COND_CFG_W+MCH_COND_CTRL*32+MCH_COND_CTRL_DC_EN];
 
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -132,7 +148,7 @@ module tb_cond;
     file = $fopen({dir, "/cycles.txt"}, "r");
     while ($fscanf(
         file,
-        "%h %h %h %h %h %h %h %d %h %h %h %h %h %d %h %h",
+        "%h %h %h %h %h %h %h %h %h %h %h %h %d %h %h %h %h %h %d %h %h",
         valid,
         data,
         sample_time,
@@ -140,6 +156,11 @@ module tb_cond;
         preset_in,
         preset_word,
         manual,
+        snap_in,
+        snap_time_in,
+        close_in,
+        dc_en_in,
+        dc_hold_in,
         exp_valid,
         exp_time,
         exp_data,
@@ -149,7 +170,7 @@ module tb_cond;
         exp_time_err,
         exp_raw,
         exp_offset
-    ) == 16) begin
+    ) == 21) begin
       @(negedge clk);
 
       // outputs of this cycle
@@ -183,6 +204,12 @@ module tb_cond;
       preset_valid = preset_in;
       preset_gain = preset_word;
       cfg[3*MCH_COND_CFG_W+MCH_COND_CTRL_GAIN_LSB+:MCH_GAIN_W] = manual;
+      dc_snap_valid = snap_in[0];
+      dc_snap_time = snap_time_in;
+      dc_close = close_in[0];
+      dc_hold = dc_hold_in[0];
+      for (c = 0; c < MCH_CHAINS; c = c + 1)
+        cfg[c*MCH_COND_CFG_W+MCH_COND_CTRL*32+MCH_COND_CTRL_DC_EN] = dc_en_base[c] & dc_en_in[c];
       cycles = cycles + 1;
     end
     $fclose(file);

@@ -19,3 +19,5 @@ dv/checkers/mch_formal_ctrl_chk.sv
 dv/checkers/mch_formal_ctrl_fifo_chk.sv
 dv/checkers/mch_formal_ctrl_bind.sv
 dv/unit/ctrl/tb_ctrl.sv
+dv/checkers/mch_ctrl_dc_chk.sv
+dv/checkers/mch_ctrl_dc_bind.sv

@@ -6,6 +6,7 @@ module tb_ctrl;
   // figures from the controller and register documents
   localparam int WarmupExtra = 64;
   localparam int ArmLat = 6;
+  localparam int DcSnapAhead = 32;
   localparam int AbortGuard = 128;
   // smallest legal CP for N = 256 to 4,096, from the controller document
   localparam int CpLow[5] = '{16, 16, 24, 32, 56};
@@ -94,6 +95,10 @@ module tb_ctrl;
   wire [MCH_CHAINS-1:0] hold;
   wire [MCH_CHAINS-1:0] preset_valid;
   wire [MCH_GAIN_W-1:0] preset_gain;
+  wire dc_snap_valid;
+  wire [63:0] dc_snap_time;
+  wire dc_close;
+  wire dc_hold;
   wire arm_valid;
   wire [MCH_CTX_W-1:0] arm_ctx;
   wire [63:0] arm_open;
@@ -207,6 +212,10 @@ module tb_ctrl;
       .ctrl_hold(hold),
       .ctrl_preset_valid(preset_valid),
       .ctrl_preset_gain(preset_gain),
+      .ctrl_dc_snap_valid(dc_snap_valid),
+      .ctrl_dc_snap_time(dc_snap_time),
+      .ctrl_dc_close(dc_close),
+      .ctrl_dc_hold(dc_hold),
       .ctrl_arm_valid(arm_valid),
       .ctrl_arm_ctx(arm_ctx),
       .ctrl_arm_open(arm_open),
@@ -745,6 +754,8 @@ module tb_ctrl;
           if (arm_open !== open_expected[63:0])
             fail($sformatf("tag %0d open %0d, expected %0d", tag, arm_open, open_expected));
           if (arm_late !== late_expected) fail($sformatf("tag %0d late flag %0b", tag, arm_late));
+          snap_expect[cyc+1] = (open_expected < 2 * (n + cp) + DcSnapAhead) ? 0
+              : open_expected - 2 * (n + cp) - DcSnapAhead;
           arm_ctx_of[tag] = ctx;
           arm_late_of[tag] = late_expected;
           arm_cycle_of[tag] = cyc - 1;
@@ -1026,6 +1037,51 @@ module tb_ctrl;
     return default_plan(
         make_desc(tag[15:0], 8, 1, 0, 0, 1, 32, 288, 0, future(ahead), 3, 200, 8, 4, 0));
   endfunction
+
+  // DC snapshot time two cycles after each arming; a window close only two cycles after a
+  // decision or one after an abort pulse; the DC hold rises only with a close
+  longint unsigned snap_expect[longint unsigned];
+  bit arm_seen[longint unsigned];
+  bit [1:0] dec_pipe = 2'b00;
+  bit abort_last = 1'b0;
+  bit dc_hold_last = 1'b0;
+  int snaps_checked = 0;
+  int closes_seen = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      arm_seen.delete();
+      snap_expect.delete();
+    end else begin
+      if (arm_valid) arm_seen[cyc] = 1'b1;
+      if (dc_snap_valid !== arm_seen.exists(cyc - 2))
+        fail($sformatf("DC snapshot pulse %b, arming two cycles before %b", dc_snap_valid,
+                       arm_seen.exists(cyc - 2)));
+      if (snap_expect.exists(cyc)) begin
+        if (dc_snap_time !== snap_expect[cyc][63:0])
+          fail($sformatf("DC snapshot time %0d, expected %0d", dc_snap_time, snap_expect[cyc]));
+        snaps_checked++;
+        snap_expect.delete(cyc);
+      end
+      if (arm_seen.exists(cyc - 2)) arm_seen.delete(cyc - 2);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_pipe <= 2'b00;
+      abort_last <= 1'b0;
+      dc_hold_last <= 1'b0;
+    end else begin
+      if (dc_close && !dec_pipe[1] && !abort_last)
+        fail("DC close without a decision two cycles before or an abort pulse one cycle before");
+      if (dc_hold && !dc_hold_last && !dc_close) fail("DC hold rose without a window close");
+      if (dc_close) closes_seen++;
+      dec_pipe <= {dec_pipe[0], dec_valid};
+      abort_last <= abort_valid;
+      dc_hold_last <= dc_hold;
+    end
+  end
 
   `include "tb_ctrl_tests.svh"
 

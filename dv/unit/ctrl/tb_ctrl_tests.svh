@@ -1159,6 +1159,104 @@ task automatic test_rec_arb_worst();
   wait_reports(4);
 endtask
 
+task automatic test_dcsnap();
+  plan_t p;
+  int snaps_before;
+  int closes_before;
+  // on time and found: the close and the DC hold come two cycles after the decision
+  p = quick_plan(1200, 3000);
+  p.do_cross = 1;
+  p.cross_delay = 9;
+  push_desc(p);
+  wait_armed(1200);
+  while (!dec_cycle_of.exists(1200)) @(negedge clk);
+  while (cyc < dec_cycle_of[1200] + 2) @(negedge clk);
+  if (!dc_close || !dc_hold) fail("no close and DC hold two cycles after an OK decision");
+  @(negedge clk);
+  if (dc_close || !dc_hold) fail("close longer than a cycle, or DC hold not kept");
+  wait_reports(1);
+  wait_cycles(3);
+  if (dc_hold || hold != 0) fail("DC hold or hold left after the report");
+  // late, found
+  p = quick_plan(1201, 0);
+  p.desc[127:64] = now + 100;
+  p.desc[55:44] = 12'd2048;
+  p.maybe_late = 1;
+  p.do_cross = 1;
+  push_desc(p);
+  // a timeout after its crossing: a close and no DC hold
+  p = quick_plan(1202, 2000);
+  p.do_cross = 1;
+  p.dec_ok = 0;
+  p.dec_status = MCH_STATUS_TIMEOUT;
+  push_desc(p);
+  // INVALID and LATE descriptors send no snapshot time and no close
+  p = quick_plan(1203, 3000);
+  p.desc[19:16] = 4'd3;
+  p.legal = 0;
+  push_desc(p);
+  p = quick_plan(1204, 0);
+  p.desc[127:64] = 64'd7;
+  p.late_report = 1;
+  push_desc(p);
+  wait_reports(5);
+  wait_cycles(3);
+  if (dc_hold) fail("DC hold left after every report");
+  if (snaps_checked != 3) fail($sformatf("%0d DC snapshot times checked, expected 3", snaps_checked));
+  if (closes_seen != 3) fail($sformatf("%0d window closes, expected 3", closes_seen));
+  // a preset window: its commit raises the AGC hold and neither a close nor the DC hold
+  p = quick_plan(1205, 2000);
+  p.desc[27] = 1'b1;
+  p.desc[183:176] = 8'h52;
+  p.do_cross = 1;
+  p.cross_delay = 30;
+  p.dec_delay = 60;
+  push_desc(p);
+  wait_armed(1205);
+  while (cyc < arm_cycle_of[1205] + 2) @(negedge clk);
+  if (hold == 0) fail("preset window's hold not high two cycles after its arming");
+  while (!dec_cycle_of.exists(1205)) begin
+    if (dc_hold || dc_close) fail("DC hold or close before the preset window's decision");
+    @(negedge clk);
+  end
+  wait_cycles(2);
+  if (!dc_hold) fail("no DC hold after the preset window's decision");
+  wait_reports(6);
+  // a window abort closes the window one cycle after its abort pulse
+  closes_before = closes_seen;
+  p = quick_plan(1208, 3000);
+  p.window_abort = 1;
+  push_desc(p);
+  wait_armed(1208);
+  write_ok(RegAbort, 32'h1);
+  wait_cycles(4);
+  if (closes_seen != closes_before + 1) fail("no window close after a window abort");
+  wait_reports(7);
+  snaps_before = snaps_checked;
+  closes_before = closes_seen;
+  // a reset between the arming and its snapshot time drops the pulse
+  p = quick_plan(1206, 3000);
+  push_desc(p);
+  wait_armed(1206);
+  #3 rst_n = 1'b0;
+  models_quiet = 1'b1;
+  scoreboard_reset();
+  repeat (4) begin
+    @(negedge clk);
+    if (dc_snap_valid || dc_close || dc_hold) fail("DC snapshot, close or hold in reset");
+  end
+  shd_model_reset();
+  models_quiet = 1'b0;
+  rst_n = 1'b1;
+  p = quick_plan(1207, 2000);
+  p.do_cross = 1;
+  push_desc(p);
+  wait_reports(1);
+  if (snaps_checked != snaps_before + 1) fail("no DC snapshot time after the reset");
+  if (closes_seen != closes_before + 1)
+    fail($sformatf("%0d window closes after the reset, expected 1", closes_seen - closes_before));
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "basic": test_basic();
@@ -1178,6 +1276,7 @@ task automatic run_test(input string name);
     "errflags": test_errflags();
     "errspan": test_errspan();
     "rec_arb_worst": test_rec_arb_worst();
+    "dcsnap": test_dcsnap();
     default: fail({"unknown test ", name});
   endcase
 endtask

@@ -1,0 +1,13 @@
+// DC snapshot checker of the controller's hold block
+bind mch_ctrl_hold mch_ctrl_dc_chk u_ctrl_dc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arm_valid(hold_arm_valid),
+    .arm_open(hold_arm_open),
+    .win_sym(hold_win_sym),
+    .closing(hold_close),
+    .dc_hold(hold_dc_hold),
+    .snap_valid(hold_dc_snap_valid),
+    .snap_time(hold_dc_snap_time),
+    .close(hold_dc_close)
+);
