@@ -1025,10 +1025,15 @@ Review of the DC estimate of a burst
        the first position. A late window with the burst 116 positions
        before its opening left 84 preamble samples in the snapshot.
      - high
-     - The double correlator does not find a window whose decided position
-       lies more than 32 positions before its opening, so every bound burst
-       starts after the snapshot slot.
-     - not yet run (double correlator tests of that rule)
+     - The snapshot time moves back by N + CP to open - 2(N + CP) - 32,
+       beyond the reach of a burst's curve before the opening. Where that
+       has passed at the arming (every late window) the snapshot slot is the
+       first slot after the controller's pulse, and a burst found from
+       before the opening can still carry samples that arrived before it,
+       as the conditioner document states.
+     - ``ctrl_dcsnap`` (snapshot time), the core checker's snapshot slot
+       assertions; the top-level case of a late window with its burst
+       before the opening is not written
    * - K2
      - With the snapshot restored at the crossing, every sample of the
        burst before the crossing, half of the last short preamble's FFT
