@@ -403,7 +403,7 @@ slot presented on ``s_adc_*`` in cycle c, the events fall in these cycles:
 Event                                                  Cycle
 =====================================================  ==============
 Bit of ``cond_tvalid_err``                             c + 1
-``agc_hold`` sampled for the slot's DC stage           c + 1
+DC freeze and ``cond_dc_hold`` applied (DC stage)      c + 1
 ``cond_time_err``                                      c + 2
 A read of ``CHAIN_ERR`` or ``IRQ_STATUS`` accepted     c + 2
 from this cycle shows the tvalid error

@@ -440,8 +440,9 @@ preset word is on ``agc_gain`` from cycle 1,004, with the slot presented in
 cycle 999 as its step slot.
 
 In samples, with one sample per cycle, the same rules read as follows. A
-slot's DC stage samples the hold one cycle after the slot is presented and
-its update four cycles after.
+slot's DC stage samples ``ctrl_dc_hold``, which falls with a bound burst's
+hold, one cycle after the slot is presented, and its update samples the
+hold four cycles after.
 
 * A bound burst's hold is seen low by the DC stage from sample end + 8 and
   by the update from sample end + 5. When sample end was presented before
@@ -449,8 +450,7 @@ its update four cycles after.
   d + 6 and d + 3.
 * ``ctrl_cross_valid`` comes X = 38 cycles after the conditioner's beat of
   the crossing's sample s leaves (double correlator document, Last pass), so
-  the hold is seen high by the DC stage from sample s + 44 and by the update
-  from sample s + 41.
+  the hold is seen high by the update from sample s + 41.
 * A preset's step slot is sample T + 10, where T is the arm time of
   `Opening time`_ (the conditioner's output time in the capture cycle). For
   a window that opened late, T = open - N - CP - ``MCH_WARMUP_EXTRA``, so the
