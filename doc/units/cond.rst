@@ -150,8 +150,9 @@ window closes, by a decision of any status or a window abort.
 
 **DC hold.** ``cond_dc_hold`` holds every chain's acc while it is high. The
 controller raises it for a bound burst in the same cycle as the close of its
-window, and keeps it high until the burst's hold falls at its end time (or
-its report is accepted first). It is the OR over all bound bursts in flight,
+window, and keeps it high until the burst's end time, even when an abort
+or an overflow ended the burst's report earlier, because its samples keep
+arriving until then. It is the OR over all bound bursts in flight,
 whatever their chain masks.
 
 A slot is held when the window freeze or ``cond_dc_hold`` holds it in its

@@ -507,13 +507,18 @@ in x. For a window that closes without a detection, this is the cycle in
 which its hold, if a crossing set it, falls on ``ctrl_hold``.
 
 Each slot has a DC bit besides its hold bit. It is set at a counted
-decision with status OK and cleared whenever the slot's hold bit is cleared
-or released (the burst's end time, or the report's acceptance).
-``ctrl_dc_hold`` is the registered OR of the DC bits of all slots, without
-the chain masks. It rises in cycle x + 2 for a decision in cycle x, the
-cycle of the window's close, so the conditioner's freeze hands over to it
-with no gap, and it falls in the same cycle as the burst's contribution to
-``ctrl_hold``. A preset commit and a crossing set no DC bit.
+decision with status OK and cleared by the burst's end time alone, through
+a second enable of the end-time compare that the slot's other clears do
+not touch. An abort or an overflow, whose report can be accepted and whose
+slot can be taken again before the end time, therefore leaves the DC bit
+set until then, and a new binding of the slot restarts its compare with the
+new end time. ``ctrl_dc_hold`` is the registered OR of the DC bits of all
+slots, without the chain masks. It rises in cycle x + 2 for a decision in
+cycle x, the cycle of the window's close, so the conditioner's freeze hands
+over to it with no gap. If cycle t is the first cycle with
+``ctrl_now_valid`` and ``ctrl_now`` >= end, it falls in cycle t + 4, the
+cycle in which the burst's contribution to ``ctrl_hold`` falls when its
+report has not come first. A preset commit and a crossing set no DC bit.
 
 Interrupt and sticky status
 ---------------------------

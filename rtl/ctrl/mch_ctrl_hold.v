@@ -151,20 +151,17 @@ module mch_ctrl_hold (
 
   wire [MCH_CTX_NUM-1:0] release_now = cmp_valid_q & (cmp_hi_gt_q | (cmp_hi_eq_q & cmp_lo_q));
 
-  // hold bits, and the DC bits of bound bursts
+  // hold bits
   reg  [MCH_CTX_NUM-1:0] hold_q;
-  reg  [MCH_CTX_NUM-1:0] dc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= {MCH_CTX_NUM{1'b0}};
-      dc_q <= {MCH_CTX_NUM{1'b0}};
       end_valid_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
       for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
         if (hold_clear[k]) begin
           hold_q[k] <= 1'b0;
-          dc_q[k] <= 1'b0;
           end_valid_q[k] <= 1'b0;
         end else begin
           if (hold_set[k]) begin
@@ -172,13 +169,47 @@ module mch_ctrl_hold (
           end else if (release_now[k]) begin
             hold_q[k] <= 1'b0;
           end
-          if (hold_bind_valid & (hold_bind_slot == k[MCH_CTX_W-1:0])) begin
-            dc_q[k] <= 1'b1;
-          end else if (release_now[k]) begin
+          if (end_write & (bind_slot_q[2] == k[MCH_CTX_W-1:0])) begin
+            end_valid_q[k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // DC bits of bound bursts. They run from the binding to the end time whatever happens to the
+  // slot, because an aborted burst's samples keep arriving until then; a new binding of the slot
+  // restarts its end compare.
+  reg [MCH_CTX_NUM-1:0] dc_q;
+  reg [MCH_CTX_NUM-1:0] dc_end_q;
+  reg [MCH_CTX_NUM-1:0] dc_cmp_valid_q;
+  reg [MCH_CTX_NUM-1:0] bind_now;
+
+  always @(*) begin
+    for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+      bind_now[k] = hold_bind_valid & (hold_bind_slot == k[MCH_CTX_W-1:0]);
+    end
+  end
+
+  wire [MCH_CTX_NUM-1:0] dc_release = dc_cmp_valid_q & (cmp_hi_gt_q | (cmp_hi_eq_q & cmp_lo_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_q <= {MCH_CTX_NUM{1'b0}};
+      dc_end_q <= {MCH_CTX_NUM{1'b0}};
+      dc_cmp_valid_q <= {MCH_CTX_NUM{1'b0}};
+    end else begin
+      dc_cmp_valid_q <= {MCH_CTX_NUM{now_valid_q}} & dc_end_q & ~bind_now;
+      for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
+        if (bind_now[k]) begin
+          dc_q[k] <= 1'b1;
+          dc_end_q[k] <= 1'b0;
+        end else begin
+          if (dc_release[k]) begin
             dc_q[k] <= 1'b0;
           end
           if (end_write & (bind_slot_q[2] == k[MCH_CTX_W-1:0])) begin
-            end_valid_q[k] <= 1'b1;
+            dc_end_q[k] <= 1'b1;
           end
         end
       end

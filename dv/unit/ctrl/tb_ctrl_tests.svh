@@ -1163,6 +1163,8 @@ task automatic test_dcsnap();
   plan_t p;
   int snaps_before;
   int closes_before;
+  longint unsigned end_time;
+  longint unsigned t_end;
   // on time and found: the close and the DC hold come two cycles after the decision
   p = quick_plan(1200, 3000);
   p.do_cross = 1;
@@ -1174,9 +1176,19 @@ task automatic test_dcsnap();
   if (!dc_close || !dc_hold) fail("no close and DC hold two cycles after an OK decision");
   @(negedge clk);
   if (dc_close || !dc_hold) fail("close longer than a cycle, or DC hold not kept");
+  // the report comes long before the end time: the AGC hold falls with it, the DC hold does not
   wait_reports(1);
   wait_cycles(3);
-  if (dc_hold || hold != 0) fail("DC hold or hold left after the report");
+  if (hold != 0 || !dc_hold) fail("after the report, the hold is not low or the DC hold not high");
+  end_time = plans[1200].timing + 256 + 4 * 288;
+  while (now < end_time) @(negedge clk);
+  t_end = cyc;
+  while (cyc < t_end + 3) begin
+    if (!dc_hold) fail("DC hold fell before the burst's end time");
+    @(negedge clk);
+  end
+  @(negedge clk);
+  if (dc_hold) fail("DC hold left four cycles after the end time");
   // late, found
   p = quick_plan(1201, 0);
   p.desc[127:64] = now + 100;
@@ -1200,8 +1212,8 @@ task automatic test_dcsnap();
   p.late_report = 1;
   push_desc(p);
   wait_reports(5);
-  wait_cycles(3);
-  if (dc_hold) fail("DC hold left after every report");
+  wait_cycles(1500);
+  if (dc_hold) fail("DC hold left after every end time");
   if (snaps_checked != 3) fail($sformatf("%0d DC snapshot times checked, expected 3", snaps_checked));
   if (closes_seen != 3) fail($sformatf("%0d window closes, expected 3", closes_seen));
   // a preset window: its commit raises the AGC hold and neither a close nor the DC hold
@@ -1222,6 +1234,7 @@ task automatic test_dcsnap();
   wait_cycles(2);
   if (!dc_hold) fail("no DC hold after the preset window's decision");
   wait_reports(6);
+  wait_cycles(1500);
   // a window abort closes the window one cycle after its abort pulse
   closes_before = closes_seen;
   p = quick_plan(1208, 3000);
