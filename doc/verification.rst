@@ -167,7 +167,7 @@ Window aborted while armed, next window after the guard     ``top_window_abort_r
                                                             in a cycle the model names)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
-A hold rising with a DC snapshot due in every held slot     ``top_dc_snapshot_hold_rx``,
+A DC snapshot slot in the gap after an earlier burst       ``top_dc_snapshot_hold_rx``,
                                                             ``top_dc_snapshot_hold_sync``
 Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
@@ -226,18 +226,15 @@ during their bursts (``+meter_check``), and ``top_gain_word_*`` read every
 chain's GAIN word (gain, hold, blanking and steps since reset) at 44 quiet
 times of the AGC-step scenario (``+gain_check``), both against the model.
 
-The DC snapshot case needs a hold that rises when the count of unheld slots
-is at 1,023 (conditioner document, DC estimate of a burst). Then every held
-slot of that burst is one in which a snapshot is due, and a design that took
-snapshots in held slots loads the first burst's frozen estimate at the
-second burst's rise instead of the snapshot from 3,072 to 4,095 unheld slots
-earlier. ``dv/tb/dc_snapshot.py`` reads the model's ``agc.txt`` before the
-simulation and fails the test when the scenario no longer reaches that
-count. With the snapshot condition's hold term removed from a copy of the
-conditioner (``rtl/cond/mch_cond_chain.v``, ``if (dc_snap)`` for
-``if (dc_snap && !chain_hold)``), both tests fail from the second burst's
-first beat (LLR beat 700 of 1,400 in the full build), while
-``top_impairments_rx`` still passes on that copy.
+The DC snapshot case needs a second window whose snapshot slot,
+open - 2(N + CP) - 32 (conditioner document, DC estimate of a burst), lies
+after the first burst's hold has fallen and before the second burst's hold
+rises. The estimate then freezes with what the loop learned in the gap, and
+a design that froze at the crossing or kept an older estimate differs from
+the model. ``dv/tb/dc_snapshot.py`` reads the model's ``desc.txt``,
+``agc.txt`` and ``truth.json`` before the simulation and fails the test when
+a burst arrives before its window's snapshot sample or no snapshot slot lies
+in such a gap.
 
 Top-level reach
 ~~~~~~~~~~~~~~~
