@@ -29,7 +29,8 @@ Module                      Contents
 ``mch_ctrl_ctx``            Record store: the two record RAMs, the read
                             arbiter and the response register
 ``mch_ctrl_arm``            Descriptor checks, window opening time
-``mch_ctrl_hold``           Per-slot AGC hold and gain preset
+``mch_ctrl_hold``           Per-slot AGC hold and gain preset, DC snapshot
+                            time, close and hold
 ``mch_ctrl_report``         Per-slot results, slot-order queue, report
                             register
 ``mch_ctrl_fifo``           Small flop FIFO used for the descriptor queue and
@@ -380,9 +381,10 @@ It is cleared:
 
   (the sample after the last data sample), with a registered 13 x 13
   multiply and two 32-bit additions, in 4 cycles. The time is compared with
-  ``ctrl_now`` as two registered 32-bit halves. If cycle t is the first
-  cycle with ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is
-  cleared at the end of cycle t + 2.
+  ``ctrl_now`` as two registered 32-bit halves. If the decision falls in
+  cycle d and cycle t is the first cycle from d + 3 on with
+  ``ctrl_now_valid`` and ``ctrl_now`` >= end, the hold bit is cleared at
+  the end of cycle t + 2.
   For example, timing 10,000 with N = 256, CP = 32 and ndata = 3 gives
   end = 10,000 + 256 + 4 * 288 = 11,408.
 
@@ -421,8 +423,10 @@ Event                                        ``agc_hold`` (chains of the mask)
 ===========================================  ===================================
 ``ctrl_cross_valid`` in cycle x              rises in cycle x + 2
 Commit of a preset window in cycle m         rises in cycle m + 2
-Bound burst, sample ``end`` presented in     falls in cycle c + 9, unless another
-cycle c                                      slot holds the chain
+Bound burst decided in cycle d, sample       falls in cycle c + 9, unless another
+``end`` presented in cycle c >= d - 2        slot holds the chain
+Bound burst decided in cycle d, sample       falls in cycle d + 7, unless another
+``end`` presented before cycle d - 2         slot holds the chain
 Decision other than OK in cycle d            falls in cycle d + 2
 Window abort acted on in cycle a             falls in cycle a + 2
 Report accepted in cycle r                   falls in cycle r + 2
@@ -436,15 +440,17 @@ preset word is on ``agc_gain`` from cycle 1,004, with the slot presented in
 cycle 999 as its step slot.
 
 In samples, with one sample per cycle, the same rules read as follows. A
-slot's DC stage samples the hold one cycle after the slot is presented and
-its update four cycles after.
+slot's DC stage samples ``ctrl_dc_hold``, which falls with a bound burst's
+hold, one cycle after the slot is presented, and its update samples the
+hold four cycles after.
 
 * A bound burst's hold is seen low by the DC stage from sample end + 8 and
-  by the update from sample end + 5.
+  by the update from sample end + 5. When sample end was presented before
+  cycle d - 2, the two see it low from the samples presented in cycles
+  d + 6 and d + 3.
 * ``ctrl_cross_valid`` comes X = 38 cycles after the conditioner's beat of
   the crossing's sample s leaves (double correlator document, Last pass), so
-  the hold is seen high by the DC stage from sample s + 44 and by the update
-  from sample s + 41.
+  the hold is seen high by the update from sample s + 41.
 * A preset's step slot is sample T + 10, where T is the arm time of
   `Opening time`_ (the conditioner's output time in the capture cycle). For
   a window that opened late, T = open - N - CP - ``MCH_WARMUP_EXTRA``, so the
@@ -455,6 +461,64 @@ on when the previous window closed. A model that cannot follow it can still
 check the rules above at the ports: every fall of a bound burst's hold is
 exact, and a preset window's rise and preset step come before its window
 opens.
+
+DC snapshot time and hold
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The conditioner freezes the DC estimate of all chains from a slot before
+any sample of the armed window's burst until that burst has ended
+(conditioner document, DC estimate of a burst). The controller tells it
+where the window's bursts can begin, when the window closes, and which
+bursts are bound. These outputs leave ``mch_ctrl_hold`` from registers.
+
+=========================  =====  ====================================================
+Output                     Width  Meaning
+=========================  =====  ====================================================
+``ctrl_dc_snap_valid``     1      Pulse: a window entered ARMED
+``ctrl_dc_snap_time``      64     Its snapshot time s, valid with the pulse
+``ctrl_dc_close``          1      Pulse: the armed window closed
+``ctrl_dc_hold``           1      DC hold of the bound bursts, all chains
+=========================  =====  ====================================================
+
+For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
+high in cycle m + 2 with
+
+  s = open - 2(N + CP) - ``MCH_DC_SNAP_AHEAD``, with ``MCH_DC_SNAP_AHEAD`` = 32,
+
+or s = 0 where that difference is negative. It is formed in two 32-bit
+halves from ``ctrl_arm_open`` and the arming pipeline's N + CP. INVALID and
+LATE descriptors send nothing. The second N + CP covers a burst that the
+window finds by its curve's tail from before ``open`` (conditioner
+document, DC estimate of a burst).
+
+The conditioner compares s from the slot presented in cycle m + 2, which is
+capture + 8. Sample T was presented at the latest in capture - 5, because
+``ctrl_now`` is the conditioner's output time, so that slot's time is at
+most T + 13 when the time advances by one per slot. A window with
+open >= T + 2(N + CP) + 46 therefore gets its snapshot exactly at s. For a
+late window, open = T + N + CP + 64, s = T - N - CP + 32 has passed, and
+the snapshot slot is the first slot presented from cycle m + 2 on. A burst
+at ``open`` or later starts at T + 65 or later, at least 52 samples after
+that slot.
+
+``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
+cycle x: a counted decision of any status in x, or a window abort acted on
+in x. For a window that closes without a detection, this is the cycle in
+which its hold, if a crossing set it, falls on ``ctrl_hold``.
+
+Each slot has a DC bit besides its hold bit. It is set at a counted
+decision with status OK and cleared by the burst's end time alone, through
+a second enable of the end-time compare that the slot's other clears do
+not touch. An abort or an overflow, whose report can be accepted and whose
+slot can be taken again before the end time, therefore leaves the DC bit
+set until then, and a new binding of the slot restarts its compare with the
+new end time. ``ctrl_dc_hold`` is the registered OR of the DC bits of all
+slots, without the chain masks. It rises in cycle x + 2 for a decision in
+cycle x, the cycle of the window's close, so the conditioner's freeze hands
+over to it with no gap. If cycle t is the first cycle with
+``ctrl_now_valid`` and ``ctrl_now`` >= end, it falls in cycle t + 4, the
+cycle in which the burst's contribution to ``ctrl_hold`` falls when its
+report has not come first. A preset commit and a crossing set no DC bit.
 
 Interrupt and sticky status
 ---------------------------
@@ -731,6 +795,12 @@ invalid         Every descriptor rule broken once, legal corners, CP on
 timeout         TIMEOUT report, hold from a crossing to the timeout
 hold            Hold until the burst's end time, preset held back by
                 another burst's hold
+dcsnap          Snapshot time and cycle for windows that open on time,
+                late and with a preset, none for INVALID and LATE ones,
+                close at decisions of every status and at a window abort,
+                DC hold from an OK decision to the burst's end time, none
+                from a preset commit or a crossing, and a reset between
+                arming and snapshot time
 shadow          Register write and descriptor push in the capture cycle,
                 register write in the decision cycle
 tables          Loads of both sets, SLVERR and nothing written on a set in
