@@ -32,6 +32,9 @@ LEVEL = 256.0
 # loop converge before the window's snapshot slot
 NOISE_DC_OFFSET = complex(23.0, -17.0)
 NOISE_LEAD = 10000
+# the earliest snapshot time after the arm time, and the samples a bound burst's DC hold runs on after its end
+DC_SNAP_AFTER_ARM = 32
+DC_TAIL = 1024
 
 
 def scene(seed, chains, snr_db, ppm, nlog2=10, ndata=6, mod=3, taps="3tap", lead=2000, dc_offset=0j):
@@ -98,10 +101,10 @@ def held_receive(noisy, descriptor, registers, table):
     if not dc_on:
         return result
     # the window freezes the estimate from the slot after its snapshot slot, armed at time 0, and the
-    # burst's DC hold keeps it frozen until its hold falls
+    # burst's DC hold keeps it frozen until 1,024 samples after its end
     _late, open_time, _nothing = ctrl.opening(0, descriptor)
-    frozen = ctrl.dc_snapshot_time(open_time, descriptor) + 2
-    fall = result.ends + cond.HOLD_FALL_AFTER_END if result.status == 0 else noisy.shape[1] + 1
+    frozen = max(ctrl.dc_snapshot_time(open_time, descriptor), DC_SNAP_AFTER_ARM) + 2
+    fall = result.ends + DC_TAIL + cond.HOLD_FALL_AFTER_END if result.status == 0 else noisy.shape[1] + 1
     dc_hold = np.zeros(noisy.shape[1] + 1, dtype=bool)
     dc_hold[frozen:fall] = True
     samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers, dc_hold)

@@ -557,7 +557,8 @@ def run_model(built, arith, build_name="rx"):
         # the freeze ends at the close, two cycles after the decision, and a bound burst's DC hold takes over
         # there until its hold falls
         if result.status == defs.MCH_STATUS_OK:
-            freeze[1] = cycle_of(built, hold_end(result, descriptor) - built.first_time) + cond.HOLD_FALL_AFTER_END
+            freeze[1] = (cycle_of(built, hold_end(result, descriptor) - built.first_time + DC_TAIL)
+                         + cond.HOLD_FALL_AFTER_END)
         else:
             low, high = decision_cycles(built, descriptor, registers, open_time, found=False)
             freeze[1] = low + DECISION_DC_CLOSE + 1
@@ -988,34 +989,44 @@ DECISION_DC_CLOSE = 2
 
 
 # cycles from the capture to the slot from which the conditioner compares a window's snapshot time
-DC_SNAP_AFTER_CAPTURE = defs.MCH_ARM_LAT + 2
+DC_SNAP_AFTER_CAPTURE = defs.MCH_ARM_LAT + 3
 # samples either side of the schedule's arming estimate when no capture cycle is known
 DC_SNAP_SPREAD = 64
+# samples from the arm time T to the earliest snapshot time
+DC_SNAP_AFTER_ARM = 32
+# samples that a bound burst's DC hold runs on after its end time
+DC_TAIL = 1024
 
 
 def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
     """The DC freeze of an armed window: [first cycle, end], open until its close.
 
-    The freeze holds the slots after the window's snapshot slot, the slot with time s = open - 2(N + CP)
-    - 32, or the first slot that the conditioner compares when s has passed by then, so its level is
-    high from the cycle after the DC stage of that slot. It ends at the close, or for a bound burst
-    where the DC hold falls (end, exclusive). A close before the snapshot slot leaves it empty.
-    Where the compare can start before or after slot s, or where s has passed and the compare's first
-    slot is not known exactly, the scenario is refused unless the DC loops do not move over those slots.
+    The freeze holds the slots after the window's snapshot slot, the slot with time
+    s = max(open - 2(N + CP) - 32, T + 32) for the arm time T, or the first slot that the conditioner
+    compares when s has passed by then (a window captured before any valid sample time, T = 0), so its
+    level is high from the cycle after the DC stage of that slot. It ends at the close, or for a bound
+    burst where its DC hold falls, 1,024 samples after its end time (end, exclusive). A close before
+    the snapshot slot leaves it empty. Where the snapshot slot depends on a capture cycle that the
+    model only bounds, the scenario is refused unless the DC loops do not move over those slots.
     """
-    slot = ctrl.dc_snapshot_time(open_time, descriptor) - built.first_time
+    ahead = ctrl.dc_snapshot_time(open_time, descriptor) - built.first_time
     if capture_cycles is not None:
-        low, high = (cycle + DC_SNAP_AFTER_CAPTURE for cycle in capture_cycles)
-        first = [int(np.searchsorted(built.slot_cycle, cycle)) if getattr(built, "slot_cycle", None) is not None
-                 else cycle for cycle in (low, high)]
+        cycles = getattr(built, "slot_cycle", None)
+        def slot_from(cycle):
+            return int(np.searchsorted(cycles, cycle)) if cycles is not None else cycle
+        # T is the conditioner's output time in the capture cycle, the slot presented LATENCY cycles before
+        arms = [slot_from(cycle - cond.LATENCY + 1) - 1 for cycle in capture_cycles]
+        compares = [slot_from(cycle + DC_SNAP_AFTER_CAPTURE) for cycle in capture_cycles]
     else:
         arm = capture + ARM_LATENCY - built.first_time
-        first = [arm - DC_SNAP_SPREAD, arm + DC_SNAP_SPREAD]
-    if slot < first[1]:
-        if first[0] != first[1] and dc_matters(built.registers):
-            still_dc(built, max(min(slot, first[0]), 0), first[1] + 1, descriptor.tag)
-        slot = max(slot, first[1])
-    freeze = [cycle_of(built, slot) + 2, None]
+        arms = [arm - DC_SNAP_SPREAD, arm + DC_SNAP_SPREAD]
+        compares = arms
+    if arms[0] < 0:
+        arms[0] = -built.first_time
+    slots = [max(ahead, arm + DC_SNAP_AFTER_ARM, compare) for arm, compare in zip(arms, compares)]
+    if slots[0] != slots[1] and dc_matters(built.registers):
+        still_dc(built, max(min(slots), 0), max(slots) + 1, descriptor.tag)
+    freeze = [cycle_of(built, slots[1]) + 2, None]
     built.dc_freezes.append(freeze)
     return freeze
 
