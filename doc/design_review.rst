@@ -1026,11 +1026,10 @@ Review of the DC estimate of a burst
        before its opening left 84 preamble samples in the snapshot.
      - high
      - The snapshot time moves back by N + CP to open - 2(N + CP) - 32,
-       beyond the reach of a burst's curve before the opening. Where that
-       has passed at the arming (every late window) the snapshot slot is the
-       first slot after the controller's pulse, and a burst found from
-       before the opening can still carry samples that arrived before it,
-       as the conditioner document states.
+       beyond the reach of a burst's curve before the opening, but not
+       before the arm time plus 32, so that the ports fix its slot. In a
+       late window a burst found from before the opening can still carry
+       samples up to that slot, as the conditioner document states.
      - ``ctrl_dcsnap`` (snapshot time), the core checker's snapshot slot
        assertions; the top-level case of a late window with its burst
        before the opening is not written

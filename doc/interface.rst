@@ -269,8 +269,8 @@ of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
 DC removal has a hold of its own. Every armed window marks the sample
-open - 2(N + CP) - 32, where ``open`` is its first position, or the first
-sample after its arming where that has passed. From the next
+open - 2(N + CP) - 32, where ``open`` is its first position, but no
+earlier than 32 samples after its arm time. From the next
 sample the DC estimates of all chains are frozen, until the window closes
 without a detection or, for a bound burst, until its end time, also when an
 abort or an overflow ended it earlier. So

@@ -112,9 +112,9 @@ holds part of an earlier burst's preamble, because its time constant is
 
 We therefore freeze the estimate of all chains before the burst begins and
 keep it frozen until the burst ends. The burst controller sends, for every
-window it arms, a snapshot time s = open - 2(N + CP) - 32, or zero where
-that difference would be negative (controller document, DC snapshot time
-and hold). A burst's window position is the last sample of its first short
+window it arms, a snapshot time s = open - 2(N + CP) - 32, but never
+earlier than T + 32, where T is the window's arm time (controller document,
+DC snapshot time and hold). A burst's window position is the last sample of its first short
 preamble (interface document, Job descriptors). The lag sums of the coarse
 metric reach 3N/4 samples back and the second correlation CP/2 more, so a
 burst adds nothing to the curve at a position N + CP/2 or more after its
@@ -125,13 +125,12 @@ open - 2N - 3CP/2 + 2, which is after s. Noise can still clear the
 threshold for a burst further back, and then the burst is found with a
 timing outside its CP.
 
-When s has already passed at the arming, as it always has for a late
-window, the snapshot slot is the first slot after the controller's pulse.
-A burst found in such a window from before its opening can then have
-samples in the estimate, namely those that arrived before that slot. A
-burst whose position is ``open`` or later starts at open - N - CP + 1 or
-later, which is at least 52 samples after that slot (controller document,
-DC snapshot time and hold), so its estimate is always clean.
+Where open - 2(N + CP) - 32 lies before T + 32, as it always does for a
+late window, the snapshot slot is T + 32. A burst found in such a window
+from before its opening can then have samples in the estimate, namely those
+that arrived up to T + 32. A burst whose position is ``open`` or later
+starts at open - N - CP + 1 >= T + 65 or later, so its estimate is always
+clean.
 
 **Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
 ``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
@@ -140,8 +139,7 @@ cycle p or later whose sample time is at least the pending time. The slot
 itself is formed and learned as usual. From the next slot on, the window
 freeze holds every chain's acc, and the time is no longer pending. The
 controller's timing makes the snapshot slot the slot with sample time s
-whenever s has not passed at the arming and the sample time advances by
-one per slot.
+whenever the sample time advances by one per slot.
 
 **Close.** A ``cond_dc_close`` pulse in cycle r ends the window freeze and
 drops a pending time at the end of cycle r. A slot in its DC stage in cycle
@@ -225,10 +223,8 @@ The cases below assume one sample per cycle.
   that holds nothing of A or B, on every chain, and the loop learns
   nothing between the bursts.
 * A window that opens late, with arm time T. Then open = T + N + CP + 64
-  and s = T - N - CP + 32, which has passed, so the snapshot slot is the slot
-  presented two cycles after the commit, at most sample T + 13
-  (controller document, DC snapshot time and hold). A burst at ``open`` or
-  later starts at T + 65 at the earliest.
+  and s = T + 32 (controller document, DC snapshot time and hold). A burst
+  at ``open`` or later starts at T + 65 at the earliest.
 * A window with ``preset``. Its AGC hold rises at its commit, and the loop
   keeps learning until s, as for any window.
 * A timeout or an abort, with or without a crossing. The freeze runs from

@@ -481,25 +481,31 @@ Output                     Width  Meaning
 =========================  =====  ====================================================
 
 For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
-high in cycle m + 2 with
+high in cycle m + 3 with
 
-  s = open - 2(N + CP) - ``MCH_DC_SNAP_AHEAD``, with ``MCH_DC_SNAP_AHEAD`` = 32,
+  s = max(open - 2(N + CP) - ``MCH_DC_SNAP_AHEAD``, T + ``MCH_DC_SNAP_AHEAD``),
+  with ``MCH_DC_SNAP_AHEAD`` = 32,
 
-or s = 0 where that difference is negative. It is formed in two 32-bit
-halves from ``ctrl_arm_open`` and the arming pipeline's N + CP. INVALID and
-LATE descriptors send nothing. The second N + CP covers a burst that the
-window finds by its curve's tail from before ``open`` (conditioner
-document, DC estimate of a burst).
+where T is the arm time of `Opening time`_ and the first term counts as
+lower than the second where it is negative. INVALID and LATE descriptors
+send nothing. The first term keeps the snapshot ahead of any burst that
+the window can find by its curve's tail from before ``open`` (conditioner
+document, DC estimate of a burst). The second keeps the snapshot slot a
+sample that the ports fix, because the slots before it may already have
+passed the conditioner's DC stage when the time arrives, and which slot
+that is depends on the commit cycle. For a late window,
+open = T + N + CP + 64, so s = T + 32. The time is formed in 32-bit halves
+over three cycles: the two differences from ``ctrl_arm_open``, the arming
+pipeline's N + CP and the arm time captured with the descriptor, then the
+compare.
 
-The conditioner compares s from the slot presented in cycle m + 2, which is
-capture + 8. Sample T was presented at the latest in capture - 5, because
+The conditioner compares s from the slot presented in cycle m + 3, which is
+capture + 9. Sample T was presented at the latest in capture - 5, because
 ``ctrl_now`` is the conditioner's output time, so that slot's time is at
-most T + 13 when the time advances by one per slot. A window with
-open >= T + 2(N + CP) + 46 therefore gets its snapshot exactly at s. For a
-late window, open = T + N + CP + 64, s = T - N - CP + 32 has passed, and
-the snapshot slot is the first slot presented from cycle m + 2 on. A burst
-at ``open`` or later starts at T + 65 or later, at least 52 samples after
-that slot.
+most T + 14 when the time advances by one per slot, and the snapshot slot is
+always the slot with time s. No subtraction can wrap into a time that is
+taken: a negative first term loses to the second. A burst at ``open`` or
+later starts at open - N - CP + 1 >= T + 65, 33 samples after s at least.
 
 ``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
 cycle x: a counted decision of any status in x, or a window abort acted on

@@ -4,6 +4,7 @@ bind mch_ctrl_hold mch_ctrl_dc_chk u_ctrl_dc_chk (
     .rst_n(rst_n),
     .arm_valid(hold_arm_valid),
     .arm_open(hold_arm_open),
+    .arm_time(hold_arm_time),
     .win_sym(hold_win_sym),
     .closing(hold_close),
     .dc_hold(hold_dc_hold),

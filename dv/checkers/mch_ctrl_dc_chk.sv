@@ -4,6 +4,7 @@ module mch_ctrl_dc_chk (
     rst_n,
     arm_valid,
     arm_open,
+    arm_time,
     win_sym,
     closing,
     dc_hold,
@@ -19,6 +20,7 @@ module mch_ctrl_dc_chk (
   input wire rst_n;
   input wire arm_valid;
   input wire [MCH_TIME_W-1:0] arm_open;
+  input wire [MCH_TIME_W-1:0] arm_time;
   input wire [MCH_BIN_W:0] win_sym;
   input wire closing;
   input wire dc_hold;
@@ -26,38 +28,42 @@ module mch_ctrl_dc_chk (
   input wire [MCH_TIME_W-1:0] snap_time;
   input wire close;
 
-  function automatic [MCH_TIME_W-1:0] snap_of(input [MCH_TIME_W-1:0] open, input [MCH_BIN_W:0] sym);
-    reg [MCH_TIME_W:0] back;
+  function automatic [MCH_TIME_W-1:0] snap_of(input [MCH_TIME_W-1:0] open,
+                                              input [MCH_TIME_W-1:0] arm, input [MCH_BIN_W:0] sym);
+    reg [  MCH_TIME_W:0] back;
+    reg [MCH_TIME_W-1:0] floor;
     begin
-      back = 2 * sym + MCH_DC_SNAP_AHEAD;
-      snap_of = ({1'b0, open} < back) ? '0 : open - back[MCH_TIME_W-1:0];
+      back = {1'b0, open} - 2 * sym - MCH_DC_SNAP_AHEAD;
+      floor = arm + MCH_DC_SNAP_AHEAD;
+      snap_of = (!back[MCH_TIME_W] && back[MCH_TIME_W-1:0] > floor) ? back[MCH_TIME_W-1:0] : floor;
     end
   endfunction
 
-  reg [1:0] arm_q;
+  reg [2:0] arm_q;
   reg [1:0] closing_q;
-  reg [MCH_TIME_W-1:0] expect_q[0:1];
+  reg [MCH_TIME_W-1:0] expect_q[0:2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arm_q <= 2'b00;
+      arm_q <= 3'b000;
       closing_q <= 2'b00;
     end else begin
-      arm_q <= {arm_q[0], arm_valid};
+      arm_q <= {arm_q[1:0], arm_valid};
       closing_q <= {closing_q[0], closing};
     end
   end
 
   always @(posedge clk) begin
-    expect_q[0] <= snap_of(arm_open, win_sym);
+    expect_q[0] <= snap_of(arm_open, arm_time, win_sym);
     expect_q[1] <= expect_q[0];
+    expect_q[2] <= expect_q[1];
   end
 
-  // the snapshot time follows each arming by two cycles
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid == arm_q[1])
-  else $error("ctrl: DC snapshot pulse not two cycles after an arming");
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> snap_time == expect_q[1])
-  else $error("ctrl: DC snapshot time is not open - 2(N + CP) - 32");
+  // the snapshot time follows each arming by three cycles
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid == arm_q[2])
+  else $error("ctrl: DC snapshot pulse not three cycles after an arming");
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> snap_time == expect_q[2])
+  else $error("ctrl: DC snapshot time is not max(open - 2(N + CP) - 32, T + 32)");
 
   // the close follows each window's closing by two cycles
   assert property (@(posedge clk) disable iff (!rst_n) close == closing_q[1])

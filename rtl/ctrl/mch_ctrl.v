@@ -487,6 +487,15 @@ module mch_ctrl (
 
   wire [MCH_TIME_W-1:0] arm_now = ctrl_now_valid ? ctrl_now : now_last_q;
 
+  // arm time of the window in the arming pipeline, for its DC snapshot time
+  reg  [MCH_TIME_W-1:0] arm_time_q;
+
+  always @(posedge clk) begin
+    if (capture) begin
+      arm_time_q <= arm_now;
+    end
+  end
+
   // window and capture
   reg win_active_q;
   reg [MCH_CTX_W-1:0] win_slot_q;
@@ -882,6 +891,7 @@ module mch_ctrl (
       .hold_preset_gain_out(ctrl_preset_gain),
       .hold_arm_valid(arm_done_fire),
       .hold_arm_open(ctrl_arm_open),
+      .hold_arm_time(arm_time_q),
       .hold_close(dec_hit | abort_win_fire),
       .hold_dc_snap_valid(ctrl_dc_snap_valid),
       .hold_dc_snap_time(ctrl_dc_snap_time),

@@ -25,6 +25,7 @@ module mch_ctrl_hold (
     hold_preset_gain_out,
     hold_arm_valid,
     hold_arm_open,
+    hold_arm_time,
     hold_close,
     hold_dc_snap_valid,
     hold_dc_snap_time,
@@ -57,6 +58,7 @@ module mch_ctrl_hold (
   output wire [MCH_GAIN_W-1:0] hold_preset_gain_out;
   input wire hold_arm_valid;
   input wire [MCH_TIME_W-1:0] hold_arm_open;
+  input wire [MCH_TIME_W-1:0] hold_arm_time;
   input wire hold_close;
   output wire hold_dc_snap_valid;
   output wire [MCH_TIME_W-1:0] hold_dc_snap_time;
@@ -267,47 +269,60 @@ module mch_ctrl_hold (
     end
   end
 
-  // DC snapshot time open - 2(N + CP) - 32, in two halves, and the window close and DC hold two
-  // cycles after the decision, so that the conditioner's freeze hands over with no gap
+  // DC snapshot time max(open - 2(N + CP) - 32, T + 32) in halves over three cycles, and the
+  // window close and DC hold two cycles after the decision, so that the conditioner's freeze
+  // hands over with no gap
   localparam [32:0] SNAP_AHEAD = {1'b0, MCH_DC_SNAP_AHEAD[31:0]};
 
-  reg snap_step_q;
-  reg snap_valid_q;
-  reg [32:0] snap_lo_q;
-  reg [31:0] snap_open_hi_q;
+  reg [2:0] snap_step_q;
+  reg [32:0] back_lo_q;
+  reg [32:0] floor_lo_q;
+  reg [31:0] open_hi_q;
+  reg [31:0] arm_hi_q;
+  reg [32:0] back_hi_q;
+  reg [31:0] floor_hi_q;
+  reg [31:0] back_lo_s2_q;
+  reg [31:0] floor_lo_s2_q;
   reg [MCH_TIME_W-1:0] snap_time_q;
   reg [1:0] close_q;
   reg dc_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_step_q <= 1'b0;
-      snap_valid_q <= 1'b0;
+      snap_step_q <= 3'b000;
       close_q <= 2'b00;
       dc_hold_q <= 1'b0;
     end else begin
-      snap_step_q <= hold_arm_valid;
-      snap_valid_q <= snap_step_q;
+      snap_step_q <= {snap_step_q[1:0], hold_arm_valid};
       close_q <= {close_q[0], hold_close};
       dc_hold_q <= |dc_q;
     end
   end
 
-  // A difference below zero is sent as time zero, which the first slot meets.
-  wire [32:0] snap_hi = {1'b0, snap_open_hi_q} - {32'd0, snap_lo_q[32]};
+  // A negative first term loses to the second, which is at least 32.
+  wire back_neg = back_hi_q[32];
+  wire back_wins = ~back_neg & ({back_hi_q[31:0], back_lo_s2_q} > {floor_hi_q, floor_lo_s2_q});
 
   always @(posedge clk) begin
     if (hold_arm_valid) begin
-      snap_lo_q <= {1'b0, hold_arm_open[31:0]} - {{(32 - LEN_W) {1'b0}}, hold_win_sym, 1'b0}
+      back_lo_q <= {1'b0, hold_arm_open[31:0]} - {{(32 - LEN_W) {1'b0}}, hold_win_sym, 1'b0}
           - SNAP_AHEAD;
-      snap_open_hi_q <= hold_arm_open[63:32];
+      floor_lo_q <= {1'b0, hold_arm_time[31:0]} + SNAP_AHEAD;
+      open_hi_q <= hold_arm_open[63:32];
+      arm_hi_q <= hold_arm_time[63:32];
     end
-    if (snap_step_q) begin
-      snap_time_q <= snap_hi[32] ? {MCH_TIME_W{1'b0}} : {snap_hi[31:0], snap_lo_q[31:0]};
+    if (snap_step_q[0]) begin
+      back_hi_q <= {1'b0, open_hi_q} - {32'd0, back_lo_q[32]};
+      floor_hi_q <= arm_hi_q + {31'd0, floor_lo_q[32]};
+      back_lo_s2_q <= back_lo_q[31:0];
+      floor_lo_s2_q <= floor_lo_q[31:0];
+    end
+    if (snap_step_q[1]) begin
+      snap_time_q <= back_wins ? {back_hi_q[31:0], back_lo_s2_q} : {floor_hi_q, floor_lo_s2_q};
     end
   end
 
-  assign hold_dc_snap_valid = snap_valid_q;
+  assign hold_dc_snap_valid = snap_step_q[2];
   assign hold_dc_snap_time = snap_time_q;
   assign hold_dc_close = close_q[1];
   assign hold_dc_hold = dc_hold_q;

@@ -754,8 +754,8 @@ module tb_ctrl;
           if (arm_open !== open_expected[63:0])
             fail($sformatf("tag %0d open %0d, expected %0d", tag, arm_open, open_expected));
           if (arm_late !== late_expected) fail($sformatf("tag %0d late flag %0b", tag, arm_late));
-          snap_expect[cyc+1] = (open_expected < 2 * (n + cp) + DcSnapAhead) ? 0
-              : open_expected - 2 * (n + cp) - DcSnapAhead;
+          snap_expect[cyc+2] = (open_expected > t_arm + 2 * (n + cp) + 2 * DcSnapAhead)
+              ? open_expected - 2 * (n + cp) - DcSnapAhead : t_arm + DcSnapAhead;
           arm_ctx_of[tag] = ctx;
           arm_late_of[tag] = late_expected;
           arm_cycle_of[tag] = cyc - 1;
@@ -1038,7 +1038,7 @@ module tb_ctrl;
         make_desc(tag[15:0], 8, 1, 0, 0, 1, 32, 288, 0, future(ahead), 3, 200, 8, 4, 0));
   endfunction
 
-  // DC snapshot time two cycles after each arming; a window close only two cycles after a
+  // DC snapshot time three cycles after each arming; a window close only two cycles after a
   // decision or one after an abort pulse; the DC hold rises only with a close
   longint unsigned snap_expect[longint unsigned];
   bit arm_seen[longint unsigned];
@@ -1054,16 +1054,16 @@ module tb_ctrl;
       snap_expect.delete();
     end else begin
       if (arm_valid) arm_seen[cyc] = 1'b1;
-      if (dc_snap_valid !== arm_seen.exists(cyc - 2))
-        fail($sformatf("DC snapshot pulse %b, arming two cycles before %b", dc_snap_valid,
-                       arm_seen.exists(cyc - 2)));
+      if (dc_snap_valid !== arm_seen.exists(cyc - 3))
+        fail($sformatf("DC snapshot pulse %b, arming three cycles before %b", dc_snap_valid,
+                       arm_seen.exists(cyc - 3)));
       if (snap_expect.exists(cyc)) begin
         if (dc_snap_time !== snap_expect[cyc][63:0])
           fail($sformatf("DC snapshot time %0d, expected %0d", dc_snap_time, snap_expect[cyc]));
         snaps_checked++;
         snap_expect.delete(cyc);
       end
-      if (arm_seen.exists(cyc - 2)) arm_seen.delete(cyc - 2);
+      if (arm_seen.exists(cyc - 3)) arm_seen.delete(cyc - 3);
     end
   end
 
