@@ -272,8 +272,8 @@ DC removal has a hold of its own. Every armed window marks the sample
 open - 2(N + CP) - 32, where ``open`` is its first position, but no
 earlier than 32 samples after its arm time. From the next
 sample the DC estimates of all chains are frozen, until the window closes
-without a detection or, for a bound burst, until its end time, also when an
-abort or an overflow ended it earlier. So
+without a detection or, for a bound burst, until 1,024 samples after its
+end time, also when an abort or an overflow ended it earlier. So
 a burst is corrected with an estimate that holds none of its samples, and
 the samples of a detected burst never enter it. A preset window's
 ``agc_hold`` from its arming does not freeze the estimate. The conditioner

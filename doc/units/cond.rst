@@ -148,9 +148,9 @@ window closes, by a decision of any status or a window abort.
 
 **DC hold.** ``cond_dc_hold`` holds every chain's acc while it is high. The
 controller raises it for a bound burst in the same cycle as the close of its
-window, and keeps it high until the burst's end time, even when an abort
-or an overflow ended the burst's report earlier, because its samples keep
-arriving until then. It is the OR over all bound bursts in flight,
+window, and keeps it high until 1,024 samples after the burst's end time,
+even when an abort or an overflow ended the burst's report earlier,
+because its samples keep arriving until then. It is the OR over all bound bursts in flight,
 whatever their chain masks.
 
 A slot is held when the window freeze or ``cond_dc_hold`` holds it in its
@@ -173,14 +173,17 @@ A burst that is bound therefore sees these steps:
    of the burst, its preambles included, is corrected with the estimate of
    slot s.
 #. At the decision the window freeze hands over to ``cond_dc_hold`` with
-   no gap, and the estimate stays frozen to the burst's end time.
+   no gap, and the estimate stays frozen to 1,024 samples past the
+   burst's end time.
 #. When ``cond_dc_hold`` falls, the loop resumes from the estimate of slot
    s, so no sample of the burst enters it.
 
-The end time comes from the decided timing, and the DC stage sees the fall
-8 samples after it (controller document, At the ports). A burst timed d
-samples early inside its CP therefore leaves its last d - 8 data samples,
-and never a preamble sample, to the loop.
+The end time comes from the decided timing, which can lie up to CP samples
+early inside the CP, so the burst's last samples can arrive up to CP
+samples after it. The 1,024 samples, the largest legal CP, keep them out
+too. With a zero DC offset even a few data samples would pull acc below
+zero, and dc = acc >>> k then reads -1 LSB, which is N LSB at the bin
+nearest minus the carrier offset.
 
 The hold is common to all chains because a burst reaches every antenna,
 including chains outside its mask. Back-to-back bursts may differ in their

@@ -519,12 +519,17 @@ not touch. An abort or an overflow, whose report can be accepted and whose
 slot can be taken again before the end time, therefore leaves the DC bit
 set until then, and a new binding of the slot restarts its compare with the
 new end time. ``ctrl_dc_hold`` is the registered OR of the DC bits of all
-slots, without the chain masks. It rises in cycle x + 2 for a decision in
+slots, without the chain masks, held on for ``MCH_DC_TAIL`` = 1,024
+samples after each DC bit falls. It rises in cycle x + 2 for a decision in
 cycle x, the cycle of the window's close, so the conditioner's freeze hands
 over to it with no gap. If cycle t is the first cycle with
-``ctrl_now_valid`` and ``ctrl_now`` >= end, it falls in cycle t + 4, the
-cycle in which the burst's contribution to ``ctrl_hold`` falls when its
-report has not come first. A preset commit and a crossing set no DC bit.
+``ctrl_now_valid`` and ``ctrl_now`` >= end, the DC bit falls at the end of
+cycle t + 2, and, with no other DC bit set, ``ctrl_dc_hold`` falls in cycle
+u + 2, where u is the 1,024th cycle with ``ctrl_now_valid`` from cycle
+t + 3 on. With a sample in every cycle that is cycle t + 1,028, and the DC
+stage sees the hold low from sample end + 1,032. The tail covers the
+samples of a burst that was timed early inside its CP, up to the largest
+legal CP. A preset commit and a crossing set no DC bit.
 
 Interrupt and sticky status
 ---------------------------

@@ -201,7 +201,7 @@ module mch_ctrl_hold (
       dc_end_q <= {MCH_CTX_NUM{1'b0}};
       dc_cmp_valid_q <= {MCH_CTX_NUM{1'b0}};
     end else begin
-      dc_cmp_valid_q <= {MCH_CTX_NUM{now_valid_q}} & dc_end_q & ~bind_now;
+      dc_cmp_valid_q <= {MCH_CTX_NUM{now_valid_q}} & dc_end_q & ~bind_now & ~dc_release;
       for (k = 0; k < MCH_CTX_NUM; k = k + 1) begin
         if (bind_now[k]) begin
           dc_q[k] <= 1'b1;
@@ -209,6 +209,7 @@ module mch_ctrl_hold (
         end else begin
           if (dc_release[k]) begin
             dc_q[k] <= 1'b0;
+            dc_end_q[k] <= 1'b0;
           end
           if (end_write & (bind_slot_q[2] == k[MCH_CTX_W-1:0])) begin
             dc_end_q[k] <= 1'b1;
@@ -287,15 +288,25 @@ module mch_ctrl_hold (
   reg [1:0] close_q;
   reg dc_hold_q;
 
+  // The DC hold runs on for MCH_DC_TAIL samples after each end time, because a burst timed
+  // early inside its CP still has that many samples to come.
+  reg [MCH_DC_TAIL_W-1:0] tail_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_step_q <= 3'b000;
       close_q <= 2'b00;
       dc_hold_q <= 1'b0;
+      tail_q <= {MCH_DC_TAIL_W{1'b0}};
     end else begin
       snap_step_q <= {snap_step_q[1:0], hold_arm_valid};
       close_q <= {close_q[0], hold_close};
-      dc_hold_q <= |dc_q;
+      dc_hold_q <= (|dc_q) | (tail_q != {MCH_DC_TAIL_W{1'b0}});
+      if (|dc_release) begin
+        tail_q <= MCH_DC_TAIL[MCH_DC_TAIL_W-1:0];
+      end else if (hold_now_valid && tail_q != {MCH_DC_TAIL_W{1'b0}}) begin
+        tail_q <= tail_q - 1'b1;
+      end
     end
   end
 

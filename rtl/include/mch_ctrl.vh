@@ -4,6 +4,9 @@
 localparam integer MCH_WARMUP_EXTRA = 64;
 // DC snapshot time of a window: open - 2(N + CP) - MCH_DC_SNAP_AHEAD
 localparam integer MCH_DC_SNAP_AHEAD = 32;
+// DC hold after a bound burst's end time, in samples: the largest legal CP
+localparam integer MCH_DC_TAIL = 1024;
+localparam integer MCH_DC_TAIL_W = 11;
 localparam integer MCH_ARM_LAT = 6;
 localparam integer MCH_ABORT_GUARD = 128;
 localparam integer MCH_ABORT_GUARD_W = 8;

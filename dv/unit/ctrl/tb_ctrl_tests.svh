@@ -1183,12 +1183,13 @@ task automatic test_dcsnap();
   end_time = plans[1200].timing + 256 + 4 * 288;
   while (now < end_time) @(negedge clk);
   t_end = cyc;
-  while (cyc < t_end + 3) begin
-    if (!dc_hold) fail("DC hold fell before the burst's end time");
+  // the DC hold runs on for 1,024 samples after the end time
+  while (cyc < t_end + 4 + 1023) begin
+    if (!dc_hold) fail("DC hold fell before 1,024 samples after the burst's end time");
     @(negedge clk);
   end
   @(negedge clk);
-  if (dc_hold) fail("DC hold left four cycles after the end time");
+  if (dc_hold) fail("DC hold left 1,028 cycles after the end time");
   // late, found
   p = quick_plan(1201, 0);
   p.desc[127:64] = now + 100;
@@ -1212,7 +1213,7 @@ task automatic test_dcsnap();
   p.late_report = 1;
   push_desc(p);
   wait_reports(5);
-  wait_cycles(1500);
+  wait_cycles(2600);
   if (dc_hold) fail("DC hold left after every end time");
   if (snaps_checked != 3) fail($sformatf("%0d DC snapshot times checked, expected 3", snaps_checked));
   if (closes_seen != 3) fail($sformatf("%0d window closes, expected 3", closes_seen));
@@ -1234,7 +1235,7 @@ task automatic test_dcsnap();
   wait_cycles(2);
   if (!dc_hold) fail("no DC hold after the preset window's decision");
   wait_reports(6);
-  wait_cycles(1500);
+  wait_cycles(2600);
   // a window abort closes the window one cycle after its abort pulse
   closes_before = closes_seen;
   p = quick_plan(1208, 3000);
