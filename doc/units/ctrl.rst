@@ -503,7 +503,10 @@ The conditioner compares s from the slot presented in cycle m + 3, which is
 capture + 9. Sample T was presented at the latest in capture - 5, because
 ``ctrl_now`` is the conditioner's output time, so that slot's time is at
 most T + 14 when the time advances by one per slot, and the snapshot slot is
-always the slot with time s. No subtraction can wrap into a time that is
+the slot with time s. The exception is a capture before any ``ctrl_now``
+was valid since reset, where T = 0 while the samples may carry any time.
+There s can have passed, and the snapshot slot is then the first slot
+presented from cycle m + 3 on. No subtraction can wrap into a time that is
 taken: a negative first term loses to the second. A burst at ``open`` or
 later starts at open - N - CP + 1 >= T + 65, 33 samples after s at least.
 

@@ -76,10 +76,6 @@ module mch_core_dc_chk (
       slot_time == pending_time || (passed_q && !compared_q))
   else $error("core: DC freeze started past its snapshot slot");
 
-  // the controller's snapshot time is never one that has passed
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snap_valid && steady && seen_q |-> snap_time > (slot ? slot_time : last_q))
-  else $error("core: DC snapshot time reached the conditioner after its slot");
 
   // a bound burst's hold starts only where its window's freeze ends
   assert property (@(posedge clk) disable iff (!rst_n) bound_hold && !bound_hold_q |-> close)
