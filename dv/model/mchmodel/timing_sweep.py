@@ -17,7 +17,8 @@ the same table set and offset for every K of one set, and every K enters the
 row of its N and CP. ``--steps`` places a louder burst A (another size, CP
 N/8, three QPSK data symbols, its own table set) one CP of A before a single
 pair B with W = 14, A louder by each step in dB, and reports t - z of B per
-N, CP and step. Those rows enter neither the fit nor L(N).
+N, CP and step, at CP = L(N), N/8 and N/4. Those rows enter neither the fit
+nor L(N). The edges and back-off after default to the reset words.
 """
 import argparse
 import json
@@ -41,6 +42,12 @@ STEP_WINDOW = 14
 STEP_EARLY = 7
 STEP_TABLES = 7777
 STEP_DATA = 3
+
+
+def step_cps(nlog2):
+    """The CPs swept after a louder burst: L(N), N/8 and N/4."""
+    n = 1 << nlog2
+    return {getattr(defs, "MCH_CP_LOW_%d" % n), n // 8, n // 4}
 
 
 def cps(nlog2):
@@ -147,8 +154,9 @@ def sweep(sizes, count, jobs, settings, seed=1, pairs=(1,), steps=()):
             for cp in cps(nlog2):
                 for k in pairs:
                     tasks.append((nlog2, cp, 10000 + index, offset, settings, k, None, index))
-                for step in steps:
-                    tasks.append((nlog2, cp, 10000 + index, offset, settings, 1, step, index))
+                if cp in step_cps(nlog2):
+                    for step in steps:
+                        tasks.append((nlog2, cp, 10000 + index, offset, settings, 1, step, index))
     rows, step_rows = {}, {}
     with ProcessPoolExecutor(max_workers=jobs) as pool:
         for nlog2, cp, step, values in pool.map(_task, tasks, chunksize=8):
@@ -222,8 +230,10 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--sizes", default="8,9,10,11,12")
     parser.add_argument("--before", default="0x4000,0x2666", help="EDGE_X,EDGE_Y words to compare against")
-    parser.add_argument("--after", default="0x4000,0xF333", help="EDGE_X,EDGE_Y words that L(N) is set for")
-    parser.add_argument("--backoff", default="0x1900E1C0", help="BACKOFF word")
+    reset = Registers().shadow
+    parser.add_argument("--after", default="0x%X,0x%X" % (reset["EDGE_X"], reset["EDGE_Y"]),
+                        help="EDGE_X,EDGE_Y words that L(N) is set for (the reset words)")
+    parser.add_argument("--backoff", default="0x%08X" % reset["BACKOFF"], help="BACKOFF word (the reset word)")
     parser.add_argument("--margin", type=int, default=4, help="samples to spare on both sides of the CP")
     parser.add_argument("--fit", action="store_true", help="choose the BACKOFF word from the sweep")
     parser.add_argument("--out", default=None, help="JSON file with every t")
