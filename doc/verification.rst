@@ -216,8 +216,8 @@ N = 4,096, CP = 1,024, fine-timing shift on data windows    ``top_n4096_cp1024_s
                                                             ``top_n4096_cp1024_shift_sync``
 Noiseless bursts held to the transmitted data: a weaker     ``top_louder_before_*`` (one CP after a burst
 burst after a louder one, several pairs at CP = L(N), and   1.7 to 3 times louder), ``top_pairs_cp_low_*``
-the DC estimate that a burst takes                          (two and three pairs at N = 512, CP = 16),
-                                                            ``top_dc_pairs_*``,
+the DC estimate that a burst takes                          (N = 512, CP = 16 refused, two to five pairs
+                                                            at CP = 32), ``top_dc_pairs_*``,
                                                             ``top_dc_earlier_preambles_*``,
                                                             ``top_dc_after_reset_*`` (DC removal on, no DC
                                                             offset), ``top_empty_after_burst_*`` (a window

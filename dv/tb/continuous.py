@@ -49,9 +49,9 @@ def case_s3():
     draw = random.Random(31)
     bursts = []
     for index in range(8):
-        bursts.append(four_chains(dict(nlog2=12, cp=64, used=3200, pspace=16, pairs=1, ndata=8, mod=index % 4,
+        bursts.append(four_chains(dict(nlog2=12, cp=96, used=3200, pspace=16, pairs=1, ndata=8, mod=index % 4,
                                        win=2048, early=1024, offset=round(draw.uniform(-30, 30), 3),
-                                       gap=64)))
+                                       gap=96)))
     # a long tail, because shifts of the last burst can move its windows past the default one
     return dict(seed=31, tables_seed=21, lead=12000, tail=20000, bursts=bursts)
 
