@@ -112,6 +112,7 @@ module mch_dcor (
   reg [MCH_SPAN_W-1:0] span_q;
   reg [IdxW-1:0] range_q;
   reg [IdxW-1:0] win_end_q;
+  reg [IdxW-1:0] win_last_q;
   reg [MCH_ACQ_KCP_W-1:0] kcp_q;
   reg [DposW-1:0] delta_q;
   reg [DposW-1:0] pass_base_q[0:Passes-1];
@@ -153,6 +154,7 @@ module mch_dcor (
   wire pos_old_ok;
   wire pos_curve_start;
   wire pos_lag_start;
+  wire pos_lag_last;
   wire [IdxW-1:0] pos_index;
   wire [IdxW-1:0] pos_index_span;
   wire [MCH_ACQ_LAG_AW:0] pos_lag_index;
@@ -229,11 +231,13 @@ module mch_dcor (
 
   wire arm_hit;
   wire abort_hit;
+  wire window_close;
   wire [MCH_CP_W-1:0] cp_half;
   wire [MCH_SPAN_W:0] span_default;
 
   assign arm_hit = dcor_arm_valid;
   assign abort_hit = dcor_abort_valid && (dcor_abort_ctx == ctx_q) && (state_q != StIdle);
+  assign window_close = arm_hit || abort_hit;
   assign cp_half = {1'b0, cp_q[MCH_CP_W-1:1]};
   assign span_default = {1'b0, size_q[MCH_ACQ_SIZE_W-1:1]} + {2'b00, cp_q};
 
@@ -261,6 +265,8 @@ module mch_dcor (
   wire [MCH_NLOG2_W-1:0] cfg_nlog2 = cfg_head[MCH_FCFG_NLOG2_LSB+:MCH_NLOG2_W];
   wire [MCH_CP_W-1:0] cfg_cp = cfg_head[MCH_FCFG_CP_LSB+:MCH_CP_W];
   wire [MCH_PAIRS_W-1:0] cfg_pairs = cfg_head[MCH_FCFG_PAIRS_LSB+:MCH_PAIRS_W];
+  wire [MCH_WIN_W-1:0] cfg_win = cfg_head[CfgWinLsb+:MCH_WIN_W];
+  wire [MCH_WIN_W-1:0] cfg_start = cfg_head[MCH_FCFG_START_LSB+:MCH_WIN_W];
   wire [MCH_SPACING_W-1:0] cfg_spacing = cfg_head[MCH_FCFG_SPACING_LSB+:MCH_SPACING_W];
   reg [MCH_FCFG_W-1:0] fcfg_q;
 
@@ -397,7 +403,9 @@ module mch_dcor (
       open_q <= dcor_arm_open;
     end else if (cfg_load) begin
       cp_q  <= cfg_cp;
-      win_q <= cfg_head[CfgWinLsb+:MCH_WIN_W];
+      // A late window keeps only its positions up to start + W - 1. The controller arms it only
+      // while one is left, so W' lies in 1 .. W and its low bits suffice.
+      win_q <= late_q ? cfg_win + cfg_start - open_q[MCH_WIN_W-1:0] : cfg_win;
       if (cfg_pairs == 0) begin
         pairs_q <= 3'd1;
       end else if (cfg_pairs > 3'd5) begin
@@ -450,6 +458,7 @@ module mch_dcor (
         3'd1: begin
           range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
           win_end_q <= {2'b00, win_q} + {2'b00, span_q};
+          win_last_q <= {2'b00, win_q} + {2'b00, span_q} - 1'b1;
           thr_det_q <= thresh_q * kcp_q;
           delta_q <= spacing_q * symbol_len_q;
           bo_sum_s2 <= $signed(
@@ -549,6 +558,7 @@ module mch_dcor (
       .pos_range(range_q),
       .pos_span(span_q),
       .pos_win_end(win_end_q),
+      .pos_win_last(win_last_q),
       .pos_out_valid(pos_valid),
       .pos_out_past(pos_past),
       .pos_out_inrange(pos_inrange),
@@ -558,6 +568,7 @@ module mch_dcor (
       .pos_out_old_ok(pos_old_ok),
       .pos_out_curve_start(pos_curve_start),
       .pos_out_lag_start(pos_lag_start),
+      .pos_out_lag_last(pos_lag_last),
       .pos_out_index(pos_index),
       .pos_out_index_span(pos_index_span),
       .pos_out_lag_index(pos_lag_index),
@@ -588,6 +599,8 @@ module mch_dcor (
       .pr_req_addr(pos_index[MCH_ACQ_CURVE_AW:1]),
       .pr_req_odd(pos_index[0]),
       .pr_req_start(pos_curve_start),
+      // every pass ends on the odd index L - 1
+      .pr_req_last(1'b0),
       .pr_out_valid(curve_out_valid),
       .pr_out_old(curve_old),
       .pr_new(curve_new),
@@ -644,6 +657,7 @@ module mch_dcor (
       .pr_req_addr(pos_lag_index[MCH_ACQ_LAG_AW:1]),
       .pr_req_odd(pos_lag_index[0]),
       .pr_req_start(pos_lag_start),
+      .pr_req_last(pos_lag_last),
       .pr_out_old(lag_old),
       .pr_new(lag_new),
       .pr_scan_valid(lag_scan_valid_q),
@@ -680,7 +694,7 @@ module mch_dcor (
       .edge_flush(state_q == StArm),
       .edge_stream(state_q == StStream),
       .edge_prep(state_q == StPrep),
-      .edge_scan(state_q == StScan),
+      .edge_scan((state_q == StScan) && !window_close),
       .edge_in_curve(curve_out_valid && cv_valid_q[2]),
       .edge_in_past(cv_past_only_q[2]),
       .edge_in_window(cv_window_q[2]),
@@ -759,7 +773,7 @@ module mch_dcor (
       lag_ok_q <= 1'b0;
       if (state_q == StLag) begin
         lag_wait_q <= lag_wait_q + 1'b1;
-        if (lag_wait_q == 3'd0) begin
+        if ((lag_wait_q == 3'd0) && !window_close) begin
           lag_scan_valid_q <= 1'b1;
           lag_scan_addr_q  <= lag_idx_q[MCH_ACQ_LAG_AW:1];
         end

@@ -89,6 +89,11 @@ def opening(arm_time, descriptor):
     return late, open_time, nothing_left
 
 
+def searched(descriptor, open_time):
+    """W', the positions a window searches: O .. start + W - 1, so a late window searches what is left."""
+    return descriptor.start + descriptor.win - open_time if open_time > descriptor.start else descriptor.win
+
+
 # samples from a window's DC snapshot time back to open - 2(N + CP) (burst controller document, DC snapshot
 # time and hold)
 DC_SNAP_AHEAD = 32
