@@ -1,8 +1,8 @@
 // Normalisation of the coarse detector: approximate magnitudes of the three lags, their sum
-// Q, and a reciprocal of den = max(2 EH, EF) from a seed table and one Newton step. Q and
-// the lag parts are scaled by the same power of two as den before the final products, so
-// every multiplier stays within 18 x 18. A den of zero or below the energy floor gives a
-// zero beat.
+// Q, and a reciprocal of den = 2 EH from a seed table and one Newton step. Q and the lag
+// parts are scaled by the same power of two as den before the final products, so every
+// multiplier stays within 18 x 18. A den of zero or below the energy floor, or an EF above
+// 2.75 EH, gives a zero beat.
 module mch_cdet_norm (
     clk,
     rst_n,
@@ -31,6 +31,7 @@ module mch_cdet_norm (
   localparam integer QWideW = QW + MCH_ACQ_NUM_FRAC;
   localparam integer VWideW = MCH_ACQ_ACC_W + MCH_ACQ_NUM_FRAC;
   localparam integer ProdW = 2 * MCH_ACQ_NUM_W;
+  localparam integer FadeW = MCH_ACQ_ACC_W + 2;
 
   // delays of the lag parts, the leading-one index and the zero flag, in stages
   localparam integer PartDelay = 7;
@@ -120,6 +121,8 @@ module mch_cdet_norm (
   reg [MCH_ACQ_SHIFT_W-1:0] msb_q[0:MsbDelay-1];
   reg [Depth-3:0] zero_q;
   reg [MCH_ACQ_FLOOR_W-1:0] floor_q;
+  reg [FadeW-1:0] fade_limit_s1;
+  reg [MCH_ACQ_ACC_W-1:0] full_s1;
 
   wire [MCH_ACQ_ACC_W-1:0] den_twice_half;
   wire [MCH_ACQ_SHIFT_W-1:0] msb_index;
@@ -154,7 +157,7 @@ module mch_cdet_norm (
     end
   end
 
-  // stage 1: absolute values and denominator
+  // stage 1: absolute values, denominator and fade limit
   assign den_twice_half = {norm_in_half[MCH_ACQ_ACC_W-2:0], 1'b0};
 
   always @(posedge clk) begin
@@ -164,7 +167,16 @@ module mch_cdet_norm (
                        norm_in_lags[index*MCH_ACQ_ACC_W+:MCH_ACQ_ACC_W];
       part_q[index] <= norm_in_lags[index*MCH_ACQ_ACC_W+:MCH_ACQ_ACC_W];
     end
-    den_s1 <= (den_twice_half > norm_in_full) ? den_twice_half : norm_in_full;
+    den_s1 <= den_twice_half;
+  end
+
+  // Past a burst's end EH falls well before EF, and Q over 2 EH could rise into a false peak,
+  // so a beat whose EF exceeds 2 EH + EH/2 + EH/4 is zeroed like one below the floor.
+  always @(posedge clk) begin
+    fade_limit_s1 <= {2'b00, den_twice_half} +
+        {3'b000, norm_in_half[MCH_ACQ_ACC_W-1:1]} +
+        {4'b0000, norm_in_half[MCH_ACQ_ACC_W-1:2]};
+    full_s1 <= norm_in_full;
   end
 
   // part delays, stages 2 to 7
@@ -211,7 +223,8 @@ module mch_cdet_norm (
       zero_q <= {
         zero_q[Depth-4:0],
         (den_s1 == {MCH_ACQ_ACC_W{1'b0}}) ||
-            (den_s1 < {{(MCH_ACQ_ACC_W - MCH_ACQ_FLOOR_W) {1'b0}}, floor_q})
+            (den_s1 < {{(MCH_ACQ_ACC_W - MCH_ACQ_FLOOR_W) {1'b0}}, floor_q}) ||
+            ({2'b00, full_s1} > fade_limit_s1)
       };
     end
   end

@@ -31,8 +31,8 @@ localparam integer MCH_DESC_PPERIOD_MIN = 1;
 localparam integer MCH_DESC_PPERIOD_MAX = 16;
 
 // smallest legal CP per FFT size, L(N), never above N/8
-localparam integer MCH_CP_LOW_256 = 16;
-localparam integer MCH_CP_LOW_512 = 16;
-localparam integer MCH_CP_LOW_1024 = 24;
-localparam integer MCH_CP_LOW_2048 = 32;
-localparam integer MCH_CP_LOW_4096 = 56;
+localparam integer MCH_CP_LOW_256 = 32;
+localparam integer MCH_CP_LOW_512 = 32;
+localparam integer MCH_CP_LOW_1024 = 48;
+localparam integer MCH_CP_LOW_2048 = 64;
+localparam integer MCH_CP_LOW_4096 = 96;

@@ -9,7 +9,7 @@ module tb_ctrl;
   localparam int DcSnapAhead = 32;
   localparam int AbortGuard = 128;
   // smallest legal CP for N = 256 to 4,096, from the controller document
-  localparam int CpLow[5] = '{16, 16, 24, 32, 56};
+  localparam int CpLow[5] = '{32, 32, 48, 64, 96};
   // cycles from a table read's acceptance to its response
   localparam int TableReadLat = 4;
   localparam longint unsigned NowBase = 64'h0000_0000_FFFF_F000;
@@ -993,9 +993,9 @@ module tb_ctrl;
   // reset values of the shadow words, from the register document
   task automatic shd_model_reset();
     shd_model = '{
-        32'h0000_4000,
+        32'h0000_D000,
         32'h0000_F333,
-        32'h1900_E1C0,
+        32'h1600_FC60,
         32'h0000_0000,
         32'h0000_2000,
         32'h0040_4080,

@@ -7,7 +7,7 @@ task automatic test_basic();
   expect_read(RegId, 32'h4D43_4801, Okay);
   expect_read(RegCtrl, 32'h0000_00F1, Okay);
   expect_read(RegShd + 4 * WordSpan, 32'h0, Okay);
-  expect_read(RegShd, 32'h0000_4000, Okay);
+  expect_read(RegShd, 32'h0000_D000, Okay);
   expect_read(RegIrqStatus, 32'h0, Okay);
   axi_read(RegBuild, data, resp);
   if (data[15:8] != MCH_CTX_NUM || data[23:16] != 8 || data[31:24] != 4 || data[0] != 1'b0)

@@ -96,8 +96,9 @@ def cdet(samples, nlog2, mask, offset=None, relatch=0, floor=0):
             h, l = max(a, b), min(a, b)
             mags.append(max(h, h - (h >> 3) + (l >> 1)))
         q = sum(mags)
-        den = max(2 * int(half[d]), int(full[d]))
-        if den == 0 or den < floor_den:
+        eh = int(half[d])
+        den = 2 * eh
+        if den == 0 or den < floor_den or int(full[d]) > den + (eh >> 1) + (eh >> 2):
             continue
         k = den.bit_length() - 1
         m = den >> (k - 17) if k >= 17 else den << (17 - k)

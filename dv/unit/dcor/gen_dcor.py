@@ -37,9 +37,9 @@ DIVIDE_CYCLES = 33
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
 AMPLITUDE = 350.0
-RESET_EDGE_X = 0x4000
+RESET_EDGE_X = 0xD000
 RESET_EDGE_Y = 0xF333
-RESET_BACKOFF = 0x1900E1C0
+RESET_BACKOFF = 0x1600FC60
 WARMUP_EXTRA = 0
 OFFSET_MOD = 1024
 
@@ -272,7 +272,7 @@ def build(case, seed):
                                   truth=(time0 + last, time0 + last + 128)))
         noise = AMPLITUDE / np.sqrt(10 ** (snr_db / 10))
     elif case == "backoff_words":
-        # the reset edges and back-off at N = 1,024, CP = 128 and at N = 256, CP = 16, and a word
+        # the reset edges and back-off at N = 1,024, CP = 128 and at N = 256, CP = 32, and a word
         # with a negative size coefficient at N = 256, CP = 32
         length = 12000
         signal = np.zeros((4, length), complex)
@@ -281,11 +281,12 @@ def build(case, seed):
         dp = time0 + s0 + 128 + 1023
         windows.append(Window(2, 10, 128, 256, dp - 128, 10, mask=0x3, edge_x=RESET_EDGE_X,
                               edge_y=RESET_EDGE_Y, truth=(time0 + s0, time0 + s0 + 128)))
-        s1 = 6500
-        place_burst(signal, rng, table, 8, 16, s1, offset=-1.4, chains=2, time0=time0)
-        dp = time0 + s1 + 16 + 255
-        windows.append(Window(3, 8, 16, 256, dp - 100, 5000, mask=0x3, edge_x=RESET_EDGE_X,
-                              edge_y=RESET_EDGE_Y, truth=(time0 + s1, time0 + s1 + 16)))
+        # the first burst ends at 6,608, so the second starts one of its CPs later
+        s1 = 6736
+        place_burst(signal, rng, table, 8, 32, s1, offset=-1.4, chains=2, time0=time0)
+        dp = time0 + s1 + 32 + 255
+        windows.append(Window(3, 8, 32, 256, dp - 100, 5000, mask=0x3, edge_x=RESET_EDGE_X,
+                              edge_y=RESET_EDGE_Y, truth=(time0 + s1, time0 + s1 + 32)))
         s2 = 9000
         place_burst(signal, rng, table, 8, 32, s2, offset=1.9, chains=2, time0=time0)
         dp = time0 + s2 + 32 + 255
