@@ -112,10 +112,10 @@ AGC step during the preamble                                ``top_agc_preamble_r
                                                             ``top_agc_n4096_one_chain_*`` (the step on
                                                             chain 0 of four), ``top_agc_n256_q3_8db_*``
                                                             (an 8 dB step in the last quarter),
-                                                            ``top_agc_n4096_cp56_p32_*`` (N = 4,096,
-                                                            CP = 56, a step in almost every period of 32,
-                                                            known failure), all with the timing checked
-                                                            against the truth
+                                                            ``top_agc_n4096_cp96_p32_*`` (N = 4,096,
+                                                            CP = L(N) = 96, a step in almost every period
+                                                            of 32), all with the timing checked against
+                                                            the truth
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``,
