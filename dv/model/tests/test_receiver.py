@@ -7,6 +7,8 @@ from mchmodel.floating import chain as float_chain
 from mchmodel.registers import Registers
 
 
+# the edges and back-off these scenes were placed for, away from the reset words
+EDGE_X = 0x4000
 EDGE_Y = 0xF333
 BACKOFF = 0x1900E1C0
 
@@ -28,6 +30,7 @@ def _scene(nlog2, cp, offset, mod, snr_db, seed, chains=1, taps=None):
     scene.add_burst(signal, arrival, channel.Path(offset_spacings=offset, level=256.0,
                                                   taps=taps or [(0, 1.0)]), descriptor.start, mask)
     registers = Registers()
+    registers.shadow["EDGE_X"] = EDGE_X
     registers.shadow["EDGE_Y"] = EDGE_Y
     registers.shadow["BACKOFF"] = BACKOFF
     for index in range(4):

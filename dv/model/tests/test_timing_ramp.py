@@ -25,6 +25,7 @@ def _receive(nlog2, cp, seed, step, backoff, gains):
 
     registers = Registers()
     registers.shadow["BACKOFF"] = backoff
+    registers.shadow["EDGE_X"] = 0x4000
     registers.shadow["EDGE_Y"] = 0xF333
     for chain in range(4):
         registers.cond[chain]["CTRL"] = 0x4008
