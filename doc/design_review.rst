@@ -207,12 +207,13 @@ Second review
        samples between a burst after silence and one after another burst at
        N = 1,024, CP = 32, so no back-off keeps both inside the CP.
      - high
-     - The detector divides by max(2 EH, EF), where EH is the energy of the
-       last N/2 samples. Within N/2 + CP of the peak that window holds the
-       burst alone, so the curve has one shape whatever precedes the burst
-       (midpoints 36 and 33 samples after the peak in the bit-true
-       reference, against -35 and 29 with EF alone). The same curve serves
-       the threshold.
+     - The detector divides by 2 EH, where EH is the energy of the last
+       N/2 samples, and zeroes a beat whose EF exceeds 2.75 EH. Within
+       N/2 + CP of the peak the window of EH holds the burst alone, so the
+       curve has one shape whatever precedes the burst, up to the level
+       step that the interface document supports (midpoints -35 and 29
+       samples after the peak with EF alone). The same curve serves the
+       threshold.
      - ``dcor_s6_silence``, ``dcor_s6_preceded``
 
 Review of the amendments

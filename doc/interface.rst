@@ -140,8 +140,19 @@ clock. Here span is the edge-search span latched from the ``SPAN`` register,
 or N/2 + CP where that register is zero or larger. A start of 2^62 or more
 is not checked, and such a descriptor must not be sent.
 
-L(N), the smallest legal CP, is 16 for N = 256 and 512, 24 for 1,024, 32
-for 2,048 and 56 for 4,096. No legal descriptor can overrun the burst buffer
+L(N), the smallest legal CP, is 32 for N = 256 and 512, 48 for 1,024, 64
+for 2,048 and 96 for 4,096. It is the smallest CP at which every noiseless
+burst with the reset edge and back-off registers is timed inside its CP,
+with one to five pairs at the smallest spacing (double correlator document,
+Back-off and CP lower bound over table sets).
+
+Bursts may follow one another one CP apart, counted from the last sample of
+one burst to the first sample of the next. A noiseless burst stays inside
+its CP when the burst before it is at most 9 dB stronger in mean power, and
+a weaker burst before it needs no limit. A larger step can move the
+decision outside the CP.
+
+No legal descriptor can overrun the burst buffer
 on its own: the largest backlog of one burst in the budget below is 11,968
 samples of 16,384 (N = 4,096, CP = 1,024, W = 2,048), which leaves more
 than 2,048 samples for output stalls, so there is no backlog rule. The
@@ -296,8 +307,8 @@ channel-store space or for a pilot snapshot, so the reader takes N cycles
 per window against the N + CP samples that each symbol brings, and every
 symbol read pays back CP samples of backlog.
 
-We assume the smallest legal CP is 16. The descriptor's lower bound on CP
-may rise with N, never above N/8, and a larger CP only relaxes the budget.
+The budget assumes a CP of 16, which is below L(N) at every size. L(N) may
+rise with N, never above N/8, and a larger CP only relaxes the budget.
 
 The figures in the table are design values. The last column names the test
 that checks each one, and the README's known issues say which of them do
@@ -430,7 +441,7 @@ A (N = 4,096, CP = 512, W = 2,048, one pair,  16,128       13,824       10,688
 one data) then B1, B2 (N = 256, CP = 32,
 W = 16, one pair, one data), one CP apart,
 repeated
-One burst at N = 256, CP = 16, W = 2,048,     272 per      256 per      2,728
+One burst at N = 256, CP = 32, W = 2,048,     288 per      256 per      2,768
 2,000 data symbols                            symbol       symbol
 ============================================  ===========  ===========  ===============
 
@@ -441,8 +452,8 @@ and B2's FULL window finds 15 free blocks while A's symbol is still in its
 output pass. A's blocks can still be held when the next A's FULL window
 arrives, about 294 cycles too early, and that window finds 14 free blocks.
 The B bursts need a short window: B2's window is armed only after B1's
-decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 16 samples per
-symbol for the first 171 symbols, L peaks below 662 cycles (three symbols of
+decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 32 samples per
+symbol for the first 87 symbols, L peaks below 662 cycles (three symbols of
 the 48 the store holds), and from then on each symbol leaves at least 14
 cycles of slack. The peak backlogs are the detection backlogs of the
 descriptors.

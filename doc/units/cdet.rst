@@ -152,16 +152,34 @@ Q(d) = mag1 + mag2 + mag3.
 Normalisation
 ~~~~~~~~~~~~~
 
-The denominator is den = max(2 EH(d), EF(d)). Within N/2 + CP samples of a
-short preamble's last sample the N/2-sample window of EH holds samples of
-the burst only, whatever precedes or follows the burst, so a noiseless burst
-sees one constant denominator over the whole edge-search span. EF bounds the
-metric by 3 where EH collapses, for example after the end of a burst. The
-same denominator scales the lags.
+The denominator is den = 2 EH(d), twice the energy of the last N/2
+samples. The same denominator scales the lags.
 
-When den = 0, or den is below the energy floor (see below), the metric and
-the lags are zero. Otherwise, with every shift of a negative number an
-arithmetic (floor) shift:
+Over the left half of the edge-search span, up to N/2 + CP samples before a
+short preamble's last sample, the window of EH holds two periods of the
+short preamble and nothing else, so a noiseless burst sees one constant
+denominator over its left flank, whatever came before it. Over the right
+half EH holds samples of the burst only.
+
+EF only guards the metric where EH collapses. After the end of a burst EH
+falls well before EF, and the random products of the burst's last samples
+over a small 2 EH could form a false peak in an empty window. A beat is
+therefore zeroed, metric and lags, when::
+
+    EF(d) > 2 EH(d) + (EH(d) >> 1) + (EH(d) >> 2)
+
+that is when EF exceeds 2.75 EH, so every beat from about N/5 samples after
+a burst's end is zero until the energy settles again. On the left flank of
+a burst that follows a louder one, EF also holds the older, louder samples
+and the test zeroes the far part of the flank. With the reset left edge
+this leaves the timing inside the CP up to the level step that the
+interface document supports. Where a beat is not zeroed, the Cauchy-Schwarz
+inequality over the four quarters of the window of EF gives Q <= 2.04 den,
+so M stays below 2.1.
+
+When den = 0, when den is below the energy floor (see below) or when the
+test above holds, the metric and the lags are zero. Otherwise, with every
+shift of a negative number an arithmetic (floor) shift:
 
 #. k = floor(log2 den), 0 .. 37.
 #. m = den >> (k - 17) for k >= 17, else den << (17 - k). m is in
@@ -199,13 +217,13 @@ floor of the denominator is::
 
 When den < floor_den the metric and the three lags of the beat are zero,
 exactly as for den = 0. Otherwise the beat is computed as above. Put another
-way, a beat is zeroed when the mean energy per enabled chain and sample,
-taken over the N samples of EF or twice over the N/2 samples of EH, is below
-f. The comparison is exact, and f = 0 never zeroes a beat. floor_den is
-formed from the record in the cycles after the arming, and the comparison
-sits in the second stage of the normalisation next to the test for den = 0,
-so the latency does not change. Blanked samples count as zero in den but
-not in C.
+way, a beat is zeroed when the mean energy per enabled chain and sample
+over the N/2 samples of EH is below f. The comparison is exact, and f = 0
+never zeroes a beat. floor_den is formed from the record in the cycles
+after the arming, and the comparison sits in the second stage of the
+normalisation next to the test for den = 0 and the test of EF against
+2.75 EH, so the latency does not change. Blanked samples count as zero in
+den but not in C.
 
 The reset value is f = 1,024 (``DET_FLOOR`` = 0x0000_0400), an RMS of 32 LSB.
 It was chosen from the following energies per chain and sample:

@@ -249,15 +249,14 @@ cN and cCP are the raw signed fields, so cN covers [-0.5, 0.5) and cCP
 [-2, 2). The size term is a shift by nlog2 and the CP term one 16 x 12
 product with registered operands, followed by one adder stage and the
 rounding, so nothing is divided. z lies within ±6,144 for every word and
-within ±4,096 for legal CP values. For example, the reset word 0x1900_E1C0
-(cN = -7,744 / 2^16, cCP = 6,400 / 2^14) gives z = -24 at N = 256, CP = 16,
-z = -18 at CP = 32, z = -108 at N = 1,024, CP = 32 and z = -71 at CP = 128.
-A negative z moves the decision later than the edge midpoint, and nothing in
-the unit assumes z >= 0: the lag read position is clamped into the window
-either way.
+within ±4,096 for legal CP values. For example, the reset word 0x1600_FC60
+(cN = -928 / 2^16, cCP = 5,632 / 2^14) gives z = 7 at N = 256, CP = 32,
+z = 18 at CP = 64, z = 2 at N = 1,024, CP = 48, z = 30 at CP = 128 and
+z = -25 at N = 4,096, CP = 96. A negative z moves the decision later than
+the edge midpoint, and nothing in the unit assumes z >= 0: the lag read
+position is clamped into the window either way.
 
-A noiseless burst after silence lands t samples after the start of its CP
-for z = 0, and it is inside the CP for z from t - CP to t - 1. The offset t
+A noiseless burst lands t samples after the start of its CP for z = 0, and it is inside the CP for z from t - CP to t - 1. The offset t
 grows with N, because the flanks of M scale with N, and with CP, so z is a
 fraction of each. One coefficient pair then serves every numerology, and
 back-to-back bursts of different sizes need no register write between them.
@@ -297,16 +296,20 @@ CP = 32, x = 0.25 and y = 0.15 the bit-true reference with EF alone puts the
 edges 427 before and 357 after the peak, but 299 before when an equally
 strong burst ends one CP earlier. The midpoint moves from 35 samples before
 the peak to 29 after it, more than the CP, so no back-off suits both. The
-detector therefore divides by max(2 EH, EF), where EH is the energy of the
-last N/2 samples. Within the largest span of N/2 + CP on either side of the
-peak that window holds samples of the burst only, so the curve of a
-noiseless burst has one shape whatever surrounds it. The same two bursts
-then give midpoints 36 and 33 samples after the peak, and one back-off suits
-both. The same normalised curve serves the threshold. EF only matters where
-EH collapses, after the end of a burst, and there it bounds the metric.
+detector therefore divides by 2 EH, where EH is the energy of the last N/2
+samples. Within the largest span of N/2 + CP on either side of the peak
+that window holds samples of the burst only, so the curve of a noiseless
+burst has one shape whatever precedes it, and one back-off suits both
+bursts. The same normalised curve serves the threshold. EF only matters
+where EH collapses, after the end of a burst, and there the detector zeroes
+every beat whose EF exceeds 2.75 EH, which keeps the end of a burst from
+forming a false peak.
 
-A preceding burst that is stronger than the current one still raises EF
-over part of the left flank and moves the left edge towards the peak.
+A louder burst before raises EF over the far part of the left flank, and
+beyond a step of a few dB the test zeroes that part of the flank. With the
+reset left edge at 0.8125 of the peak, the left edge lies close enough to
+the peak that the timing stays inside the CP up to a step of 9 dB (next
+section).
 
 Back-off and CP lower bound over table sets
 -------------------------------------------
@@ -315,67 +318,113 @@ The reset edges and back-off coefficients were chosen from a sweep of the
 bit-true model over random table sets. Each burst is noiseless on one chain
 after silence, with its own table set, data and carrier offset (uniform over
 ±34 spacings, and every tenth burst at the ±2 wrap), and is decided with a
-back-off of zero. We call t the decided window start less the start of the
-short preamble's CP. With a back-off z the burst is inside its CP exactly
-when t - CP <= z <= t - 1, so over many table sets the usable z lies between
-the largest t less CP and the smallest t less one.
+back-off of zero. Every table set is swept with one to five pairs at the
+smallest spacing (S = 2), where the short preamble of each later pair
+follows the full-band preamble of the pair before. We call t the decided
+window start less the start of the last pair's short-preamble CP. With a
+back-off z the burst is inside its CP exactly when t - CP <= z <= t - 1, so
+over many table sets the usable z lies between the largest t less CP and
+the smallest t less one.
 
-At x = 0.25, y = 0.15 the left edge hardly moves between table sets, but the
-right edge moves by up to 90 samples at N = 1,024, because the right flank of
-the curve carries the products of the short preamble with the full-band
-preamble. A right edge close to the peak sees less of that flank, so the
-reset edges are x = 0.25 and y = 0.95 (``EDGE_Y`` = 0xF333). This cuts the
-spread of t by a factor of two to five, depending on the size and CP.
+Both flanks of the curve carry products with a full-band preamble, which
+change with the table set. On the right flank these are the products with
+the pair's own full-band preamble, and a right edge close to the peak
+(y = 0.95, ``EDGE_Y`` = 0xF333) sees little of them. On the left flank of a
+later pair they are the products with the full-band preamble of the pair
+before, and they weigh most far down the flank, so at x = 0.25 they spread
+t of two to five pairs several times as far as that of one pair. The reset
+left edge therefore sits high on the flank, at x = 0.8125
+(``EDGE_X`` = 0xD000). A high left edge also stays clear of the
+part of the flank that a louder burst before can zero (coarse detector
+document, Normalisation).
 
-The reset ``BACKOFF`` word 0x1900_E1C0 (cN = -0.1182, cCP = 0.3906) is the
-one with the smallest CP lower bounds and then the widest margins. The
-margin asked on both sides of the CP is max(4, N/256) samples, because the
-spread grows with N. The table gives 300 table sets per size (early and
-late are the samples to spare at the start and the end of the CP):
+The margin asked on both sides of the CP is max(4, N/256) samples, because
+the spread grows with N. We set L(N) one multiple of 8 or more above the
+smallest CP at which a fitted word keeps that margin, at every size but
+4,096, and the reset ``BACKOFF`` word 0x1600_FC60 (cN = -0.0142,
+cCP = 0.3438) is the word with the widest margins at those L(N). Every row
+from L(N) up then keeps five samples or more beyond its margin. The table
+gives 80 table sets per size, each with one to five pairs (400 bursts a
+row), with the earlier edges x = 0.25, y = 0.15 for comparison. Early and
+late are the samples to spare at the start and the end of the CP with the
+reset edges and back-off:
 
-=====  =====  ============  ======  ============  ======  ====  =====  ====
-N      CP     t, old edges  Spread  t, new edges  Spread  z     Early  Late
-=====  =====  ============  ======  ============  ======  ====  =====  ====
-256    16     17 to 39      22      -19 to -12    7       -24   4      4
-256    32     34 to 53      19      -6 to 2       8       -18   12     11
-256    64     62 to 88      26      19 to 32      13      -5    27     23
-512    16     20 to 55      35      -49 to -42    7       -54   4      4
-512    64     72 to 104     32      -10 to 2      12      -35   27     24
-512    128    130 to 164    34      41 to 58      17      -10   60     50
-1,024  16     41 to 88      47      -111 to -102  9       -115  3      3
-1,024  24     50 to 94      44      -103 to -92   11      -112  4      8
-1,024  64     85 to 139     54      -68 to -55    13      -96   23     27
-1,024  128    147 to 194    47      -15 to 3      18      -71   54     55
-1,024  256    272 to 323    51      87 to 110     23      -21   125    107
-2,048  16     71 to 147     76      -235 to -220  15      -236  0      0
-2,048  32     79 to 159     80      -220 to -205  15      -229  8      8
-2,048  64     116 to 205    89      -190 to -175  15      -217  22     26
-2,048  256    304 to 373    69      -26 to -3     23      -142  117    115
-2,048  512    558 to 633    75      178 to 216    38      -42   254    219
-4,096  16     146 to 239    93      -483 to -459  24      -478  -3     -6
-4,096  56     195 to 277    82      -445 to -422  23      -462  16     16
-4,096  64     198 to 291    93      -436 to -413  23      -459  18     22
-4,096  512    633 to 728    95      -49 to -1     48      -284  229    234
-4,096  1,024  1123 to 1226  103     373 to 420    47      -84   520    456
-=====  =====  ============  ======  ============  ======  ====  =====  ====
+=====  =====  ==============  ======  ==============  ======  ====  =====  ====
+N      CP     t, old edges    Spread  t, new edges    Spread  z     Early  Late
+=====  =====  ==============  ======  ==============  ======  ====  =====  ====
+256    24     16 to 47        31      11 to 23        12      5     6      5
+256    32     35 to 53        18      19 to 30        11      7     9      11
+256    64     63 to 84        21      48 to 59        11      18    23     29
+512    24     27 to 67        40      7 to 20         13      1     5      5
+512    32     40 to 76        36      15 to 27        12      4     9      10
+512    64     72 to 105       33      42 to 57        15      15    22     26
+512    128    135 to 163      28      100 to 116      16      37    49     62
+1,024  40     66 to 117       51      9 to 31         22      -1    8      9
+1,024  48     66 to 115       49      13 to 39        26      2     11     10
+1,024  128    158 to 190      32      89 to 113       24      30    45     58
+1,024  256    272 to 312      40      206 to 229      23      74    101    131
+2,048  56     101 to 182      81      4 to 39         35      -10   7      13
+2,048  64     114 to 208      94      11 to 42        31      -7    15     17
+2,048  256    303 to 366      63      185 to 215      30      59    100    125
+2,048  512    560 to 620      60      412 to 449      37      147   210    264
+4,096  64     187 to 292      105     -36 to 11       47      -36   17     -1
+4,096  96     209 to 324      115     -1 to 39        40      -25   32     23
+4,096  512    635 to 730      95      378 to 425      47      118   205    259
+4,096  1,024  1,146 to 1,225  79      843 to 891      48      294   427    548
+=====  =====  ==============  ======  ==============  ======  ====  =====  ====
 
-Note that z is negative, so the decision moves later than the edge
-midpoint. The smallest CP that keeps every swept CP from there up inside
-its margin is the descriptor's lower bound L(N), which the controller
-enforces (a shorter CP gets an invalid report). L(N) is below N/8 at every
-size:
+Note that z is negative for the smallest CPs of the large sizes, so the
+decision moves later than the edge midpoint there. The descriptor's lower
+bound L(N), which the controller enforces (a shorter CP gets an invalid
+report), is at most N/8 at every size:
 
 ======  ===  ===  =====  =====  =====
 N       256  512  1,024  2,048  4,096
-L(N)    16   16   24     32     56
+L(N)    32   32   48     64     96
 ======  ===  ===  =====  =====  =====
 
 The sweep is ``mchmodel.timing_sweep`` in the reference model. From
 ``dv/model``::
 
-    PYTHONPATH=. python3 -m mchmodel.timing_sweep --tables 300 --fit
+    PYTHONPATH=. python3 -m mchmodel.timing_sweep --tables 80 --pairs 1,2,3,4,5
 
 prints this table for every swept CP (every multiple of 8 up to 64, then
-96, 128, 192, 256, 512, N/8 and N/4) and L(N). ``--backoff WORD`` evaluates
-a given word instead of fitting one, and ``--before`` and ``--after`` name the
-edge words compared. It takes about five minutes on three processes.
+96, 128, 192, 256, 512, N/8 and N/4) and the smallest CP at which the reset
+word keeps its margin, which is at most L(N). ``--fit`` fits a word
+instead, ``--backoff WORD`` evaluates another one, and
+``--before`` and ``--after`` name the edge words compared.
+
+A louder burst before
+~~~~~~~~~~~~~~~~~~~~~
+
+The second sweep puts a burst of another size before each burst, with its
+own table set, three QPSK data symbols and a CP of N/8 of its own size,
+ending one of its own CPs before the burst starts, and at a level step of 0
+to 12 dB above it. The detector's sums start before the louder burst, which
+is the worst case. The window is 14 positions long and opens 7 before the
+peak. The table gives t - z with the reset registers over 40 table sets at
+L(N), N/8 and N/4 of each size, and in brackets the bursts outside the CP:
+
+=====  =====  ============  ============  ============  ============  ===============
+N      CP     0 dB          4.4 dB        6 dB          9 dB          12 dB
+=====  =====  ============  ============  ============  ============  ===============
+256    32     15 to 23      15 to 23      15 to 23      15 to 23      15 to 23
+256    64     30 to 39      30 to 39      30 to 39      30 to 39      30 to 39
+512    32     11 to 21      11 to 21      11 to 21      11 to 21      11 to 21
+512    64     29 to 40      29 to 40      29 to 40      29 to 40      29 to 44
+512    128    66 to 77      66 to 77      65 to 77      66 to 80      66 to 88
+1,024  48     14 to 36      12 to 36      11 to 36      14 to 36      13 to 37
+1,024  128    59 to 80      59 to 80      59 to 80      59 to 91      59 to 102
+1,024  256    132 to 150    129 to 150    132 to 153    132 to 177    132 to 185
+2,048  64     23 to 49      23 to 50      22 to 52      22 to 54      23 to 68 (2)
+2,048  256    125 to 151    122 to 152    120 to 152    130 to 186    130 to 208
+2,048  512    265 to 295    265 to 295    264 to 312    275 to 373    275 to 392
+4,096  96     22 to 59      21 to 62      17 to 63      20 to 67      17 to 119 (11)
+4,096  512    256 to 298    249 to 299    246 to 300    263 to 383    304 to 439
+4,096  1,024  554 to 595    551 to 598    558 to 639    619 to 741    664 to 790
+=====  =====  ============  ============  ============  ============  ===============
+
+Every burst stays inside its CP up to a step of 9 dB, which is the step
+that the interface document supports. From ``dv/model``::
+
+    PYTHONPATH=. python3 -m mchmodel.timing_sweep --tables 40 --steps 0,4.4,6,9,12
