@@ -112,9 +112,9 @@ holds part of an earlier burst's preamble, because its time constant is
 
 We therefore freeze the estimate of all chains before the burst begins and
 keep it frozen until the burst ends. The burst controller sends, for every
-window it arms, a snapshot time s = open - 2(N + CP) - 32, or zero where
-that difference would be negative (controller document, DC snapshot time
-and hold). A burst's window position is the last sample of its first short
+window it arms, a snapshot time s = open - 2(N + CP) - 32, but never
+earlier than T + 32, where T is the window's arm time (controller document,
+DC snapshot time and hold). A burst's window position is the last sample of its first short
 preamble (interface document, Job descriptors). The lag sums of the coarse
 metric reach 3N/4 samples back and the second correlation CP/2 more, so a
 burst adds nothing to the curve at a position N + CP/2 or more after its
@@ -125,13 +125,12 @@ open - 2N - 3CP/2 + 2, which is after s. Noise can still clear the
 threshold for a burst further back, and then the burst is found with a
 timing outside its CP.
 
-When s has already passed at the arming, as it always has for a late
-window, the snapshot slot is the first slot after the controller's pulse.
-A burst found in such a window from before its opening can then have
-samples in the estimate, namely those that arrived before that slot. A
-burst whose position is ``open`` or later starts at open - N - CP + 1 or
-later, which is at least 52 samples after that slot (controller document,
-DC snapshot time and hold), so its estimate is always clean.
+Where open - 2(N + CP) - 32 lies before T + 32, as it always does for a
+late window, the snapshot slot is T + 32. A burst found in such a window
+from before its opening can then have samples in the estimate, namely those
+that arrived up to T + 32. A burst whose position is ``open`` or later
+starts at open - N - CP + 1 >= T + 65 or later, so its estimate is always
+clean.
 
 **Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
 ``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
@@ -140,8 +139,7 @@ cycle p or later whose sample time is at least the pending time. The slot
 itself is formed and learned as usual. From the next slot on, the window
 freeze holds every chain's acc, and the time is no longer pending. The
 controller's timing makes the snapshot slot the slot with sample time s
-whenever s has not passed at the arming and the sample time advances by
-one per slot.
+whenever the sample time advances by one per slot.
 
 **Close.** A ``cond_dc_close`` pulse in cycle r ends the window freeze and
 drops a pending time at the end of cycle r. A slot in its DC stage in cycle
@@ -150,9 +148,9 @@ window closes, by a decision of any status or a window abort.
 
 **DC hold.** ``cond_dc_hold`` holds every chain's acc while it is high. The
 controller raises it for a bound burst in the same cycle as the close of its
-window, and keeps it high until the burst's end time, even when an abort
-or an overflow ended the burst's report earlier, because its samples keep
-arriving until then. It is the OR over all bound bursts in flight,
+window, and keeps it high until 1,024 samples after the burst's end time,
+even when an abort or an overflow ended the burst's report earlier,
+because its samples keep arriving until then. It is the OR over all bound bursts in flight,
 whatever their chain masks.
 
 A slot is held when the window freeze or ``cond_dc_hold`` holds it in its
@@ -175,14 +173,17 @@ A burst that is bound therefore sees these steps:
    of the burst, its preambles included, is corrected with the estimate of
    slot s.
 #. At the decision the window freeze hands over to ``cond_dc_hold`` with
-   no gap, and the estimate stays frozen to the burst's end time.
+   no gap, and the estimate stays frozen to 1,024 samples past the
+   burst's end time.
 #. When ``cond_dc_hold`` falls, the loop resumes from the estimate of slot
    s, so no sample of the burst enters it.
 
-The end time comes from the decided timing, and the DC stage sees the fall
-8 samples after it (controller document, At the ports). A burst timed d
-samples early inside its CP therefore leaves its last d - 8 data samples,
-and never a preamble sample, to the loop.
+The end time comes from the decided timing, which can lie up to CP samples
+early inside the CP, so the burst's last samples can arrive up to CP
+samples after it. The 1,024 samples, the largest legal CP, keep them out
+too. With a zero DC offset even a few data samples would pull acc below
+zero, and dc = acc >>> k then reads -1 LSB, which is N LSB at the bin
+nearest minus the carrier offset.
 
 The hold is common to all chains because a burst reaches every antenna,
 including chains outside its mask. Back-to-back bursts may differ in their
@@ -225,10 +226,8 @@ The cases below assume one sample per cycle.
   that holds nothing of A or B, on every chain, and the loop learns
   nothing between the bursts.
 * A window that opens late, with arm time T. Then open = T + N + CP + 64
-  and s = T - N - CP + 32, which has passed, so the snapshot slot is the slot
-  presented two cycles after the commit, at most sample T + 13
-  (controller document, DC snapshot time and hold). A burst at ``open`` or
-  later starts at T + 65 at the earliest.
+  and s = T + 32 (controller document, DC snapshot time and hold). A burst
+  at ``open`` or later starts at T + 65 at the earliest.
 * A window with ``preset``. Its AGC hold rises at its commit, and the loop
   keeps learning until s, as for any window.
 * A timeout or an abort, with or without a crossing. The freeze runs from

@@ -76,6 +76,7 @@ module mch_core_dc_chk (
       slot_time == pending_time || (passed_q && !compared_q))
   else $error("core: DC freeze started past its snapshot slot");
 
+
   // a bound burst's hold starts only where its window's freeze ends
   assert property (@(posedge clk) disable iff (!rst_n) bound_hold && !bound_hold_q |-> close)
   else $error("core: DC hold of a bound burst rose without its window's close");

@@ -22,7 +22,7 @@ BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndat
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
                       present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None,
-                      abort_window=None, abort_exact=False)
+                      abort_window=None, abort_exact=False, abort_after_end=None)
 FRAC_TOLERANCE = 0.05
 
 
@@ -237,8 +237,8 @@ def decision_time(descriptor, registers, open_time):
 def range_end(descriptor, registers, open_time):
     """The sample of index L-1 in the window's last pass, and the edge-search span."""
     span = ctrl.span_of(descriptor, registers.shadow["SPAN"])
-    shape = dcor.geometry(open_time, descriptor.nlog2, descriptor.cp, descriptor.win, descriptor.pairs,
-                          descriptor.space, span)
+    shape = dcor.geometry(open_time, descriptor.nlog2, descriptor.cp, ctrl.searched(descriptor, open_time),
+                          descriptor.pairs, descriptor.space, span)
     return shape["base"] + (shape["pairs"] - 1) * shape["delta"] + shape["length"] - 1, span
 
 
@@ -405,6 +405,7 @@ def run_model(built, arith, build_name="rx"):
     built.preset_ranges = []
     previous_decision = None
     capture_cycles = None
+    pending_abort = None
     for placement in built.placements:
         descriptor = placement["descriptor"]
         horizon = reach(built, descriptor)
@@ -429,6 +430,12 @@ def run_model(built, arith, build_name="rx"):
             placement["offered"] = offered
             capture = max(capture, offered)
             capture_cycles = None
+        if pending_abort is not None:
+            # captured before the write acts, the window could be armed by then and take the abort
+            if offered is None or cycle_of(built, offered - built.first_time) <= pending_abort:
+                raise ValueError("tag %d: offer the descriptor after the window abort of the window before "
+                                 "acts in cycle %d" % (descriptor.tag, pending_abort))
+            pending_abort = None
         arm = capture + ARM_LATENCY
         metric_from = arm
         if ctrl.invalid_reasons(descriptor, registers.shadow["SPAN"]):
@@ -554,10 +561,37 @@ def run_model(built, arith, build_name="rx"):
                         cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
                     result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                     arm, build_name, blank, metric_from, detector_input(built))
+        if placement["spec"]["abort_after_end"] is not None:
+            if late or arith != "fixed":
+                raise ValueError("tag %d: abort_after_end needs a window that opens on time and the bit-true "
+                                 "chain" % descriptor.tag)
+            written, counted = range_abort(built, descriptor, registers, open_time, result,
+                                           int(placement["spec"]["abort_after_end"]))
+            built.cycle_writes.append((written, defs.MCH_REG_ABORT, 1))
+            if counted:
+                pending_abort = written + 1
+            else:
+                if own_hold is not None:
+                    own_hold[2] = written + ABORT_ACCEPTED_FALL
+                    if matter:
+                        condition(horizon)
+                # the abort closes the window and ends its DC freeze
+                freeze[1] = written + ABORT_ACCEPTED_FALL + 1
+                if dc_matters(built.registers):
+                    condition(horizon)
+                result = receiver_fixed.FixedResult(descriptor.tag, defs.MCH_STATUS_ABORT)
+                when = built.first_time + written
+                outcomes.append(Outcome(placement, result, capture, when + WINDOW_ABORT_MARGIN))
+                capture = when + WINDOW_ABORT_CAPTURE
+                capture_cycles = (written + CAPTURE_AFTER_ABORT, written + CAPTURE_AFTER_ABORT)
+                previous_decision = None
+                built.detector_window = None
+                continue
         # the freeze ends at the close, two cycles after the decision, and a bound burst's DC hold takes over
         # there until its hold falls
         if result.status == defs.MCH_STATUS_OK:
-            freeze[1] = cycle_of(built, hold_end(result, descriptor) - built.first_time) + cond.HOLD_FALL_AFTER_END
+            freeze[1] = (cycle_of(built, hold_end(result, descriptor) - built.first_time + DC_TAIL)
+                         + cond.HOLD_FALL_AFTER_END)
         else:
             low, high = decision_cycles(built, descriptor, registers, open_time, found=False)
             freeze[1] = low + DECISION_DC_CLOSE + 1
@@ -721,6 +755,27 @@ def held_abort(built, placement, samples, blank, registers, tables, arm, open_ti
         return
     built.holds.append([descriptor.chains, rise, written + ABORT_HOLD_FALL])
     built.hold_free.append((descriptor.chains, written, None, ABORT_HOLD_FREE))
+def range_abort(built, descriptor, registers, open_time, result, after):
+    """ABORT.WINDOW accepted ``after`` cycles past the cycle that presents the sample at the end of the window's
+    range at the block's input, around the decision.
+
+    The write is acted on in the next cycle, and the window is aborted unless its decision is counted in that
+    cycle or before (burst controller document, Abort and Meeting events). Returns the write's cycle and
+    whether the decision was counted. A write within a cycle of the decision is refused, because the model's
+    decision cycle is exact only as the documents give it.
+    """
+    end, _span = range_end(descriptor, registers, open_time)
+    written = cycle_of(built, end - built.first_time) + after
+    found = result.status == defs.MCH_STATUS_OK
+    earliest, latest = decision_cycles(built, descriptor, registers, open_time, found, result.decision)
+    if earliest != latest:
+        raise ValueError("tag %d: the decision cycle is not known exactly" % descriptor.tag)
+    if abs(earliest - (written + 1)) <= 1:
+        raise ValueError("tag %d: the window abort acts in cycle %d, within a cycle of the decision in %d"
+                         % (descriptor.tag, written + 1, earliest))
+    return written, earliest <= written + 1
+
+
 # A late window's arm time T against the offered sample, and the detector's first sample against T, as
 # the controller document gives them: the capture comes a few cycles after the offer and T is the
 # conditioner's output time then, and the detector's record arrives 9 to 16 cycles after the capture.
@@ -988,34 +1043,44 @@ DECISION_DC_CLOSE = 2
 
 
 # cycles from the capture to the slot from which the conditioner compares a window's snapshot time
-DC_SNAP_AFTER_CAPTURE = defs.MCH_ARM_LAT + 2
+DC_SNAP_AFTER_CAPTURE = defs.MCH_ARM_LAT + 3
 # samples either side of the schedule's arming estimate when no capture cycle is known
 DC_SNAP_SPREAD = 64
+# samples from the arm time T to the earliest snapshot time
+DC_SNAP_AFTER_ARM = 32
+# samples that a bound burst's DC hold runs on after its end time
+DC_TAIL = 1024
 
 
 def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
     """The DC freeze of an armed window: [first cycle, end], open until its close.
 
-    The freeze holds the slots after the window's snapshot slot, the slot with time s = open - 2(N + CP)
-    - 32, or the first slot that the conditioner compares when s has passed by then, so its level is
-    high from the cycle after the DC stage of that slot. It ends at the close, or for a bound burst
-    where the DC hold falls (end, exclusive). A close before the snapshot slot leaves it empty.
-    Where the compare can start before or after slot s, or where s has passed and the compare's first
-    slot is not known exactly, the scenario is refused unless the DC loops do not move over those slots.
+    The freeze holds the slots after the window's snapshot slot, the slot with time
+    s = max(open - 2(N + CP) - 32, T + 32) for the arm time T, or the first slot that the conditioner
+    compares when s has passed by then (a window captured before any valid sample time, T = 0), so its
+    level is high from the cycle after the DC stage of that slot. It ends at the close, or for a bound
+    burst where its DC hold falls, 1,024 samples after its end time (end, exclusive). A close before
+    the snapshot slot leaves it empty. Where the snapshot slot depends on a capture cycle that the
+    model only bounds, the scenario is refused unless the DC loops do not move over those slots.
     """
-    slot = ctrl.dc_snapshot_time(open_time, descriptor) - built.first_time
+    ahead = ctrl.dc_snapshot_time(open_time, descriptor) - built.first_time
     if capture_cycles is not None:
-        low, high = (cycle + DC_SNAP_AFTER_CAPTURE for cycle in capture_cycles)
-        first = [int(np.searchsorted(built.slot_cycle, cycle)) if getattr(built, "slot_cycle", None) is not None
-                 else cycle for cycle in (low, high)]
+        cycles = getattr(built, "slot_cycle", None)
+        def slot_from(cycle):
+            return int(np.searchsorted(cycles, cycle)) if cycles is not None else cycle
+        # T is the conditioner's output time in the capture cycle, the slot presented LATENCY cycles before
+        arms = [slot_from(cycle - cond.LATENCY + 1) - 1 for cycle in capture_cycles]
+        compares = [slot_from(cycle + DC_SNAP_AFTER_CAPTURE) for cycle in capture_cycles]
     else:
         arm = capture + ARM_LATENCY - built.first_time
-        first = [arm - DC_SNAP_SPREAD, arm + DC_SNAP_SPREAD]
-    if slot < first[1]:
-        if first[0] != first[1] and dc_matters(built.registers):
-            still_dc(built, max(min(slot, first[0]), 0), first[1] + 1, descriptor.tag)
-        slot = max(slot, first[1])
-    freeze = [cycle_of(built, slot) + 2, None]
+        arms = [arm - DC_SNAP_SPREAD, arm + DC_SNAP_SPREAD]
+        compares = arms
+    if arms[0] < 0:
+        arms[0] = -built.first_time
+    slots = [max(ahead, arm + DC_SNAP_AFTER_ARM, compare) for arm, compare in zip(arms, compares)]
+    if slots[0] != slots[1] and dc_matters(built.registers):
+        still_dc(built, max(min(slots), 0), max(slots) + 1, descriptor.tag)
+    freeze = [cycle_of(built, slots[1]) + 2, None]
     built.dc_freezes.append(freeze)
     return freeze
 
