@@ -10,8 +10,8 @@ reception added cases C1 to C9. Later changes between units were reviewed
 the same way: the record store (D1 to D11), the second grid-store bank (E1
 to E3), the interpolated pilot update (F1, F2), the registered channel-store
 requests (G1 to G5), the channel estimator's input skid (H1 to H4), the
-pipelined channel store (I1 to I5) and the detection hold under AGC steps
-(J1 to J6). Each
+pipelined channel store (I1 to I5), the detection hold under AGC steps
+(J1 to J6) and the DC estimate of a burst (K1 to K4). Each
 row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -207,12 +207,13 @@ Second review
        samples between a burst after silence and one after another burst at
        N = 1,024, CP = 32, so no back-off keeps both inside the CP.
      - high
-     - The detector divides by max(2 EH, EF), where EH is the energy of the
-       last N/2 samples. Within N/2 + CP of the peak that window holds the
-       burst alone, so the curve has one shape whatever precedes the burst
-       (midpoints 36 and 33 samples after the peak in the bit-true
-       reference, against -35 and 29 with EF alone). The same curve serves
-       the threshold.
+     - The detector divides by 2 EH, where EH is the energy of the last
+       N/2 samples, and zeroes a beat whose EF exceeds 2.75 EH. Within
+       N/2 + CP of the peak the window of EH holds the burst alone, so the
+       curve has one shape whatever precedes the burst, up to the level
+       step that the interface document supports (midpoints -35 and 29
+       samples after the peak with EF alone). The same curve serves the
+       threshold.
      - ``dcor_s6_silence``, ``dcor_s6_preceded``
 
 Review of the amendments
@@ -1007,3 +1008,53 @@ conditioner document, Offset).
        and on one chain come from the verification side.
      - ``dcor_comp_steps``, the top-level AGC cases
 
+Review of the DC estimate of a burst
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A window can be found for a burst whose position lies before the
+       window's opening, because its curve's tail clears the threshold at
+       the first position. A late window with the burst 116 positions
+       before its opening left 84 preamble samples in the snapshot.
+     - high
+     - The snapshot time moves back by N + CP to open - 2(N + CP) - 32,
+       beyond the reach of a burst's curve before the opening, but not
+       before the arm time plus 32, so that the ports fix its slot. In a
+       late window a burst found from before the opening can still carry
+       samples up to that slot, as the conditioner document states.
+     - ``ctrl_dcsnap`` (snapshot time), the core checker's snapshot slot
+       assertions; the top-level case of a late window with its burst
+       before the opening is not written
+   * - K2
+     - With the snapshot restored at the crossing, every sample of the
+       burst before the crossing, half of the last short preamble's FFT
+       window included, was corrected with the live estimate, which held
+       the burst's own preambles.
+     - high
+     - The estimate of all chains is frozen from the slot after the
+       snapshot slot until the window closes, and for a bound burst until
+       its end time. The restore is gone.
+     - ``cond_dc_snapshot``, ``ctrl_dcsnap``, the top-level DC cases
+       against the model
+   * - K3
+     - A preset window's hold from its commit froze the estimate, so the
+       snapshot depended on the commit cycle, which the ports fix only to
+       within four cycles.
+     - medium
+     - The DC freeze and hold do not follow ``cond_hold``. The freeze
+       starts at the snapshot slot of every window.
+     - ``ctrl_dcsnap``, ``top_preset_alone_rx`` and ``_sync``
+   * - K4
+     - A worked case placed the crossing after the last pass's peak.
+     - low
+     - The worked case no longer depends on the crossing.
+     - document only

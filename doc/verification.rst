@@ -112,10 +112,10 @@ AGC step during the preamble                                ``top_agc_preamble_r
                                                             ``top_agc_n4096_one_chain_*`` (the step on
                                                             chain 0 of four), ``top_agc_n256_q3_8db_*``
                                                             (an 8 dB step in the last quarter),
-                                                            ``top_agc_n4096_cp56_p32_*`` (N = 4,096,
-                                                            CP = 56, a step in almost every period of 32,
-                                                            known failure), all with the timing checked
-                                                            against the truth
+                                                            ``top_agc_n4096_cp96_p32_*`` (N = 4,096,
+                                                            CP = L(N) = 96, a step in almost every period
+                                                            of 32), all with the timing checked against
+                                                            the truth
 Size change from 4,096 to 256 between adjacent bursts       ``fft_size_switch``,
                                                             ``top_size_4096_to_256_rx``,
                                                             ``top_size_4096_to_256_sync``,
@@ -181,7 +181,7 @@ Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx`
                                                             last position and clamped to it)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
-A hold rising with a DC snapshot due in every held slot     ``top_dc_snapshot_hold_rx``,
+A DC snapshot slot in the gap after an earlier burst       ``top_dc_snapshot_hold_rx``,
                                                             ``top_dc_snapshot_hold_sync``
 Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
@@ -228,9 +228,18 @@ DC removal and the AGC with idle cycles on every chain      ``top_idle_agc_rx``,
                                                             after its hold)
 N = 4,096, CP = 1,024, fine-timing shift on data windows    ``top_n4096_cp1024_shift_rx``,
                                                             ``top_n4096_cp1024_shift_sync``
+Noiseless bursts held to the transmitted data: a weaker     ``top_louder_before_*`` (one CP after a burst
+burst after a louder one, several pairs at CP = L(N), and   1.7 to 3 times louder), ``top_pairs_cp_low_*``
+the DC estimate that a burst takes                          (N = 512, CP = 16 refused, two to five pairs
+                                                            at CP = 32), ``top_dc_pairs_*``,
+                                                            ``top_dc_earlier_preambles_*``,
+                                                            ``top_dc_after_reset_*`` (DC removal on, no DC
+                                                            offset), ``top_empty_after_burst_*`` (a window
+                                                            without a burst opened at a burst's end), all
+                                                            with ``+quiet_check``
 ==========================================================  =============================================
 
-The tests of the last thirteen rows compare every output beat and report with
+The tests of the thirteen rows above the last one compare every output beat and report with
 the model. All of them but ``top_overflow_mid_window_*`` also read
 ``IRQ_STATUS`` and ``CHAIN_ERR`` after the last report against the model's
 ``sticky.txt`` (``+sticky_check``), and so do ``top_meter_*``,
@@ -240,18 +249,15 @@ during their bursts (``+meter_check``), and ``top_gain_word_*`` read every
 chain's GAIN word (gain, hold, blanking and steps since reset) at 44 quiet
 times of the AGC-step scenario (``+gain_check``), both against the model.
 
-The DC snapshot case needs a hold that rises when the count of unheld slots
-is at 1,023 (conditioner document, DC estimate of a burst). Then every held
-slot of that burst is one in which a snapshot is due, and a design that took
-snapshots in held slots loads the first burst's frozen estimate at the
-second burst's rise instead of the snapshot from 3,072 to 4,095 unheld slots
-earlier. ``dv/tb/dc_snapshot.py`` reads the model's ``agc.txt`` before the
-simulation and fails the test when the scenario no longer reaches that
-count. With the snapshot condition's hold term removed from a copy of the
-conditioner (``rtl/cond/mch_cond_chain.v``, ``if (dc_snap)`` for
-``if (dc_snap && !chain_hold)``), both tests fail from the second burst's
-first beat (LLR beat 700 of 1,400 in the full build), while
-``top_impairments_rx`` still passes on that copy.
+The DC snapshot case needs a second window whose snapshot slot,
+open - 2(N + CP) - 32 (conditioner document, DC estimate of a burst), lies
+after the first burst's hold has fallen and before the second burst's hold
+rises. The estimate then freezes with what the loop learned in the gap, and
+a design that froze at the crossing or kept an older estimate differs from
+the model. ``dv/tb/dc_snapshot.py`` reads the model's ``desc.txt``,
+``agc.txt`` and ``truth.json`` before the simulation and fails the test when
+a burst arrives before its window's snapshot sample or no snapshot slot lies
+in such a gap.
 
 Top-level reach
 ~~~~~~~~~~~~~~~

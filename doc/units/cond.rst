@@ -25,6 +25,10 @@ cond_cfg               in    4 x 256       Conditioner words 0 to 7 of each chai
 cond_hold              in    4             AGC hold per chain
 cond_preset_valid      in    4             Load ``cond_preset_gain`` into the chain's gain word
 cond_preset_gain       in    8             Preset gain word
+cond_dc_snap_valid     in    1             Pulse: ``cond_dc_snap_time`` is an armed window's snapshot time
+cond_dc_snap_time      in    64            Sample time of the window's DC snapshot slot
+cond_dc_close          in    1             Pulse: the armed window closed, its DC freeze ends
+cond_dc_hold           in    1             DC hold of bound bursts, common to all chains
 cond_agc_gain          out   4 x 8         Gain word per chain, to the front end
 cond_out_valid         out   1             One conditioned slot
 cond_out_time          out   64            Its sample time
@@ -62,15 +66,13 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
 
 1. DC removal (``CTRL.DC_EN``). The accumulator ``acc`` (28 bits, reset to
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
-   ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except while the chain's
-   ``cond_hold`` is high, when acc keeps its value (the estimate is frozen
-   but still subtracted). In the slot where the hold rises, acc is instead
-   loaded with one of its own snapshots (see `DC estimate of a burst`_).
-   With DC_EN low, ``y = x`` and acc and its snapshots are cleared.
-   The hold is sampled in the cycle after the sample's input cycle, when the
-   sample is in the DC stage, so a hold that rises in cycle h freezes the
-   estimate from the slot presented in cycle h - 1. A disabled chain keeps
-   acc and its snapshots cleared.
+   ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except in a slot that
+   is held, when acc keeps its value (the estimate is frozen but still
+   subtracted). A slot is held by an armed window's freeze or by
+   ``cond_dc_hold``, which hold all chains at once (see `DC estimate of a
+   burst`_). Both are applied in the slot's DC stage, the cycle after its
+   input cycle. With DC_EN low, ``y = x`` and acc is cleared. A disabled
+   chain keeps acc cleared.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -98,65 +100,151 @@ saturation and blanking into the output register.
 DC estimate of a burst
 ----------------------
 
-The burst controller raises a chain's hold at the coarse detector's
-crossing, which comes about CP + N/2 samples after the start of the burst
-(672 samples at N = 1,024 and CP = 128). By then the loop has integrated
-several hundred samples of the preamble, mostly the short preamble's
-subcarrier nearest DC, and an estimate frozen at that point would be
-subtracted from the rest of the burst as a false DC offset. After
-derotation it lands on the transmitted bin at minus the carrier offset,
-inside the band, where the channel estimate cannot follow it and the noise
-variance counts it. At 30 dB SNR and N = 1,024 that raised the mean noise
-variance by 1.5 dB and single bursts by up to 5 dB.
+A loop that keeps learning during a burst takes in its preamble, mostly the
+short preamble's subcarrier nearest DC, and subtracts it from the rest of
+the burst as a false DC offset. After derotation it lands on the
+transmitted bin at minus the carrier offset, inside the band, where the
+channel estimate cannot follow it and the noise variance counts it. The
+same happens with an estimate frozen at the coarse detector's crossing,
+about CP + N/2 samples into the last pair, and with an estimate that still
+holds part of an earlier burst's preamble, because its time constant is
+2^k slots.
 
-We therefore freeze an estimate from before the burst. Every chain counts
-its slots whose hold is low, modulo 1,024 from reset (the first such slot
-has count 0), and keeps four snapshots of each accumulator, ``snap[0]``
-(newest) to ``snap[3]`` (oldest), 28 bits each, with the number of
-snapshots taken since acc was last cleared, which saturates at 4 (call it
-``taken``). The snapshots and ``taken`` are cleared with acc:
+We therefore freeze the estimate of all chains before the burst begins and
+keep it frozen until the burst ends. The burst controller sends, for every
+window it arms, a snapshot time s = open - 2(N + CP) - 32, but never
+earlier than T + 32, where T is the window's arm time (controller document,
+DC snapshot time and hold). A burst's window position is the last sample of its first short
+preamble (interface document, Job descriptors). The lag sums of the coarse
+metric reach 3N/4 samples back and the second correlation CP/2 more, so a
+burst adds nothing to the curve at a position N + CP/2 or more after its
+own. A window can therefore find a burst by its curve's tail only if the
+burst's position is at least open - N - CP/2 + 1 (double correlator
+document, Last pass), and such a burst has no sample before
+open - 2N - 3CP/2 + 2, which is after s. Noise can still clear the
+threshold for a burst further back, and then the burst is found with a
+timing outside its CP.
 
-* In a slot whose hold is low and whose count is 1,023, the snapshots move
-  one place older (``snap[3]`` takes ``snap[2]`` and so on) and ``snap[0]``
-  takes acc as it was before the slot. ``taken`` counts up.
-* A slot whose hold is high while the chain's hold in the previous slot was
-  low (or that is the first slot after reset) is a rise slot. It forms y
-  from the current acc as usual, and acc is then loaded with the oldest
-  snapshot taken, ``snap[taken - 1]``. With ``taken`` = 0 acc keeps its
-  value.
+Where open - 2(N + CP) - 32 lies before T + 32, as it always does for a
+late window, the snapshot slot is T + 32. A burst found in such a window
+from before its opening can then have samples in the estimate, namely those
+that arrived up to T + 32. A burst whose position is ``open`` or later
+starts at open - N - CP + 1 >= T + 65 or later, so its estimate is always
+clean.
 
-Once four snapshots exist, the estimate loaded at a rise is the one from
-3,072 to 4,095 unheld slots earlier. Held slots do not count, because the
-loop learns nothing in them, so a burst keeps what the loop learned in the
-gaps between earlier bursts. Counting every slot instead would load, after
-bursts with short gaps, the estimate the previous burst froze, and a poor
-estimate from soon after reset would never improve. The unheld slots before
-a rise are at least the stretch from the burst's start to its crossing,
-and 3,072 is more than any crossing lies behind its burst's
-start at high SNR, where the false offset matters, for N = 4,096 with CP up
-to 512 (about 2,600 samples). With CP = 1,024 the crossing can come up to
-about 3,100 samples in, and at low SNR later still, so a few hundred
-samples of preamble can be left in the snapshot, which matters only against
-a small noise. Within 4,096 unheld slots of reset, or of DC_EN being set, the
-oldest snapshot there is stands in, so an early burst takes a younger and
-less converged estimate. A gain step between the snapshot and the rise
-leaves the offset at the old gain. When bursts follow each other closely,
-the gaps are too short to hold 3,072 unheld slots, and the snapshot then
-comes from the gaps and preambles of earlier bursts, whose preambles it
-partly contains, as the estimate did before the snapshots.
+**Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
+``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
+that is still pending. The snapshot slot is the first slot presented in
+cycle p or later whose sample time is at least the pending time. The slot
+itself is formed and learned as usual. From the next slot on, the window
+freeze holds every chain's acc, and the time is no longer pending. The
+controller's timing makes the snapshot slot the slot with sample time s
+whenever the sample time advances by one per slot.
 
-The short EVM run shows the difference (the 20 bursts of ``targets.py run
-evm --bursts 20``, 1,024 samples apart at N = 1,024, 30 dB, a DC offset of
-(23, -17) LSB on chain 0). With a count of every slot, all 20 rises load the
-estimate taken 1,023 slots after reset, which is 11 LSB off, and the EVM of
-the bit-true model and of the twin falls to -19.88 dB. Counting unheld
-slots, the first two rises are 11 LSB off and later ones 2 to 9 LSB, and the
-EVM is -20.76 dB for the model, the twin and the RTL alike. An estimate
-frozen at the rise, as before the snapshots, gives -20.81 dB on the same
-bursts, because its preamble content costs little EVM at this SNR. What it
-costs is the noise variance bias described above. Subtracting the true
-offset would give -21.22 dB. The model figures come from variants applied to
-a copy of its conditioner.
+**Close.** A ``cond_dc_close`` pulse in cycle r ends the window freeze and
+drops a pending time at the end of cycle r. A slot in its DC stage in cycle
+r is still held by the freeze. The controller sends the pulse when the armed
+window closes, by a decision of any status or a window abort.
+
+**DC hold.** ``cond_dc_hold`` holds every chain's acc while it is high. The
+controller raises it for a bound burst in the same cycle as the close of its
+window, and keeps it high until 1,024 samples after the burst's end time,
+even when an abort or an overflow ended the burst's report earlier,
+because its samples keep arriving until then. It is the OR over all bound bursts in flight,
+whatever their chain masks.
+
+A slot is held when the window freeze or ``cond_dc_hold`` holds it in its
+DC stage. The freeze does not depend on ``cond_hold``, so a window with
+``preset`` set, whose AGC hold rises at a commit cycle that samples do not
+fix, freezes at s like any other. A pulse of ``cond_dc_snap_valid`` in the
+cycle of a snapshot slot's DC stage does not stop that freeze, and a close
+in the cycle of a snapshot slot's DC stage wins over it. The controller
+never sends these that close together.
+
+**Clear.** In a cycle with DC_EN low, or with the chain disabled, acc is
+cleared whatever else happens. The freeze and the pending time belong to
+the unit and are kept. Reset clears acc, the pending time and the freeze.
+
+A burst that is bound therefore sees these steps:
+
+#. Up to the snapshot slot s the loop learns as usual. Nothing of the
+   burst has arrived.
+#. From slot s + 1 the estimate is frozen on every chain, and every sample
+   of the burst, its preambles included, is corrected with the estimate of
+   slot s.
+#. At the decision the window freeze hands over to ``cond_dc_hold`` with
+   no gap, and the estimate stays frozen to 1,024 samples past the
+   burst's end time.
+#. When ``cond_dc_hold`` falls, the loop resumes from the estimate of slot
+   s, so no sample of the burst enters it.
+
+The end time comes from the decided timing, which can lie up to CP samples
+early inside the CP, so the burst's last samples can arrive up to CP
+samples after it. The 1,024 samples, the largest legal CP, keep them out
+too. With a zero DC offset even a few data samples would pull acc below
+zero, and dc = acc >>> k then reads -1 LSB, which is N LSB at the bin
+nearest minus the carrier offset.
+
+The hold is common to all chains because a burst reaches every antenna,
+including chains outside its mask. Back-to-back bursts may differ in their
+masks, and a chain that learned from an earlier burst outside its mask would
+carry that burst's preamble into a later burst that uses the chain.
+
+A window that closes without a detection drops the samples from s to its
+close as well, so an empty window holds the loop for up to
+N + CP + 32 + W + 2 span + (K - 1) S (N + CP) samples plus the decision
+time. With K = 5, S = 255 and N = 4,096 that is about 5.2 million samples. The
+loop learns only from samples outside every armed window's span and every
+bound burst, so with windows back to back the estimate stays at the value
+frozen before the first of them.
+A clear during a freeze leaves the cleared estimate frozen, so a burst
+shortly after a clear gets that estimate rather than its own preamble. The
+estimate is in input units at the gain of slot s, so a gain step between s
+and the burst leaves it at the old gain. A burst that no window finds is
+learned like any other signal.
+
+Worked cases
+~~~~~~~~~~~~
+
+The cases below assume one sample per cycle.
+
+* One burst after 8,000 samples of silence, N = 2,048, CP = 32, K = 2,
+  S = 2, window position d = 8,000 in a window that opens there. Then
+  s = 8,000 - 4,160 - 32 = 3,808, and the burst's first sample is 5,921.
+  Every sample from 3,809 on, both pairs and the data, is corrected with
+  the estimate of slot 3,808, which holds only silence.
+* K = 5 with S = 255 and N = 4,096, CP = 1,024. The freeze lasts from s
+  through the four earlier pairs, about 4 x 255 x 5,120 samples, to the
+  decision and then the burst's end time.
+* Back-to-back bursts one CP apart. Burst A is bound, so ``cond_dc_hold``
+  is high until its end time e and the DC stage sees it low from sample
+  e + 8. The next window is armed at A's decision and its burst B starts
+  at e + CP. With B's position at the window's start,
+  s = e + CP + N + CP - 1 - 2(N + CP) - 32 = e - N - 33 for B's N, which
+  lies inside A, so the snapshot slot is held by A and the
+  freeze continues A's frozen estimate. B is corrected with an estimate
+  that holds nothing of A or B, on every chain, and the loop learns
+  nothing between the bursts.
+* A window that opens late, with arm time T. Then open = T + N + CP + 64
+  and s = T + 32 (controller document, DC snapshot time and hold). A burst
+  at ``open`` or later starts at T + 65 at the earliest.
+* A window with ``preset``. Its AGC hold rises at its commit, and the loop
+  keeps learning until s, as for any window.
+* A timeout or an abort, with or without a crossing. The freeze runs from
+  s to the close two cycles after the decision (or after the abort is acted
+  on), and the loop then resumes from the estimate of slot s. A window that
+  closes before its snapshot slot drops its pending time and never freezes.
+* DC_EN written low and high again about 100 samples before a burst. If
+  DC_EN goes high again before s, the estimate at s holds what the loop
+  learned since, which is no sample of the burst. If it is low at s or
+  later, the frozen estimate is the cleared one.
+* Reset in mid-burst clears acc, the freeze, the pending time and every
+  hold of the controller, so the next burst gets the estimate learned from
+  the reset to its own snapshot slot.
+
+A time jump on the input (``cond_time_err``) moves the snapshot slot to the
+first slot at or past s, which can be a different sample, and the burst is
+flagged ``time_err``.
 
 Power meter
 -----------
@@ -303,9 +391,8 @@ Hold and timing at the ports
 ----------------------------
 
 The hold is set by the burst controller (see the AGC hold section of its
-document). While a chain's ``cond_hold`` is high its DC estimate is frozen
-at the snapshot loaded at the rise, and its loop makes no update. Presets
-and a manual gain change still apply.
+document). A chain's ``cond_hold`` stops its AGC loop only. The DC estimate
+follows the freeze and hold of `DC estimate of a burst`_. Presets and a manual gain change still apply.
 
 Inside the block the conditioner's inputs and its gain output are wired
 straight to the ports: ``s_adc_*`` and ``sample_time`` are its inputs,
@@ -316,7 +403,7 @@ slot presented on ``s_adc_*`` in cycle c, the events fall in these cycles:
 Event                                                  Cycle
 =====================================================  ==============
 Bit of ``cond_tvalid_err``                             c + 1
-``agc_hold`` sampled for the slot's DC stage           c + 1
+DC freeze and ``cond_dc_hold`` applied (DC stage)      c + 1
 ``cond_time_err``                                      c + 2
 A read of ``CHAIN_ERR`` or ``IRQ_STATUS`` accepted     c + 2
 from this cycle shows the tvalid error
@@ -399,30 +486,32 @@ cond_very_long_period       Periods of 36,000 slots, with the loud part of the
 cond_edges                  Gain words driven into both clamps, IQ outputs into
                             both saturations, meter lengths below 8 and above
                             16, and a chain with its meter off
+cond_dc_snapshot            The DC snapshot slot, window freeze, close and DC
+                            hold, case by case
 ==========================  ====================================================
 
-Every test also holds chain 3 for 600 of every 1,200 cycles, so its holds
-rise with none to four DC snapshots taken. A fault that lets a snapshot be
-taken in a held slot shows only when a hold rises with the count at exactly
-1,023, which no unit test reaches. The top-level tests
-``top_dc_snapshot_hold_rx`` and ``top_dc_snapshot_hold_sync`` reach it and
-fail on that fault (verification plan, Corner cases). Before the snapshots were added
-the four tests reached all 150 line and branch points of the conditioner's
-RTL in Verilator's coverage build (run by hand on the unit's file list, not
-part of CI). That has not been measured again since.
+Every test also holds chain 3 for 600 of every 1,200 cycles, raises the DC
+hold for 700 of every 2,100 cycles, and sends snapshot times and closes.
+``cond_dc_snapshot`` works the rules of `DC estimate of a burst`_ one by
+one: a pending time replaced before its slot, a time already passed, a
+snapshot slot that is held, a close before the snapshot slot, a close in
+the snapshot slot's cycle, a close that hands over to the DC hold, an AGC
+hold without the DC hold and the reverse, DC_EN low across a snapshot slot
+and during a freeze, and tvalid gaps around the snapshot slot. Chain 2 is
+disabled throughout. The expected values come from ``gen_cond.py``, which
+implements this document.
 
 The unit tests hold the RTL to this document but cannot show that the
-estimate is a good one. For that the model's
-``check_dc_estimate_converges_across_close_bursts`` runs twelve bursts
-1,024 samples apart after a DC offset of (120, -90) LSB. Its first rise
-loads an estimate about 55 LSB off, and the last six rises must average
-under 12 LSB. A count of every slot fails it with 55 LSB at every rise.
+estimate is a good one. The top-level tests compare the RTL with the
+reference model on bursts that expose preamble content in the estimate:
+several pairs after silence, back-to-back bursts on four chains with
+different masks, and a clear of DC_EN shortly before a burst.
 
 Reset
 -----
 
-Reset clears the pipeline, the DC accumulators, their snapshots, the
-slot count, the meter and the AGC state (the loop offset and its pending
+Reset clears the pipeline, the DC accumulators, the pending snapshot time
+and the window freeze, the meter and the AGC state (the loop offset and its pending
 sum included), and sets every gain word to 64
 (the ``CTRL.GAIN`` reset value). So
 ``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in

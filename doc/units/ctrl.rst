@@ -29,7 +29,8 @@ Module                      Contents
 ``mch_ctrl_ctx``            Record store: the two record RAMs, the read
                             arbiter and the response register
 ``mch_ctrl_arm``            Descriptor checks, window opening time
-``mch_ctrl_hold``           Per-slot AGC hold and gain preset
+``mch_ctrl_hold``           Per-slot AGC hold and gain preset, DC snapshot
+                            time, close and hold
 ``mch_ctrl_report``         Per-slot results, slot-order queue, report
                             register
 ``mch_ctrl_fifo``           Small flop FIFO used for the descriptor queue and
@@ -444,8 +445,9 @@ preset word is on ``agc_gain`` from cycle 1,004, with the slot presented in
 cycle 999 as its step slot.
 
 In samples, with one sample per cycle, the same rules read as follows. A
-slot's DC stage samples the hold one cycle after the slot is presented and
-its update four cycles after.
+slot's DC stage samples ``ctrl_dc_hold``, which falls with a bound burst's
+hold, one cycle after the slot is presented, and its update samples the
+hold four cycles after.
 
 * A bound burst's hold is seen low by the DC stage from sample end + 8 and
   by the update from sample end + 5. When sample end was presented before
@@ -453,8 +455,7 @@ its update four cycles after.
   d + 6 and d + 3.
 * ``ctrl_cross_valid`` comes X = 38 cycles after the conditioner's beat of
   the crossing's sample s leaves (double correlator document, Last pass), so
-  the hold is seen high by the DC stage from sample s + 44 and by the update
-  from sample s + 41.
+  the hold is seen high by the update from sample s + 41.
 * A preset's step slot is sample T + 10, where T is the arm time of
   `Opening time`_ (the conditioner's output time in the capture cycle). For
   a window that opened late, T = open - N - CP - ``MCH_WARMUP_EXTRA``, so the
@@ -465,6 +466,78 @@ on when the previous window closed. A model that cannot follow it can still
 check the rules above at the ports: every fall of a bound burst's hold is
 exact, and a preset window's rise and preset step come before its window
 opens.
+
+DC snapshot time and hold
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The conditioner freezes the DC estimate of all chains from a slot before
+any sample of the armed window's burst until that burst has ended
+(conditioner document, DC estimate of a burst). The controller tells it
+where the window's bursts can begin, when the window closes, and which
+bursts are bound. These outputs leave ``mch_ctrl_hold`` from registers.
+
+=========================  =====  ====================================================
+Output                     Width  Meaning
+=========================  =====  ====================================================
+``ctrl_dc_snap_valid``     1      Pulse: a window entered ARMED
+``ctrl_dc_snap_time``      64     Its snapshot time s, valid with the pulse
+``ctrl_dc_close``          1      Pulse: the armed window closed
+``ctrl_dc_hold``           1      DC hold of the bound bursts, all chains
+=========================  =====  ====================================================
+
+For a window that enters ARMED in commit cycle m, ``ctrl_dc_snap_valid`` is
+high in cycle m + 3 with
+
+  s = max(open - 2(N + CP) - ``MCH_DC_SNAP_AHEAD``, T + ``MCH_DC_SNAP_AHEAD``),
+  with ``MCH_DC_SNAP_AHEAD`` = 32,
+
+where T is the arm time of `Opening time`_ and the first term counts as
+lower than the second where it is negative. INVALID and LATE descriptors
+send nothing. The first term keeps the snapshot ahead of any burst that
+the window can find by its curve's tail from before ``open`` (conditioner
+document, DC estimate of a burst). The second keeps the snapshot slot a
+sample that the ports fix, because the slots before it may already have
+passed the conditioner's DC stage when the time arrives, and which slot
+that is depends on the commit cycle. For a late window,
+open = T + N + CP + 64, so s = T + 32. The time is formed in 32-bit halves
+over three cycles: the two differences from ``ctrl_arm_open``, the arming
+pipeline's N + CP and the arm time captured with the descriptor, then the
+compare.
+
+The conditioner compares s from the slot presented in cycle m + 3, which is
+capture + 9. Sample T was presented at the latest in capture - 5, because
+``ctrl_now`` is the conditioner's output time, so that slot's time is at
+most T + 14 when the time advances by one per slot, and the snapshot slot is
+the slot with time s. The exception is a capture before any ``ctrl_now``
+was valid since reset, where T = 0 while the samples may carry any time.
+There s can have passed, and the snapshot slot is then the first slot
+presented from cycle m + 3 on. No subtraction can wrap into a time that is
+taken: a negative first term loses to the second. A burst at ``open`` or
+later starts at open - N - CP + 1 >= T + 65, 33 samples after s at least.
+
+``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
+cycle x: a counted decision of any status in x, or a window abort acted on
+in x. For a window that closes without a detection, this is the cycle in
+which its hold, if a crossing set it, falls on ``ctrl_hold``.
+
+Each slot has a DC bit besides its hold bit. It is set at a counted
+decision with status OK and cleared by the burst's end time alone, through
+a second enable of the end-time compare that the slot's other clears do
+not touch. An abort or an overflow, whose report can be accepted and whose
+slot can be taken again before the end time, therefore leaves the DC bit
+set until then, and a new binding of the slot restarts its compare with the
+new end time. ``ctrl_dc_hold`` is the registered OR of the DC bits of all
+slots, without the chain masks, held on for ``MCH_DC_TAIL`` = 1,024
+samples after each DC bit falls. It rises in cycle x + 2 for a decision in
+cycle x, the cycle of the window's close, so the conditioner's freeze hands
+over to it with no gap. If cycle t is the first cycle with
+``ctrl_now_valid`` and ``ctrl_now`` >= end, the DC bit falls at the end of
+cycle t + 2, and, with no other DC bit set, ``ctrl_dc_hold`` falls in cycle
+u + 2, where u is the 1,024th cycle with ``ctrl_now_valid`` from cycle
+t + 3 on. With a sample in every cycle that is cycle t + 1,028, and the DC
+stage sees the hold low from sample end + 1,032. The tail covers the
+samples of a burst that was timed early inside its CP, up to the largest
+legal CP. A preset commit and a crossing set no DC bit.
 
 Interrupt and sticky status
 ---------------------------
@@ -741,6 +814,12 @@ invalid         Every descriptor rule broken once, legal corners, CP on
 timeout         TIMEOUT report, hold from a crossing to the timeout
 hold            Hold until the burst's end time, preset held back by
                 another burst's hold
+dcsnap          Snapshot time and cycle for windows that open on time,
+                late and with a preset, none for INVALID and LATE ones,
+                close at decisions of every status and at a window abort,
+                DC hold from an OK decision to the burst's end time, none
+                from a preset commit or a crossing, and a reset between
+                arming and snapshot time
 shadow          Register write and descriptor push in the capture cycle,
                 register write in the decision cycle
 tables          Loads of both sets, SLVERR and nothing written on a set in

@@ -92,3 +92,13 @@ def opening(arm_time, descriptor):
 def searched(descriptor, open_time):
     """W', the positions a window searches: O .. start + W - 1, so a late window searches what is left."""
     return descriptor.start + descriptor.win - open_time if open_time > descriptor.start else descriptor.win
+
+
+# samples from a window's DC snapshot time back to open - 2(N + CP) (burst controller document, DC snapshot
+# time and hold)
+DC_SNAP_AHEAD = 32
+
+
+def dc_snapshot_time(open_time, descriptor):
+    """The snapshot time s = open - 2(N + CP) - 32 of an armed window, or 0 where that is negative."""
+    return max(open_time - 2 * (descriptor.n + descriptor.cp) - DC_SNAP_AHEAD, 0)
