@@ -4,7 +4,8 @@
 Usage: dc_snapshot.py VECTORS
 
 A window that opens on time freezes the DC estimate after its snapshot
-sample start - N - CP - 32 (conditioner document, DC estimate of a burst).
+sample start - 2(N + CP) - 32 (conditioner document, DC estimate of a
+burst), which the scenario's windows keep later than their arm time plus 32.
 A bound burst's DC hold ends with its ``agc_hold``, and the DC stage of the
 slot presented in cycle i samples the holds of cycle i + 1. The check passes
 when every burst arrives after its window's snapshot sample, and some
@@ -46,7 +47,7 @@ def read_windows(path):
             n = 1 << ((desc >> 16) & 0xF)
             cp = (desc >> 32) & 0x7FF
             start = (desc >> 64) & ((1 << 64) - 1)
-            windows.append({"tag": desc & 0xFFFF, "snap": start - n - cp - AHEAD})
+            windows.append({"tag": desc & 0xFFFF, "snap": start - 2 * (n + cp) - AHEAD})
     return windows
 
 
