@@ -139,7 +139,7 @@ Word  Offset  Name          Reset
 ====  ======  ============  =============
 0     0x200   EDGE_X        0x0000_D000
 1     0x204   EDGE_Y        0x0000_F333
-2     0x208   BACKOFF       0x1600_FC60
+2     0x208   BACKOFF       0x18A0_FB80
 3     0x20C   SPAN          0x0000_0000
 4     0x210   THRESH        0x0000_2000
 5     0x214   FRAC_WEIGHTS  0x0040_4080

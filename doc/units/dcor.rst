@@ -269,10 +269,10 @@ cN and cCP are the raw signed fields, so cN covers [-0.5, 0.5) and cCP
 [-2, 2). The size term is a shift by nlog2 and the CP term one 16 x 12
 product with registered operands, followed by one adder stage and the
 rounding, so nothing is divided. z lies within ±6,144 for every word and
-within ±4,096 for legal CP values. For example, the reset word 0x1600_FC60
-(cN = -928 / 2^16, cCP = 5,632 / 2^14) gives z = 7 at N = 256, CP = 32,
-z = 18 at CP = 64, z = 2 at N = 1,024, CP = 48, z = 30 at CP = 128 and
-z = -25 at N = 4,096, CP = 96. A negative z moves the decision later than
+within ±4,096 for legal CP values. For example, the reset word 0x18A0_FB80
+(cN = -1,152 / 2^16, cCP = 6,304 / 2^14) gives z = 8 at N = 256, CP = 32,
+z = 20 at CP = 64, z = 0 at N = 1,024, CP = 48, z = 31 at CP = 128 and
+z = -35 at N = 4,096, CP = 96. A negative z moves the decision later than
 the edge midpoint, and nothing in the unit assumes z >= 0: the lag read
 position is clamped into the window either way.
 
@@ -365,37 +365,39 @@ document, Normalisation).
 
 The margin asked on both sides of the CP is max(4, N/256) samples, because
 the spread grows with N. We set L(N) one multiple of 8 or more above the
-smallest CP at which a fitted word keeps that margin, at every size but
-4,096, and the reset ``BACKOFF`` word 0x1600_FC60 (cN = -0.0142,
-cCP = 0.3438) is the word with the widest margins at those L(N). Every row
-from L(N) up then keeps five samples or more beyond its margin. The table
-gives 80 table sets per size, each with one to five pairs (400 bursts a
-row), with the earlier edges x = 0.25, y = 0.15 for comparison. Early and
-late are the samples to spare at the start and the end of the CP with the
-reset edges and back-off:
+smallest CP at which a fitted word keeps that margin over 80 table sets, at
+every size but 4,096. The reset ``BACKOFF`` word 0x18A0_FB80
+(cN = -0.0176, cCP = 0.3848) keeps the margin at every row from L(N) up
+over 300 table sets. Among such words it has the widest margins of those
+with z = 29 to 31 at N = 1,024, CP = 128, which keeps the decisions of the
+noisy targets near the middle of the CP. The table gives
+300 table sets per size, each with one to five pairs (1,500 bursts a row),
+with the earlier edges x = 0.25, y = 0.15 for comparison. Early and late
+are the samples to spare at the start and the end of the CP with the reset
+edges and back-off:
 
 =====  =====  ==============  ======  ==============  ======  ====  =====  ====
 N      CP     t, old edges    Spread  t, new edges    Spread  z     Early  Late
 =====  =====  ==============  ======  ==============  ======  ====  =====  ====
-256    24     16 to 47        31      11 to 23        12      5     6      5
-256    32     35 to 53        18      19 to 30        11      7     9      11
-256    64     63 to 84        21      48 to 59        11      18    23     29
-512    24     27 to 67        40      7 to 20         13      1     5      5
-512    32     40 to 76        36      15 to 27        12      4     9      10
-512    64     72 to 105       33      42 to 57        15      15    22     26
-512    128    135 to 163      28      100 to 116      16      37    49     62
-1,024  40     66 to 117       51      9 to 31         22      -1    8      9
-1,024  48     66 to 115       49      13 to 39        26      2     11     10
-1,024  128    158 to 190      32      89 to 113       24      30    45     58
-1,024  256    272 to 312      40      206 to 229      23      74    101    131
-2,048  56     101 to 182      81      4 to 39         35      -10   7      13
-2,048  64     114 to 208      94      11 to 42        31      -7    15     17
-2,048  256    303 to 366      63      185 to 215      30      59    100    125
-2,048  512    560 to 620      60      412 to 449      37      147   210    264
-4,096  64     187 to 292      105     -36 to 11       47      -36   17     -1
-4,096  96     209 to 324      115     -1 to 39        40      -25   32     23
-4,096  512    635 to 730      95      378 to 425      47      118   205    259
-4,096  1,024  1,146 to 1,225  79      843 to 891      48      294   427    548
+256    24     16 to 51        35      11 to 23        12      5     6      5
+256    32     31 to 54        23      18 to 32        14      8     8      9
+256    64     63 to 89        26      47 to 63        16      20    21     26
+512    24     23 to 71        48      4 to 22         18      0     2      3
+512    32     30 to 76        46      10 to 30        20      3     5      6
+512    64     67 to 105       38      42 to 59        17      16    21     25
+512    128    130 to 165      35      100 to 117      17      40    51     59
+1,024  40     51 to 118       67      7 to 33         26      -3    4      9
+1,024  48     57 to 119       62      13 to 42        29      0     6      12
+1,024  128    143 to 195      52      87 to 114       27      31    45     55
+1,024  256    272 to 327      55      203 to 231      28      81    106    121
+2,048  56     97 to 185       88      0 to 39         39      -14   3      13
+2,048  64     105 to 208      103     1 to 44         43      -11   9      11
+2,048  256    303 to 378      75      182 to 217      35      63    102    118
+2,048  512    558 to 633      75      412 to 460      48      161   213    250
+4,096  64     187 to 300      113     -41 to 12       53      -47   5      5
+4,096  96     209 to 351      142     -4 to 44        48      -35   17     30
+4,096  512    628 to 730      102     375 to 429      54      125   208    249
+4,096  1,024  1,123 to 1,227  104     827 to 897      70      322   449    504
 =====  =====  ==============  ======  ==============  ======  ====  =====  ====
 
 Note that z is negative for the smallest CPs of the large sizes, so the
@@ -411,7 +413,7 @@ L(N)    32   32   48     64     96
 The sweep is ``mchmodel.timing_sweep`` in the reference model. From
 ``dv/model``::
 
-    PYTHONPATH=. python3 -m mchmodel.timing_sweep --tables 80 --pairs 1,2,3,4,5
+    PYTHONPATH=. python3 -m mchmodel.timing_sweep --tables 300 --pairs 1,2,3,4,5
 
 prints this table for every swept CP (every multiple of 8 up to 64, then
 96, 128, 192, 256, 512, N/8 and N/4) and the smallest CP at which the reset
@@ -433,20 +435,20 @@ L(N), N/8 and N/4 of each size, and in brackets the bursts outside the CP:
 =====  =====  ============  ============  ============  ============  ===============
 N      CP     0 dB          4.4 dB        6 dB          9 dB          12 dB
 =====  =====  ============  ============  ============  ============  ===============
-256    32     15 to 23      15 to 23      15 to 23      15 to 23      15 to 23
-256    64     30 to 39      30 to 39      30 to 39      30 to 39      30 to 39
-512    32     11 to 21      11 to 21      11 to 21      11 to 21      11 to 21
-512    64     29 to 40      29 to 40      29 to 40      29 to 40      29 to 44
-512    128    66 to 77      66 to 77      65 to 77      66 to 80      66 to 88
-1,024  48     14 to 36      12 to 36      11 to 36      14 to 36      13 to 37
-1,024  128    59 to 80      59 to 80      59 to 80      59 to 91      59 to 102
-1,024  256    132 to 150    129 to 150    132 to 153    132 to 177    132 to 185
-2,048  64     23 to 49      23 to 50      22 to 52      22 to 54      23 to 68 (2)
-2,048  256    125 to 151    122 to 152    120 to 152    130 to 186    130 to 208
-2,048  512    265 to 295    265 to 295    264 to 312    275 to 373    275 to 392
-4,096  96     22 to 59      21 to 62      17 to 63      20 to 67      17 to 119 (11)
-4,096  512    256 to 298    249 to 299    246 to 300    263 to 383    304 to 439
-4,096  1,024  554 to 595    551 to 598    558 to 639    619 to 741    664 to 790
+256    32     14 to 22      14 to 22      14 to 22      14 to 22      14 to 22
+256    64     28 to 37      28 to 37      28 to 37      28 to 37      28 to 37
+512    32     12 to 22      12 to 22      12 to 22      12 to 22      12 to 22
+512    64     28 to 39      28 to 39      28 to 39      28 to 39      28 to 43
+512    128    63 to 74      63 to 74      62 to 74      63 to 77      63 to 85
+1,024  48     16 to 38      14 to 38      13 to 38      16 to 38      15 to 39
+1,024  128    58 to 79      58 to 79      58 to 79      58 to 90      58 to 101
+1,024  256    125 to 143    122 to 143    125 to 146    125 to 170    125 to 178
+2,048  64     27 to 53      27 to 54      26 to 56      26 to 58      27 to 72 (6)
+2,048  256    121 to 147    118 to 148    116 to 148    126 to 182    126 to 204
+2,048  512    251 to 281    251 to 281    250 to 298    261 to 359    261 to 378
+4,096  96     32 to 69      31 to 72      27 to 73      30 to 77      27 to 129 (14)
+4,096  512    249 to 291    242 to 292    239 to 293    256 to 376    297 to 432
+4,096  1,024  526 to 567    523 to 570    530 to 611    591 to 713    636 to 762
 =====  =====  ============  ============  ============  ============  ===============
 
 Every burst stays inside its CP up to a step of 9 dB, which is the step

@@ -127,7 +127,7 @@ localparam [31:0] MCH_COND_RESET_METER = 32'h0000_0010;
 // reset values: shadowed words
 localparam [31:0] MCH_SHD_RESET_EDGE_X = 32'h0000_D000;
 localparam [31:0] MCH_SHD_RESET_EDGE_Y = 32'h0000_F333;
-localparam [31:0] MCH_SHD_RESET_BACKOFF = 32'h1600_FC60;
+localparam [31:0] MCH_SHD_RESET_BACKOFF = 32'h18A0_FB80;
 localparam [31:0] MCH_SHD_RESET_SPAN = 32'h0000_0000;
 localparam [31:0] MCH_SHD_RESET_THRESH = 32'h0000_2000;
 localparam [31:0] MCH_SHD_RESET_FRAC_WEIGHTS = 32'h0040_4080;

@@ -108,7 +108,7 @@
 #define MCH_BACKOFF(size_q16, cp_q14) \
   ((((uint32_t)(cp_q14) << MCH_BACKOFF_CP_SHIFT) & MCH_BACKOFF_CP_MASK) | \
    ((uint32_t)(size_q16) & MCH_BACKOFF_SIZE_MASK))
-#define MCH_BACKOFF_RESET 0x1600FC60u
+#define MCH_BACKOFF_RESET 0x18A0FB80u
 
 /* DET_FLOOR: coarse detector energy floor in LSB^2 per chain and sample, [15:0] */
 #define MCH_DET_FLOOR_MASK 0x0000FFFFu
