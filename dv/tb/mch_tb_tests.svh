@@ -212,7 +212,7 @@
     // legal corners
     x = desc_late(16'h0120); x.pairs = 2; x.spacing = 3; x.window = 288; d.push_back(x); want.push_back(MCH_STATUS_LATE);
     x = desc_late(16'h0121); x.nlog2 = 12; x.cp = 1024; x.window = 2048; x.used = 4094; d.push_back(x); want.push_back(MCH_STATUS_LATE);
-    x = desc_late(16'h0122); x.cp = 16; x.used = 254; x.pspace = 32; x.pperiod = 16; d.push_back(x); want.push_back(MCH_STATUS_LATE);
+    x = desc_late(16'h0122); x.cp = 32; x.used = 254; x.pspace = 32; x.pperiod = 16; d.push_back(x); want.push_back(MCH_STATUS_LATE);
     x = desc_late(16'h0123); x.cp = 64; x.pairs = 5; x.spacing = 2; x.window = 1; x.ndata = 4095; d.push_back(x); want.push_back(MCH_STATUS_LATE);
     x = desc_late(16'h0124); x.pairs = 1; x.spacing = 0; x.used = 2; d.push_back(x); want.push_back(MCH_STATUS_LATE);
 
