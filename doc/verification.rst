@@ -198,7 +198,7 @@ TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_r
                                                             cycles, AGC on, with a preset window queued
                                                             behind a TIMEOUT), ``top_timeout_idle_rx``,
                                                             ``top_timeout_idle_sync`` (the same at an AGC
-                                                            period of 64, known failure)
+                                                            period of 64)
 Empty noiseless window soon after a burst, DC removal on    ``top_timeout_dc_residual_rx``,
                                                             ``top_timeout_dc_residual_sync`` (N = 256 and
                                                             1,024, each window must close with TIMEOUT
@@ -282,9 +282,8 @@ Moving that decision by one cycle in a copy of the model fails
 shift of the last one also on the later burst's output. It fails both
 ``top_preset_after_held_timeout`` tests on ``agc_hold`` alone. With idle cycles the decision is counted from the cycle that
 presents the range's last sample. ``top_timeout_idle_*`` agrees with the
-model bit for bit but misses the ground-truth CP bound on its third burst,
-which the AGC steps three times in its preamble at a period of 64 slots
-(``dv/known_failures.txt``).
+model bit for bit and meets the ground-truth CP bound on its third burst,
+which the AGC steps three times in its preamble at a period of 64 slots.
 
 A found window decides 35 cycles plus one per curve word that its left edge
 scan reads after the pass end's beat reaches the double correlator, or 51
@@ -448,8 +447,8 @@ with reset registers.
 =============================================================  ================================================  ==========================================
 Bound                                                          Result                                            Measured by
 =============================================================  ================================================  ==========================================
-Noiseless timing inside the CP for every table set, every      300 table sets per size, margin max(4, N/256)     ``mchmodel.timing_sweep`` (double
-size, CP from L(N)                                             samples, L(N) = 16, 16, 24, 32, 56                correlator document)
+Noiseless timing inside the CP for every table set, every      300 table sets per size, one to five pairs,       ``mchmodel.timing_sweep`` (double
+size, CP from L(N)                                             margin max(4, N/256), L(N) = 32, 32, 48, 64, 96   correlator document)
 The same with the reset registers at L(N) and N/4, offsets     24 fresh sets per size, all inside                model check
 ±34 and ±2
 The same in the RTL, every size, two table sets each           8 of 8 bursts per size inside, bit-exact (1)      ``est_noiseless_n*``
