@@ -1058,3 +1058,23 @@ Review of the DC estimate of a burst
      - low
      - The worked case no longer depends on the crossing.
      - document only
+   * - K5
+     - A window abort after the crossing let the hold fall while the burst
+       was still arriving. At N = 256, CP = 32 with one data symbol, the
+       loop learned the rest of the short preamble and the whole full-band
+       preamble, and the next burst one CP later took its snapshot with
+       that preamble at about three quarters of its weight.
+     - low
+     - The DC hold of a bound burst lasts to its end time plus 1,024
+       samples, after an abort or overflow as well, and does not follow
+       the report.
+     - ``ctrl_dcsnap`` (a report long before the end time)
+   * - K6
+     - A write that clears ``DC_EN`` during a burst's data clears the
+       estimate at once, so the symbols after the write carry the front
+       end's whole DC offset and the earlier ones none.
+     - low
+     - None in the design. The change takes effect in the next slot, as
+       for every conditioner word, and the README lists it among the known
+       issues.
+     - not written

@@ -28,13 +28,17 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   an AXI4-Lite register port, a descriptor queue in and a report stream out.
 - Input conditioning per chain: DC removal, IQ-imbalance correction, power
   meter and AGC loop with settle blanking and hold, specified to the cycle and
-  modelled bit-true.
+  modelled bit-true. The DC estimate that a burst is corrected with is frozen
+  from a snapshot slot ahead of its first sample, so it holds no sample of
+  that burst or of any earlier detected burst.
 - A 16,384-sample burst buffer per chain, read back by a window sequencer
   that skips each CP, applies timing shifts, slips and stuffs at a fixed
   window k + D(N) after the symbol that asked for them, and tags any window
   that lost a sample to overflow.
 - Multi-lag Schmidl-Cox detection combined across chains, on samples in
-  which the AGC loop's own gain steps are undone rather than blanked, with
+  which the AGC loop's own gain steps are undone rather than blanked,
+  normalised by the energy of the newer half of the window (so a louder
+  burst just before does not move the timing), with
   an energy floor below which no burst is declared, a second
   correlation with a fractional-edge rule, accumulation over up to five
   preamble pairs, a back-off computed per burst from N and CP, a three-lag
@@ -50,12 +54,11 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   bins in two banks, so a short preamble never waits for the channel pass.
 - Least-squares channel estimation on both preambles, smoothing with the
   ramp measured by fine timing removed, an unbiased noise-variance estimate
-  (the DC removal's estimate is frozen for a burst from a snapshot taken
-  before it) and pilot updates interpolated between adjacent pilots, and per-burst tracking of common phase,
+  and pilot updates interpolated between adjacent pilots, and per-burst tracking of common phase,
   residual frequency and sample clock with a second-order drift loop.
 - MMSE combining over the enabled chains and max-log LLRs for QPSK to
   256-QAM (full build), or per-chain symbols and estimates (sync-only build).
-- Per-burst numerology (FFT size, CP from L(N) = 16, 16, 24, 32, 56 up to
+- Per-burst numerology (FFT size, CP from L(N) = 32, 32, 48, 64, 96 up to
   N/4, chain mask, modulation, pilots) bound at detection, with shadowed
   registers, two software-loaded table sets that read back, 56 burst
   contexts whose records sit in two RAMs behind one arbitrated read port,
