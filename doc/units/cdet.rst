@@ -317,7 +317,9 @@ floor, which is absolute, would misjudge such samples as well.
 
 The figures below come from the bit-true model with these variants applied
 to a copy of it, in samples after the start of the short preamble's CP
-(within 1 to CP is inside). Each scene has four chains, L = 16, S = 24, and a
+(within 1 to CP is inside). They were taken with the earlier denominator
+max(2 EH, EF), edges x = 0.25 and y = 0.15 and the earlier CP lower bounds,
+and have not been measured again with the present ones. Each scene has four chains, L = 16, S = 24, and a
 front end of latency 16 and settle 16. Ranges come from moving the burst
 against the loop's period:
 
