@@ -100,21 +100,23 @@ their versions, are described in `tools/README.rst`.
 
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
-| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000, this release (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
-| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000, this release (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
-| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct, this release (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
-| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247, this release (1) | within 10 % of the model | `make targets` (same run) |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts, this release (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
-| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers, this release) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
-| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds, this release (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
-| Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model, on the RTL of the previous release (not rerun on this one) | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
-| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in both timing runs; integer offset 20 of 20; fractional RMS error 0.0236 spacings against the floating-point model's 0.0244 (this release) | | `make test` (`target_*`) |
-| Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 16, 16, 24, 32, 56 with max(4, N/256) samples of margin; table spread at N = 1,024, CP = 16 down from 47 to 9 samples | every legal numerology | `mchmodel.timing_sweep` (`doc/units/dcor.rst`) |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000, previous release (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
+| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000, previous release (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct, previous release (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
+| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247, previous release (1) | within 10 % of the model | `make targets` (same run) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts, previous release (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers, previous release) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
+| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds, previous release (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
+| Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model, on the RTL of the release before the previous one (not rerun since) | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
+| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in all three runs; integer offset 20 of 20 in all three; fractional RMS error in the offset run 0.0246 spacings against the floating-point model's 0.0247 (this release) | | `make test` (`target_*`) |
+| Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 32, 32, 48, 64, 96 with max(4, N/256) samples of margin, over one to five pairs at the smallest spacing (1,500 bursts per size and CP); spread at N = 1,024, CP = 48 down from 62 to 29 samples against the earlier edges | every legal numerology | `mchmodel.timing_sweep --tables 300 --pairs 1,2,3,4,5` (`doc/units/dcor.rst`) |
+| Noiseless burst one CP after a louder burst of another size, every size at L(N), N/8 and N/4, 40 table sets | inside the CP at every step up to 9 dB; at 12 dB, 6 of 40 outside at N = 2,048, CP = 64 and 14 of 40 at N = 4,096, CP = 96 | noiseless bursts inside the CP (the interface document supports 9 dB) | `mchmodel.timing_sweep --tables 40 --steps 0,4.4,6,9,12` (`doc/units/dcor.rst`) |
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
 | Floating-point EVM against the known-channel EVM, 30 dB, N = 1,024, 3 taps | 0.66 dB (one chain), 0.82 dB (four chains) | within 1 dB | `mchmodel.estimation evm` |
 | Mean noise variance against the truth, -3 to 30 dB, DC removal on | +0.01 to +0.06 dB (model, 200 bursts per point) | within ±0.5 dB | `mchmodel.estimation noise` |
 | Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
-| One AGC loop step in each quarter of the short preamble, N = 256 and 4,096 (CP = 128), on every chain and on one chain of four, and an 8 dB step late in the preamble | timing inside the CP in all 22 tests of both builds, bit-exact with the model; at N = 4,096 the first two quarters were decided outside the CP before the gain compensation | timing inside the CP | `make test` (`top_agc_n256_*`, `top_agc_n4096_q*`, `top_agc_*_one_chain_*`) |
+| One AGC loop step in each quarter of the short preamble, N = 256 and 4,096 (CP = 128), on every chain and on one chain of four, an 8 dB step late in the preamble, and a step in almost every period at N = 4,096, CP = L(N) = 96 | timing inside the CP in all 24 tests of both builds, bit-exact with the model | timing inside the CP | `make test` (`top_agc_n256_*`, `top_agc_n4096_q*`, `top_agc_*_one_chain_*`, `top_agc_n4096_cp96_p32_*`) |
+| Receive-path corner cases, both builds: odd windows (W = 1 and 5 after W = 64), an abort in every cycle around the lag read, a late window's extent, a burst 4.4 to 9 dB weaker one CP after a louder one, two to five pairs at L(N), the DC estimate with several pairs, after earlier bursts' preambles and soon after reset, empty windows at a burst's end, the snapshot port's rate | bit-exact with the model; every noiseless burst timed inside its CP with noise variance at most 2 and every data bin decoded against the transmitted data | | `make test` (`top_odd_window_*`, `top_abort_lag_read*`, `top_late_window_extent_*`, `top_louder_before_*`, `top_pairs_cp_low_*`, `top_dc_*`, `top_empty_after_burst_*`, `top_snapshot_rate_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
@@ -131,8 +133,10 @@ their versions, are described in `tools/README.rst`.
 | Proofs | 47 tasks pass in 395 s at -j 4; every property unbounded (k-induction or pdr) at the sizes stated: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's arming guard, its first beat within 22 cycles of arming and its decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and every link from binding to DONE on its own ports (FFT 4,144 steps exactly, read start and read job, integer offset, channel pass N + 136 exactly, walk and estimate, reorder, tracking, equalizer), with the composed bound stated | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
-(1) Measured with the reset registers on the RTL of this release
-(integration commit 0802355, whose RTL is the final one), in chunks that
+(1) Measured with the reset registers on the RTL of the previous release
+(integration commit 0802355), before this release changed the coarse
+metric's denominator, the reset edges and back-off, the CP lower bounds
+and the DC estimate of a burst, and not rerun since; in chunks that
 each start from reset, with the commands given; every chunk also matched
 the model beat for beat. The offset run's bursts (one chain, one preamble,
 -3 dB) are timed inside the CP in 993 of 1,000, which is not a target.
@@ -162,19 +166,39 @@ conditioner's DC snapshots.
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- The long continuous suite (`dv/tb/continuous_long.suite`) was last run
-  on the RTL of the previous release. Every other target of Measured
-  results was repeated on this release's RTL and meets its requirement.
-- With the AGC loop stepping in almost every period of a long preamble
-  (N = 4,096, CP = 56, P = 32 with L + S = 40, 12 dB SNR), a burst is
-  decided 16 to 24 samples ahead of its CP, against 13 to 15 samples inside
-  it with the AGC off (`doc/units/cdet.rst`, Why the metric sees
-  compensated, unblanked samples). The settle samples, which the detector
-  compensates but cannot correct for the front end's ramp, cost most of it,
-  and the DC estimate, which does not follow a gain step, the rest.
-  `top_agc_n4096_cp56_p32_rx` and `_sync` show it and are listed in
-  `dv/known_failures.txt`. A single step anywhere in the short preamble, at
-  N = 256 and 4,096, on every chain or on one, is timed inside the CP.
+- The 1,000-burst targets, the EVM runs, the 100-burst back-to-back run and
+  the long continuous suite (`make targets`) were not run on this release's
+  RTL, which changes the coarse metric's denominator, the reset edges and
+  back-off, the CP lower bounds and the DC estimate of a burst. Their
+  figures are from earlier RTL, as Measured results says. The short
+  versions in `make test` pass.
+- The smallest legal CP, L(N), is now 32, 32, 48, 64 and 96 for N = 256 to
+  4,096 (it was 16, 16, 24, 32 and 56). One to five preamble pairs at the
+  smallest spacing, and a louder burst one CP before, spread the decision
+  too far for the smaller CPs. A descriptor below L(N) gets an invalid
+  report. A noiseless burst up to 9 dB weaker than the burst one CP before
+  it is timed inside its CP. At 12 dB some bursts at N = 2,048 and 4,096
+  at the smallest CP are not (`doc/units/dcor.rst`, A louder burst before).
+  The AGC scene that was decided ahead of its CP at N = 4,096, CP = 56 is
+  now illegal, and at CP = 96 it is timed inside.
+- The DC estimate learns only in samples outside every armed window's span
+  and every bound burst (`doc/units/cond.rst`, DC estimate of a burst).
+  Bursts closer together than about 2(N + CP) never update it, so an offset
+  not learned before the first of them stays (70.8 LSB in the model's check
+  of twelve bursts 1,024 samples apart), and an empty window freezes it for
+  its whole span. The estimate also stays at the gain of its snapshot slot
+  through any AGC step inside the burst.
+- In a late window, a burst found from before the window's opening can
+  carry samples up to the snapshot slot (arm time plus 32) in its DC
+  estimate (`doc/design_review.rst`, K1). No top-level test covers that
+  case yet.
+- A write that clears `DC_EN` during a burst takes effect in the next slot,
+  not at the burst boundary (`doc/design_review.rst`, K6).
+- With the AGC and DC removal both on, the DC estimate of an offered preset
+  window or a late window depends on the commit cycle, which the ports fix
+  only to within four cycles, so the model cannot follow it bit for bit.
+  `top_preset_alone_*` (on two of its four chains), `top_late_open_*` and
+  `top_late_window_extent_*` therefore run with DC removal off.
 - Software must change a chain's `AGC_EN` only between windows. Toggling it
   inside a window can move the loop offset more than 512 codes from the
   detector's reference and flip the compensation's sign
@@ -216,8 +240,7 @@ item is also described where it arises.
   worked again whenever the channel store changes. Tracking's and the
   reorder buffer's per-burst state is still indexed by slot (each array
   under 4,096 bits).
-- A burst within about 4,096 unheld samples of reset freezes a less settled
-  DC estimate, and with bursts close together the snapshot still holds part
-  of an earlier burst. With bursts 1,024 samples apart in a DC-only scene the
-  model's mean noise variance is about 12 % above that of an estimate frozen
-  at the hold's rise, and its EVM 0.13 to 0.45 dB lower.
+- The snapshot port's rate (at most (5L + 23)/8 writes in any L cycles,
+  on which the pilot walk's bound rests) is proved only to a depth of 20
+  cycles from reset; k-induction and pdr did not close it. The bound
+  checkers assert it in every simulation (`dv/formal/README.rst`).
