@@ -610,11 +610,11 @@ Results
 =======================================  =======================  =======================  ============
 Run                                      Line points              Branch points            Cover points
 =======================================  =======================  =======================  ============
-``make coverage``                        3,215 of 3,231 (99.5 %)  1,782 of 1,790 (99.6 %)  37 of 37
+``make coverage``                        3,268 of 3,284 (99.5 %)  1,852 of 1,860 (99.6 %)  37 of 37
 =======================================  =======================  =======================  ============
 
-The run took 501 s at ``-j 8``. Of its 321 tests, 319 passed and the two
-known failures of ``dv/known_failures.txt`` failed as listed.
+The run took 718 s at ``-j 8`` on a loaded machine, and all 385 of its
+tests passed.
 
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
