@@ -224,11 +224,15 @@ item is also described where it arises.
   into the demapper's rounding, an FFT twiddle product) no longer limit.
   Both builds meet by the estimate, and each unit is repaired in its own
   layout. The split of the FFT's twiddle products adds 10,664 cells and did
-  not improve the FFT's own netlist timing.
+  not improve the FFT's own netlist timing. Synthesized again with the
+  released reset timed, on the RTL before this release's detection and DC
+  changes, the sync-only build gives 1,115,665 cells, +38 ps by the
+  estimate and -300 ps on the netlist, in the conditioner's multipliers;
+  the full build was not synthesized again.
 - Clock uncertainty on hold is 20 ps (setup keeps 50 ps), an estimate for a
   check that sees no period jitter; the platform gives no derating to
-  measure it against. `mch_fft` ends routing with +16.5 ps of BC hold, under
-  the 20 ps repair margin but not negative.
+  measure it against. `mch_ctrl` ends routing with +19.7 ps of BC hold,
+  just under the 20 ps repair margin but not negative.
 - Every link from binding to DONE is proved on its own ports and the
   composed bound is their sum (`dv/formal/README.rst`, Binding to DONE), but
   no single proof covers the chain. The controller, reorder, channel-store,
