@@ -125,7 +125,7 @@ their versions, are described in `tools/README.rst`.
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Synthesis of both builds at the slow corner, 2,222 ps | full build 1,131,080 cells, +65 ps by the estimate, -208 ps on the netlist's own timing; sync-only build 1,075,589 cells, +2 ps, -283 ps on the netlist; no array over 4,096 bits (RTL with the register copies in the demapper and the FFT, before the pipelined channel store and the detection changes) | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
 | Synthesis per unit | every unit meets by the estimate, the double correlator with 0 ps to spare; controller 134,955 cells with 56 contexts in the record store (RTL before this release's changes) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
-| Layout, 450 MHz, WC and BC | every unit of the build list passes in its own run (14 of 14): routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL; 13 of them on this release's RTL with the released reset timed into every data and reset pin, lowest recovery slack +334 ps and lowest removal slack +26 ps; `mch_chest` (RTL unchanged in this release) on 56 fakeram7_256x256 macros, WC setup +121 ps, BC hold +20 ps, on the earlier constraints (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
+| Layout, 450 MHz, WC and BC | every unit of the build list passes in its own run (14 of 14): routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL; all 14 on this release's RTL with the released reset timed into every data and reset pin, lowest recovery slack +334 ps and lowest removal slack +26 ps; `mch_chest` on 56 fakeram7_256x256 macros, WC setup +33 ps, BC hold +14 ps (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset (RTL with the register copies, before the pipelined channel store and the detection changes) | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Hold buffers added by layout, `mch_ctrl` and `mch_fft` | 6,389 and 17,950, against 65,914 and 96,446 before; hold uncertainty 20 ps (50 ps kept for setup), BC hold +21.8 and +16.5 ps after routing | | `make pnr UNIT=mch_ctrl`, `make pnr UNIT=mch_fft` (`pnr/README.rst`, Hold repair cost) |
 | Model vector generation, 100 random back-to-back bursts | 96 s, against 2,132 s before the model conditioned each scene once; the vectors of 126 scenario and build pairs byte-identical | grows with the burst count | `python3 -m mchmodel.vectors` (`dv/model/README.rst`) |
@@ -207,8 +207,8 @@ item is also described where it arises.
   samples (`doc/design_review.rst`, J1). A unit test covers steps on both
   sides of the relatch sample.
 - Layout is unit by unit. Every unit of the build list passes in its own
-  `make pnr UNIT=...`, but `mch_chest` has not been laid out with the
-  released reset timed, and `make pnr` with no unit has not been run. The
+  `make pnr UNIT=...`, with the released reset timed, but `make pnr` with
+  no unit has not been run. The
   top, which holds the reset synchronizer, and the skid stages of the core
   are in no layout, so the release from the synchronizer to each unit's
   port is a budget (the unit's input delay) that no run checks
@@ -231,8 +231,8 @@ item is also described where it arises.
   the full build was not synthesized again.
 - Clock uncertainty on hold is 20 ps (setup keeps 50 ps), an estimate for a
   check that sees no period jitter; the platform gives no derating to
-  measure it against. `mch_ctrl` ends routing with +19.7 ps of BC hold,
-  just under the 20 ps repair margin but not negative.
+  measure it against. `mch_chest` ends routing with +14.0 ps of BC hold and
+  `mch_ctrl` with +19.7 ps, under the 20 ps repair margin but not negative.
 - Every link from binding to DONE is proved on its own ports and the
   composed bound is their sum (`dv/formal/README.rst`, Binding to DONE), but
   no single proof covers the chain. The controller, reorder, channel-store,
