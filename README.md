@@ -30,7 +30,8 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   meter and AGC loop with settle blanking and hold, specified to the cycle and
   modelled bit-true. The DC estimate that a burst is corrected with is frozen
   from a snapshot slot ahead of its first sample, so it holds no sample of
-  that burst or of any earlier detected burst.
+  that burst or of any earlier detected burst (one late-window case aside,
+  see Known issues).
 - A 16,384-sample burst buffer per chain, read back by a window sequencer
   that skips each CP, applies timing shifts, slips and stuffs at a fixed
   window k + D(N) after the symbol that asked for them, and tags any window
