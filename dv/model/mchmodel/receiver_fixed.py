@@ -102,7 +102,8 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, build=
                                                 shadow["DET_FLOOR"], offsets[:, begin:], reference)
     searched = ctrl.searched(descriptor, open_time)
     decision = dcor.decide(metric, lags, metric_time, open_time, nlog2, cp, searched, pairs, descriptor.space, span,
-                           shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"], shadow["THRESH"], late)
+                           shadow["EDGE_X"], shadow["EDGE_Y"], shadow["BACKOFF"], shadow["THRESH"], late,
+                           lead=ctrl.lead(arm_time, descriptor))
     result.decision = decision
     result.peak = decision["peak"]
     if not decision["found"]:

@@ -120,7 +120,7 @@ def one(nlog2, cp, table_seed, offset, settings, pairs=1, step=None, index=0):
     _late, open_time, _nothing = ctrl.opening(0, descriptor)
     first_x, first_y = settings[0]
     reference = dcor.decide(metric, lags, 0, open_time, nlog2, cp, window, pairs, SPACE, span, first_x, first_y,
-                            0, RESET_THRESH)
+                            0, RESET_THRESH, lead=ctrl.lead(0, descriptor))
     if not reference["found"]:
         raise RuntimeError("no detection: N=%d CP=%d K=%d tables %d" % (n, cp, pairs, table_seed))
     # t counts from the start of the last pair's short-preamble CP

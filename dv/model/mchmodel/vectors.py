@@ -261,14 +261,17 @@ def decision_cycles(built, descriptor, registers, open_time, found, decision=Non
     """First and last cycle in which the controller can see the window's decision.
 
     A window without a detection decides exactly at the first. A found window decides between the two,
-    depending on where its left edge scan stops, and exactly when its bit-true ``decision`` is given.
+    depending on where its left edge scan stops, and exactly when its bit-true ``decision`` is given. So
+    does a window whose peak passed the threshold but failed the reach, because its left scan runs to the
+    edge all the same.
     """
     end, span = range_end(descriptor, registers, open_time)
     presented = cycle_of(built, end - built.first_time) + cond.LATENCY
     low = presented + DECISION_EARLIEST + FRAC_LATENCY
-    if not found:
+    scanned = decision is not None and decision["left"] is not None
+    if not found and not scanned:
         return low, low
-    if decision is not None and decision["found"]:
+    if scanned:
         exact = presented + max(DECISION_SCAN + scan_reads(decision), DECISION_EARLIEST) + FRAC_LATENCY
         return exact, exact
     return low, presented + max(span // 2 + DECISION_SPAN_TERM, DECISION_EARLIEST) + FRAC_LATENCY
@@ -551,7 +554,8 @@ def run_model(built, arith, build_name="rx"):
                     release = placement["abort"]["report_release"]
                     own_hold[2] = min(own_hold[2], release + REPORT_HOLD_FALL)
             else:
-                decided, _latest = decision_cycles(built, descriptor, registers, open_time, found=False)
+                decided, _latest = decision_cycles(built, descriptor, registers, open_time, found=False,
+                                                   decision=result.decision)
                 own_hold[2] = decided + DECISION_HOLD_FALL
             if matter:
                 samples, blank = condition(horizon)
@@ -593,7 +597,8 @@ def run_model(built, arith, build_name="rx"):
             freeze[1] = (cycle_of(built, hold_end(result, descriptor) - built.first_time + DC_TAIL)
                          + cond.HOLD_FALL_AFTER_END)
         else:
-            low, high = decision_cycles(built, descriptor, registers, open_time, found=False)
+            low, high = decision_cycles(built, descriptor, registers, open_time, found=False,
+                                        decision=result.decision)
             freeze[1] = low + DECISION_DC_CLOSE + 1
         if dc_matters(built.registers):
             samples, blank = condition(horizon)

@@ -3,6 +3,7 @@ from .. import defs
 
 
 WARMUP_EXTRA = 64
+LEAD_WIDTH = 12
 ABORT_GUARD = 128
 ARM_LATENCY = 5
 
@@ -87,6 +88,15 @@ def opening(arm_time, descriptor):
     open_time = ready if late else descriptor.start
     nothing_left = late and ready >= ((descriptor.start + descriptor.win) & mask)
     return late, open_time, nothing_left
+
+
+def lead(arm_time, descriptor):
+    """Positions from the earliest opening T + N + CP + 64 to the opening, saturated, zero when late."""
+    late, open_time, _nothing = opening(arm_time, descriptor)
+    if late:
+        return 0
+    ready = arm_time + descriptor.n + descriptor.cp + WARMUP_EXTRA
+    return min(open_time - ready, (1 << LEAD_WIDTH) - 1)
 
 
 def searched(descriptor, open_time):

@@ -5,6 +5,8 @@ from .arith import wrap
 
 S_WIDTH = 30
 LAG_WIDTH = 20
+# positions before the opening that the reach always takes in, on top of the window's lead
+REACH_EARLY = 16
 
 
 def second_correlation(metric, cp):
@@ -41,16 +43,31 @@ def geometry(open_time, nlog2, cp, win, pairs, space, span):
     return dict(base=base, delta=delta, length=length, pairs=pairs)
 
 
+def outside_reach(curve, ip, left, right, span, win, cp, lead):
+    """The first curve index strictly between the edges, outside the reach, above T(ip), or None.
+
+    The reach runs from span - min(CP, lead + 16) to span + W' - 1 + CP.
+    """
+    low = span - min(cp, lead + REACH_EARLY)
+    high = span + win - 1 + cp
+    tested = np.arange(left + 1, right)
+    tested = tested[(tested < low) | (tested > high)]
+    above = tested[curve[tested] > curve[ip]]
+    return int(above[0]) if len(above) else None
+
+
 def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, edge_x, edge_y, backoff,
-           threshold, late=False):
+           threshold, late=False, *, lead):
     """The decision of one armed window.
 
     metric: int (T,) beats from the first beat of the configuration, whose
     position is first_time; lags: int (T, 3, 2) normalised lags of the same
     beats. Register words are raw (EDGE_X, EDGE_Y, BACKOFF, THRESH), and the back-off
     comes from the BACKOFF word, N and CP; span is
-    the effective span. Returns a dict with found, timing, peak, lags (3, 2),
-    flags and, for checking, the curve, ip, left, right and hold index.
+    the effective span. lead is the controller's positions from the earliest
+    opening to the opening (zero when late). Returns a dict with found,
+    timing, peak, lags (3, 2), flags and, for checking, the curve, ip, left,
+    right, hold index and outside, the index that failed the reach or None.
     """
     n = 1 << nlog2
     shape = geometry(open_time, nlog2, cp, win, pairs, space, span)
@@ -86,7 +103,8 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     peak_value = int(curve[ip])
     peak_word = min((1 << 16) - 1, peak_value // (8 * pairs * cp))
     result = dict(found=False, timing=0, peak=peak_word, lags=np.zeros((3, 2), dtype=np.int64), flags=flags,
-                  curve=curve, ip=ip, left=None, right=None, hold_index=hold_index, base=base, delta=delta)
+                  curve=curve, ip=ip, left=None, right=None, hold_index=hold_index, base=base, delta=delta,
+                  outside=None)
     if peak_value < thr_det:
         return result
 
@@ -102,6 +120,12 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
         if i >= 0 and curve[i] < left_limit:
             left = i
             break
+    # a higher curve outside the reach means the burst lies outside the window
+    outside = outside_reach(curve, ip, left, right, span, win, cp, lead)
+    if outside is not None:
+        result.update(left=left, right=right, outside=outside)
+        return result
+
     middle = (left + right) >> 1
     decided = middle - z
     timing = base + (pairs - 1) * delta + decided - (n - 1)
