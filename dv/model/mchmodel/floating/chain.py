@@ -44,7 +44,8 @@ def metric_and_lags(samples, nlog2, chain_mask, floor_word=0):
     return metric, normalised
 
 
-def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, x, y, backoff, threshold):
+def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, x, y, backoff, threshold, *,
+           lead):
     """The double correlator's rules on real values; threshold and fractions as real numbers."""
     n = 1 << nlog2
     shape = fixed_dcor.geometry(open_time, nlog2, cp, win, pairs, space, span)
@@ -80,6 +81,10 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
         if i >= 0 and curve[i] < x * peak:
             left = i
             break
+    outside = fixed_dcor.outside_reach(curve, ip, left, right, span, win, cp, lead)
+    if outside is not None:
+        result.update(found=False, left=left, right=right, outside=outside)
+        return result
     decided = ((left + right) >> 1) - backoff
     clamped = min(max(decided - span, 0), win - 1)
     result.update(timing=base + (pairs - 1) * delta + decided - (n - 1), lags=lag_sum[clamped], left=left,
@@ -283,7 +288,7 @@ def receive(samples, first_time, descriptor, registers, tables, arm_time, detect
     searched = ctrl.searched(descriptor, open_time)
     decision = decide(metric, lags, arm_time, open_time, nlog2, cp, searched, pairs, descriptor.space, span,
                       (shadow["EDGE_X"] & 0xFFFF) / 65536.0, (shadow["EDGE_Y"] & 0xFFFF) / 65536.0, backoff,
-                      (shadow["THRESH"] & 0x3FFFF) / 65536.0)
+                      (shadow["THRESH"] & 0x3FFFF) / 65536.0, lead=ctrl.lead(arm_time, descriptor))
     result = dict(status=defs.MCH_STATUS_TIMEOUT, peak=decision["peak"], decision=decision)
     if not decision["found"]:
         return result
