@@ -13,6 +13,8 @@ MET_MAX = (1 << 18) - 1
 COMP = [int(math.floor(16384 * 10 ** (j / 40) + 0.5)) for j in range(12)]
 COMP_LIMIT = 96
 OFFSET_MOD = 1024
+# positions before the opening that every window's reach takes in, on top of its lead
+REACH_EARLY = 16
 
 
 def wrap32(value):
@@ -156,7 +158,7 @@ def dcor(first_time, metric, lags, cfg):
     """Decision of one window.
 
     first_time: sample time of the beat marked first; metric and lags run on from it.
-    cfg: dict with n, cp, win, pairs, spacing, open, edge_x, edge_y, backoff, span, thresh, late.
+    cfg: dict with n, cp, win, pairs, spacing, open, edge_x, edge_y, backoff, span, thresh, late, lead.
     """
     n, cp, win = cfg["n"], cfg["cp"], searched_length(cfg)
     pairs = min(max(cfg["pairs"], 1), 5)
@@ -225,6 +227,15 @@ def dcor(first_time, metric, lags, cfg):
         if curve[i] < left_limit:
             left = i
             break
+
+    # the reach: a curve higher than the peak between the edges but outside it rejects the window
+    reach_low = span - min(cp, cfg["lead"] + REACH_EARLY)
+    reach_high = span + win - 1 + cp
+    for i in range(left + 1, right):
+        if (i < reach_low or i > reach_high) and curve[i] > peak:
+            result.update(found=False, timing=0, lags=[0] * 6, flags=flags, left=left, right=right, outside=i)
+            return result
+
     mid = (left + right) >> 1
     z = backoff_samples(cfg["backoff"], n, cp)
     decided = mid - z

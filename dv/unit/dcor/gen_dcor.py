@@ -43,6 +43,9 @@ RESET_EDGE_X = 0xD000
 RESET_EDGE_Y = 0xF333
 RESET_BACKOFF = 0x18A0FB80
 WARMUP_EXTRA = 0
+# the controller's earliest opening is T + N + CP + 64, and the lead from there is saturated to 12 bits
+LEAD_WARMUP = 64
+LEAD_MAX = (1 << 12) - 1
 OFFSET_MOD = 1024
 
 
@@ -296,7 +299,9 @@ def build(case, seed):
                               backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
     elif case == "odd_window":
         # W = 64, then W = 1 with the burst at the window start and W = 5 with the decision clamped
-        # to the last position, so both odd windows read the lags of an even last entry
+        # to the last position, so both odd windows read the lags of an even last entry. The W = 5
+        # window takes a back-off of zero, because a burst far enough past it to clamp with the
+        # calibrated back-off lies outside its reach.
         length = 5000
         signal = np.zeros((4, length), complex)
         s0, s1, s2 = 300, 2000, 3600
@@ -308,7 +313,7 @@ def build(case, seed):
         windows.append(Window(0, 8, 32, 64, dp[0] - 32, 10, backoff=backoff,
                               truth=(time0 + s0, time0 + s0 + 32)))
         windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
-        windows.append(Window(2, 8, 32, 5, dp[2] - 24, 2800, backoff=backoff))
+        windows.append(Window(2, 8, 32, 5, dp[2] - 16, 2800, backoff=backoff_word(0, 8, 32)))
     elif case == "late_extent":
         # Two windows of W = 1,024 that open 600 positions after their start. The first burst lies
         # wholly past start + 1,023 and times out, the second lies inside and is found.
@@ -437,6 +442,63 @@ def build(case, seed):
         steps = [(0, s0 + 28, -4), (0, s0 + 92, -4), (0, s0 + 156, -4), (1, 0, 5), (1, s0 + 60, -8),
                  (1, s0 + 200, 3), (3, 1200, 6), (1, 2000, 10), (0, s1 + 10, 4), (2, s1 + 120, -100),
                  (3, s1 + 250, -2)]
+    elif case == "reach_before":
+        # an on-time window with a long lead and a burst whose curve peaks 60 positions before the opening
+        length = 3000
+        signal = np.zeros((4, length), complex)
+        s0 = 1200
+        place_burst(signal, rng, table, 8, 32, s0, offset=0.45, time0=time0)
+        dp = time0 + s0 + 32 + 255
+        windows.append(Window(0, 8, 32, 128, dp + 60, 10, backoff=calibrated_backoff(8, 32, seed)))
+    elif case == "reach_edge":
+        # long leads, so the reach starts CP = 32 before the opening: a curve that peaks 8 positions
+        # before it stays above the peak at the opening only inside the reach, one that peaks 20 before
+        # it does not
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0, s1 = 900, 3000
+        backoff = calibrated_backoff(8, 32, seed)
+        place_burst(signal, rng, table, 8, 32, s0, offset=-0.8, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=1.1, time0=time0)
+        dp = [time0 + s + 32 + 255 for s in (s0, s1)]
+        windows.append(Window(1, 8, 32, 128, dp[0] + 8, 10, backoff=backoff,
+                              truth=(time0 + s0, time0 + s0 + 32)))
+        windows.append(Window(2, 8, 32, 128, dp[1] + 20, 2000, backoff=backoff))
+    elif case == "reach_after":
+        # a burst whose curve peaks 60 positions past the window's last position
+        length = 3000
+        signal = np.zeros((4, length), complex)
+        s0 = 1200
+        place_burst(signal, rng, table, 8, 32, s0, offset=-1.6, time0=time0)
+        dp = time0 + s0 + 32 + 255
+        windows.append(Window(3, 8, 32, 64, dp - 63 - 60, 10, backoff=calibrated_backoff(8, 32, seed)))
+    elif case == "reach_late":
+        # late windows, lead 0, so the reach starts 16 positions before the opening: bursts whose
+        # curves peak about 24 and about 4 positions before it
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0, s1 = 900, 3000
+        backoff = calibrated_backoff(8, 32, seed)
+        place_burst(signal, rng, table, 8, 32, s0, offset=0.3, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=-0.2, time0=time0)
+        dp = [s + 32 + 255 for s in (s0, s1)]
+        windows.append(Window(4, 8, 32, 256, time0 + dp[0] - 100, dp[0] + 24 - 288, backoff=backoff))
+        windows.append(Window(5, 8, 32, 256, time0 + dp[1] - 100, dp[1] + 4 - 288, backoff=backoff,
+                              truth=(time0 + s1, time0 + s1 + 32)))
+    elif case == "reach_small_lead":
+        # on-time windows armed 4 positions ahead of the earliest opening, so the reach starts 20
+        # positions before the opening: curves peaking about 14 and about 4 positions before it
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0, s1 = 900, 3000
+        backoff = calibrated_backoff(8, 32, seed)
+        place_burst(signal, rng, table, 8, 32, s0, offset=1.4, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=-0.9, time0=time0)
+        dp = [s + 32 + 255 for s in (s0, s1)]
+        for ctx, position, before in ((6, dp[0], 14), (7, dp[1], 4)):
+            start = position + before
+            windows.append(Window(ctx, 8, 32, 128, time0 + start, start - 4 - LEAD_WARMUP - 288, backoff=backoff))
+        windows[1].truth = (time0 + s1, time0 + s1 + 32)
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
@@ -458,6 +520,10 @@ def step_gain(samples, offset, chain, at, codes):
     samples[chain, at:] = np.clip(np.round(samples[chain, at:] * factor), -2048, 2047).astype(np.int64)
     offset[chain, at:] = (offset[chain, at:] + codes) % OFFSET_MOD
 
+
+# windows found in the cases of the reach rule, where every other window is rejected by it
+REACH_CASES = {"reach_before": [False], "reach_edge": [True, False], "reach_after": [False],
+               "reach_late": [False, True], "reach_small_lead": [False, True]}
 
 # one back-off for both S6 bursts: the one after silence centred in its CP
 S6_BACKOFF = None
@@ -503,6 +569,7 @@ def expected(time0, samples, windows, offset=None):
             open_time = window.open_time
         if window.late is not None:
             late = window.late
+        lead = 0 if late else min(max(open_time - (arm_time + n + window.cp + LEAD_WARMUP), 0), LEAD_MAX)
         # the relatch sample: the first one at or after O - (3N + 3CP) / 2
         relatch = min(max(open_time - (3 * n + 3 * window.cp) // 2 - arm_time, 0), chunk.shape[1] - 1)
         metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset, relatch, window.floor)
@@ -510,12 +577,12 @@ def expected(time0, samples, windows, offset=None):
                    spacing=window.spacing, open=open_time, edge_x=window.edge_x,
                    edge_y=window.edge_y, backoff=window.backoff, span=window.span,
                    thresh=window.thresh, late=late, start=window.start, dopp=window.dopp,
-                   ramp=window.ramp, weights=window.weights)
+                   ramp=window.ramp, weights=window.weights, lead=lead)
         decision = acq_ref.dcor(arm_time, metric, lags, cfg)
         frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
         cross_check(chunk, chunk_offset, relatch, window, cfg, arm_time, metric, lags, decision, frac)
         results.append(dict(window=window, metric=metric, lags=lags, cfg=cfg,
-                            decision=decision, frac=frac, open=open_time, late=late))
+                            decision=decision, frac=frac, open=open_time, late=late, lead=lead))
     return results
 
 
@@ -544,9 +611,9 @@ def cross_check(chunk, offset, relatch, window, cfg, arm_time, metric, lags, dec
     model = model_dcor.decide(model_metric, model_lags, arm_time, cfg["open"], window.nlog2,
                               window.cp, acq_ref.searched_length(cfg), window.pairs, window.spacing,
                               decision["span"], window.edge_x, window.edge_y, backoff,
-                              window.thresh, late=bool(cfg["late"]))
+                              window.thresh, late=bool(cfg["late"]), lead=cfg["lead"])
     same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
-            and model["flags"] == decision["flags"])
+            and model["flags"] == decision["flags"] and model["outside"] == decision.get("outside"))
     if same and model["found"]:
         same = (model["timing"] == decision["timing"]
                 and list(np.asarray(model["lags"]).reshape(-1)) == decision["lags"])
@@ -601,6 +668,13 @@ def main():
         raise SystemExit(f"odd_window: windows found {found}, expected all three")
     if case.startswith("rearm_") and found[1]:
         raise SystemExit("the window after the hazard must find nothing above its threshold")
+    if case in REACH_CASES:
+        # each case must keep a window that the reach rejects, and a peak above the threshold
+        # everywhere, so the rule decides at least one window
+        outside = [result["decision"].get("outside") is not None for result in results]
+        if found != REACH_CASES[case] or not any(outside) or any(not f and not o for f, o in zip(found, outside)):
+            raise SystemExit(f"{case}: windows found {found}, rejected by the reach {outside}, "
+                             f"expected found {REACH_CASES[case]}")
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):
@@ -618,9 +692,9 @@ def main():
     for index, result in enumerate(results):
         window = result["window"]
         ctx_lines[window.ctx] = hexline(record(window, window.start), REC_W)
-        events.append((window.arm, 1, window.ctx, result["late"], result["open"]))
+        events.append((window.arm, 1, window.ctx, result["late"], result["open"], result["lead"]))
         if window.abort is not None:
-            events.append((window.abort, 3 if window.reset else 2, window.ctx, 0, 0))
+            events.append((window.abort, 3 if window.reset else 2, window.ctx, 0, 0, 0))
         met_start = len(met_lines)
         for beat in range(len(result["metric"])):
             word = (time0 + window.arm + beat) & ((1 << 64) - 1)
@@ -663,7 +737,8 @@ def main():
               f"ip={decision['peak_index']} left={decision['left']} right={decision['right']} "
               f"timing={decision['timing'] - time0 if decision['found'] else None} "
               f"truth={None if window.truth is None else (window.truth[0] - time0, window.truth[1] - time0)} "
-              f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff:#010x}")
+              f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff:#010x} "
+              f"lead={result['lead']} outside={decision.get('outside')}")
         if window.truth is not None and decision["found"]:
             if not window.truth[0] <= decision["timing"] <= window.truth[1]:
                 print(f"reference timing of window {index} lies outside the CP")
@@ -671,9 +746,9 @@ def main():
     with open(os.path.join(out, "ctx.hex"), "w") as handle:
         handle.write("\n".join(ctx_lines) + "\n")
     with open(os.path.join(out, "events.hex"), "w") as handle:
-        for sample, kind, ctx, late, open_time in events:
-            word = sample | kind << 32 | ctx << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40
-            handle.write(hexline(word, 104) + "\n")
+        for sample, kind, ctx, late, open_time, lead in events:
+            word = sample | kind << 32 | ctx << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40 | lead << 104
+            handle.write(hexline(word, 116) + "\n")
     with open(os.path.join(out, "met.hex"), "w") as handle:
         handle.write("\n".join(met_lines) + "\n")
     with open(os.path.join(out, "windows.hex"), "w") as handle:
