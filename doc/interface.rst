@@ -353,7 +353,8 @@ writes and those of an earlier burst's output pass go into tracking's
 snapshot store, at most (5 L + 23) / 8 of them in any L cycles (channel
 estimator document, Snapshot rate). Tracking's walk gives way to them, so
 a walk of R reads issues its last read at most 3 R + 2 cycles after it
-starts reading.
+starts reading, which holds because every walk has R >= 8 reads (tracking
+document, Pilot walk).
 
 **Steady state within a burst.** The output pass of symbol j + 2 may start
 once its phase estimate is ready. The channel estimator takes symbol j's

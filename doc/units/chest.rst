@@ -246,6 +246,13 @@ by less reads a negative value that moves the windows earlier. With r =
 rnd(fine, 8) the data windows are shifted when abs(r) > T, and the flag
 ``fine_shift`` is then set.
 
+No precision of the fine timing is promised beyond this arithmetic. Step 2
+floors every term of T, so each part of T carries a bias of up to one LSB per
+term whatever the burst's level. That bias turns the angle further the
+weaker the burst, so the error of a noiseless burst's fine timing grows as
+its level falls, and a weak burst can read a fine timing samples away from
+its lead less CP/2.
+
 **4. Tap rotation.** The smoother works on H with the measured ramp
 exp(+j*2*pi*k*alpha/65536) removed and restores it afterwards. Removal,
 smoothing and restoration together give neighbour k + i the tap
@@ -820,7 +827,10 @@ The truth cases (``chest_truth_*``) check the design against the true channel
 instead of the model, so they hold even where the model and the design share
 a mistake. Every used bin of H on ``chest_out`` must lie within 1% of the
 true H, every unused bin must be zero, and the fine timing must lie within
-one sample (256) of 256 (lead - CP/2). A nonzero fine record must lie within
+one sample (256) of 256 (lead - CP/2). That bound is a check of these cases,
+whose windows lie within four samples of the CP's middle at the nominal
+level, not a precision of the unit (see `Channel pass`_, step 3). A nonzero
+fine record must lie within
 a sample of the true shift. It must come when the true shift exceeds the
 threshold by more than a sample, and must not when it stays a sample or more
 inside it. One case has its windows in the middle of the CP, and the others
