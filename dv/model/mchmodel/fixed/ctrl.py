@@ -3,7 +3,6 @@ from .. import defs
 
 
 WARMUP_EXTRA = 64
-LEAD_WIDTH = 12
 ABORT_GUARD = 128
 ARM_LATENCY = 5
 
@@ -96,7 +95,7 @@ def lead(arm_time, descriptor):
     if late:
         return 0
     ready = arm_time + descriptor.n + descriptor.cp + WARMUP_EXTRA
-    return min(open_time - ready, (1 << LEAD_WIDTH) - 1)
+    return min(open_time - ready, (1 << defs.MCH_ARM_LEAD_W) - 1)
 
 
 def searched(descriptor, open_time):

@@ -1,12 +1,11 @@
 """Double correlator, bit-true to the double correlator document."""
 import numpy as np
 
+from .. import defs
 from .arith import wrap
 
 S_WIDTH = 30
 LAG_WIDTH = 20
-# positions before the opening that the reach always takes in, on top of the window's lead
-REACH_EARLY = 16
 
 
 def second_correlation(metric, cp):
@@ -43,14 +42,22 @@ def geometry(open_time, nlog2, cp, win, pairs, space, span):
     return dict(base=base, delta=delta, length=length, pairs=pairs)
 
 
-def outside_reach(curve, ip, left, right, span, win, cp, lead):
-    """The first curve index strictly between the edges, outside the reach, above T(ip), or None.
+def outside_reach(curve, ip, left, right, span, win, cp, lead, delivered=None):
+    """The first tested curve index outside the reach with a curve above T(ip), or None.
 
-    The reach runs from span - min(CP, lead + 16) to span + W' - 1 + CP.
+    left and right are the edges, or None where the search found none. The
+    reach runs from span - min(CP, lead + 16, span - 1) to
+    span + W' - 1 + min(CP, span - 1). Tested are the indices between the
+    edges, and the span limit itself on a side without an edge. On the right
+    only the indices that the last pass delivered (a bool mask) are seen.
     """
-    low = span - min(cp, lead + REACH_EARLY)
-    high = span + win - 1 + cp
-    tested = np.arange(left + 1, right)
+    low = span - min(cp, lead + defs.MCH_REACH_EARLY, span - 1)
+    high = span + win - 1 + min(cp, span - 1)
+    first = ip - span if left is None else left + 1
+    last = ip + span if right is None else right - 1
+    tested = np.arange(first, last + 1)
+    if delivered is not None:
+        tested = tested[(tested < ip) | delivered[tested]]
     tested = tested[(tested < low) | (tested > high)]
     above = tested[curve[tested] > curve[ip]]
     return int(above[0]) if len(above) else None
@@ -109,19 +116,22 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
         return result
 
     right_limit = frac(y, peak_value)
-    right = ip + span
+    right_edge = None
     for i in range(ip + 1, min(ip + span, length - 1) + 1):
         if curve[i] < right_limit:
-            right = i
+            right_edge = i
             break
     left_limit = frac(x, peak_value)
-    left = ip - span
+    left_edge = None
     for i in range(ip - 1, ip - span - 1, -1):
         if i >= 0 and curve[i] < left_limit:
-            left = i
+            left_edge = i
             break
+    right = ip + span if right_edge is None else right_edge
+    left = ip - span if left_edge is None else left_edge
+
     # a higher curve outside the reach means the burst lies outside the window
-    outside = outside_reach(curve, ip, left, right, span, win, cp, lead)
+    outside = outside_reach(curve, ip, left_edge, right_edge, span, win, cp, lead, delivered)
     if outside is not None:
         result.update(left=left, right=right, outside=outside)
         return result

@@ -71,17 +71,19 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     result = dict(found=peak >= threshold * pairs * half, peak=peak / (pairs * half), curve=curve, ip=ip)
     if not result["found"]:
         return result
-    right = ip + span
+    right_edge = None
     for i in range(ip + 1, min(ip + span, length - 1) + 1):
         if curve[i] < y * peak:
-            right = i
+            right_edge = i
             break
-    left = ip - span
+    left_edge = None
     for i in range(ip - 1, ip - span - 1, -1):
         if i >= 0 and curve[i] < x * peak:
-            left = i
+            left_edge = i
             break
-    outside = fixed_dcor.outside_reach(curve, ip, left, right, span, win, cp, lead)
+    right = ip + span if right_edge is None else right_edge
+    left = ip - span if left_edge is None else left_edge
+    outside = fixed_dcor.outside_reach(curve, ip, left_edge, right_edge, span, win, cp, lead, delivered)
     if outside is not None:
         result.update(found=False, left=left, right=right, outside=outside)
         return result
