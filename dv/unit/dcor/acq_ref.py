@@ -216,22 +216,25 @@ def dcor(first_time, metric, lags, cfg):
         result.update(timing=0, lags=[0] * 6, flags=flags, left=None, right=None)
         return result
     right_limit = frac_of(cfg["edge_y"], peak)
-    right = peak_index + span
+    right, right_found = peak_index + span, False
     for i in range(peak_index + 1, peak_index + span + 1):
         if curve[i] < right_limit:
-            right = i
+            right, right_found = i, True
             break
     left_limit = frac_of(cfg["edge_x"], peak)
-    left = peak_index - span
+    left, left_found = peak_index - span, False
     for i in range(peak_index - 1, peak_index - span - 1, -1):
         if curve[i] < left_limit:
-            left = i
+            left, left_found = i, True
             break
 
-    # the reach: a curve higher than the peak between the edges but outside it rejects the window
-    reach_low = span - min(cp, cfg["lead"] + REACH_EARLY)
-    reach_high = span + win - 1 + cp
-    for i in range(left + 1, right):
+    # the reach: a curve above the peak outside it, between the edges or at the span limit of a side
+    # without an edge, rejects the window; on the right only delivered positions are seen
+    reach_low = span - min(cp, cfg["lead"] + REACH_EARLY, span - 1)
+    reach_high = span + win - 1 + min(cp, span - 1)
+    tested = list(range(left + 1 if left_found else left, peak_index))
+    tested += [i for i in range(peak_index + 1, right if right_found else right + 1) if delivered[i]]
+    for i in tested:
         if (i < reach_low or i > reach_high) and curve[i] > peak:
             result.update(found=False, timing=0, lags=[0] * 6, flags=flags, left=left, right=right, outside=i)
             return result

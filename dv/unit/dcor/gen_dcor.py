@@ -499,6 +499,17 @@ def build(case, seed):
             start = position + before
             windows.append(Window(ctx, 8, 32, 128, time0 + start, start - 4 - LEAD_WARMUP - 288, backoff=backoff))
         windows[1].truth = (time0 + s1, time0 + s1 + 32)
+    elif case == "reach_span":
+        # SPAN = CP, so neither edge search finds an edge on the flank of a curve peaking 100 positions
+        # before or past the window, and the span limits, which lie just outside the reach, are tested
+        length = 5000
+        signal = np.zeros((4, length), complex)
+        s0, s1 = 900, 3000
+        place_burst(signal, rng, table, 8, 32, s0, offset=-0.5, time0=time0)
+        place_burst(signal, rng, table, 8, 32, s1, offset=0.7, time0=time0)
+        dp = [time0 + s + 32 + 255 for s in (s0, s1)]
+        windows.append(Window(0, 8, 32, 64, dp[0] + 100, 10, span=32))
+        windows.append(Window(1, 8, 32, 64, dp[1] - 63 - 100, 2000, span=32))
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
@@ -523,7 +534,7 @@ def step_gain(samples, offset, chain, at, codes):
 
 # windows found in the cases of the reach rule, where every other window is rejected by it
 REACH_CASES = {"reach_before": [False], "reach_edge": [True, False], "reach_after": [False],
-               "reach_late": [False, True], "reach_small_lead": [False, True]}
+               "reach_late": [False, True], "reach_small_lead": [False, True], "reach_span": [False, False]}
 
 # one back-off for both S6 bursts: the one after silence centred in its CP
 S6_BACKOFF = None
