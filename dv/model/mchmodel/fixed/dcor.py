@@ -1,6 +1,7 @@
 """Double correlator, bit-true to the double correlator document."""
 import numpy as np
 
+from .. import defs
 from .arith import wrap
 
 S_WIDTH = 30
@@ -41,16 +42,39 @@ def geometry(open_time, nlog2, cp, win, pairs, space, span):
     return dict(base=base, delta=delta, length=length, pairs=pairs)
 
 
+def outside_reach(curve, ip, left, right, span, win, cp, lead, delivered=None):
+    """The first tested curve index outside the reach with a curve above T(ip), or None.
+
+    left and right are the edges, or None where the search found none. The
+    reach runs from span - min(CP, lead + 16, span - 1) to
+    span + W' - 1 + min(CP, span - 1). Tested are the indices between the
+    edges, and the span limit itself on a side without an edge. On the right
+    only the indices that the last pass delivered (a bool mask) are seen.
+    """
+    low = span - min(cp, lead + defs.MCH_REACH_EARLY, span - 1)
+    high = span + win - 1 + min(cp, span - 1)
+    first = ip - span if left is None else left + 1
+    last = ip + span if right is None else right - 1
+    tested = np.arange(first, last + 1)
+    if delivered is not None:
+        tested = tested[(tested < ip) | delivered[tested]]
+    tested = tested[(tested < low) | (tested > high)]
+    above = tested[curve[tested] > curve[ip]]
+    return int(above[0]) if len(above) else None
+
+
 def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, edge_x, edge_y, backoff,
-           threshold, late=False):
+           threshold, late=False, *, lead):
     """The decision of one armed window.
 
     metric: int (T,) beats from the first beat of the configuration, whose
     position is first_time; lags: int (T, 3, 2) normalised lags of the same
     beats. Register words are raw (EDGE_X, EDGE_Y, BACKOFF, THRESH), and the back-off
     comes from the BACKOFF word, N and CP; span is
-    the effective span. Returns a dict with found, timing, peak, lags (3, 2),
-    flags and, for checking, the curve, ip, left, right and hold index.
+    the effective span. lead is the controller's positions from the earliest
+    opening to the opening (zero when late). Returns a dict with found,
+    timing, peak, lags (3, 2), flags and, for checking, the curve, ip, left,
+    right, hold index and outside, the index that failed the reach or None.
     """
     n = 1 << nlog2
     shape = geometry(open_time, nlog2, cp, win, pairs, space, span)
@@ -86,22 +110,32 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     peak_value = int(curve[ip])
     peak_word = min((1 << 16) - 1, peak_value // (8 * pairs * cp))
     result = dict(found=False, timing=0, peak=peak_word, lags=np.zeros((3, 2), dtype=np.int64), flags=flags,
-                  curve=curve, ip=ip, left=None, right=None, hold_index=hold_index, base=base, delta=delta)
+                  curve=curve, ip=ip, left=None, right=None, hold_index=hold_index, base=base, delta=delta,
+                  outside=None)
     if peak_value < thr_det:
         return result
 
     right_limit = frac(y, peak_value)
-    right = ip + span
+    right_edge = None
     for i in range(ip + 1, min(ip + span, length - 1) + 1):
         if curve[i] < right_limit:
-            right = i
+            right_edge = i
             break
     left_limit = frac(x, peak_value)
-    left = ip - span
+    left_edge = None
     for i in range(ip - 1, ip - span - 1, -1):
         if i >= 0 and curve[i] < left_limit:
-            left = i
+            left_edge = i
             break
+    right = ip + span if right_edge is None else right_edge
+    left = ip - span if left_edge is None else left_edge
+
+    # a higher curve outside the reach means the burst lies outside the window
+    outside = outside_reach(curve, ip, left_edge, right_edge, span, win, cp, lead, delivered)
+    if outside is not None:
+        result.update(left=left, right=right, outside=outside)
+        return result
+
     middle = (left + right) >> 1
     decided = middle - z
     timing = base + (pairs - 1) * delta + decided - (n - 1)
