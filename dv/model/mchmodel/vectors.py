@@ -22,7 +22,7 @@ BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndat
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
                       present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None,
-                      abort_window=None, abort_exact=False, abort_after_end=None)
+                      abort_window=None, abort_exact=False, abort_after_end=None, arming_free=False)
 FRAC_TOLERANCE = 0.05
 
 
@@ -607,8 +607,11 @@ def run_model(built, arith, build_name="rx"):
                 result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                 arm, build_name, blank, metric_from, detector_input(built))
         if late:
-            check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables, arm,
-                              metric_from, build_name, detector_input(built))
+            others = check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables,
+                                       arm, metric_from, build_name, detector_input(built),
+                                       placement["spec"]["arming_free"])
+            if others:
+                free_arming_hold(built, placement, descriptor, registers, open_time, [result] + others)
         fixed_decision = result.decision
         if arith != "fixed":
             complex_samples = samples[..., 0] + 1j * samples[..., 1]
@@ -800,20 +803,56 @@ def decided_fields(result, pairs):
 
 
 def check_late_window(result, samples, blank, first_time, descriptor, registers, tables, arm, metric_from,
-                      build_name, detector):
-    """Refuse a late window whose result depends on the arming cycle within its uncertainty."""
+                      build_name, detector, free=False):
+    """Refuse a late window whose result depends on the arming cycle within its uncertainty.
+
+    With ``free`` only the status must hold for every arming. The other fields are then left unchecked,
+    and the results that differ are returned, so that the hold can be left unchecked where they place it.
+    """
     pairs = min(max(descriptor.pairs, 1), 5)
     want = decided_fields(result, pairs)
     nominal = arm - OFFER_ARM
+    others = []
     for arm_offset in OFFER_ARM_RANGE:
         for metric_offset in OFFER_METRIC_RANGE:
             other = receiver_fixed.receive(samples, first_time, descriptor, registers, tables,
                                            nominal + arm_offset, build_name, blank,
                                            nominal + arm_offset + metric_offset, detector)
+            if free and other.status == result.status:
+                if decided_fields(other, pairs) != want:
+                    others.append(other)
+                    result.exact = False
+                continue
             if decided_fields(other, pairs) != want:
                 raise ValueError("tag %d: the late window's result changes with the arming cycle (T at the "
                                  "offer %+d, first metric sample T + %d); move the burst further into its "
                                  "window" % (descriptor.tag, arm_offset, metric_offset))
+    return others
+
+
+def free_arming_hold(built, placement, descriptor, registers, open_time, results):
+    """Leave the hold of a late window unchecked from its earliest rise to its latest fall over the armings.
+
+    The decision cycle then moves with the arming as well, so the window must be the scenario's last.
+    """
+    if placement is not built.placements[-1]:
+        raise ValueError("tag %d: arming_free needs the scenario's last window" % descriptor.tag)
+    pairs = min(max(descriptor.pairs, 1), 5)
+    rises, falls = [], []
+    for result in results:
+        shape = result.decision
+        if shape and shape["hold_index"] is not None:
+            beat = shape["base"] + (pairs - 1) * shape["delta"] + shape["hold_index"] - built.first_time
+            rises.append(cycle_of(built, beat) + cond.HOLD_RISE_AFTER_BEAT)
+        if result.status == defs.MCH_STATUS_OK:
+            falls.append(cycle_of(built, hold_end(result, descriptor) - built.first_time) + cond.HOLD_FALL_AFTER_END)
+        else:
+            decided, _latest = decision_cycles(built, descriptor, registers, open_time, found=False,
+                                               decision=result.decision)
+            falls.append(decided + DECISION_HOLD_FALL)
+    if rises:
+        low = min(rises) - 1
+        built.hold_free.append((descriptor.chains, low, None, max(falls) + 2 - low))
 
 
 def burst_abort(result, descriptor, delay, first_time):
