@@ -2,7 +2,8 @@
 // of an arrival window in a curve RAM, with the normalised lags accumulated alongside. The
 // last pass tracks the peak and the right edge as it streams; a backward scan of the stored
 // curve then finds the left edge, and the timing is the edge midpoint less the back-off.
-// Positions the stream never delivered are masked to zero instead of being written.
+// Positions the stream never delivered are masked to zero instead of being written. A window
+// whose edge searches pass a position outside its reach that lies above the peak is not found.
 module mch_dcor (
     clk,
     rst_n,
@@ -15,6 +16,7 @@ module mch_dcor (
     dcor_arm_ctx,
     dcor_arm_open,
     dcor_arm_late,
+    dcor_arm_lead,
     dcor_abort_valid,
     dcor_abort_ctx,
     dcor_rec_req,
@@ -48,6 +50,7 @@ module mch_dcor (
   input wire [MCH_CTX_W-1:0] dcor_arm_ctx;
   input wire [MCH_TIME_W-1:0] dcor_arm_open;
   input wire dcor_arm_late;
+  input wire [MCH_ARM_LEAD_W-1:0] dcor_arm_lead;
   input wire dcor_abort_valid;
   input wire [MCH_CTX_W-1:0] dcor_abort_ctx;
   output wire dcor_rec_req;
@@ -96,6 +99,7 @@ module mch_dcor (
   reg [MCH_CTX_W-1:0] ctx_q;
   reg late_q;
   reg [MCH_TIME_W-1:0] open_q;
+  reg [MCH_ARM_LEAD_W-1:0] lead_q;
   reg [MCH_CP_W-1:0] cp_q;
   reg [MCH_WIN_W-1:0] win_q;
   reg [MCH_PAIRS_W-1:0] pairs_q;
@@ -113,6 +117,10 @@ module mch_dcor (
   reg [IdxW-1:0] range_q;
   reg [IdxW-1:0] win_end_q;
   reg [IdxW-1:0] win_last_q;
+  reg [MCH_SPAN_W-1:0] reach_left_q;
+  reg [MCH_SPAN_W-1:0] reach_right_q;
+  reg [IdxW-1:0] reach_low_q;
+  reg [IdxW-1:0] reach_high_q;
   reg [MCH_ACQ_KCP_W-1:0] kcp_q;
   reg [DposW-1:0] delta_q;
   reg [DposW-1:0] pass_base_q[0:Passes-1];
@@ -203,6 +211,7 @@ module mch_dcor (
   wire [IdxW-1:0] right_index;
   wire left_found;
   wire [IdxW-1:0] left_index;
+  wire outside;
 
   // decision
   reg [2:0] mid_step_q;
@@ -220,6 +229,8 @@ module mch_dcor (
   reg lag_ok_q;
   reg [3*2*MCH_LAGACC_W-1:0] dec_lags_q;
   reg found_q;
+  reg outside_q;
+  wire dec_found;
   reg dec_valid_q;
   reg div_start_q;
   wire div_done;
@@ -386,6 +397,7 @@ module mch_dcor (
       ctx_q <= {MCH_CTX_W{1'b0}};
       late_q <= 1'b0;
       open_q <= {MCH_TIME_W{1'b0}};
+      lead_q <= {MCH_ARM_LEAD_W{1'b0}};
       cp_q <= MCH_CP_MIN[MCH_CP_W-1:0];
       win_q <= {{(MCH_WIN_W - 1) {1'b0}}, 1'b1};
       pairs_q <= {{(MCH_PAIRS_W - 1) {1'b0}}, 1'b1};
@@ -401,6 +413,7 @@ module mch_dcor (
       ctx_q  <= dcor_arm_ctx;
       late_q <= dcor_arm_late;
       open_q <= dcor_arm_open;
+      lead_q <= dcor_arm_lead;
     end else if (cfg_load) begin
       cp_q  <= cfg_cp;
       // A late window keeps only its positions up to start + W - 1. The controller arms it only
@@ -454,11 +467,25 @@ module mch_dcor (
           bo_size_s1 <= {{(MCH_ACQ_BO_PROD_W - MCH_ACQ_BO_COEF_W) {bo_size_q[MCH_ACQ_BO_COEF_W-1]}}, bo_size_q}
                         <<< nlog2_q;
           bo_cp_s1 <= bo_cp_q * $signed({1'b0, cp_q});
+          if ({2'b00, lead_q} + MCH_REACH_EARLY[MCH_ARM_LEAD_W+1:0] < {3'b000, cp_q}) begin
+            reach_left_q <= {2'b00, lead_q[MCH_CP_W-2:0]} + MCH_REACH_EARLY[MCH_SPAN_W-1:0];
+          end else begin
+            reach_left_q <= {1'b0, cp_q};
+          end
         end
         3'd1: begin
           range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
           win_end_q <= {2'b00, win_q} + {2'b00, span_q};
           win_last_q <= {2'b00, win_q} + {2'b00, span_q} - 1'b1;
+          // reach allowances, at most span - 1 so that the edge searches can pass the reach
+          if (reach_left_q >= span_q) begin
+            reach_left_q <= span_q - 1'b1;
+          end
+          if ({1'b0, cp_q} < span_q) begin
+            reach_right_q <= {1'b0, cp_q};
+          end else begin
+            reach_right_q <= span_q - 1'b1;
+          end
           thr_det_q <= thresh_q * kcp_q;
           delta_q <= spacing_q * symbol_len_q;
           bo_sum_s2 <= $signed(
@@ -471,6 +498,8 @@ module mch_dcor (
           {base_borrow_q, base_q[31:0]} <= {1'b0, open_q[31:0]} - {21'd0, span_q};
         end
         3'd2: begin
+          reach_low_q <= {2'b00, span_q - reach_left_q};
+          reach_high_q <= win_last_q + {2'b00, reach_right_q};
           pass_base_q[0] <= {DposW{1'b0}};
           pass_base_q[1] <= delta_q;
           pass_base_q[2] <= {delta_q[DposW-2:0], 1'b0};
@@ -710,6 +739,8 @@ module mch_dcor (
       .edge_pairs(pairs_q),
       .edge_first_pass(first_pass),
       .edge_first_index(first_index),
+      .edge_reach_low(reach_low_q),
+      .edge_reach_high(reach_high_q),
       .edge_scan_data(curve_scan_data),
       .edge_scan_valid(curve_scan_valid),
       .edge_scan_addr(curve_scan_addr),
@@ -720,7 +751,8 @@ module mch_dcor (
       .edge_peak(peak),
       .edge_right(right_index),
       .edge_left_found(left_found),
-      .edge_left(left_index)
+      .edge_left(left_index),
+      .edge_outside(outside)
   );
 
   // midpoint, back-off, lag position and timing
@@ -847,25 +879,34 @@ module mch_dcor (
     if (!rst_n) begin
       dec_valid_q <= 1'b0;
       found_q <= 1'b0;
+      outside_q <= 1'b0;
     end else begin
       dec_valid_q <= (state_q == StFinish) && div_ready_q && !arm_hit && !abort_hit;
       if (state_q == StPrep) begin
         found_q <= have_peak && (peak >= thr_det_q);
       end
+      if (state_q == StPrep) begin
+        outside_q <= 1'b0;
+      end else if ((state_q == StScan) && left_found) begin
+        outside_q <= outside;
+      end
     end
   end
+
+  // a peak above the threshold is refused when the burst lies outside the reach
+  assign dec_found = found_q && !outside_q;
 
   assign dcor_hold_valid = hold_valid;
   assign dcor_hold_ctx = ctx_q;
   assign dcor_dec_valid = dec_valid_q;
   assign dcor_dec_ctx = ctx_q;
-  assign dcor_dec_found = found_q;
-  assign dcor_dec_timing = found_q ? timing_q : {MCH_TIME_W{1'b0}};
+  assign dcor_dec_found = dec_found;
+  assign dcor_dec_timing = dec_found ? timing_q : {MCH_TIME_W{1'b0}};
   assign dcor_dec_peak = div_quotient;
-  assign dcor_dec_lags = found_q ? dec_lags_q : {(3 * 2 * MCH_LAGACC_W) {1'b0}};
+  assign dcor_dec_lags = dec_found ? dec_lags_q : {(3 * 2 * MCH_LAGACC_W) {1'b0}};
   assign dcor_dec_flags = {
     {(MCH_FLAGS_W - MCH_FLAG_WINDOW_CLAMP - 1) {1'b0}},
-    found_q & clamp_q,
+    dec_found & clamp_q,
     {(MCH_FLAG_WINDOW_CLAMP - MCH_FLAG_LATE_OPEN - 1) {1'b0}},
     late_q
   };

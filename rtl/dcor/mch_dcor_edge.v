@@ -1,7 +1,9 @@
 // Edge search of the double correlator's last pass. As the curve streams it tracks the
 // peak over the window, the right edge (restarted whenever the peak moves) and the first
 // threshold crossing for the hold; after the pass a backward scan of the stored curve, one
-// word of two positions per cycle, finds the left edge.
+// word of two positions per cycle, finds the left edge. Every position that either search
+// passes above its threshold is also compared with the peak, and one outside the window's
+// reach that exceeds it marks the window as outside.
 module mch_dcor_edge (
     clk,
     rst_n,
@@ -24,6 +26,8 @@ module mch_dcor_edge (
     edge_pairs,
     edge_first_pass,
     edge_first_index,
+    edge_reach_low,
+    edge_reach_high,
     edge_scan_data,
     edge_scan_valid,
     edge_scan_addr,
@@ -34,7 +38,8 @@ module mch_dcor_edge (
     edge_peak,
     edge_right,
     edge_left_found,
-    edge_left
+    edge_left,
+    edge_outside
 );
 
   `include "mch_all.vh"
@@ -65,6 +70,8 @@ module mch_dcor_edge (
   input wire [MCH_PAIRS_W-1:0] edge_pairs;
   input wire [MCH_ACQ_PASS_W-1:0] edge_first_pass;
   input wire [IdxW-1:0] edge_first_index;
+  input wire [IdxW-1:0] edge_reach_low;
+  input wire [IdxW-1:0] edge_reach_high;
   input wire [2*MCH_ACQ_T_W-1:0] edge_scan_data;
   output wire edge_scan_valid;
   output wire [MCH_ACQ_CURVE_AW-1:0] edge_scan_addr;
@@ -76,6 +83,7 @@ module mch_dcor_edge (
   output wire [IdxW-1:0] edge_right;
   output wire edge_left_found;
   output wire [IdxW-1:0] edge_left;
+  output wire edge_outside;
 
   // curve stream E0 .. E2
   reg e0_valid;
@@ -91,6 +99,7 @@ module mch_dcor_edge (
   reg [YDelay-1:0] ed_window;
   reg [YDelay-1:0] ed_last;
   reg [YDelay-1:0] ed_end;
+  reg [YDelay-1:0] ed_beyond;
   reg [IdxW-1:0] ed_index[0:YDelay-1];
   reg [IdxW-1:0] ed_index_span[0:YDelay-1];
   reg [MCH_ACQ_T_W-1:0] ed_value[0:YDelay-1];
@@ -110,6 +119,7 @@ module mch_dcor_edge (
   reg [MCH_ACQ_T_W-1:0] thr_right_q;
   reg right_found_q;
   reg [IdxW-1:0] right_q;
+  reg right_outside_q;
   reg hold_sent_q;
   reg hold_valid_q;
   reg pass_done;
@@ -131,6 +141,9 @@ module mch_dcor_edge (
   reg hit_high_q;
   reg hit_low_q;
   reg hit_lastword_q;
+  reg above_high_q;
+  reg above_low_q;
+  reg left_outside_q;
   reg [MCH_ACQ_CURVE_AW-1:0] hit_addr_q;
   reg left_found_q;
   reg [IdxW-1:0] left_q;
@@ -166,6 +179,7 @@ module mch_dcor_edge (
     ed_window <= {ed_window[YDelay-2:0], e0_window};
     ed_last <= {ed_last[YDelay-2:0], e0_last};
     ed_end <= {ed_end[YDelay-2:0], e0_end};
+    ed_beyond <= {ed_beyond[YDelay-2:0], e0_index > edge_reach_high};
     ed_index[0] <= e0_index;
     ed_index_span[0] <= e0_index_span;
     ed_value[0] <= e0_value;
@@ -196,6 +210,7 @@ module mch_dcor_edge (
       thr_right_q <= {MCH_ACQ_T_W{1'b0}};
       right_found_q <= 1'b0;
       right_q <= {IdxW{1'b0}};
+      right_outside_q <= 1'b0;
       hold_sent_q <= 1'b0;
       hold_valid_q <= 1'b0;
       pass_done <= 1'b0;
@@ -203,6 +218,7 @@ module mch_dcor_edge (
       have_peak_q <= 1'b0;
       peak_q <= {MCH_ACQ_T_W{1'b0}};
       right_found_q <= 1'b0;
+      right_outside_q <= 1'b0;
       hold_sent_q <= 1'b0;
       hold_valid_q <= 1'b0;
       pass_done <= 1'b0;
@@ -221,10 +237,15 @@ module mch_dcor_edge (
           peak_idx_span_q <= ed_index_span[YDelay-1];
           thr_right_q <= yfrac_e2;
           right_found_q <= 1'b0;
+          right_outside_q <= 1'b0;
         end else if (have_peak_q && !right_found_q &&
                      ((e2_value < thr_right_q) || (e2_index == peak_idx_span_q))) begin
           right_found_q <= 1'b1;
           right_q <= e2_index;
+        end
+        // Only positions past the window can lie beyond the reach, so the peak is final there.
+        if (have_peak_q && !right_found_q && ed_beyond[YDelay-1] && (e2_value > peak_q)) begin
+          right_outside_q <= 1'b1;
         end
       end
       if (e2_valid && !pass_done && (ed_past[YDelay-1] ||
@@ -311,12 +332,16 @@ module mch_dcor_edge (
       hit_low_q <= 1'b0;
       hit_lastword_q <= 1'b0;
       hit_addr_q <= {MCH_ACQ_CURVE_AW{1'b0}};
+      above_high_q <= 1'b0;
+      above_low_q <= 1'b0;
       left_found_q <= 1'b0;
       left_q <= {IdxW{1'b0}};
+      left_outside_q <= 1'b0;
     end else if (edge_flush || edge_prep) begin
       sr_valid <= 2'b00;
       hit_valid_q <= 1'b0;
       left_found_q <= 1'b0;
+      left_outside_q <= 1'b0;
     end else begin
       sr_valid <= {sr_valid[0], scan_valid_q};
       sr_lastword <= {sr_lastword[0], scan_valid_q && (scan_req_addr_q == scan_stop_q)};
@@ -325,8 +350,16 @@ module mch_dcor_edge (
           {1'b0, sr_addr[1], 1'b1}, edge_scan_data[2*MCH_ACQ_T_W-1:MCH_ACQ_T_W]
       );
       hit_low_q <= scan_below({1'b0, sr_addr[1], 1'b0}, edge_scan_data[MCH_ACQ_T_W-1:0]);
+      above_high_q <= scan_above(
+          {1'b0, sr_addr[1], 1'b1}, edge_scan_data[2*MCH_ACQ_T_W-1:MCH_ACQ_T_W]
+      );
+      above_low_q <= scan_above({1'b0, sr_addr[1], 1'b0}, edge_scan_data[MCH_ACQ_T_W-1:0]);
       hit_lastword_q <= sr_lastword[1];
       hit_addr_q <= sr_addr[1];
+      // The entry below the edge in the edge's own word is not tested.
+      if (hit_valid_q && !left_found_q && (above_high_q || (above_low_q && !hit_high_q))) begin
+        left_outside_q <= 1'b1;
+      end
       if (hit_valid_q && !left_found_q) begin
         if (hit_high_q) begin
           left_found_q <= 1'b1;
@@ -359,6 +392,17 @@ module mch_dcor_edge (
     end
   endfunction
 
+  // a scanned position before the reach that holds a value above the peak
+  function scan_above;
+    input [IdxW-1:0] position;
+    input [MCH_ACQ_T_W-1:0] value;
+    reg written;
+    begin
+      written = (edge_first_pass != edge_pairs - 1'b1) || (position >= edge_first_index);
+      scan_above = (position < edge_reach_low) && (position >= scan_low_q) &&
+                   ((written ? value : {MCH_ACQ_T_W{1'b0}}) > peak_q);
+    end
+  endfunction
 
   assign edge_scan_valid = scan_valid_q;
   assign edge_scan_addr = scan_req_addr_q;
@@ -370,5 +414,6 @@ module mch_dcor_edge (
   assign edge_right = right_q;
   assign edge_left_found = left_found_q;
   assign edge_left = left_q;
+  assign edge_outside = left_outside_q || right_outside_q;
 
 endmodule
