@@ -18,7 +18,7 @@ bind mch_dcor mch_formal_dcor_bound_chk #(
     .arm_open(dcor_arm_open),
     .abort_hit(abort_hit),
     .dec_valid(dcor_dec_valid),
-    .dec_found(dcor_dec_found),
+    .detected(found_q),
     .pass_done(pass_done),
     .div_busy(u_div.busy_q),
     .div_start(div_start_q),

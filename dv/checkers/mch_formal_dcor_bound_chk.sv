@@ -18,7 +18,7 @@ module mch_formal_dcor_bound_chk #(
     input logic [TIME_W-1:0] arm_open,
     input logic abort_hit,
     input logic dec_valid,
-    input logic dec_found,
+    input logic detected,
     input logic pass_done,
     input logic div_busy,
     input logic div_start,
@@ -131,10 +131,11 @@ module mch_formal_dcor_bound_chk #(
   a_arm_record :
   assert property (@(posedge clk) disable iff (!rst_n) arm_valid |-> !rec_pending);
 
-  // no decision before 51 cycles, and one without a detection exactly then
+  // No decision before 51 cycles, and one whose peak is below the threshold exactly then. A
+  // window refused by the reach has scanned its left edge first, so it may decide later.
   a_decision_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      waiting_q && dec_valid |-> since_q >= CountW'(51) && (dec_found || since_q == CountW'(51)));
+      waiting_q && dec_valid |-> since_q >= CountW'(51) && (detected || since_q == CountW'(51)));
 
   // rules of the proofs: legal windows, passes apart, rising beat times below 2^62
   a_legal_size :

@@ -11,7 +11,7 @@ module tb_dcor;
   localparam integer MAX_EVENTS = 32;
   localparam integer MAX_WINDOWS = 16;
   localparam integer SAMPLE_W = 136;
-  localparam integer EVENT_W = 104;
+  localparam integer EVENT_W = 116;
   localparam integer MET_W = 184;
   localparam integer WIN_W = 616;
   localparam integer WATCHDOG = 400000;
@@ -28,6 +28,7 @@ module tb_dcor;
   logic [MCH_CTX_W-1:0] arm_ctx;
   logic [MCH_TIME_W-1:0] arm_open;
   logic arm_late;
+  logic [MCH_ARM_LEAD_W-1:0] arm_lead;
   logic abort_valid;
   logic [MCH_CTX_W-1:0] abort_ctx;
 
@@ -110,6 +111,7 @@ module tb_dcor;
       .dcor_arm_ctx(arm_ctx),
       .dcor_arm_open(arm_open),
       .dcor_arm_late(arm_late),
+      .dcor_arm_lead(arm_lead),
       .dcor_abort_valid(abort_valid),
       .dcor_abort_ctx(abort_ctx),
       .dcor_rec_req(rec_req[1]),
@@ -329,6 +331,7 @@ module tb_dcor;
     arm_ctx = '0;
     arm_open = '0;
     arm_late = 1'b0;
+    arm_lead = '0;
     abort_valid = 1'b0;
     abort_ctx = '0;
     #1 rst_n = 1'b0;
@@ -363,6 +366,7 @@ module tb_dcor;
           arm_ctx <= ev[38:36];
           arm_late <= ev[39];
           arm_open <= ev[103:40];
+          arm_lead <= ev[115:104];
           window_index <= arms;
           arms++;
         end else if (ev[35:32] == 2) begin
