@@ -529,8 +529,8 @@ module mch_formal_dcor_bound_props #(
       end
 
 `ifdef MCH_FORMAL_LOWER_BOUND
-      // the decision leaves no earlier than 51 cycles after the end beat, a window without a
-      // detection exactly then
+      // the decision leaves no earlier than 51 cycles after the end beat, a window whose peak is
+      // below the threshold exactly then
       if (waiting_q && dec_valid) begin
         assert (since_q >= 13'd51);
         if (!found) begin

@@ -41,7 +41,7 @@ module mch_formal_spacing_ctrl_props #(
     init_q <= 1'b0;
   end
 
-  // The beats, the record port and the detector's lags are free.
+  // The beats, the record port, the detector's lags and the arming's lead are free.
   wire met_valid;
   wire [MCH_TIME_W-1:0] met_time;
   wire met_first;
@@ -50,6 +50,7 @@ module mch_formal_spacing_ctrl_props #(
   wire rec_grant;
   wire rec_valid;
   wire [MCH_CTX_REC_W-1:0] rec_data;
+  wire [MCH_ARM_LEAD_W-1:0] arm_lead;
 
   wire dcor_dec_valid;
   wire [CTX_W-1:0] dcor_dec_ctx;
@@ -85,6 +86,7 @@ module mch_formal_spacing_ctrl_props #(
       .dcor_arm_ctx(ctrl_arm_ctx),
       .dcor_arm_open(ctrl_arm_open),
       .dcor_arm_late(ctrl_arm_late),
+      .dcor_arm_lead(arm_lead),
       .dcor_abort_valid(ctrl_abort_valid),
       .dcor_abort_ctx(ctrl_abort_ctx),
       .dcor_rec_req(rec_req),

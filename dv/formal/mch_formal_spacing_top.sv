@@ -17,6 +17,7 @@ module mch_formal_spacing_top (
     cap_ctx,
     arm_open,
     arm_late,
+    arm_lead,
     abort_req,
     burst_abort,
     burst_ctx
@@ -41,6 +42,7 @@ module mch_formal_spacing_top (
   input wire [MCH_CTX_W-1:0] cap_ctx;
   input wire [MCH_TIME_W-1:0] arm_open;
   input wire arm_late;
+  input wire [MCH_ARM_LEAD_W-1:0] arm_lead;
   input wire abort_req;
   input wire burst_abort;
   input wire [MCH_CTX_W-1:0] burst_ctx;
@@ -149,6 +151,7 @@ module mch_formal_spacing_top (
       .dcor_arm_ctx(win_ctx_q),
       .dcor_arm_open(arm_open),
       .dcor_arm_late(arm_late),
+      .dcor_arm_lead(arm_lead),
       .dcor_abort_valid(abort_pulse_q),
       .dcor_abort_ctx(abort_ctx_q),
       .dcor_rec_req(rec_req),
