@@ -8,7 +8,10 @@ single peak at the last sample of the short preamble, and accumulates that
 curve over the K preamble pairs of the burst. On the last pass it finds the
 peak, a right edge while the curve streams past and a left edge by a short
 backward scan of the stored curve. The timing is the midpoint of the two
-edges less a back-off. The method is the double Schmidl-Cox correlation with
+edges less a back-off. A window is found only when the peak is above the
+threshold and neither edge search passes a higher curve outside the window's
+reach, which keeps bursts that lie before or after the window from being
+timed on its flank. The method is the double Schmidl-Cox correlation with
 its fractional edge rule and the averaging over preambles of *Timing and
 frequency synchronization in ultra-high-speed OFDM links* (chapter 2,
 sections 2.2 and 2.3).
@@ -24,6 +27,7 @@ dcor_arm_valid      in      1           Arm the window of ``dcor_arm_ctx``
 dcor_arm_ctx        in      MCH_CTX_W   Context of the window
 dcor_arm_open       in      64          O, first position of pass 0's window
 dcor_arm_late       in      1           The window opened after its start (copied to the flags)
+dcor_arm_lead       in      12          Lead λ of the opening (see Configuration)
 dcor_abort_valid    in      1           Abort ``dcor_abort_ctx``
 dcor_abort_ctx      in      MCH_CTX_W   Context to abort
 dcor_rec_*          out/in              Record read port (controller document, Record store)
@@ -31,7 +35,7 @@ dcor_hold_valid     out     1           Pulse at the first threshold crossing of
 dcor_hold_ctx       out     MCH_CTX_W   Its context
 dcor_dec_valid      out     1           Decision pulse, once per armed window
 dcor_dec_ctx        out     MCH_CTX_W   Context of the window
-dcor_dec_found      out     1           Peak at or above the threshold
+dcor_dec_found      out     1           Peak at or above the threshold and within the reach
 dcor_dec_timing     out     64          Timing (see Decision), zero when not found
 dcor_dec_peak       out     16          Mean product at the peak, 12 fraction bits
 dcor_dec_lags       out     3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
@@ -66,6 +70,13 @@ thr        THRESH [17:0]          Detection threshold on the mean product, 16 fr
 =========  =====================  ================================================
 
 DET_SCALE is not used by this unit.
+
+``dcor_arm_open``, ``dcor_arm_late`` and ``dcor_arm_lead`` are latched in
+cycle t with the arming. The lead λ is the number of positions from the
+window's earliest opening E = T + N + CP + 64 to its opening O, where T is
+the arm time of the controller's Opening time. It is saturated at 4,095
+(``MCH_ARM_LEAD_W`` = 12 bits) and is zero for a late window, which opens at
+E. The unit uses it only for the left end of the reach (see Decision).
 
 The window record starts with the beat marked ``dcor_met_first``. Beats
 before it, and every beat while no window is armed, are ignored.
@@ -117,8 +128,9 @@ Geometry
 The window searches the positions from its opening O to the end of its
 descriptor's window, start + W - 1. That is W' = start + W - O positions,
 and W' = W for a window that opens on time (O = start). A late window
-searches fewer, so a burst past its descriptor's window is never bound to
-it, even when it lies within W positions of the opening. The controller
+searches fewer. A burst whose curve rises above the window's peak more than
+gR positions past the window's last position is not bound (see Decision),
+even when it lies within W positions of the opening. The controller
 arms a late window only while at least one position is left (controller
 document, Opening time), so W' is 1 to W, and the unit forms it from the low
 12 bits of start, W and O when the record is loaded.
@@ -132,7 +144,10 @@ the controller guarantees L <= Δ, so passes never overlap.
 
 For example, a window with start = 10,000 and W = 1,024 that opens late at
 O = 10,600 has W' = 424 and searches positions 10,600 to 11,023 in pass 0.
-A burst at position 11,424 lies outside it, and the window times out.
+A burst at position 11,424 lies outside it. Where its curve reaches the
+window above the threshold, it is still rising at the window's last
+position, so the right-edge search passes a higher curve more than gR past
+it. Either way the window times out.
 
 Second correlation
 ------------------
@@ -198,6 +213,12 @@ The last pass (k = K-1) sees T(i) = T_(K-1)(i) as it is written. With
   down to ip - span, two positions per cycle. The left edge Lf is the last
   i before the peak, that is the largest i in ip - span .. ip-1, with
   T(i) < frac(x, T(ip)), or ip - span if there is none.
+* **Tested positions.** Both searches compare every position that they pass
+  with T(ip). On the left these are Lf+1 .. ip-1 when a left edge was found,
+  and ip - span .. ip-1 when none was. On the right they are ip+1 .. R-1 when
+  a right edge was found, and ip+1 .. ip + span when none was, or every
+  position after ip that the pass delivered when it ends before ip + span.
+  The scan entry below the edge in the edge's own word is not tested.
 
 Here ``frac(f, v) = f (v >> 16) + ((f (v & 0xFFFF)) >> 16)``, which equals
 floor(f v / 2^16) and is formed with two 16 x 16 products.
@@ -205,7 +226,31 @@ floor(f v / 2^16) and is formed with two 16 x 16 products.
 Decision
 --------
 
-The window is found when T(ip) >= thr_det. Then::
+The reach of the window runs over the curve indices::
+
+    gL = min(CP, λ + 16, span - 1)
+    gR = min(CP, span - 1)
+    reach = span - gL .. span + W' - 1 + gR
+
+The 16 is ``MCH_REACH_EARLY``. The window is found when T(ip) >= thr_det
+and no tested position outside the reach has T(i) > T(ip). Inside the
+window proper no position can exceed T(ip), so only the left and right spans
+can fail the test. Because both allowances are below span, the position
+ip - span or ip + span that a search reaches without finding an edge always
+lies outside the reach when ip is the window's first or last index, and the
+test is never void.
+
+For example, take N = 256, CP = 32, the default span of 160, an on-time
+window of W = 128 and a lead of 1,000. Then gL = min(32, 1,016, 159) = 32,
+gR = 32 and the reach is indices 128 .. 319 (positions O - 32 to
+start + W - 1 + 32). A burst whose curve peaks 60 positions before the
+opening, near index 100, leaves a falling curve across the window, so
+ip = 160, the window's first index. The scan passes the whole falling flank
+down to index 0, and the burst's own peak lies among the tested positions,
+below 128 and above T(160). The window is refused. The same burst at 8 positions
+before the opening peaks near index 152, inside the reach, and is found.
+
+A found window then has::
 
     mid    = (Lf + R) >> 1
     pd     = mid - z
@@ -227,15 +272,23 @@ product M M at the peak per pass with 12 fraction bits. It is formed by a
 bit-serial divider.
 
 When the window is not found, the decision carries ``found`` = 0, the peak
-and the flags, and zero timing and lags. When the window proper received no
-beat at all in the last pass the peak is zero.
+and the flags, and zero timing and lags. A window refused by the reach sends
+the same decision as one below the threshold, with its own peak word, so its
+report is a TIMEOUT. When the window proper received no beat at all in the
+last pass the peak is zero.
+
+The unit forms the reach bounds in the setup cycles and registers them. The
+right-edge search compares each position with the upper bound one stage
+before it compares the value with T(ip), and the scan compares each entry
+with T(ip) and the lower bound in the same stage as with the left
+threshold. The test therefore needs no extra read or cycle.
 
 The pass ends with the beat of index L-1 of the last pass, or with any beat
 past it, and ``pass_done`` follows 15 cycles after that beat reached the
 unit. The divider starts in the next cycle and is done 33 cycles later, and
 the decision waits for it, so the decision leaves no earlier than 51 cycles
-after the beat. A window without a detection decides exactly then. With a
-detection, the left scan starts 20 cycles after the beat and stops at the
+after the beat. A window whose peak is below the threshold decides exactly
+then. With a peak at or above it, found or refused, the left scan starts 20 cycles after the beat and stops at the
 first word that holds the edge, after at most span/2 + 1 reads, and the
 last read's result, the midpoint and the lag read take 15 more cycles. The
 decision therefore leaves between 51 and max(span/2 + 36, 51) cycles after
@@ -295,6 +348,53 @@ The scan and lag reads are registered requests, so each is issued one cycle
 before it reaches the RAM. Neither is issued in a cycle in which an abort or
 an arming closes the window, which keeps every read inside the state that
 asked for it.
+
+Why the window has a reach
+--------------------------
+
+The peak is the first maximum of T over the window proper. When a burst
+lies before the window, the curve is still falling at the window's first
+index, so that index becomes the peak and the edges form around it. The
+decision then lands well after the burst's own position, and the burst would
+be received with its timing outside the CP. A burst just past the window is
+the mirror case, with the peak at the window's last index on a rising curve.
+The reach refuses both, because the searches then pass the burst's own,
+higher curve outside it. A burst that was already under way when the window
+was armed has a curve of another shape, but its maximum lies before
+E - 16, so its flank is refused in the same way whenever it reaches the
+window.
+
+The left allowance λ + 16 keeps the conditioner's DC snapshot clear of every
+noiseless burst that the window binds. The snapshot slot is
+s = max(O - 2(N + CP) - 32, T + 32) (controller document, DC snapshot time
+and hold). A found window has no position above T(ip) before O - gL among
+its tested positions. If the burst's curve maximum p lay before that, the
+curve would fall from p to the window, ip would be the window's first index,
+and every position from max(p, ip - span) up to ip would be tested, so the
+window would be refused. Hence p >= O - gL >= E - 16 = T + N + CP + 48. A
+noiseless curve peaks within -3 to +6 positions of the burst's position d in
+the reference model, so d >= T + N + CP + 42 and the burst's first sample,
+d - N - CP + 1, is at or after T + 43, past T + 32. With gL <= CP the same
+sample is also past O - 2(N + CP) - 32. A late window therefore binds no
+burst whose curve peaks more than 16 positions before its opening, and the
+16 positions leave room for a burst at the opening whose curve peaks a few
+positions early.
+
+Elsewhere the allowance is a full CP on each side. A burst whose curve peaks
+within a CP outside the window is still timed from its own flanks, and at
+the noisy targets the flat top of the curve moves its maximum by more than a
+few positions, so a narrower reach would refuse bursts that lie at the
+window's edges. The cost falls on late windows and on on-time windows armed
+just in time (λ below CP - 16). Noise can push the curve maximum of a burst
+shortly after such an opening before O - λ - 16, and the window then times
+out. This is listed as a known issue.
+
+The reach speaks of the curve, which for K > 1 sums the passes. A burst
+whose pair k meets pass k is handled as above. A burst one pair spacing Δ
+before or after its window can still be bound through a neighbouring pair,
+because pass k then sees pair k + 1 or k - 1 and the curve peaks inside the
+window proper. Such a burst is timed a whole Δ away from its own
+position. This case is also listed as a known issue.
 
 Why the record starts at the arming
 -----------------------------------
