@@ -49,6 +49,7 @@ module mch_ctrl (
     ctrl_arm_ctx,
     ctrl_arm_open,
     ctrl_arm_late,
+    ctrl_arm_lead,
     ctrl_abort_valid,
     ctrl_abort_ctx,
     ctrl_cross_valid,
@@ -171,6 +172,7 @@ module mch_ctrl (
   output wire [MCH_CTX_W-1:0] ctrl_arm_ctx;
   output wire [MCH_TIME_W-1:0] ctrl_arm_open;
   output wire ctrl_arm_late;
+  output wire [MCH_ARM_LEAD_W-1:0] ctrl_arm_lead;
   output wire ctrl_abort_valid;
   output wire [MCH_CTX_W-1:0] ctrl_abort_ctx;
   input wire ctrl_cross_valid;
@@ -528,6 +530,7 @@ module mch_ctrl (
       .arm_done_fire(arm_done_fire),
       .arm_done_late(ctrl_arm_late),
       .arm_done_open(ctrl_arm_open),
+      .arm_done_lead(ctrl_arm_lead),
       .arm_win_n(win_n),
       .arm_win_sym(win_sym),
       .arm_win_len(win_len)

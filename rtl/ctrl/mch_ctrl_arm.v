@@ -1,6 +1,6 @@
-// Descriptor checks and window opening time, in six pipeline stages from the captured fields.
-// Every 64-bit sum and compare is split into 32-bit halves over two stages, and the pass-overlap
-// product uses a registered 8 x 13 multiply. Only one descriptor is in the pipeline at a time.
+// Descriptor checks, window opening time and lead, in six pipeline stages from the captured
+// fields. Every 64-bit sum, difference and compare is split into 32-bit halves over two stages,
+// and the pass-overlap product uses a registered 8 x 13 multiply. Only one descriptor is in the pipeline at a time.
 // No backlog check is made, because no legal descriptor can exceed the buffer's budget.
 module mch_ctrl_arm (
     clk,
@@ -14,6 +14,7 @@ module mch_ctrl_arm (
     arm_done_fire,
     arm_done_late,
     arm_done_open,
+    arm_done_lead,
     arm_win_n,
     arm_win_sym,
     arm_win_len
@@ -36,6 +37,7 @@ module mch_ctrl_arm (
   output wire arm_done_fire;
   output wire arm_done_late;
   output wire [MCH_TIME_W-1:0] arm_done_open;
+  output wire [MCH_ARM_LEAD_W-1:0] arm_done_lead;
   output wire [MCH_BIN_W:0] arm_win_n;
   output wire [MCH_BIN_W:0] arm_win_sym;
   output wire [MCH_SYM_W:0] arm_win_len;
@@ -150,20 +152,22 @@ module mch_ctrl_arm (
     mul_b_s3 <= sym_s2;
   end
 
-  // stage 4: product, high halves, pass sum
+  // stage 4: product, high halves, pass sum, low lead
   reg [PROD_W-1:0] prod_s4;
   reg [31:0] warm_hi_s4;
   reg [31:0] end_hi_s4;
   reg [SUM_W-1:0] pass_need_s4;
+  reg [32:0] lead_lo_s4;
 
   always @(posedge clk) begin
     prod_s4 <= mul_a_s3 * mul_b_s3;
     warm_hi_s4 <= now_s1[63:32] + {31'd0, warm_lo_s3[32]};
     end_hi_s4 <= start_s1[63:32] + {31'd0, end_lo_s3[32]};
     pass_need_s4 <= {4'd0, win_s1} + {2'd0, span_s3, 1'b0};
+    lead_lo_s4 <= {1'b0, start_s1[31:0]} - {1'b0, warm_lo_s3[31:0]};
   end
 
-  // stage 5: compares on halves
+  // stage 5: compares on halves, high lead
   reg rules_ok_s5;
   reg late_lo_s5;
   reg late_hi_gt_s5;
@@ -171,6 +175,10 @@ module mch_ctrl_arm (
   reg gone_lo_s5;
   reg gone_hi_gt_s5;
   reg gone_hi_eq_s5;
+  reg [31:0] lead_hi_s5;
+  reg lead_borrow_s5;
+  reg lead_lo_fits_s5;
+  reg [MCH_ARM_LEAD_W-1:0] lead_lo_s5;
 
   always @(posedge clk) begin
     rules_ok_s5 <= range_ok_s2 & ((pairs_s1 <= 3'd1) | ({{(PROD_W - SUM_W) {1'b0}}, pass_need_s4} <= prod_s4));
@@ -180,16 +188,25 @@ module mch_ctrl_arm (
     gone_lo_s5 <= warm_lo_s3[31:0] >= end_lo_s3[31:0];
     gone_hi_gt_s5 <= warm_hi_s4 > end_hi_s4;
     gone_hi_eq_s5 <= warm_hi_s4 == end_hi_s4;
+    lead_hi_s5 <= start_s1[63:32] - warm_hi_s4;
+    lead_borrow_s5 <= lead_lo_s4[32];
+    lead_lo_fits_s5 <= lead_lo_s4[31:MCH_ARM_LEAD_W] == {(32 - MCH_ARM_LEAD_W) {1'b0}};
+    lead_lo_s5 <= lead_lo_s4[MCH_ARM_LEAD_W-1:0];
   end
 
   // stage 6: outcome
   wire late = late_hi_gt_s5 | (late_hi_eq_s5 & late_lo_s5);
   wire gone = late & (gone_hi_gt_s5 | (gone_hi_eq_s5 & gone_lo_s5));
 
+  // An on-time window has start >= T + warm-up, so the high half of the difference is the high
+  // lead less the low borrow, and the lead fits when that is zero.
+  wire lead_fits = lead_lo_fits_s5 & (lead_hi_s5 == {31'd0, lead_borrow_s5});
+
   reg legal_s6;
   reg fire_s6;
   reg late_s6;
   reg [MCH_TIME_W-1:0] open_s6;
+  reg [MCH_ARM_LEAD_W-1:0] lead_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,6 +222,13 @@ module mch_ctrl_arm (
 
   always @(posedge clk) begin
     open_s6 <= late ? {warm_hi_s4, warm_lo_s3[31:0]} : start_s1;
+    if (late) begin
+      lead_s6 <= {MCH_ARM_LEAD_W{1'b0}};
+    end else if (lead_fits) begin
+      lead_s6 <= lead_lo_s5;
+    end else begin
+      lead_s6 <= {MCH_ARM_LEAD_W{1'b1}};
+    end
   end
 
   assign arm_done_valid = stage_valid_q[MCH_ARM_LAT-1];
@@ -212,6 +236,7 @@ module mch_ctrl_arm (
   assign arm_done_fire = fire_s6;
   assign arm_done_late = late_s6;
   assign arm_done_open = open_s6;
+  assign arm_done_lead = lead_s6;
   assign arm_win_n = n_s2;
   assign arm_win_sym = sym_s2;
   assign arm_win_len = len_s2;
