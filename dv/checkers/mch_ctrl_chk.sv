@@ -30,6 +30,10 @@ module mch_ctrl_chk (
     input logic [63:0] ctrl_job_start,
     input logic ctrl_arm_valid,
     input logic [7:0] ctrl_arm_ctx,
+    input logic [63:0] ctrl_arm_open,
+    input logic ctrl_arm_late,
+    input logic [15:0] ctrl_arm_lead,
+    input logic [63:0] arm_time,
     input logic capture,
     input logic [7:0] free_idx,
     input logic [255:0] descq_head,
@@ -51,6 +55,7 @@ module mch_ctrl_chk (
 );
 
   `include "mch_all.vh"
+  `include "mch_ctrl.vh"
 
   // The hold's end time is written three cycles after the binding without a cancel, because
   // nothing can clear a slot in the cycles after it was bound. The bound slots are tracked here
@@ -139,6 +144,35 @@ module mch_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_armed));
   assert property (@(posedge clk) disable iff (!rst_n) (|slot_armed) |-> win_active_q);
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_job_valid |-> slot_bound[ctrl_job_ctx]);
+
+  // Opening time and lead of each arming, from the descriptor and the arm time taken at its
+  // capture. Only one descriptor is checked at a time, so the capture's fields stay valid.
+  localparam int LeadMax = (1 << MCH_ARM_LEAD_W) - 1;
+  logic [63:0] cap_start;
+  logic [63:0] cap_sym;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      cap_start <= descq_head[MCH_DESC_START_LSB+:MCH_TIME_W];
+      cap_sym <= (64'd1 << descq_head[MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W])
+          + 64'(descq_head[MCH_DESC_CP_LSB+:MCH_CP_W]);
+    end
+  end
+
+  wire [63:0] arm_earliest = arm_time + cap_sym + 64'(MCH_WARMUP_EXTRA);
+  wire arm_late_want = arm_earliest > cap_start;
+  wire [63:0] arm_open_want = arm_late_want ? arm_earliest : cap_start;
+  wire [63:0] arm_gap = arm_open_want - arm_earliest;
+  wire [15:0] arm_lead_want = (arm_gap > 64'(LeadMax)) ? 16'(LeadMax) : 16'(arm_gap);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_arm_valid |-> ctrl_arm_late == arm_late_want && ctrl_arm_open == arm_open_want)
+  else $error("ctrl: arming %0d late %0b open %0d, not from start and T + N + CP + %0d",
+              ctrl_arm_ctx, ctrl_arm_late, ctrl_arm_open, MCH_WARMUP_EXTRA);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_arm_valid && ctrl_arm_late |-> ctrl_arm_lead == '0)
+  else $error("ctrl: late arming with lead %0d", ctrl_arm_lead);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_arm_valid |-> ctrl_arm_lead == arm_lead_want)
+  else $error("ctrl: arming lead %0d, expected %0d", ctrl_arm_lead, arm_lead_want);
 
   // a report without a burst carries no flags
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,6 +7,7 @@ module tb_ctrl;
   localparam int WarmupExtra = 64;
   localparam int ArmLat = 6;
   localparam int DcSnapAhead = 32;
+  localparam longint unsigned LeadMax = 4095;
   localparam int AbortGuard = 128;
   // smallest legal CP for N = 256 to 4,096, from the controller document
   localparam int CpLow[5] = '{32, 32, 48, 64, 96};
@@ -103,6 +104,7 @@ module tb_ctrl;
   wire [MCH_CTX_W-1:0] arm_ctx;
   wire [63:0] arm_open;
   wire arm_late;
+  wire [MCH_ARM_LEAD_W-1:0] arm_lead;
   wire abort_valid;
   wire [MCH_CTX_W-1:0] abort_ctx;
   logic cross_valid = 1'b0;
@@ -220,6 +222,7 @@ module tb_ctrl;
       .ctrl_arm_ctx(arm_ctx),
       .ctrl_arm_open(arm_open),
       .ctrl_arm_late(arm_late),
+      .ctrl_arm_lead(arm_lead),
       .ctrl_abort_valid(abort_valid),
       .ctrl_abort_ctx(abort_ctx),
       .ctrl_cross_valid(cross_valid),
@@ -343,6 +346,7 @@ module tb_ctrl;
   longint unsigned report_cycle_of[int];
   int slot_checks = 0;
   bit arm_late_of[int];
+  longint unsigned arm_lead_of[int];
   longint unsigned arm_cycle_of[int];
   longint unsigned dec_cycle_of[int];
   longint unsigned rdone_cycle_of[int];
@@ -718,11 +722,17 @@ module tb_ctrl;
       @(negedge clk);
       if (rst_n && arm_valid && !models_quiet) begin
         int ctx, tag, n, cp;
-        longint unsigned t_arm, warm, start, open_expected;
+        longint unsigned t_arm, warm, start, open_expected, lead_expected;
         bit late_expected;
         plan_t p;
         longint unsigned capture_cycle;
+        logic [63:0] open_seen;
+        logic late_seen;
+        logic [MCH_ARM_LEAD_W-1:0] lead_seen;
         ctx = arm_ctx;
+        open_seen = arm_open;
+        late_seen = arm_late;
+        lead_seen = arm_lead;
         arms_seen++;
         t_arm = last_valid_now[(cyc-ArmLat)%16];
         capture_cycle = cyc - ArmLat;
@@ -751,13 +761,20 @@ module tb_ctrl;
           warm = t_arm + n + cp + WarmupExtra;
           late_expected = warm > start;
           open_expected = late_expected ? warm : start;
-          if (arm_open !== open_expected[63:0])
-            fail($sformatf("tag %0d open %0d, expected %0d", tag, arm_open, open_expected));
-          if (arm_late !== late_expected) fail($sformatf("tag %0d late flag %0b", tag, arm_late));
+          // lead: positions from the earliest opening to the opening, saturated
+          lead_expected = open_expected - warm;
+          if (lead_expected > LeadMax) lead_expected = LeadMax;
+          if (open_seen !== open_expected[63:0])
+            fail($sformatf("tag %0d open %0d, expected %0d", tag, open_seen, open_expected));
+          if (late_seen !== late_expected)
+            fail($sformatf("tag %0d late flag %0b", tag, late_seen));
+          if (lead_seen !== lead_expected[MCH_ARM_LEAD_W-1:0])
+            fail($sformatf("tag %0d lead %0d, expected %0d", tag, lead_seen, lead_expected));
           snap_expect[cyc+2] = (open_expected > t_arm + 2 * (n + cp) + 2 * DcSnapAhead)
               ? open_expected - 2 * (n + cp) - DcSnapAhead : t_arm + DcSnapAhead;
           arm_ctx_of[tag] = ctx;
           arm_late_of[tag] = late_expected;
+          arm_lead_of[tag] = lead_expected;
           arm_cycle_of[tag] = cyc - 1;
           ctx_tag[ctx] = tag;
           if (!p.window_abort) begin
@@ -1019,6 +1036,7 @@ module tb_ctrl;
     pushed_tags.delete();
     report_cycle_of.delete();
     arm_late_of.delete();
+    arm_lead_of.delete();
     arm_cycle_of.delete();
     dec_cycle_of.delete();
     rdone_cycle_of.delete();
@@ -1092,7 +1110,8 @@ module tb_ctrl;
     if (trace_on && rst_n) begin
       if (desc_tvalid && desc_tready) $display("%0d push tag %0d", cyc, desc_tdata[15:0]);
       if (arm_valid)
-        $display("%0d arm ctx %0d open %0d late %0b", cyc, arm_ctx, arm_open, arm_late);
+        $display("%0d arm ctx %0d open %0d late %0b lead %0d", cyc, arm_ctx, arm_open, arm_late,
+                 arm_lead);
       if (dec_valid) $display("%0d dec ctx %0d status %0d", cyc, dec_ctx, dec_status);
       if (job_valid && job_ready) $display("%0d job ctx %0d", cyc, job_ctx);
       if (rdone_valid) $display("%0d rdone ctx %0d", cyc, rdone_ctx);

@@ -1271,6 +1271,83 @@ task automatic test_dcsnap();
     fail($sformatf("%0d window closes after the reset, expected 1", closes_seen - closes_before));
 endtask
 
+// The arm time is frozen at t before the descriptor is pushed, so the capture takes exactly t.
+task automatic freeze_arm_time(input logic [63:0] t);
+  @(posedge clk);
+  #2;
+  now = t;
+  now_valid = 1'b1;
+  @(posedge clk);
+  #2;
+  now_valid = 1'b0;
+endtask
+
+task automatic lead_case(input int tag, input logic [63:0] t, input logic [63:0] start,
+                         input int win, input bit want_late, input int want_lead);
+  plan_t p;
+  int count;
+  count = reports_seen;
+  freeze_arm_time(t);
+  p = quick_plan(tag, 0);
+  p.desc[127:64] = start;
+  p.desc[55:44] = win[11:0];
+  push_desc(p);
+  wait_armed(tag);
+  if (arm_late_of[tag] != want_late || arm_lead_of[tag] != want_lead)
+    fail($sformatf("tag %0d armed with late %0b lead %0d, meant late %0b lead %0d", tag,
+                   arm_late_of[tag], arm_lead_of[tag], want_late, want_lead));
+  wait_reports(count + 1);
+endtask
+
+task automatic test_lead();
+  // N = 256 and CP = 32, so the earliest opening is T + 352
+  localparam longint unsigned Warm = 352;
+  logic [63:0] t;
+  logic [63:0] start;
+  longint signed offset;
+  int want;
+  // small, exact and saturating leads, and an on-time window at its earliest opening
+  t = 64'h0000_0000_1000_0000;
+  lead_case(1300, t, t + Warm + 5, 288, 0, 5);
+  lead_case(1301, t, t + Warm, 288, 0, 0);
+  lead_case(1302, t, t + Warm + 4095, 288, 0, 4095);
+  lead_case(1303, t, t + Warm + 4096, 288, 0, 4095);
+  lead_case(1304, t, t + Warm + 64'h0000_0100_0000_0000, 288, 0, 4095);
+  // late windows: one position late, far late with room left, and late across the halves
+  lead_case(1305, t, t + Warm - 1, 2048, 1, 0);
+  lead_case(1306, t, t + Warm - 2047, 2048, 1, 0);
+  t = 64'h0000_0005_0000_0000;
+  lead_case(1307, t, 64'h0000_0004_FFFF_FFF0, 2048, 1, 0);
+  // carry from the low half of T + warm-up
+  t = 64'h0000_0001_FFFF_FF00;
+  lead_case(1308, t, t + Warm + 10, 288, 0, 10);
+  // borrow from the high half of the difference, fitting and not
+  t = 64'h0000_0002_FFFF_F000;
+  lead_case(1309, t, 64'h0000_0003_0000_0005, 288, 0, 'hEA5);
+  lead_case(1310, t, t + Warm + 4096, 288, 0, 4095);
+  lead_case(1311, t, t + Warm + 4095, 288, 0, 4095);
+  // high halves one apart with equal low halves, and with a low difference past the lead
+  lead_case(1312, t, t + Warm + 64'h0000_0001_0000_0000, 288, 0, 4095);
+  lead_case(1313, t, t + Warm + 64'h0000_0000_FFFF_FFFF, 288, 0, 4095);
+  // random arm times, half of them just below a carry, and random offsets
+  for (int i = 0; i < 24; i++) begin
+    t = {3'b000, 29'($urandom), $urandom};
+    if ($urandom_range(1) == 1) t[31:0] = 32'hFFFF_FC00 + $urandom_range(1023);
+    case ($urandom_range(3))
+      0: offset = -longint'($urandom_range(2047, 1));
+      1: offset = $urandom_range(4200);
+      2: offset = longint'($urandom) + 1;
+      default: offset = 64'h1_0000_0000 - longint'($urandom_range(2048));
+    endcase
+    start = t + Warm + offset;
+    want = (offset < 0) ? 0 : (offset > 4095) ? 4095 : int'(offset);
+    lead_case(1320 + i, t, start, (offset < 0) ? 2048 : 288, offset < 0, want);
+  end
+  @(posedge clk);
+  #2;
+  now_valid = 1'b1;
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "basic": test_basic();
@@ -1291,6 +1368,7 @@ task automatic run_test(input string name);
     "errspan": test_errspan();
     "rec_arb_worst": test_rec_arb_worst();
     "dcsnap": test_dcsnap();
+    "lead": test_lead();
     default: fail({"unknown test ", name});
   endcase
 endtask
