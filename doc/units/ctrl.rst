@@ -132,20 +132,20 @@ The modulation and the table set have no illegal value. Reserved
 descriptor bits are not checked, and they are stored in the record as
 received.
 
-L(N) is the smallest CP at which noiseless timing stays inside the CP for
-every table set, with a margin of max(4, N/256) samples, measured over 300
-random table sets per size at the reset edge fractions and back-off (double
-correlator document). It is a property of the acquisition algorithm, so it
-is a constant of the design (``MCH_CP_LOW_*`` in ``mch_desc.vh``) and
-never above N/8:
+L(N) is the smallest CP at which noiseless timing stays inside the CP,
+with a margin of max(4, N/256) samples, for every table set tried at the
+reset edge fractions and back-off (double correlator document, Back-off and
+CP lower bound over table sets). It is a property of the acquisition
+algorithm, so it is a constant of the design (``MCH_CP_LOW_*`` in
+``mch_desc.vh``) and never above N/8:
 
 ======  =====  =====  ======  ======  ======
 N       256    512    1,024   2,048   4,096
-L(N)    16     16     24      32      56
+L(N)    32     32     48      64      96
 ======  =====  =====  ======  ======  ======
 
-For example, CP = 16 is legal at N = 256 and 512 only, and N = 4,096 with
-CP = 48 gives an INVALID report.
+For example, CP = 32 is legal at N = 256 and 512 only, and N = 4,096 with
+CP = 64 gives an INVALID report.
 
 Buffer backlog
 ~~~~~~~~~~~~~~
@@ -579,16 +579,16 @@ outlasted the buffer.
 
 The shortest legal burst has N = 256, the smallest legal CP, one pair and
 one data symbol, that is three symbols of N + CP samples. With
-L(256) = 16 and bursts one CP apart, a burst starts every
-3 x 272 + 16 = 832 samples. During a long output stall the reorder store
+L(256) = 32 and bursts one CP apart, a burst starts every
+3 x 288 + 32 = 896 samples. During a long output stall the reorder store
 keeps taking data symbols until the channel store is full, and only then
 does the FFT wait and the reader stop. These bursts can hold a slot:
 
 =====================  ======  ================================================
 Where                  Bursts  Bound
 =====================  ======  ================================================
-Burst buffer           21      16,384 samples ahead of the reader meet at most
-                               floor((16,383 + 815) / 832) + 1 bursts of 816
+Burst buffer           20      16,384 samples ahead of the reader meet at most
+                               floor((16,383 + 863) / 896) + 1 bursts of 864
                                samples
 FFT                    7       4,144 samples in flight, three windows (768
                                samples) per burst, so floor((4,143 + 767) /
@@ -602,7 +602,7 @@ Output queue           1       the equalizer's or symbol output's queue holds
 Next window            1       armed at the previous decision, before its
                                samples arrive
 Burst being read       -1      counted both in the buffer and in the FFT
-Total                  54
+Total                  53
 =====================  ======  ================================================
 
 So ``MCH_CTX_NUM`` = 56 and ``MCH_CTX_W`` = 6, which is also the width of
