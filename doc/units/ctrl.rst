@@ -107,7 +107,7 @@ cycle, and in it the slot leaves CHECK:
 * to DONE with status INVALID if any rule below fails,
 * to DONE with status LATE if the window has nothing left,
 * otherwise to ARMED, and ``ctrl_arm_valid`` is high for the commit cycle
-  with ``ctrl_arm_ctx``, ``ctrl_arm_open`` and ``ctrl_arm_late``.
+  with the other arming outputs (see `Opening time`_).
 
 The new state holds from the cycle after the commit cycle.
 
@@ -185,11 +185,42 @@ correlator document, Geometry). A late window therefore keeps only the
 positions of its descriptor's window that are left at its opening, and the
 last rule above arms it only while one is left.
 
-All sums are 64-bit and unsigned. ``MCH_WARMUP_EXTRA`` covers the 6 cycles
+T + warm-up is the window's earliest opening E. The lead of an arming is
+the number of positions from E to ``open``:
+
+* ``lead`` = min(``open`` - E, 4,095), which is zero for a late window.
+
+The double correlator uses it to limit how far before ``open`` a bound
+burst's curve may peak (double correlator document, Decision). For example,
+with T = 10,000, N = 1,024 and CP = 128, E = 10,000 + 1,216 = 11,216. A
+start of 12,000 opens on time with lead 784, a start of 20,000 with lead
+4,095 (8,784 saturated), and a start of 11,000 opens late at 11,216 with
+lead 0.
+
+All sums are 64-bit and unsigned. The lead is the difference start - E,
+formed in the same 32-bit halves as the late compare (the low half in the
+fourth cycle, the high half in the fifth), and saturated or zeroed with the
+late flag in the sixth. ``MCH_WARMUP_EXTRA`` covers the 6 cycles
 from the capture to ``ctrl_arm_valid`` and leaves 58 samples for the
 detector's and double correlator's own pipelines after ``ctrl_arm_valid``.
 Those units must produce a valid metric for position ``open`` from that
 budget. The arm flag ``late`` becomes the report flag ``late_open``.
+
+The arming outputs leave the pipeline's last registers and are valid in
+the commit cycle only:
+
+======================  =====  ==============================================
+Output                  Width  Meaning
+======================  =====  ==============================================
+``ctrl_arm_valid``      1      Pulse: a window entered ARMED
+``ctrl_arm_ctx``        6      Its slot
+``ctrl_arm_open``       64     ``open``
+``ctrl_arm_late``       1      ``late``
+``ctrl_arm_lead``       12     ``lead`` (``MCH_ARM_LEAD_W`` bits)
+======================  =====  ==============================================
+
+The detector takes the context and ``open``, and the double correlator
+takes all four.
 
 Detection
 ---------
@@ -512,8 +543,18 @@ the slot with time s. The exception is a capture before any ``ctrl_now``
 was valid since reset, where T = 0 while the samples may carry any time.
 There s can have passed, and the snapshot slot is then the first slot
 presented from cycle m + 3 on. No subtraction can wrap into a time that is
-taken: a negative first term loses to the second. A burst at ``open`` or
-later starts at open - N - CP + 1 >= T + 65, 33 samples after s at least.
+taken: a negative first term loses to the second.
+
+A window binds a burst only when its curve peaks within the window's reach,
+which starts at most min(CP, lead + 16) positions before ``open`` (double
+correlator document, Decision). A noiseless curve peaks from 3 positions
+before to 6 after the burst's window position, so a bound noiseless burst
+whose pair k meets pass k begins after s under either term. Its curve peaks
+at E - 16 = T + N + CP + 48 or later, so its first sample is at T + 43 or
+later, and it peaks at open - CP or later, so its first sample is at
+open - N - 2CP - 5 or later. Such a burst that was already under way at the
+arming peaks before E - 16 and is never bound, in a late window or an
+on-time one.
 
 ``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
 cycle x: a counted decision of any status in x, or a window abort acted on
@@ -794,8 +835,9 @@ tracking results, and the output stage (``ctrl_odone``). The expected
 reports, opening times, hold and preset cycles and descriptor verdicts are
 computed in the testbench from this document and the register document.
 The bound checker ``mch_ctrl_chk`` checks the AXI4-Lite and AXI4-Stream
-handshakes, the reset outputs, slot use, report order and the zero flags of
-TIMEOUT, INVALID and LATE reports, and
+handshakes, the reset outputs, slot use, report order, the zero flags of
+TIMEOUT, INVALID and LATE reports, and the opening, late flag and lead of
+every arming against the captured descriptor and arm time, and
 ``mch_ctrl_fifo_chk`` checks every queue for overflow and underflow. On the
 record port it checks that grants are one-hot and never fall in a write
 cycle, that a request holds with a stable slot until its grant, that
@@ -851,6 +893,9 @@ random          Random legal, illegal, late and timed-out descriptors with
 rec_arb_worst   Every unit reader asking all the time, a TIMEOUT decision
                 and two INVALID captures one after the other, each read
                 checked against its slot's record and the wait bound
+lead            Leads of 0, 5, 4,095 and more, late windows, carries and
+                borrows between the 32-bit halves, and random arm times,
+                each with the arm time held at a chosen value
 ==============  ===========================================================
 
 In every test the detector's and double correlator's readers read each
