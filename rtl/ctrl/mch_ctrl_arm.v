@@ -1,6 +1,7 @@
 // Descriptor checks, window opening time and lead, in six pipeline stages from the captured
-// fields. Every 64-bit sum, difference and compare is split into 32-bit halves over two stages,
-// and the pass-overlap product uses a registered 8 x 13 multiply. Only one descriptor is in the pipeline at a time.
+// fields. Every 64-bit sum and compare is split into 32-bit halves over two stages, and the
+// pass-overlap product uses a registered 8 x 13 multiply. Only one descriptor is in the pipeline
+// at a time.
 // No backlog check is made, because no legal descriptor can exceed the buffer's budget.
 module mch_ctrl_arm (
     clk,
@@ -46,6 +47,8 @@ module mch_ctrl_arm (
   localparam integer SUM_W = 16;
   localparam integer PROD_W = MCH_SPACING_W + LEN_W;
   localparam [31:0] WARMUP_EXTRA = MCH_WARMUP_EXTRA[31:0];
+  localparam integer LEAD_SATURATE = MCH_WARMUP_EXTRA + (1 << MCH_ARM_LEAD_W);
+  localparam [31:0] SATURATE_EXTRA = LEAD_SATURATE[31:0];
 
   // stage valids
   reg [MCH_ARM_LAT-1:0] stage_valid_q;
@@ -140,6 +143,7 @@ module mch_ctrl_arm (
 
   reg [LEN_W-1:0] span_s3;
   reg [32:0] warm_lo_s3;
+  reg [32:0] saturate_lo_s3;
   reg [32:0] end_lo_s3;
   reg [MCH_SPACING_W-1:0] mul_a_s3;
   reg [LEN_W-1:0] mul_b_s3;
@@ -147,27 +151,30 @@ module mch_ctrl_arm (
   always @(posedge clk) begin
     span_s3 <= span_default ? span_def_s2 : {1'b0, span_s1};
     warm_lo_s3 <= {1'b0, now_s1[31:0]} + {20'd0, sym_s2} + {1'b0, WARMUP_EXTRA};
+    saturate_lo_s3 <= {1'b0, now_s1[31:0]} + {20'd0, sym_s2} + {1'b0, SATURATE_EXTRA};
     end_lo_s3 <= {1'b0, start_s1[31:0]} + {21'd0, win_s1};
     mul_a_s3 <= spacing_s1;
     mul_b_s3 <= sym_s2;
   end
 
-  // stage 4: product, high halves, pass sum, low lead
+  // stage 4: product, high halves, pass sum, lead bits
   reg [PROD_W-1:0] prod_s4;
   reg [31:0] warm_hi_s4;
   reg [31:0] end_hi_s4;
   reg [SUM_W-1:0] pass_need_s4;
-  reg [32:0] lead_lo_s4;
+  reg [31:0] saturate_hi_s4;
+  reg [MCH_ARM_LEAD_W-1:0] lead_s4;
 
   always @(posedge clk) begin
     prod_s4 <= mul_a_s3 * mul_b_s3;
     warm_hi_s4 <= now_s1[63:32] + {31'd0, warm_lo_s3[32]};
     end_hi_s4 <= start_s1[63:32] + {31'd0, end_lo_s3[32]};
     pass_need_s4 <= {4'd0, win_s1} + {2'd0, span_s3, 1'b0};
-    lead_lo_s4 <= {1'b0, start_s1[31:0]} - {1'b0, warm_lo_s3[31:0]};
+    saturate_hi_s4 <= now_s1[63:32] + {31'd0, saturate_lo_s3[32]};
+    lead_s4 <= start_s1[MCH_ARM_LEAD_W-1:0] - warm_lo_s3[MCH_ARM_LEAD_W-1:0];
   end
 
-  // stage 5: compares on halves, high lead
+  // stage 5: compares on halves
   reg rules_ok_s5;
   reg late_lo_s5;
   reg late_hi_gt_s5;
@@ -175,10 +182,9 @@ module mch_ctrl_arm (
   reg gone_lo_s5;
   reg gone_hi_gt_s5;
   reg gone_hi_eq_s5;
-  reg [31:0] lead_hi_s5;
-  reg lead_borrow_s5;
-  reg lead_lo_fits_s5;
-  reg [MCH_ARM_LEAD_W-1:0] lead_lo_s5;
+  reg saturate_lo_s5;
+  reg saturate_hi_gt_s5;
+  reg saturate_hi_eq_s5;
 
   always @(posedge clk) begin
     rules_ok_s5 <= range_ok_s2 & ((pairs_s1 <= 3'd1) | ({{(PROD_W - SUM_W) {1'b0}}, pass_need_s4} <= prod_s4));
@@ -188,19 +194,18 @@ module mch_ctrl_arm (
     gone_lo_s5 <= warm_lo_s3[31:0] >= end_lo_s3[31:0];
     gone_hi_gt_s5 <= warm_hi_s4 > end_hi_s4;
     gone_hi_eq_s5 <= warm_hi_s4 == end_hi_s4;
-    lead_hi_s5 <= start_s1[63:32] - warm_hi_s4;
-    lead_borrow_s5 <= lead_lo_s4[32];
-    lead_lo_fits_s5 <= lead_lo_s4[31:MCH_ARM_LEAD_W] == {(32 - MCH_ARM_LEAD_W) {1'b0}};
-    lead_lo_s5 <= lead_lo_s4[MCH_ARM_LEAD_W-1:0];
+    saturate_lo_s5 <= saturate_lo_s3[31:0] > start_s1[31:0];
+    saturate_hi_gt_s5 <= saturate_hi_s4 > start_s1[63:32];
+    saturate_hi_eq_s5 <= saturate_hi_s4 == start_s1[63:32];
   end
 
   // stage 6: outcome
   wire late = late_hi_gt_s5 | (late_hi_eq_s5 & late_lo_s5);
   wire gone = late & (gone_hi_gt_s5 | (gone_hi_eq_s5 & gone_lo_s5));
 
-  // An on-time window has start >= T + warm-up, so the high half of the difference is the high
-  // lead less the low borrow, and the lead fits when that is zero.
-  wire lead_fits = lead_lo_fits_s5 & (lead_hi_s5 == {31'd0, lead_borrow_s5});
+  // The lead fits its width when start lies below T + warm-up + 4,096, which is compared like the
+  // late flag, so no 64-bit difference is formed. Its low bits are the difference's low bits.
+  wire lead_fits = saturate_hi_gt_s5 | (saturate_hi_eq_s5 & saturate_lo_s5);
 
   reg legal_s6;
   reg fire_s6;
@@ -225,7 +230,7 @@ module mch_ctrl_arm (
     if (late) begin
       lead_s6 <= {MCH_ARM_LEAD_W{1'b0}};
     end else if (lead_fits) begin
-      lead_s6 <= lead_lo_s5;
+      lead_s6 <= lead_s4;
     end else begin
       lead_s6 <= {MCH_ARM_LEAD_W{1'b1}};
     end
