@@ -197,10 +197,10 @@ start of 12,000 opens on time with lead 784, a start of 20,000 with lead
 4,095 (8,784 saturated), and a start of 11,000 opens late at 11,216 with
 lead 0.
 
-All sums are 64-bit and unsigned. The lead is the difference start - E,
-formed in the same 32-bit halves as the late compare (the low half in the
-fourth cycle, the high half in the fifth), and saturated or zeroed with the
-late flag in the sixth. ``MCH_WARMUP_EXTRA`` covers the 6 cycles
+All sums are 64-bit and unsigned. No 64-bit difference is formed for the
+lead. Its 12 bits are the low bits of start - E, and it saturates when
+start >= E + 4,096, which is compared in 32-bit halves like ``late``.
+``MCH_WARMUP_EXTRA`` covers the 6 cycles
 from the capture to ``ctrl_arm_valid`` and leaves 58 samples for the
 detector's and double correlator's own pipelines after ``ctrl_arm_valid``.
 Those units must produce a valid metric for position ``open`` from that
