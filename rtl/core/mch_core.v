@@ -168,6 +168,7 @@ module mch_core (
   wire [MCH_CTX_W-1:0] ctrl_arm_ctx;
   wire [MCH_TIME_W-1:0] ctrl_arm_open;
   wire ctrl_arm_late;
+  wire [MCH_ARM_LEAD_W-1:0] ctrl_arm_lead;
   wire ctrl_abort_valid;
   wire [MCH_CTX_W-1:0] ctrl_abort_ctx;
   wire ctrl_job_valid;
@@ -467,6 +468,7 @@ module mch_core (
       .ctrl_arm_ctx(ctrl_arm_ctx),
       .ctrl_arm_open(ctrl_arm_open),
       .ctrl_arm_late(ctrl_arm_late),
+      .ctrl_arm_lead(ctrl_arm_lead),
       .ctrl_abort_valid(ctrl_abort_valid),
       .ctrl_abort_ctx(ctrl_abort_ctx),
       .ctrl_cross_valid(dcor_hold_valid),
@@ -698,6 +700,7 @@ module mch_core (
       .dcor_arm_ctx(ctrl_arm_ctx),
       .dcor_arm_open(ctrl_arm_open),
       .dcor_arm_late(ctrl_arm_late),
+      .dcor_arm_lead(ctrl_arm_lead),
       .dcor_abort_valid(ctrl_abort_valid),
       .dcor_abort_ctx(ctrl_abort_ctx),
       .dcor_rec_req(dcor_rec_req),
