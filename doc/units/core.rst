@@ -85,6 +85,27 @@ The controller document (DC snapshot time and hold) gives the cycles and the
 conditioner document (DC estimate of a burst) what the conditioner does
 with them.
 
+Controller to acquisition
+-------------------------
+
+The arming and the window abort also go straight from the controller's
+registers, to the coarse detector and the double correlator, with no stage:
+
+=====================  =========================  =========================  ==============================
+Controller output      Coarse detector input      Double correlator input    Content
+=====================  =========================  =========================  ==============================
+``ctrl_arm_valid``     ``cdet_arm_valid``         ``dcor_arm_valid``         A window entered ARMED
+``ctrl_arm_ctx``       ``cdet_arm_ctx``           ``dcor_arm_ctx``           Its slot
+``ctrl_arm_open``      ``cdet_arm_open``          ``dcor_arm_open``          Its opening (64 bits)
+``ctrl_arm_late``      \-                         ``dcor_arm_late``          The window opened late
+``ctrl_arm_lead``      \-                         ``dcor_arm_lead``          Its lead (12 bits)
+``ctrl_abort_valid``   \-                         ``dcor_abort_valid``       A window or burst abort
+``ctrl_abort_ctx``     \-                         ``dcor_abort_ctx``         The aborted slot
+=====================  =========================  =========================  ==============================
+
+The controller document (Opening time) defines the arming outputs, and the
+burst buffer takes the abort as well.
+
 FFT output fork
 ---------------
 
