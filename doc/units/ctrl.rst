@@ -219,8 +219,8 @@ Output                  Width  Meaning
 ``ctrl_arm_lead``       12     ``lead`` (``MCH_ARM_LEAD_W`` bits)
 ======================  =====  ==============================================
 
-The detector takes the context and ``open``, and the double correlator
-takes all four.
+The coarse detector takes the pulse, the context and ``open``, and the
+double correlator takes every arming output.
 
 Detection
 ---------
