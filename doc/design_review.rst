@@ -11,7 +11,8 @@ the same way: the record store (D1 to D11), the second grid-store bank (E1
 to E3), the interpolated pilot update (F1, F2), the registered channel-store
 requests (G1 to G5), the channel estimator's input skid (H1 to H4), the
 pipelined channel store (I1 to I5), the detection hold under AGC steps
-(J1 to J6) and the DC estimate of a burst (K1 to K4). Each
+(J1 to J6), the DC estimate of a burst (K1 to K6) and the window's reach
+(L1 to L4). Each
 row gives the failing case, its severity, the fix, and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -1028,12 +1029,14 @@ Review of the DC estimate of a burst
      - high
      - The snapshot time moves back by N + CP to open - 2(N + CP) - 32,
        beyond the reach of a burst's curve before the opening, but not
-       before the arm time plus 32, so that the ports fix its slot. In a
-       late window a burst found from before the opening can still carry
-       samples up to that slot, as the conditioner document states.
+       before the arm time plus 32, so that the ports fix its slot. A late
+       window could still bind a burst found from before its opening with
+       samples up to that slot in its estimate, until the window's reach
+       (L1 to L4) refused such bursts.
      - ``ctrl_dcsnap`` (snapshot time), the core checker's snapshot slot
-       assertions; the top-level case of a late window with its burst
-       before the opening is not written
+       assertions, ``top_reach_late_k64_*``, ``_k150_*`` and ``_k300_*``
+       (refused, with DC removal off because the model cannot place a late
+       window's snapshot slot)
    * - K2
      - With the snapshot restored at the crossing, every sample of the
        burst before the crossing, half of the last short preamble's FFT
@@ -1078,3 +1081,73 @@ Review of the DC estimate of a burst
        for every conditioner word, and the README lists it among the known
        issues.
      - not written
+
+Review of the window's reach
+----------------------------
+
+The change refuses a window's peak when an edge search passes a higher
+curve outside the window's reach, and gives every arming its lead from the
+window's earliest opening (double correlator document, Decision and Why the
+window has a reach, and controller document, Opening time). It was reviewed
+before its RTL. The review also confirmed in the model that, with the
+default span, no noiseless burst that the rule accepts is timed outside its
+CP or begins at or before its snapshot slot, over every size at L(N), N/8
+and N/4, one and five pairs, late windows and leads from 0 to 6,000, apart
+from the case of L3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A late window, or an on-time window with a lead below CP - 16, has a
+       left allowance of only 16 positions. With noise the flat top of the
+       curve moves its maximum by tens of positions, so a burst at the
+       opening is refused. At N = 1,024, CP = 128 with the burst at the
+       opening the model refused 15 % of 200 bursts at 0 dB on four
+       chains, 18 % at -3 dB on one chain with five pairs and 38 % with one
+       pair, and at 32 positions after the opening none, none and 4 %.
+       Every refused burst was timed inside its CP without the rule.
+     - high
+     - None in the design. A wider allowance in these windows would let a
+       burst that began before the DC snapshot slot be bound, and the
+       conditioner has no older estimate to freeze to. The README lists the
+       loss among the known issues.
+     - not written
+   * - L2
+     - A ``SPAN`` at or below CP + 1 left no tested position outside the
+       reach. With ``SPAN`` = 128 at N = 1,024, CP = 128 a burst 300
+       positions before a window of 256 was bound with a timing 337 samples
+       after its CP start, and with ``SPAN`` = 16 the late window's burst
+       300 positions before its opening was bound with 267 of its samples
+       in the DC estimate.
+     - medium
+     - Both allowances are at most span - 1, and a search that finds no
+       edge tests the position at its span limit as well, which then lies
+       outside the reach whenever the peak sits at the window's first or
+       last index.
+     - ``dcor_reach_span``, ``top_reach_under_way_*`` (``SPAN`` = 64)
+   * - L3
+     - With K > 1 a burst one pair spacing before or after its window is
+       bound through a neighbouring pair. At N = 256, CP = 32, K = 2, S = 2,
+       W = 256 and start = d + 388, pass 0 sees pair 1, the curve peaks
+       inside the window proper, and the burst is timed one spacing plus
+       17 samples late, with 67 samples of its first pair in the DC
+       estimate.
+     - medium
+     - None in this change. The case needs a burst outside its own window
+       and predates the reach. The interface and double correlator
+       documents state it, and the README lists it among the known issues.
+     - not written
+   * - L4
+     - A TIMEOUT report can now carry a peak above the threshold, which the
+       interface's status list excluded.
+     - low
+     - The status list names the refused peak.
+     - document only
+

@@ -129,7 +129,18 @@ The window position d of a burst is the sample index at which the short
 preamble's last sample of pair 0 arrives, and the window covers positions
 ``start`` to ``start + win - 1``. A window that opens after its start
 (``late_open``) is searched only from its opening to ``start + win - 1``, and
-one that has no position left gives a LATE report. The carrier frequency
+one that has no position left gives a LATE report. A burst is bound only
+when its curve peaks within the window's reach, which extends the searched
+positions by up to CP on each side (less with a ``SPAN`` below CP + 1). On
+the opening side of a late window,
+or of one that opens less than CP - 16 positions after its earliest opening
+(the arm time plus N + CP + 64), the reach ends 16 positions before that
+earliest opening instead. A burst further outside is refused and the window
+times out, so a noiseless burst that is bound begins after the DC
+estimate's snapshot and is timed inside its CP (double correlator document,
+Decision). The exception is a burst with K > 1 that lies one pair spacing
+before or after its window: it can be bound through a neighbouring pair and
+is then timed that spacing away. The carrier frequency
 applied before detection is ``dopp + ramp * 2^-24 * (t - start)`` in 2^-32
 cycles per sample at absolute sample index t. The residual offset to acquire
 after this pre-compensation is within ±34 subcarrier spacings.
@@ -220,7 +231,9 @@ Bit  Flag                Meaning
 The statuses mean:
 
 * OK: the burst was detected and every data symbol was delivered.
-* TIMEOUT: no peak above the threshold in the window.
+* TIMEOUT: no peak above the threshold in the window, or a peak that a
+  burst outside the window's reach leaves on its flank (see Job
+  descriptors). The report's peak tells the two apart only by its value.
 * INVALID: the descriptor broke a rule above.
 * LATE: the window had already passed when it could be armed.
 * ABORT: an abort ended the window or the burst (``nsym`` tells how many

@@ -115,22 +115,13 @@ keep it frozen until the burst ends. The burst controller sends, for every
 window it arms, a snapshot time s = open - 2(N + CP) - 32, but never
 earlier than T + 32, where T is the window's arm time (controller document,
 DC snapshot time and hold). A burst's window position is the last sample of its first short
-preamble (interface document, Job descriptors). The lag sums of the coarse
-metric reach 3N/4 samples back and the second correlation CP/2 more, so a
-burst adds nothing to the curve at a position N + CP/2 or more after its
-own. A window can therefore find a burst by its curve's tail only if the
-burst's position is at least open - N - CP/2 + 1 (double correlator
-document, Last pass), and such a burst has no sample before
-open - 2N - 3CP/2 + 2, which is after s. Noise can still clear the
-threshold for a burst further back, and then the burst is found with a
-timing outside its CP.
-
-Where open - 2(N + CP) - 32 lies before T + 32, as it always does for a
-late window, the snapshot slot is T + 32. A burst found in such a window
-from before its opening can then have samples in the estimate, namely those
-that arrived up to T + 32. A burst whose position is ``open`` or later
-starts at open - N - CP + 1 >= T + 65 or later, so its estimate is always
-clean.
+preamble (interface document, Job descriptors). A window binds a burst only
+when the burst's curve peaks within the window's reach, which begins at most
+CP positions before ``open`` and, for a late window or one armed just in
+time, at most 16 positions before T + N + CP + 64 (double correlator
+document, Why the window has a reach). Every noiseless burst that a window
+binds therefore begins after s, whichever term of s applies, and its
+estimate holds none of its samples.
 
 **Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
 ``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
@@ -226,8 +217,11 @@ The cases below assume one sample per cycle.
   that holds nothing of A or B, on every chain, and the loop learns
   nothing between the bursts.
 * A window that opens late, with arm time T. Then open = T + N + CP + 64
-  and s = T + 32 (controller document, DC snapshot time and hold). A burst
-  at ``open`` or later starts at T + 65 at the earliest.
+  and s = T + 32 (controller document, DC snapshot time and hold). A
+  noiseless burst that the window binds peaks at open - 16 or later and
+  starts at T + 37 at the earliest. A burst 64 positions before the
+  opening, which starts just after T and would carry about 30 of its own
+  samples in the estimate, is refused and the window times out.
 * A window with ``preset``. Its AGC hold rises at its commit, and the loop
   keeps learning until s, as for any window.
 * A timeout or an abort, with or without a crossing. The freeze runs from

@@ -547,12 +547,12 @@ taken: a negative first term loses to the second.
 
 A window binds a burst only when its curve peaks within the window's reach,
 which starts at most min(CP, lead + 16) positions before ``open`` (double
-correlator document, Decision). A noiseless curve peaks from 3 positions
-before to 6 after the burst's window position, so a bound noiseless burst
+correlator document, Decision). A noiseless curve peaks from 10 positions
+before to 12 after the burst's window position, so a bound noiseless burst
 whose pair k meets pass k begins after s under either term. Its curve peaks
-at E - 16 = T + N + CP + 48 or later, so its first sample is at T + 43 or
+at E - 16 = T + N + CP + 48 or later, so its first sample is at T + 37 or
 later, and it peaks at open - CP or later, so its first sample is at
-open - N - 2CP - 5 or later. Such a burst that was already under way at the
+open - N - 2CP - 11 or later. A burst that was already under way at the
 arming peaks before E - 16 and is never bound, in a late window or an
 on-time one.
 

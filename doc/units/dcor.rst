@@ -361,8 +361,8 @@ the mirror case, with the peak at the window's last index on a rising curve.
 The reach refuses both, because the searches then pass the burst's own,
 higher curve outside it. A burst that was already under way when the window
 was armed has a curve of another shape, but its maximum lies before
-E - 16, so its flank is refused in the same way whenever it reaches the
-window.
+E - 16 (its window position is at most T + N + CP - 1), so its flank is
+refused in the same way whenever it reaches the window.
 
 The left allowance λ + 16 keeps the conditioner's DC snapshot clear of every
 noiseless burst that the window binds. The snapshot slot is
@@ -372,10 +372,11 @@ its tested positions. If the burst's curve maximum p lay before that, the
 curve would fall from p to the window, ip would be the window's first index,
 and every position from max(p, ip - span) up to ip would be tested, so the
 window would be refused. Hence p >= O - gL >= E - 16 = T + N + CP + 48. A
-noiseless curve peaks within -3 to +6 positions of the burst's position d in
-the reference model, so d >= T + N + CP + 42 and the burst's first sample,
-d - N - CP + 1, is at or after T + 43, past T + 32. With gL <= CP the same
-sample is also past O - 2(N + CP) - 32. A late window therefore binds no
+noiseless curve peaks within -10 to +12 positions of the burst's position
+d over the table sets of the sweep below (one to five pairs), so
+d >= T + N + CP + 36 and the burst's first sample, d - N - CP + 1, is at or
+after T + 37, past T + 32. With gL <= CP the same sample is also past
+O - 2(N + CP) - 32. A late window therefore binds no
 burst whose curve peaks more than 16 positions before its opening, and the
 16 positions leave room for a burst at the opening whose curve peaks a few
 positions early.
@@ -519,7 +520,10 @@ prints this table for every swept CP (every multiple of 8 up to 64, then
 96, 128, 192, 256, 512, N/8 and N/4) and the smallest CP at which the reset
 word keeps its margin, which is at most L(N). ``--fit`` fits a word
 instead, ``--backoff WORD`` evaluates another one, and
-``--before`` and ``--after`` name the edge words compared.
+``--before`` and ``--after`` name the edge words compared. Its last line
+gives the spread of the curve's maximum less the burst's window position d
+over all these bursts, -10 to +12, on which the reach's DC argument rests
+(`Why the window has a reach`_).
 
 A louder burst before
 ~~~~~~~~~~~~~~~~~~~~~

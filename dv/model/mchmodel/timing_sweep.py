@@ -82,7 +82,8 @@ def used_bins(nlog2):
 
 
 def one(nlog2, cp, table_seed, offset, settings, pairs=1, step=None, index=0):
-    """t of one noiseless burst for each (EDGE_X, EDGE_Y) word pair of settings.
+    """t of one noiseless burst for each (EDGE_X, EDGE_Y) word pair of settings, then the curve's maximum
+    less the index of the burst's window position d.
 
     pairs: preamble pairs K at spacing S = 2. step: None after silence, or the level of the louder burst
     A before it in dB, A's numerology following from ``index``, the table set's number.
@@ -133,6 +134,8 @@ def one(nlog2, cp, table_seed, offset, settings, pairs=1, step=None, index=0):
     # the search above must be the double correlator's own
     if result[0] != reference["timing"] - start:
         raise RuntimeError("edge search differs from the double correlator model")
+    # last column: the curve's maximum less the index of the window position d
+    result.append(int(np.argmax(reference["curve"])) - (span + early))
     return result
 
 
@@ -270,6 +273,9 @@ def main(argv=None):
             1 << nlog2, cp, "%d..%d" % (series[:, 0].min(), series[:, 0].max()), np.ptp(series[:, 0]),
             "%d..%d" % (series[:, 1].min(), series[:, 1].max()), np.ptp(series[:, 1]), z, early, late))
     print("L(N): " + ", ".join("N=%d: %s" % (1 << nlog2, bound) for nlog2, bound in sorted(bounds.items())))
+    if all(series.shape[1] > len(settings) for series in rows.values()):
+        spread = np.concatenate([series[:, len(settings)] for series in rows.values()])
+        print("Curve maximum less the window position d: %d to %d" % (spread.min(), spread.max()))
     if step_rows:
         print("After a louder burst (edges after, BACKOFF 0x%08X): t - z per N, CP and step" % (word & 0xFFFFFFFF))
         print("%6s %5s %6s  %-13s %8s" % ("N", "CP", "dB", "t - z", "outside"))

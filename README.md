@@ -30,8 +30,7 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   meter and AGC loop with settle blanking and hold, specified to the cycle and
   modelled bit-true. The DC estimate that a burst is corrected with is frozen
   from a snapshot slot ahead of its first sample, so it holds no sample of
-  that burst or of any earlier detected burst (one late-window case aside,
-  see Known issues).
+  that burst or of any earlier detected burst.
 - A 16,384-sample burst buffer per chain, read back by a window sequencer
   that skips each CP, applies timing shifts, slips and stuffs at a fixed
   window k + D(N) after the symbol that asked for them, and tags any window
@@ -42,7 +41,9 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   burst just before does not move the timing), with
   an energy floor below which no burst is declared, a second
   correlation with a fractional-edge rule, accumulation over up to five
-  preamble pairs, a back-off computed per burst from N and CP, a three-lag
+  preamble pairs, a back-off computed per burst from N and CP, a reach
+  that refuses a burst lying before or after its window instead of timing
+  it on the curve's flank, a three-lag
   fractional offset estimate and a differential PN search for the integer
   offset over ±34 subcarrier spacings.
 - One radix-2^2 delay-feedback FFT per chain for 256 to 4,096 points with
@@ -188,10 +189,19 @@ item is also described where it arises.
   of twelve bursts 1,024 samples apart), and an empty window freezes it for
   its whole span. The estimate also stays at the gain of its snapshot slot
   through any AGC step inside the burst.
-- In a late window, a burst found from before the window's opening can
-  carry samples up to the snapshot slot (arm time plus 32) in its DC
-  estimate (`doc/design_review.rst`, K1). No top-level test covers that
-  case yet.
+- A noisy burst shortly after the opening of a late window, or of an
+  on-time window armed less than CP - 16 positions ahead of its start, can
+  be refused with a TIMEOUT report, because there the window's reach ends
+  16 positions before the opening so that no burst that began before the
+  DC snapshot is bound. In the model, with the burst at the opening
+  (N = 1,024, CP = 128), 15 % were refused at 0 dB on four chains, 18 % at
+  -3 dB on one chain with five pairs and 38 % with one pair
+  (`doc/design_review.rst`, L1). Elsewhere the reach extends a full CP
+  beyond the window.
+- With K > 1, a burst one pair spacing before or after its window can be
+  bound through a neighbouring pair and is then timed that spacing away
+  (`doc/design_review.rst`, L3). A burst further outside its window than
+  the reach is refused.
 - A write that clears `DC_EN` during a burst takes effect in the next slot,
   not at the burst boundary (`doc/design_review.rst`, K6).
 - With the AGC and DC removal both on, the DC estimate of an offered preset
