@@ -125,7 +125,7 @@ Sink stall until overflow in mid-burst                      ``bbuf_overflow``, `
                                                             ``top_overflow_next_rx``,
                                                             ``top_overflow_next_sync`` (the next window
                                                             armed during the stall, its burst received),
-                                                            ``top_b2b_overflow_*`` (listed as failing),
+                                                            ``top_b2b_overflow_*``,
                                                             ``top_b2b_overflow_dc_off_*``,
                                                             ``top_b2b_overflow_slip_*``
 Sink stall just inside the stall margin, short bursts       ``top_b2b_slots_*``
@@ -156,7 +156,7 @@ Report context slot of bursts in flight together            ``top_ctx_rule_rx``,
                                                             ``top_b2b_rpt_held_*`` (ten bursts in flight
                                                             together, the report sink held)
 Table words read back, gaps inside a set, a set in use      ``top_table_readback_rx``,
-                                                            ``top_table_readback_sync`` (listed as failing)
+                                                            ``top_table_readback_sync``
 Window opened late, burst received in what is left of it    ``top_late_open_rx``, ``top_late_open_sync``
                                                             (one and two preamble pairs)
 Window aborted while armed, next window after the guard     ``top_window_abort_rx``, ``top_window_abort_sync``
@@ -179,6 +179,17 @@ Window opened late, burst past start + W - 1                ``top_late_window_ex
 Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx``,
                                                             ``top_odd_window_sync`` (the decision on the
                                                             last position and clamped to it)
+Burst before or after its window beyond the reach           ``top_reach_before_*`` and ``top_reach_after_*``
+(refused), and within it (received)                         (TIMEOUT), ``top_reach_before_inside_*`` and
+                                                            ``top_reach_after_cp_*`` (received and decoded),
+                                                            ``dcor_reach_before``, ``dcor_reach_after``,
+                                                            ``dcor_reach_edge`` (unit)
+Late window whose burst lies before its opening, a small    ``top_reach_late_k64_*``, ``_k150_*``, ``_k300_*``
+lead, a window armed during a burst, a small ``SPAN``       (TIMEOUT), ``top_reach_late_inside_*``
+                                                            (received), ``top_reach_under_way_*``
+                                                            (``SPAN`` = 64, TIMEOUT), ``dcor_reach_late``,
+                                                            ``dcor_reach_small_lead``, ``dcor_reach_span``
+                                                            (unit), ``ctrl_lead`` (the lead of every arming)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A DC snapshot slot in the gap after an earlier burst       ``top_dc_snapshot_hold_rx``,
