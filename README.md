@@ -119,7 +119,7 @@ their versions, are described in `tools/README.rst`.
 | Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
 | One AGC loop step in each quarter of the short preamble, N = 256 and 4,096 (CP = 128), on every chain and on one chain of four, an 8 dB step late in the preamble, and a step in almost every period at N = 4,096, CP = L(N) = 96 | timing inside the CP in all 24 tests of both builds, bit-exact with the model | timing inside the CP | `make test` (`top_agc_n256_*`, `top_agc_n4096_q*`, `top_agc_*_one_chain_*`, `top_agc_n4096_cp96_p32_*`) |
 | Receive-path corner cases, both builds: odd windows (W = 1 and 5 after W = 64), an abort in every cycle around the lag read, a late window's extent, a burst 4.4 to 9 dB weaker one CP after a louder one, two to five pairs at L(N), the DC estimate with several pairs, after earlier bursts' preambles and soon after reset, empty windows at a burst's end, the snapshot port's rate | bit-exact with the model; every noiseless burst timed inside its CP with noise variance at most 2 and every data bin decoded against the transmitted data | | `make test` (`top_odd_window_*`, `top_abort_lag_read*`, `top_late_window_extent_*`, `top_louder_before_*`, `top_pairs_cp_low_*`, `top_dc_*`, `top_empty_after_burst_*`, `top_snapshot_rate_*`) |
-| The window's reach, both builds: bursts 60 to 128 positions before or after a window, a late window's burst 64 to 300 positions before its opening, a window armed during a burst's short preamble with `SPAN` = 64 | every such burst refused with a TIMEOUT report, bit-exact with the model; bursts within the reach (4 positions inside the start, 12 past the end, 16 after a late opening) received with every data bin decoded | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`) |
+| The window's reach, both builds: bursts 60 and 100 positions before a window's start and 20 to 128 past its end, a late window's burst 64 to 300 positions before its opening, a window armed during a burst's short preamble with `SPAN` = 64 | every such burst refused with a TIMEOUT report, bit-exact with the model; bursts within the reach (4 positions inside the start, 12 past the end, 16 after a late opening) received with every data bin decoded | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
