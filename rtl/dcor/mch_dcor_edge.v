@@ -380,15 +380,26 @@ module mch_dcor_edge (
     sr_addr[1] <= sr_addr[0];
   end
 
+  // a scanned entry, zero where the last pass's stream never delivered it
+  function [MCH_ACQ_T_W-1:0] scan_value;
+    input [IdxW-1:0] position;
+    input [MCH_ACQ_T_W-1:0] value;
+    begin
+      if ((edge_first_pass != edge_pairs - 1'b1) || (position >= edge_first_index)) begin
+        scan_value = value;
+      end else begin
+        scan_value = {MCH_ACQ_T_W{1'b0}};
+      end
+    end
+  endfunction
+
   // a candidate position that holds a value below the left threshold
   function scan_below;
     input [IdxW-1:0] position;
     input [MCH_ACQ_T_W-1:0] value;
-    reg written;
     begin
-      written = (edge_first_pass != edge_pairs - 1'b1) || (position >= edge_first_index);
       scan_below = (position < peak_idx_q) && (position >= scan_low_q) &&
-                   ((written ? value : {MCH_ACQ_T_W{1'b0}}) < thr_left_q);
+          (scan_value(position, value) < thr_left_q);
     end
   endfunction
 
@@ -396,11 +407,9 @@ module mch_dcor_edge (
   function scan_above;
     input [IdxW-1:0] position;
     input [MCH_ACQ_T_W-1:0] value;
-    reg written;
     begin
-      written = (edge_first_pass != edge_pairs - 1'b1) || (position >= edge_first_index);
       scan_above = (position < edge_reach_low) && (position >= scan_low_q) &&
-                   ((written ? value : {MCH_ACQ_T_W{1'b0}}) > peak_q);
+          (scan_value(position, value) > peak_q);
     end
   endfunction
 
