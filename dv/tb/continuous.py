@@ -186,8 +186,8 @@ def random_burst(draw, nlog2=None, cp=None, pairs=None, ndata=None, win=None, ea
 def random_scenario(bursts, seed):
     """Bursts one CP apart at random numerology, with the named patterns placed among them."""
     draw = random.Random(seed)
-    long_filler = dict(nlog2=12, cp=64, pairs=1, ndata=4)
-    s3 = dict(nlog2=12, cp=64, pairs=1, ndata=8, win=2048, early=1024)
+    long_filler = dict(nlog2=12, cp=96, pairs=1, ndata=4)
+    s3 = dict(nlog2=12, cp=96, pairs=1, ndata=8, win=2048, early=1024)
     patterns = [
         [dict(nlog2=12, cp=512, ndata=2), dict(nlog2=8, cp=32, ndata=3)],
         [dict(nlog2=12, cp=512, pairs=1, ndata=1), dict(nlog2=8, cp=32, pairs=1, ndata=1),

@@ -3,6 +3,7 @@
 
   targets.py case KIND BURSTS FILE                       write a scenario file
   targets.py run KIND [--bursts 1000] [--chunk C]        generate, simulate and print the figures
+                      [--gap SAMPLES]                    with that many samples between the bursts
   targets.py run back_to_back --bursts 100               random bursts one CP apart, both builds
   targets.py sum KIND [--build DIR]                      the figures over the chunks that finished
 """
@@ -38,7 +39,7 @@ KINDS = {
 BACK_TO_BACK = "back_to_back"
 
 
-def scenario(kind, bursts, seed):
+def scenario(kind, bursts, seed, gap=None):
     spec = KINDS[kind]
     draw = random.Random(seed)
     entries = []
@@ -51,18 +52,20 @@ def scenario(kind, bursts, seed):
                 entry[key] = spec[key]
         if "space" in spec:
             entry["space"] = spec["space"]
+        if gap is not None:
+            entry["gap"] = gap
         entries.append(entry)
     # every acquisition register keeps its reset value; a kind may set others (the tracking loop)
     return dict(seed=seed, tables_seed=7, registers=dict(spec.get("registers", {})), bursts=entries)
 
 
-def run_chunk(kind, bursts, seed, build_dir):
+def run_chunk(kind, bursts, seed, build_dir, gap=None):
     """One scenario of `bursts` bursts; returns the bench's counts, or None when the run broke."""
     out = os.path.join(build_dir, f"{kind}_{bursts}_{seed}")
     os.makedirs(out, exist_ok=True)
     path = os.path.join(out, "scenario.json")
     with open(path, "w") as handle:
-        json.dump(scenario(kind, bursts, seed), handle, indent=1)
+        json.dump(scenario(kind, bursts, seed, gap), handle, indent=1)
     build = "sync" if kind.startswith("evm") else "rx"
     # the floating twin costs as much as the bit-true model, so it runs only where a target compares with it
     float_reference = any(letter in KINDS[kind]["targets"] for letter in "fe")
@@ -180,12 +183,12 @@ def evm_powers(twin_path, dump_path):
     return powers
 
 
-def run(kind, bursts, chunk, seed, jobs, build_dir):
+def run(kind, bursts, chunk, seed, jobs, build_dir, gap=None):
     chunk = chunk or KINDS[kind]["chunk"]
     seeds = [seed + index for index in range((bursts + chunk - 1) // chunk)]
     sizes = [min(chunk, bursts - index * chunk) for index in range(len(seeds))]
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda item: run_chunk(kind, item[0], item[1], build_dir), zip(sizes, seeds)))
+        results = list(pool.map(lambda item: run_chunk(kind, item[0], item[1], build_dir, gap), zip(sizes, seeds)))
     if any(result is None for result in results):
         print(f"{kind}: a run broke, so no figure is given")
         return False
@@ -259,6 +262,7 @@ def main():
     go.add_argument("--jobs", type=int, default=4)
     go.add_argument("--seed", type=int, default=3001)
     go.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
+    go.add_argument("--gap", type=int, help="samples between the bursts, in place of the scenario's default")
     total = sub.add_parser("sum", help="the figures over the finished chunks of a kind in a build folder")
     total.add_argument("kind", choices=sorted(KINDS))
     total.add_argument("--build", default=os.path.join(ROOT, "build", "targets"))
@@ -285,7 +289,7 @@ def main():
                    for build in ("rx", "sync")]
         sys.exit(0 if all(results) else 1)
     kinds = [kind for kind in sorted(KINDS) if KINDS[kind].get("in_all", True)] if args.kind == "all" else [args.kind]
-    results = [run(kind, args.bursts, args.chunk, args.seed, args.jobs, args.build) for kind in kinds]
+    results = [run(kind, args.bursts, args.chunk, args.seed, args.jobs, args.build, args.gap) for kind in kinds]
     sys.exit(0 if all(results) else 1)
 
 

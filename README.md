@@ -102,14 +102,14 @@ their versions, are described in `tools/README.rst`.
 
 | Item | Result | Requirement | Measured by |
 | --- | --- | --- | --- |
-| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000, previous release (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
-| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000, previous release (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
-| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct, previous release (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
-| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0247, previous release (1) | within 10 % of the model | `make targets` (same run) |
-| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -21.33 dB, floating-point model -21.32 dB, 1,000 bursts, previous release (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
-| Long-burst EVM, 90 data symbols, same conditions | RTL -20.88 dB, floating-point model -20.93 dB, pilot update interpolated between pilots (20 bursts, reset registers, previous release) (5) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
-| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order, peak backlog 7,940 samples, peak 6 contexts, FFT never waits, in both builds, previous release (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
-| Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model, on the RTL of the release before the previous one (not rerun since) | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
+| Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
+| Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000 (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
+| Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
+| Fractional RMS error, same bursts | 0.0248 spacings, floating-point model 0.0248 (1) | within 10 % of the model | `make targets` (same run) |
+| EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -18.78 dB, floating-point model -18.78 dB, 1,000 bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
+| Long-burst EVM, 90 data symbols, same conditions | RTL -19.00 dB, floating-point model -19.03 dB (20 bursts, reset registers) (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
+| Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order and timed inside its CP, peak backlog 7,544 samples, peak 6 contexts, FFT never waits, in both builds (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
+| Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
 | Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in all three runs; integer offset 20 of 20 in all three; fractional RMS error in the offset run 0.0246 spacings against the floating-point model's 0.0247 (this release) | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 32, 32, 48, 64, 96 with max(4, N/256) samples of margin, over one to five pairs at the smallest spacing (1,500 bursts per size and CP); spread at N = 1,024, CP = 48 down from 62 to 29 samples against the earlier edges | every legal numerology | `mchmodel.timing_sweep --tables 300 --pairs 1,2,3,4,5` (`doc/units/dcor.rst`) |
 | Noiseless burst one CP after a louder burst of another size, every size at L(N), N/8 and N/4, 40 table sets | inside the CP at every step up to 9 dB; at 12 dB, 6 of 40 outside at N = 2,048, CP = 64 and 14 of 40 at N = 4,096, CP = 96 | noiseless bursts inside the CP (the interface document supports 9 dB) | `mchmodel.timing_sweep --tables 40 --steps 0,4.4,6,9,12` (`doc/units/dcor.rst`) |
@@ -121,9 +121,9 @@ their versions, are described in `tools/README.rst`.
 | Receive-path corner cases, both builds: odd windows (W = 1 and 5 after W = 64), an abort in every cycle around the lag read, a late window's extent, a burst 4.4 to 9 dB weaker one CP after a louder one, two to five pairs at L(N), the DC estimate with several pairs, after earlier bursts' preambles and soon after reset, empty windows at a burst's end, the snapshot port's rate | bit-exact with the model; every noiseless burst timed inside its CP with noise variance at most 2 and every data bin decoded against the transmitted data | | `make test` (`top_odd_window_*`, `top_abort_lag_read*`, `top_late_window_extent_*`, `top_louder_before_*`, `top_pairs_cp_low_*`, `top_dc_*`, `top_empty_after_burst_*`, `top_snapshot_rate_*`) |
 | The window's reach, both builds: bursts 60 and 100 positions before a window's start and 20 to 128 past its end, a late window's burst 64 to 300 positions before its opening, a window armed during a burst's short preamble with `SPAN` = 64 | every such burst refused with a TIMEOUT report, bit-exact with the model; bursts within the reach (4 positions inside the start, 12 past the end, 16 after a late opening) received with every data bin decoded | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
-| FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,558 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
-| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 64, one CP apart | 7,924 samples (budget 11,872), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
-| Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,558 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
+| FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,562 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
+| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 96, one CP apart | 7,548 samples (budget 11,952), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
+| Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,562 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
 | Synthesis of both builds at the slow corner, 2,222 ps | full build 1,131,080 cells, +65 ps by the estimate, -208 ps on the netlist's own timing; sync-only build 1,075,589 cells, +2 ps, -283 ps on the netlist; no array over 4,096 bits (RTL with the register copies in the demapper and the FFT, before the pipelined channel store and the detection changes) | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
@@ -136,44 +136,35 @@ their versions, are described in `tools/README.rst`.
 | Proofs | 48 tasks pass in 351 s at -j 4 on a loaded machine; every property unbounded (k-induction or pdr) at the sizes stated, but for the channel estimator's snapshot-port rate, which is proved to a depth of 20 cycles: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's arming guard, its first beat within 22 cycles of arming and its decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and every link from binding to DONE on its own ports (FFT 4,144 steps exactly, read start and read job, integer offset, channel pass N + 136 exactly, walk and estimate, reorder, tracking, equalizer), with the composed bound stated | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
-(1) Measured with the reset registers on the RTL of the previous release
-(integration commit 0802355), before this release changed the coarse
-metric's denominator, the reset edges and back-off, the CP lower bounds
-and the DC estimate of a burst, and not rerun since; in chunks that
-each start from reset, with the commands given; every chunk also matched
-the model beat for beat. The offset run's bursts (one chain, one preamble,
--3 dB) are timed inside the CP in 993 of 1,000, which is not a target.
-(2) On the same RTL as (1), in chunks of 20 bursts that each start from
-reset, so the first two bursts of a chunk take a DC estimate 11 LSB off the
-scene's offset. The scene's IQ imbalance, uncorrected at the reset
-registers, lowers the absolute figure by about 1.5 dB for the RTL and the
-model alike (`doc/verification.rst`, Targets). The model's points are
-limited to the output's ranges. Every burst was timed inside the CP.
-(3) Both builds on the same RTL as (1) (seed 5001). In each, all 100 bursts
-were timed inside the CP, and the core checker and `BUF_PEAK` gave the same
-peak backlog. The ten-burst version in `make test` (`top_b2b_random10_*`)
-passes on this release too.
+(1) Measured with the reset registers on this release's RTL (commit
+d05ab4f), in chunks that each start from reset, with the commands given;
+every chunk also matched the model beat for beat. The offset run's bursts
+(one chain, one preamble, -3 dB) are also timed inside the CP in 1,000 of
+1,000, which is not a target.
+(2) On the same RTL, in chunks of 20 bursts that each start from reset, with
+the model's points limited to the output's ranges (`doc/verification.rst`,
+Targets). Every burst was timed inside the CP. The absolute figures are
+about 3 dB lower than those of the earlier release (-21.33 and -20.88 dB),
+for the RTL and the model alike, because the scene's bursts lie 1,024
+samples apart, closer than 2(N + CP), so the DC estimate never learns after
+the first window's snapshot, about 770 samples after the first sample
+(see Known issues). The first 40 bursts give -19.20 dB against the model's
+-19.19 dB, and the same bursts 4,000 samples apart give -22.32 against
+-22.31 dB (`targets.py run evm --bursts 40 --chunk 20 --seed 3001`, then
+with `--gap 4000`). The scene's IQ imbalance, uncorrected at the reset
+registers, lowers the absolute figure by about 1.5 dB more.
+(3) Both builds on the same RTL (seed 5001). In each, all 100 bursts were
+timed inside the CP, and the core checker and `BUF_PEAK` gave the same peak
+backlog. The ten-burst version in `make test` (`top_b2b_random10_*`) passes
+too.
 (4) The router's figures for each unit, the flows they ran on and the
 earlier failing attempts at `mch_chest` are in `pnr/README.rst`. `make pnr`
 with no unit has not been run.
-(5) The model's points are limited to the output's ranges
-(`doc/verification.rst`, Targets). Before that, the model gave -20.35 dB,
-0.53 dB worse than the RTL, because of one burst whose DC residue lands on a
-data bin. With the staircase pilot update the same run gave -21.20 against
--21.34 dB. The interpolated update gave -21.84 against -21.90 dB before the
-conditioner's DC snapshots.
-
 ## Known issues
 
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- The 1,000-burst targets, the EVM runs, the 100-burst back-to-back run and
-  the long continuous suite (`make targets`) were not run on this release's
-  RTL, which changes the coarse metric's denominator, the reset edges and
-  back-off, the CP lower bounds and the DC estimate of a burst. Their
-  figures are from earlier RTL, as Measured results says. The short
-  versions in `make test` pass.
 - The smallest legal CP, L(N), is now 32, 32, 48, 64 and 96 for N = 256 to
   4,096 (it was 16, 16, 24, 32 and 56). One to five preamble pairs at the
   smallest spacing, and a louder burst one CP before, spread the decision
@@ -188,8 +179,12 @@ item is also described where it arises.
   Bursts closer together than about 2(N + CP) never update it, so an offset
   not learned before the first of them stays (70.8 LSB in the model's check
   of twelve bursts 1,024 samples apart), and an empty window freezes it for
-  its whole span. The estimate also stays at the gain of its snapshot slot
-  through any AGC step inside the burst.
+  its whole span. In the EVM target runs, whose bursts lie 1,024 samples
+  apart from reset, this costs about 3 dB of the absolute EVM (note 2 of
+  Measured results). The estimate also stays at the gain of its snapshot
+  slot through any AGC step inside the burst. A burst that a window refuses
+  is not held either, so the loop learns its samples after the window
+  closes, as it does those of any burst that no window binds.
 - A noisy burst shortly after the opening of a late window, or of an
   on-time window armed less than CP - 16 positions ahead of its start, can
   be refused with a TIMEOUT report, because there the window's reach ends
@@ -208,8 +203,9 @@ item is also described where it arises.
 - With the AGC and DC removal both on, the DC estimate of an offered preset
   window or a late window depends on the commit cycle, which the ports fix
   only to within four cycles, so the model cannot follow it bit for bit.
-  `top_preset_alone_*` (on two of its four chains), `top_late_open_*` and
-  `top_late_window_extent_*` therefore run with DC removal off.
+  `top_preset_alone_*` (on two of its four chains), `top_late_open_*`,
+  `top_late_window_extent_*` and `top_reach_late_k*_*` therefore run with
+  DC removal off.
 - Software must change a chain's `AGC_EN` only between windows. Toggling it
   inside a window can move the loop offset more than 512 codes from the
   detector's reference and flip the compensation's sign
