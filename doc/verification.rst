@@ -341,27 +341,11 @@ Back-to-back, 100 random bursts         ``run back_to_back --bursts 100 --seed 5
 Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuous_long.suite``
 ======================================  ==============================================================
 
-The four-chain timing, five-preamble timing, offset, first EVM and
-back-to-back rows were measured with these commands on the RTL of this
-release (integration commit 0802355), and so was the long-burst EVM
-(-20.88 against -20.93 dB). The long continuous suite was last run on the
-RTL of the previous release, before the channel estimator's request
-registers, input skid and pipelined channel store, which change no output
-value, and before the coarse detector's energy floor and gain compensation,
-which change the detection of some bursts. The first EVM row has the twin's
-points limited (the twin gave -21.15 dB on the same bursts before the
-limits). The model's vector generation now grows with the number of bursts
-(reference model README, Conditioner, hold and front end), so the chunk
-sizes no longer matter for the run time, but they are kept to repeat the
-published figures. Before those runs, each command was checked with a short
-run against the RTL (four bursts in one chunk of each kind, two for the
-long-burst EVM, four back-to-back bursts in both builds, the four-chain
-timing run's sum over two such chunks and ``top_b2b_slots_sync`` of the
-long continuous suite), not with the 1,000-burst runs. All passed and met
-their targets.
-
-The older EVM rows used the smoother taps (128, 64, 32) that were the reset
-values then, and a scene without DC offset or IQ imbalance.
+Every row below was measured with these commands on the RTL of commit
+d05ab4f, and every chunk matched the model beat for beat. The chunk sizes
+no longer matter for the run time, because the model's vector generation
+grows with the number of bursts (reference model README, Conditioner, hold
+and front end), but they are kept to repeat the published figures.
 
 The twin's EVM is taken on the points that the block could deliver, limited
 in real numbers without rounding to the grid. The twin holds each part of Y
@@ -380,72 +364,41 @@ Target                                                                Result    
 Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                   ``make targets``
 The same at -3 dB, one chain, five preambles                          1,000 of 1,000                                   ``make targets``
 Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                   ``make targets``
-Fractional RMS error within 10 % of the floating-point model          0.0247 against 0.0247 spacings                   ``make targets``
-EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -21.33 against -21.32 dB (RTL, 1,000 bursts)     ``make targets`` (EVM part)
-                                                                      -23.18 against -23.15 dB (RTL, 200 bursts)       ``make targets`` (EVM part)
-                                                                      -22.80 against -22.77 dB (RTL, 400 more bursts)  ``make targets`` (EVM part)
-                                                                      -23.05 against -23.03 dB (model, 1,000 bursts)   ``mchmodel.targets evm``
-Back-to-back bursts of differing numerology at 450 Msps               see below                                        ``make test``
+Fractional RMS error within 10 % of the floating-point model          0.0248 against 0.0248 spacings                   ``make targets``
+EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -18.78 against -18.78 dB (1,000 bursts)          ``make targets`` (EVM part)
+                                                                      -19.00 against -19.03 dB (90 data symbols,       ``make targets`` (EVM part)
+                                                                      20 bursts)
+Back-to-back bursts of differing numerology at 450 Msps               see below                                        ``make test``, ``make targets``
 ====================================================================  ===============================================  ===========================
+
+The EVM runs start each chunk from reset, and their bursts lie 1,024
+samples apart, closer than 2(N + CP) = 2,304. The DC estimate therefore
+learns only until the first window's snapshot slot, about 770 samples after
+the first sample, and stays there for the whole chunk (conditioner
+document, DC estimate of a burst), which lowers the absolute EVM of the RTL
+and the twin alike. The first 40 bursts give -19.20 against -19.19 dB, and
+the same bursts 4,000 samples apart (``--gap 4000``) give -22.32 against
+-22.31 dB. The scene's IQ imbalance, which stays uncorrected at the reset
+registers (``IQ_EN`` low), lowers the absolute level by about 1.5 dB more.
+The twin sees the same conditioned samples as the RTL, so the target's
+comparison holds either way.
 
 The back-to-back target is checked in CI by ``top_b2b_numerology_rx``, the
 ten random bursts one CP apart of ``top_b2b_random10_*``, the S3 case
-(``top_b2b_s3_rx``, eight ten-symbol bursts at N = 4,096, CP = 64), the
+(``top_b2b_s3_rx``, eight ten-symbol bursts at N = 4,096, CP = 96), the
 long-then-short pattern (``top_b2b_long_short_rx``) and the long tracking
 bursts (``top_track_256_100ppm_*``), and in ``make targets`` by 100 random
 bursts in both builds (``targets.py run back_to_back``) and the rest of
 ``dv/tb/continuous_long.suite``. Every burst is compared with the model bit
 for bit, with its report in descriptor order. The core checker asserts that
 the FFT output never waits while every sink has been ready and prints the
-peak backlog it sees, which ``BUF_PEAK`` reads the same. With the merged RTL
-the random bursts, the 2,000-symbol burst at N = 256, CP = 16 (peak backlog
-468) and the long tracking bursts pass bit-exact with the FFT never
-waiting. The S3 case receives every burst bit-exact with a peak backlog of 7,924
-against a budget of 11,872. The
-long-then-short pattern passes bit-exact in both builds with the FFT never
-waiting and a peak backlog of 4,558 samples. The 100 random bursts of
-``make targets`` (seed 5001) pass in both builds on the RTL of this
-release. Every burst is received bit-exact with its report in order, at
-most six contexts are in use, the peak backlog is 7,940 samples, and the
-FFT output never waits.
-
-The long-burst EVM run (``targets.py run evm_long --bursts 20 --chunk 20``:
-20 bursts of 90 data symbols, 256-QAM, 30 dB, three taps, 20 ppm, every
-register at reset) compares the RTL's EVM with the floating twin's, which
-runs the same tracking loops. With the pilot update interpolated between
-pilots and the twin limited to the output's ranges it gives -20.88 dB
-against -20.93 dB. Before the limits the twin gave -20.35 dB, 0.53 dB worse
-than the RTL. The whole difference came from the twelfth burst (-8.91
-spacings), whose DC residue sits on one data bin in every symbol. There the
-twin's points reached a magnitude of about 5, and the bit-true model's
-burst EVM of -13.92 dB against the twin's -11.99 dB became -13.92 against
--13.93 dB with the limits. Before the conditioner's DC snapshots the run
-gave -21.84 against -21.90 dB. With the staircase pilot update
-it gave -21.20 against -21.34 dB, and earlier RTL
-with the first-order loop at kt = 3 gave -11.37 against -10.17 dB, because
-the loop's lag biased the pilot estimates and the pilot update folded the
-bias into H (tracking document, Loops). The short EVM run
-(``targets.py run evm --bursts 20 --chunk 20``) gives -20.76 against
--20.76 dB, with the twin's limits as before them, because the limits move
-no burst of that run by as much as 0.01 dB. It gave -20.62 against -20.62 dB with the staircase update, and
--20.59 against -20.58 dB before the second-order loop. A figure of -19.88 dB
-for both came from an earlier design of the DC snapshots that counted every
-slot (conditioner document, DC estimate of a burst).
-
-The EVM runs start each chunk from reset, so the first two bursts of a chunk
-take a DC estimate from 1,023 slots after reset, 11 LSB off the scene's
-(23, -17) offset. A burst among them whose carrier offset puts the residue
-on a preamble bin loses several dB. In the fourth chunk of the run above
-(seed 3004) the second burst, at -19.96 spacings, gives -15.48 dB in the
-bit-true model and -15.47 dB in the twin, against -23 dB with the true
-offset subtracted. Almost all of that error sits on the one bin where the
-residue lands. Before the twin's points were limited, the twin gave
--11.56 dB for that burst, and the chunk's RTL figure was 0.9 dB better than
-the twin's. With the limits the chunk gives -20.18 against -20.17 dB. The absolute level of these runs is also set by the scene's IQ
-imbalance, which stays uncorrected at the reset registers (``IQ_EN`` low)
-and costs about 1.5 dB (model, seed 3001: -20.76 dB against -22.31 dB without
-the imbalance). The twin sees the same conditioned samples as the RTL, so
-the target's comparison holds either way.
+peak backlog it sees, which ``BUF_PEAK`` reads the same. The S3 case
+receives every burst with a peak backlog of 7,548 samples against a budget
+of 11,952, and the long-then-short pattern with 4,562. The 100 random
+bursts of ``make targets`` (seed 5001) are all received in both builds,
+timed inside their CPs, with at most six contexts in use, a peak backlog of
+7,544 samples and the FFT output never waiting, and the 19 tests of the
+long continuous suite pass.
 
 Estimation bounds
 -----------------
