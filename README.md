@@ -126,10 +126,10 @@ their versions, are described in `tools/README.rst`.
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,562 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
-| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,131,080 cells, +65 ps by the estimate, -208 ps on the netlist's own timing; sync-only build 1,075,589 cells, +2 ps, -283 ps on the netlist; no array over 4,096 bits (RTL with the register copies in the demapper and the FFT, before the pipelined channel store and the detection changes) | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
+| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,168,678 cells, +8 ps by the estimate, -369 ps on the netlist's own timing; sync-only build 1,117,276 cells, 0 ps by the estimate, -295 ps on the netlist; no array over 4,096 bits | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
 | Synthesis per unit | every unit meets by the estimate, the double correlator with 0 ps to spare; controller 134,955 cells with 56 contexts in the record store (RTL before this release's changes) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
-| Layout, 450 MHz, WC and BC | every unit of the build list passes in its own run (14 of 14): routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL; all 14 on this release's RTL with the released reset timed into every data and reset pin, lowest recovery slack +334 ps and lowest removal slack +26 ps; `mch_chest` on 56 fakeram7_256x256 macros, WC setup +33 ps, BC hold +14 ps (4) | every unit | `make pnr UNIT=...` (`pnr/README.rst`) |
-| Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset (RTL with the register copies, before the pipelined channel store and the detection changes) | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
+| Layout, 450 MHz, WC and BC | all 14 units of the build list pass in one run: routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL, with the released reset timed into every data and reset pin; lowest WC setup +33 ps and BC hold +14 ps (`mch_chest`, on 56 fakeram7_256x256 macros), lowest recovery +442 ps and removal +26 ps (4) | every unit | `make pnr` (`pnr/README.rst`) |
+| Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Hold buffers added by layout, `mch_ctrl` and `mch_fft` | 6,389 and 17,950, against 65,914 and 96,446 before; hold uncertainty 20 ps (50 ps kept for setup), BC hold +21.8 and +16.5 ps after routing | | `make pnr UNIT=mch_ctrl`, `make pnr UNIT=mch_fft` (`pnr/README.rst`, Hold repair cost) |
 | Model vector generation, 100 random back-to-back bursts | 96 s, against 2,132 s before the model conditioned each scene once; the vectors of 126 scenario and build pairs byte-identical | grows with the burst count | `python3 -m mchmodel.vectors` (`dv/model/README.rst`) |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,268 of 3,284), 99.6 % of branch points (1,852 of 1,860), 37 of 37 cover points, no exclusions, 385 tests, all passing, in 718 s at -j 8 on a loaded machine | 90 %, every cover point | `make coverage` |
@@ -157,9 +157,9 @@ registers, lowers the absolute figure by about 1.5 dB more.
 timed inside the CP, and the core checker and `BUF_PEAK` gave the same peak
 backlog. The ten-burst version in `make test` (`top_b2b_random10_*`) passes
 too.
-(4) The router's figures for each unit, the flows they ran on and the
-earlier failing attempts at `mch_chest` are in `pnr/README.rst`. `make pnr`
-with no unit has not been run.
+(4) On commit d05ab4f, 72 minutes for the 14 units. The router's figures
+for each unit and the earlier failing attempts at `mch_chest` are in
+`pnr/README.rst`.
 ## Known issues
 
 The block is not yet at version 1.0: what is missing is listed here, and each
@@ -214,33 +214,25 @@ item is also described where it arises.
   freezes the loop, the case in which the energy floor judges compensated
   samples (`doc/design_review.rst`, J1). A unit test covers steps on both
   sides of the relatch sample.
-- Layout is unit by unit. Every unit of the build list passes in its own
-  `make pnr UNIT=...`, with the released reset timed, but `make pnr` with
-  no unit has not been run. The
-  top, which holds the reset synchronizer, and the skid stages of the core
-  are in no layout, so the release from the synchronizer to each unit's
+- Layout is unit by unit: `make pnr` lays out every unit of the build list
+  in its own run, and all 14 pass with the released reset timed. The top,
+  which holds the reset synchronizer, and the skid stages of the core are
+  in no layout, so the release from the synchronizer to each unit's
   port is a budget (the unit's input delay) that no run checks
   (`syn/README.rst`, `pnr/README.rst`). A unit's port delays count from
   its median register's clock arrival, an estimate of its neighbours'
   clock. The macro placer puts each channel-store block's two macros on
   opposite edges of the die, so a group's request bits still cross it in
   one cycle.
-- Synthesis: the builds' netlist slack before layout repair is -208 ps (full
-  build) and -283 ps (sync-only build), in multiplier stages of about ten
-  units, on the RTL with the register copies in the demapper and the FFT
-  (`syn/README.rst`). The two paths named before (one modulation register
-  into the demapper's rounding, an FFT twiddle product) no longer limit.
-  Both builds meet by the estimate, and each unit is repaired in its own
-  layout. The split of the FFT's twiddle products adds 10,664 cells and did
-  not improve the FFT's own netlist timing. Synthesized again with the
-  released reset timed, on the RTL before this release's detection and DC
-  changes, the sync-only build gives 1,115,665 cells, +38 ps by the
-  estimate and -300 ps on the netlist, in the conditioner's multipliers;
-  the full build was not synthesized again.
+- Synthesis: the builds' netlist slack before layout repair is -369 ps (full
+  build, the conditioner's DC accumulator) and -295 ps (sync-only build, an
+  FFT twiddle product), in stages of nine or ten units (`syn/README.rst`).
+  Both builds meet by the estimate, and each of these units meets the clock
+  in its own layout.
 - Clock uncertainty on hold is 20 ps (setup keeps 50 ps), an estimate for a
   check that sees no period jitter; the platform gives no derating to
-  measure it against. `mch_chest` ends routing with +14.0 ps of BC hold and
-  `mch_ctrl` with +19.7 ps, under the 20 ps repair margin but not negative.
+  measure it against. `mch_chest` ends routing with +14.0 ps of BC hold,
+  under the 20 ps repair margin but not negative.
 - Every link from binding to DONE is proved on its own ports and the
   composed bound is their sum (`dv/formal/README.rst`, Binding to DONE), but
   no single proof covers the chain. The controller, reorder, channel-store,
