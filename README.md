@@ -189,11 +189,10 @@ item is also described where it arises.
   on-time window armed less than CP - 16 positions ahead of its start, can
   be refused with a TIMEOUT report, because there the window's reach ends
   16 positions before the opening so that no burst that began before the
-  DC snapshot is bound. In the model, with the burst at the opening
-  (N = 1,024, CP = 128), 15 % were refused at 0 dB on four chains, 18 % at
-  -3 dB on one chain with five pairs and 38 % with one pair
-  (`doc/design_review.rst`, L1). Elsewhere the reach extends a full CP
-  beyond the window.
+  DC snapshot is bound. At the target SNRs the review refused up to a
+  third of the bursts right at such an opening in the model, and few 32
+  positions after it (`doc/design_review.rst`, L1). Elsewhere the reach
+  extends a full CP beyond the window.
 - With K > 1, a burst one pair spacing before or after its window can be
   bound through a neighbouring pair and is then timed that spacing away
   (`doc/design_review.rst`, L3). A burst further outside its window than
