@@ -89,6 +89,15 @@ def opening(arm_time, descriptor):
     return late, open_time, nothing_left
 
 
+def lead(arm_time, descriptor):
+    """Positions from the earliest opening T + N + CP + 64 to the opening, saturated, zero when late."""
+    late, open_time, _nothing = opening(arm_time, descriptor)
+    if late:
+        return 0
+    ready = arm_time + descriptor.n + descriptor.cp + WARMUP_EXTRA
+    return min(open_time - ready, (1 << defs.MCH_ARM_LEAD_W) - 1)
+
+
 def searched(descriptor, open_time):
     """W', the positions a window searches: O .. start + W - 1, so a late window searches what is left."""
     return descriptor.start + descriptor.win - open_time if open_time > descriptor.start else descriptor.win
