@@ -574,17 +574,16 @@ Results
 =======================================  =======================  =======================  ============
 Run                                      Line points              Branch points            Cover points
 =======================================  =======================  =======================  ============
-``make coverage``                        3,268 of 3,284 (99.5 %)  1,852 of 1,860 (99.6 %)  37 of 37
+``make coverage``                        3,274 of 3,290 (99.5 %)  1,865 of 1,874 (99.5 %)  37 of 37
 =======================================  =======================  =======================  ============
 
-The run took 718 s at ``-j 8`` on a loaded machine, and all 385 of its
-tests passed.
+The run took 481 s at ``-j 8`` in ``.ci/run`` from a clean clone, and all
+410 of its tests passed.
 
 Five constant tables written as ``case`` statements (``mch_derot_sin``,
 ``mch_trig_rom``, ``mch_track_sine``, ``mch_cdet_recip`` and
 ``mch_eqdm_seed``) held 2,125 of the line points in an earlier run, when
-the logic alone reached 1,041 of its 1,054 line points (98.8 %). Four of
-the 16 line points missed now are in those tables. A run of every suite of
+the logic alone reached 1,041 of its 1,054 line points (98.8 %). A run of every suite of
 ``make test`` (``--suites all``) gave the same line and branch figures in
 that earlier run, so the tests left out reached nothing more.
 
