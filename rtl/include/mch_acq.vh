@@ -40,6 +40,9 @@ localparam integer MCH_ACQ_SC_AW = 8;
 localparam integer MCH_ACQ_SPROD_W = 20;
 localparam integer MCH_ACQ_S_W = 30;
 localparam integer MCH_ACQ_T_W = 32;
+// bit length of the first pass's own term, kept beside T in every curve entry
+localparam integer MCH_ACQ_E0_W = 5;
+localparam integer MCH_ACQ_ENTRY_W = MCH_ACQ_T_W + MCH_ACQ_E0_W;
 localparam integer MCH_ACQ_CURVE_WORDS = MCH_CURVE_DEPTH / 2;
 localparam integer MCH_ACQ_CURVE_AW = 12;
 localparam integer MCH_ACQ_IDX_W = 14;
