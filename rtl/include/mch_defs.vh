@@ -28,11 +28,11 @@ localparam integer MCH_WIN_MAX = 2048;
 localparam integer MCH_SPAN_W = 12;
 // binding region: lead of an arming, and the allowance before its earliest opening
 localparam integer MCH_ARM_LEAD_W = 12;
-localparam integer MCH_REACH_EARLY = 80;
+localparam integer MCH_REACH_EARLY = 144;
 // largest difference of bit length between the first and last passes' own terms at the peak
-localparam integer MCH_PASS_SPREAD = 2;
+localparam integer MCH_PASS_SPREAD = 3;
 // DC checkpoints every 2^MCH_DC_CKPT_LOG2 sample times, for snapshots that take an older estimate
-localparam integer MCH_DC_CKPT_LOG2 = 8;
+localparam integer MCH_DC_CKPT_LOG2 = 9;
 localparam integer MCH_CURVE_DEPTH = 8192;
 localparam integer MCH_PAIRS_W = 3;
 localparam integer MCH_PAIRS_MAX = 5;
