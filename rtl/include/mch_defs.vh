@@ -28,7 +28,7 @@ localparam integer MCH_WIN_MAX = 2048;
 localparam integer MCH_SPAN_W = 12;
 // binding region: lead of an arming, and the allowance before its earliest opening
 localparam integer MCH_ARM_LEAD_W = 12;
-localparam integer MCH_REACH_EARLY = 144;
+localparam integer MCH_REACH_EARLY = 80;
 // largest difference of bit length between the first and last passes' own terms at the peak
 localparam integer MCH_PASS_SPREAD = 3;
 // DC checkpoints every 2^MCH_DC_CKPT_LOG2 sample times, for snapshots that take an older estimate
