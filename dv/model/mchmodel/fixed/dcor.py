@@ -42,25 +42,60 @@ def geometry(open_time, nlog2, cp, win, pairs, space, span):
     return dict(base=base, delta=delta, length=length, pairs=pairs)
 
 
-def outside_reach(curve, ip, left, right, span, win, cp, lead, delivered=None):
-    """The first tested curve index outside the reach with a curve above T(ip), or None.
+def allowances(cp, span, lead):
+    """(g, a): the peak allowance min(CP, span) and the early allowance min(CP/2, lead + MCH_REACH_EARLY)."""
+    return min(cp, span), min(cp // 2, lead + defs.MCH_REACH_EARLY)
 
-    left and right are the edges, or None where the search found none. The
-    reach runs from span - min(CP, lead + 16, span - 1) to
-    span + W' - 1 + min(CP, span - 1). Tested are the indices between the
-    edges, and the span limit itself on a side without an edge. On the right
-    only the indices that the last pass delivered (a bool mask) are seen.
+
+def own_bits(value):
+    """bitlen of a 30-bit own term S, 0 for 0."""
+    return (int(value) & ((1 << S_WIDTH) - 1)).bit_length()
+
+
+def peak_index(curve, low, high, delivered):
+    """The first maximum of curve over low .. high among the delivered positions, or None."""
+    region = np.arange(low, high + 1)
+    region = region[delivered[region]]
+    if not len(region):
+        return None
+    return int(region[int(np.argmax(curve[region]))])
+
+
+def edge_search(curve, ip, span, x_limit, y_limit, delivered, compare=None):
+    """(Lf, R, left found, right found) around the peak at ip.
+
+    R is the first delivered i in ip+1 .. ip+span below y_limit, or ip + span; Lf the largest i in
+    max(ip - span, 0) .. ip-1 below x_limit, or max(ip - span, 0). compare(value, limit) is value < limit
+    unless given.
     """
-    low = span - min(cp, lead + defs.MCH_REACH_EARLY, span - 1)
-    high = span + win - 1 + min(cp, span - 1)
-    first = ip - span if left is None else left + 1
-    last = ip + span if right is None else right - 1
-    tested = np.arange(first, last + 1)
-    if delivered is not None:
-        tested = tested[(tested < ip) | delivered[tested]]
-    tested = tested[(tested < low) | (tested > high)]
-    above = tested[curve[tested] > curve[ip]]
-    return int(above[0]) if len(above) else None
+    below = compare or (lambda value, limit: value < limit)
+    right = None
+    for i in range(ip + 1, min(ip + span, len(curve) - 1) + 1):
+        if not delivered[i]:
+            break
+        if below(curve[i], y_limit):
+            right = i
+            break
+    low = max(ip - span, 0)
+    left = None
+    for i in range(ip - 1, low - 1, -1):
+        if below(curve[i], x_limit):
+            left = i
+            break
+    return (low if left is None else left, ip + span if right is None else right, left is not None,
+            right is not None)
+
+
+def refusal(peak_value, threshold, lag_index, win, cp, early, pairs, own_first, own_last):
+    """None for a found window, else why not: 'threshold', 'region' (j outside -(a + CP/2) .. W'-1) or
+    'passes' (the first and last passes' own terms more than MCH_PASS_SPREAD bits apart)."""
+    if peak_value < threshold:
+        return "threshold"
+    if not -(early + cp // 2) <= lag_index <= win - 1:
+        return "region"
+    if pairs > 1 and abs(own_first - own_last) > defs.MCH_PASS_SPREAD:
+        return "passes"
+    return None
 
 
 def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, edge_x, edge_y, backoff,
@@ -74,7 +109,10 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     the effective span. lead is the controller's positions from the earliest
     opening to the opening (zero when late). Returns a dict with found,
     timing, peak, lags (3, 2), flags and, for checking, the curve, ip, left,
-    right, hold index and outside, the index that failed the reach or None.
+    right, hold index, the own-term bit lengths e0 and eL at ip, decided (pd) and
+    lag_index (j) where the edges were searched, and refused: None when found or
+    below the threshold, 'region' when j lies outside the binding region and
+    'passes' when the own terms differ by more than MCH_PASS_SPREAD bits.
     """
     n = 1 << nlog2
     shape = geometry(open_time, nlog2, cp, win, pairs, space, span)
@@ -84,11 +122,13 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     curve = np.zeros(length, dtype=np.int64)
     lag_sum = np.zeros((win, 3, 2), dtype=np.int64)
     index = np.arange(length)
+    own = []
     for k in range(pairs):
         positions = base + k * delta + index - first_time
         delivered = (positions >= 0) & (positions < len(second))
         values = np.zeros(length, dtype=np.int64)
         values[delivered] = second[positions[delivered]]
+        own.append(values)
         curve = wrap(curve + values, 32)
         lag_positions = positions[span:span + win]
         lag_delivered = delivered[span:span + win]
@@ -105,44 +145,34 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
 
     crossing = np.flatnonzero(curve >= thr_det)
     hold_index = int(crossing[0]) if len(crossing) else None
-    window = curve[span:span + win]
-    ip = span + int(np.argmax(window))
-    peak_value = int(curve[ip])
+    # the peak over the window proper widened by g on both sides, among the last pass's positions
+    peak_allowance, early = allowances(cp, span, lead)
+    ip = peak_index(curve, span - peak_allowance, span + win - 1 + peak_allowance, delivered)
+    peak_value = 0 if ip is None else int(curve[ip])
+    if ip is None:
+        ip = span - peak_allowance
     peak_word = min((1 << 16) - 1, peak_value // (8 * pairs * cp))
     result = dict(found=False, timing=0, peak=peak_word, lags=np.zeros((3, 2), dtype=np.int64), flags=flags,
                   curve=curve, ip=ip, left=None, right=None, hold_index=hold_index, base=base, delta=delta,
-                  outside=None)
+                  refused=None, e0=None, el=None, decided=None, lag_index=None)
     if peak_value < thr_det:
         return result
 
-    right_limit = frac(y, peak_value)
-    right_edge = None
-    for i in range(ip + 1, min(ip + span, length - 1) + 1):
-        if curve[i] < right_limit:
-            right_edge = i
-            break
-    left_limit = frac(x, peak_value)
-    left_edge = None
-    for i in range(ip - 1, ip - span - 1, -1):
-        if i >= 0 and curve[i] < left_limit:
-            left_edge = i
-            break
-    right = ip + span if right_edge is None else right_edge
-    left = ip - span if left_edge is None else left_edge
-
-    # a higher curve outside the reach means the burst lies outside the window
-    outside = outside_reach(curve, ip, left_edge, right_edge, span, win, cp, lead, delivered)
-    if outside is not None:
-        result.update(left=left, right=right, outside=outside)
+    left, right, _left_found, _right_found = edge_search(curve, ip, span, frac(x, peak_value),
+                                                         frac(y, peak_value), delivered)
+    # own terms: pass 0's bit length stored beside T, read as 0 where pass 0 never delivered the position
+    own_first = own_bits(own[0][ip])
+    own_last = own_bits(own[-1][ip])
+    decided = ((left + right) >> 1) - z
+    lag_index = decided - span
+    result.update(left=left, right=right, e0=own_first, el=own_last, decided=decided, lag_index=lag_index)
+    refused = refusal(peak_value, thr_det, lag_index, win, cp, early, pairs, own_first, own_last)
+    if refused is not None:
+        result.update(refused=refused)
         return result
 
-    middle = (left + right) >> 1
-    decided = middle - z
     timing = base + (pairs - 1) * delta + decided - (n - 1)
-    lag_index = decided - span
-    clamped = min(max(lag_index, 0), win - 1)
-    if clamped != lag_index:
+    if lag_index < 0:
         flags |= 1 << 9
-    result.update(found=True, timing=timing, lags=lag_sum[clamped], flags=flags, left=left, right=right,
-                  decided=decided)
+    result.update(found=True, timing=timing, lags=lag_sum[max(lag_index, 0)], flags=flags)
     return result
