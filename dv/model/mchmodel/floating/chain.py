@@ -44,6 +44,12 @@ def metric_and_lags(samples, nlog2, chain_mask, floor_word=0):
     return metric, normalised
 
 
+def own_bits(value):
+    """The bit length that the bit-true unit gives an own term S of 16 fraction bits, 0 below one LSB."""
+    scaled = float(value) * 65536.0
+    return int(np.floor(np.log2(scaled))) + 1 if scaled >= 1.0 else 0
+
+
 def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, x, y, backoff, threshold, *,
            lead):
     """The double correlator's rules on real values; threshold and fractions as real numbers."""
@@ -59,38 +65,36 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     curve = np.zeros(length)
     lag_sum = np.zeros((win, 3), dtype=complex)
     index = np.arange(length)
+    own = []
     for k in range(pairs):
         positions = base + k * delta + index - first_time
         delivered = (positions >= 0) & (positions < len(second))
-        curve[delivered] += second[positions[delivered]]
+        values = np.zeros(length)
+        values[delivered] = second[positions[delivered]]
+        own.append(values)
+        curve += values
         window_positions = positions[span:span + win]
         window_delivered = delivered[span:span + win]
         lag_sum[window_delivered] += lags[window_positions[window_delivered]]
-    ip = span + int(np.argmax(curve[span:span + win]))
-    peak = curve[ip]
-    result = dict(found=peak >= threshold * pairs * half, peak=peak / (pairs * half), curve=curve, ip=ip)
-    if not result["found"]:
+    peak_allowance, early = fixed_dcor.allowances(cp, span, lead)
+    ip = fixed_dcor.peak_index(curve, span - peak_allowance, span + win - 1 + peak_allowance, delivered)
+    peak = 0.0 if ip is None else curve[ip]
+    ip = span - peak_allowance if ip is None else ip
+    thr_det = threshold * pairs * half
+    result = dict(found=False, peak=peak / (pairs * half), curve=curve, ip=ip, refused=None)
+    if peak < thr_det:
         return result
-    right_edge = None
-    for i in range(ip + 1, min(ip + span, length - 1) + 1):
-        if curve[i] < y * peak:
-            right_edge = i
-            break
-    left_edge = None
-    for i in range(ip - 1, ip - span - 1, -1):
-        if i >= 0 and curve[i] < x * peak:
-            left_edge = i
-            break
-    right = ip + span if right_edge is None else right_edge
-    left = ip - span if left_edge is None else left_edge
-    outside = fixed_dcor.outside_reach(curve, ip, left_edge, right_edge, span, win, cp, lead, delivered)
-    if outside is not None:
-        result.update(found=False, left=left, right=right, outside=outside)
-        return result
+    left, right, _left_found, _right_found = fixed_dcor.edge_search(curve, ip, span, x * peak, y * peak, delivered)
+    own_first, own_last = own_bits(own[0][ip]), own_bits(own[-1][ip])
     decided = ((left + right) >> 1) - backoff
-    clamped = min(max(decided - span, 0), win - 1)
-    result.update(timing=base + (pairs - 1) * delta + decided - (n - 1), lags=lag_sum[clamped], left=left,
-                  right=right, decided=decided)
+    lag_index = decided - span
+    result.update(left=left, right=right, decided=decided, lag_index=lag_index, e0=own_first, el=own_last)
+    refused = fixed_dcor.refusal(peak, thr_det, lag_index, win, cp, early, pairs, own_first, own_last)
+    if refused is not None:
+        result.update(refused=refused)
+        return result
+    result.update(found=True, timing=base + (pairs - 1) * delta + decided - (n - 1),
+                  lags=lag_sum[max(lag_index, 0)])
     return result
 
 
