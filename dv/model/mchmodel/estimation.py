@@ -103,11 +103,15 @@ def held_receive(noisy, descriptor, registers, table):
     # the window freezes the estimate from the slot after its snapshot slot, armed at time 0, and the
     # burst's DC hold keeps it frozen until 1,024 samples after its end
     _late, open_time, _nothing = ctrl.opening(0, descriptor)
-    frozen = max(ctrl.dc_snapshot_time(open_time, descriptor), DC_SNAP_AFTER_ARM) + 2
+    snapshot, old = ctrl.dc_snapshot(open_time, descriptor, 0)
+    snapshot = max(snapshot, DC_SNAP_AFTER_ARM)
     fall = result.ends + DC_TAIL + cond.HOLD_FALL_AFTER_END if result.status == 0 else noisy.shape[1] + 1
     dc_hold = np.zeros(noisy.shape[1] + 1, dtype=bool)
-    dc_hold[frozen:fall] = True
-    samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers, dc_hold)
+    dc_hold[snapshot + 2:fall] = True
+    # a snapshot of the second term takes the older checkpoint in its DC stage
+    dc_load = np.zeros(noisy.shape[1] + 1, dtype=bool)
+    dc_load[snapshot + 1] = old
+    samples = receiver_fixed.conditioned(noisy[..., 0], noisy[..., 1], registers, dc_hold, dc_load)
     return receiver_fixed.receive(samples, 0, descriptor, registers, table, 0)
 
 

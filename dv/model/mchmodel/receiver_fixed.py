@@ -37,10 +37,12 @@ class FixedResult:
     ends: int = 0                                   # sample after the last data sample
 
 
-def conditioned(adc_i, adc_q, registers, dc_hold=None):
+def conditioned(adc_i, adc_q, registers, dc_hold=None, dc_load=None, first_time=0):
     """Conditioner output of every chain: int (chains, T, 2); disabled chains are zero.
 
-    dc_hold: bool (T + 1,) level of the DC hold of every chain in each input cycle, or None.
+    dc_hold: bool (T + 1,) level of the DC hold of every chain in each input cycle, or None; dc_load: bool
+    (T + 1,) true in the DC-stage cycle of a snapshot slot that loads the older checkpoint, or None.
+    first_time is the sample time of the first slot, which places the checkpoints.
     """
     samples = np.stack([adc_i, adc_q], axis=-1).astype(np.int64)
     enabled = (registers.ctrl >> defs.MCH_CTRL_CHAIN_EN_LSB) & 0xF
@@ -48,9 +50,11 @@ def conditioned(adc_i, adc_q, registers, dc_hold=None):
     count = samples.shape[1]
     # the DC stage samples the hold one cycle after the sample's input cycle
     level = None if dc_hold is None else np.asarray(dc_hold, dtype=bool)[1:count + 1]
+    load = None if dc_load is None else np.asarray(dc_load, dtype=bool)[1:count + 1]
+    times = first_time + np.arange(count, dtype=np.int64)
     for chain in range(samples.shape[0]):
         if (enabled >> chain) & 1:
-            out[chain] = cond.condition(samples[chain], registers, chain, level)
+            out[chain] = cond.condition(samples[chain], registers, chain, level, times, load)
     return out
 
 

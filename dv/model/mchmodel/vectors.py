@@ -180,6 +180,10 @@ def build(scenario):
             raise ValueError("time_jump: a forward jump inside the scene is expected")
     built.placements = placements
     built.slot_cycle = idle_schedule(built, scenario.get("idle"))
+    # the sample time of every slot as the testbench presents it, which places the DC checkpoints
+    built.times = built.first_time + np.arange(built.length, dtype=np.int64)
+    if built.jump is not None:
+        built.times[built.times >= built.jump[0]] += built.jump[1]
     return built
 
 
@@ -373,28 +377,32 @@ def run_model(built, arith, build_name="rx"):
     adc = np.stack([built.adc_i, built.adc_q], axis=-1)
     built.holds = []
     built.dc_freezes = []
+    built.dc_loads = []
     built.hold_free = []
     built.gain_free = []
     built.presets = []
 
     # each burst adds holds and presets from its own cycles on, so the scene is conditioned once, a burst
     # at a time, and only as far as the burst at hand can read
-    cache = cond.SceneCache(adc, built.registers, built.frontend, getattr(built, "slot_cycle", None))
+    cache = cond.SceneCache(adc, built.registers, built.frontend, getattr(built, "slot_cycle", None), built.times)
 
     def condition(upto=None):
         levels = hold_levels(built.holds, cycle_count(built), built.reset)
         dc_hold = dc_hold_levels(built)
+        dc_load = dc_load_levels(built)
         if built.reset is None:
-            built.scene = cache.run(levels, built.presets, upto, dc_hold)
+            built.scene = cache.run(levels, built.presets, upto, dc_hold, dc_load)
         else:
             # a reset clears every conditioner state, so the scene restarts at the first slot after it
             release = built.reset["release"]
             parts = [cond.condition_scene(adc[:, :release], built.registers, levels[:, :release + cond.LATENCY],
                                           [p for p in built.presets if p[0] < release], built.frontend,
-                                          dc_hold=dc_hold[:release + cond.LATENCY]),
+                                          dc_hold=dc_hold[:release + cond.LATENCY],
+                                          dc_load=dc_load[:release + cond.LATENCY], times=built.times[:release]),
                      cond.condition_scene(adc[:, release:], built.registers, levels[:, release:],
                                           [(p[0] - release, p[1], p[2]) for p in built.presets if p[0] >= release],
-                                          built.frontend, dc_hold=dc_hold[release:])]
+                                          built.frontend, dc_hold=dc_hold[release:], dc_load=dc_load[release:],
+                                          times=built.times[release:])]
             built.scene = {key: np.concatenate([part[key] for part in parts], axis=1)
                            for key in ("out", "blank", "gain", "applied", "raw", "offset")}
             built.scene["steps"] = parts[0]["steps"] + [(c, t + release, w) for c, t, w in parts[1]["steps"]]
@@ -431,6 +439,10 @@ def run_model(built, arith, build_name="rx"):
             # the testbench offers the descriptor once this sample has been presented
             offered = descriptor.start - int(offered)
             placement["offered"] = offered
+            # the offer governs the capture when the window before is decided well ahead of it
+            offer_arms = None
+            if offered >= capture + SAFE_ARMING:
+                offer_arms = [offered + OFFER_ARM_RANGE[0], offered + OFFER_ARM_RANGE[-1]]
             capture = max(capture, offered)
             capture_cycles = None
         if pending_abort is not None:
@@ -470,7 +482,8 @@ def run_model(built, arith, build_name="rx"):
             raise ValueError("tag %d: window start %d is too close to its arming near %d; add gap or lead"
                              % (descriptor.tag, descriptor.start, arm))
         # the window freezes the DC estimate of every chain from the slot after its snapshot slot
-        freeze = dc_freeze(built, descriptor, open_time, capture, capture_cycles)
+        freeze = dc_freeze(built, descriptor, open_time, capture, capture_cycles,
+                           offer_arms if offered is not None else None)
         if dc_matters(built.registers):
             samples, blank = condition(horizon)
         # the detector sees no beat past the conditioned samples, so a range beyond them would change the curve
@@ -986,7 +999,7 @@ def condition_chains(built, mask, save_at=None, resume=None):
     levels = hold_levels(built.holds, cycle_count(built), built.reset)
     return cond.condition_scene(np.stack([built.adc_i, built.adc_q], axis=-1), registers, levels, built.presets,
                                 built.frontend, getattr(built, "slot_cycle", None), save_at, resume,
-                                dc_hold_levels(built))
+                                dc_hold_levels(built), dc_load_levels(built), built.times)
 
 
 # the conditioner's outputs that a later window can read: the burst buffer's samples, blanking and gain words,
@@ -1096,7 +1109,7 @@ DC_SNAP_AFTER_ARM = 32
 DC_TAIL = 1024
 
 
-def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
+def dc_freeze(built, descriptor, open_time, capture, capture_cycles, offer_arms=None):
     """The DC freeze of an armed window: [first cycle, end], open until its close.
 
     The freeze holds the slots after the window's snapshot slot, the slot with time
@@ -1104,9 +1117,16 @@ def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
     compares when s has passed by then (a window captured before any valid sample time, T = 0), so its
     level is high from the cycle after the DC stage of that slot. It ends at the close, or for a bound
     burst where its DC hold falls, 1,024 samples after its end time (end, exclusive). A close before
-    the snapshot slot leaves it empty. Where the snapshot slot depends on a capture cycle that the
-    model only bounds, the scenario is refused unless the DC loops do not move over those slots.
+    the snapshot slot leaves it empty. When the second term governs, the snapshot slot loads the older
+    checkpoint C0 instead of learning (``built.dc_loads``), unless the window closes first.
+
+    Where the snapshot slot depends on a capture cycle that the model only bounds, the scenario is
+    refused unless the DC loops do not move over those slots. A snapshot that loads C0 leaves the
+    same estimate at every slot of the range unless a checkpoint falls inside it, which is refused,
+    and the slots between the earliest and the latest snapshot slot must come out the same either way.
+    offer_arms: the earliest and latest arm time of a descriptor whose offer governs its capture, or None.
     """
+    first_term = open_time - 2 * (descriptor.n + descriptor.cp) - ctrl.DC_SNAP_AHEAD - built.first_time
     ahead = ctrl.dc_snapshot_time(open_time, descriptor) - built.first_time
     if capture_cycles is not None:
         cycles = getattr(built, "slot_cycle", None)
@@ -1115,6 +1135,9 @@ def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
         # T is the conditioner's output time in the capture cycle, the slot presented LATENCY cycles before
         arms = [slot_from(cycle - cond.LATENCY + 1) - 1 for cycle in capture_cycles]
         compares = [slot_from(cycle + DC_SNAP_AFTER_CAPTURE) for cycle in capture_cycles]
+    elif offer_arms is not None:
+        arms = [arm - built.first_time for arm in offer_arms]
+        compares = arms
     else:
         arm = capture + ARM_LATENCY - built.first_time
         arms = [arm - DC_SNAP_SPREAD, arm + DC_SNAP_SPREAD]
@@ -1122,11 +1145,82 @@ def dc_freeze(built, descriptor, open_time, capture, capture_cycles):
     if arms[0] < 0:
         arms[0] = -built.first_time
     slots = [max(ahead, arm + DC_SNAP_AFTER_ARM, compare) for arm, compare in zip(arms, compares)]
+    olds = [arm + DC_SNAP_AFTER_ARM >= first_term or first_term + built.first_time < 0 for arm in arms]
     if slots[0] != slots[1] and dc_matters(built.registers):
-        still_dc(built, max(min(slots), 0), max(slots) + 1, descriptor.tag)
+        if olds[0] != olds[1]:
+            # the snapshots that learn through their slot keep the live estimate, which must then stand still
+            still_dc(built, max(min(slots), 0), max(slots) + 1, descriptor.tag)
+        if olds[0] or olds[1]:
+            loaded_dc_agrees(built, [max(slot, 0) for slot in slots], olds, descriptor.tag)
+        else:
+            still_dc(built, max(min(slots), 0), max(slots) + 1, descriptor.tag)
     freeze = [cycle_of(built, slots[1]) + 2, None]
     built.dc_freezes.append(freeze)
+    if olds[1]:
+        built.dc_loads.append((freeze, cycle_of(built, slots[1]) + 1))
     return freeze
+
+
+def loaded_dc_agrees(built, slots, olds, tag):
+    """Refuse a snapshot that loads C0 somewhere in slots low .. high unless every slot gives the same result.
+
+    C0 is the same at every one of them unless a slot in low + 1 .. high starts a checkpoint period, and
+    the slots in low + 1 .. high are corrected with the live estimate or with the loaded one, depending on
+    the snapshot slot. The scene is therefore conditioned with the earliest and with the latest snapshot
+    slot, and the outputs of those slots and the DC loops after them (acc, C1 and C0) must agree.
+    """
+    low, high = slots
+    results = []
+    for slot, old in zip(slots, olds):
+        freeze = [cycle_of(built, slot) + 2, None]
+        built.dc_freezes.append(freeze)
+        if old:
+            built.dc_loads.append((freeze, cycle_of(built, slot) + 1))
+        try:
+            scene = condition_upto(built, high + 1)
+        finally:
+            built.dc_freezes.remove(freeze)
+            if old:
+                built.dc_loads.pop()
+        results.append([scene[key][:, low + 1:high + 1] for key in ("out", "raw")] + [scene["dc"]])
+    if all(np.array_equal(a, b) for a, b in zip(*results)):
+        return
+    inside = built.times[low + 1:high + 1]
+    boundary = inside[(inside & cond.CHECKPOINT_MASK) == 0]
+    if len(boundary) and all(olds):
+        raise ValueError("tag %d: the DC snapshot slot lies on either side of the checkpoint at sample time %d "
+                         "within the arming's uncertainty" % (tag, int(boundary[0])))
+    raise ValueError("tag %d: the DC snapshot slot depends on the arming cycle, and the live DC estimate "
+                     "differs from the older checkpoint over slots %d to %d"
+                     % (tag, int(built.times[low + 1]), int(built.times[high])))
+
+
+def condition_upto(built, upto):
+    """The conditioner's outputs of the slots before ``upto`` with the holds, freezes and loads as they stand."""
+    levels = hold_levels(built.holds, cycle_count(built), built.reset)
+    if built.reset is not None and built.reset["release"] < upto:
+        raise ValueError("the DC snapshot's range is not modelled across a reset")
+    adc = np.stack([built.adc_i, built.adc_q], axis=-1)[:, :upto]
+    cycles = getattr(built, "slot_cycle", None)
+    return cond.condition_scene(adc, built.registers, levels, built.presets, built.frontend,
+                                None if cycles is None else cycles[:upto], dc_hold=dc_hold_levels(built),
+                                dc_load=dc_load_levels(built), times=built.times[:upto])
+
+
+def dc_load_levels(built):
+    """True in the DC-stage cycle of every snapshot slot that loads the older checkpoint C0.
+
+    A close in or before that cycle drops the load with the pending time, and so does a reset.
+    """
+    levels = np.zeros(cycle_count(built) + cond.LATENCY, dtype=bool)
+    for freeze, cycle in getattr(built, "dc_loads", []):
+        if freeze[1] is not None and freeze[1] - 1 <= cycle:
+            continue
+        if built.reset is not None and built.reset["assert"] <= cycle < built.reset["release"]:
+            continue
+        if 0 <= cycle < len(levels):
+            levels[cycle] = True
+    return levels
 
 
 def still_dc(built, low, high, tag):

@@ -3,6 +3,7 @@ import copy
 
 import numpy as np
 
+from .. import defs
 from .arith import saturate, wrap
 
 LATENCY = 5
@@ -22,75 +23,116 @@ GAIN_MAX = 255
 GAIN_RESET = 0x40
 # the loop offset and its pending sum are taken modulo 1,024
 OFFSET_MODULO = 1 << 10
+CHECKPOINT_MASK = (1 << defs.MCH_DC_CKPT_LOG2) - 1
 
 
-def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None):
+def checkpoint_slots(times, count):
+    """bool (count,): the slots whose sample time has its low MCH_DC_CKPT_LOG2 bits zero.
+
+    times: int (count,) sample time of each slot, or None for the slot index itself.
+    """
+    times = np.arange(count, dtype=np.int64) if times is None else np.asarray(times, dtype=np.int64)
+    return (times & CHECKPOINT_MASK) == 0
+
+
+def datapath(samples, ctrl_word, dc_word, iq_a, iq_b, hold=None, times=None, load=None):
     """DC removal and IQ correction of one chain's slots.
 
     samples: int (T, 2) 12-bit {I, Q}; hold: bool (T,) the DC hold sampled
-    at each sample's DC stage, or None. Returns int (T, 2) before blanking.
+    at each sample's DC stage, or None; times: int (T,) the sample time of
+    each slot (None: the slot index); load: bool (T,) the snapshot slots
+    whose pending old bit is set, which load the older checkpoint C0, or
+    None. Returns int (T, 2) before blanking.
     """
     samples = np.asarray(samples, dtype=np.int64)
     count = samples.shape[0]
     if ctrl_word & 1:
         hold = np.zeros(count, dtype=bool) if hold is None else np.asarray(hold, dtype=bool)
-        out, _state = dc_removal(samples, dc_word & 0xF, hold, (0, 0))
+        out, _state = dc_removal(samples, dc_word & 0xF, hold, (0, 0), checkpoint_slots(times, count), load)
     else:
         out = samples.copy()
     return iq_correction(out, ctrl_word, iq_a, iq_b)
 
 
-def dc_removal(samples, shift, hold, state):
-    """y = x - (acc >>> k), and acc += y unless the slot is held.
+def dc_removal(samples, shift, hold, state, checkpoint=None, load=None):
+    """y = x - (acc >>> k), and acc += y unless the slot is held or loads C0.
 
-    state: (acc_i, acc_q) at the first slot. Returns (y (T, 2), acc after the last sample).
+    state: (acc_i, acc_q) at the first slot, with both checkpoints cleared.
+    checkpoint and load: bool (T,) or None, as for ``dc_run``. Returns
+    (y (T, 2), acc after the last sample).
     """
     loops = [DcLoop(state[0]), DcLoop(state[1])]
-    out = dc_run(samples, shift, hold, loops)
+    out = dc_run(samples, shift, hold, loops, checkpoint, load)
     return out, (loops[0].accumulator, loops[1].accumulator)
 
 
-def dc_run(samples, shift, hold, loops):
+def dc_run(samples, shift, hold, loops, checkpoint=None, load=None):
     """``DcLoop.slot`` over a run of slots, for both components, from the state of ``loops`` on.
 
-    The loops are left as they stand after the last slot. Returns y (T, 2).
+    checkpoint: bool (T,) the slots whose sample time starts a checkpoint
+    period; load: bool (T,) the snapshot slots that load C0. The loops are
+    left as they stand after the last slot. Returns y (T, 2).
     """
     samples = np.asarray(samples, dtype=np.int64)
-    out = np.zeros((len(samples), 2), dtype=np.int64)
+    count = len(samples)
+    out = np.zeros((count, 2), dtype=np.int64)
     frozen = np.asarray(hold, dtype=bool).tolist()
+    marks = [False] * count if checkpoint is None else np.asarray(checkpoint, dtype=bool).tolist()
+    loads = [False] * count if load is None else np.asarray(load, dtype=bool).tolist()
     for part in range(2):
         # DcLoop.slot written out, because this loop runs over every sample of a scene
         loop = loops[part]
-        accumulator = loop.accumulator
+        accumulator, newer, older = loop.accumulator, loop.newer, loop.older
         values = samples[:, part].tolist()
-        result = [0] * len(values)
+        result = [0] * count
         for index, x in enumerate(values):
             before = accumulator
             result[index] = x - (before >> shift)
-            if not frozen[index]:
+            if marks[index]:
+                older, newer = newer, before
+            if loads[index]:
+                accumulator = older
+            elif not frozen[index]:
                 accumulator = before + result[index]
                 if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
                     accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
         out[:, part] = result
-        loop.accumulator = accumulator
+        loop.accumulator, loop.newer, loop.older = accumulator, newer, older
     return out
 
 
 class DcLoop:
-    """One component's DC accumulator (conditioner document, DC estimate of a burst)."""
+    """One component's DC accumulator and its checkpoints C1 (newer) and C0 (older).
+
+    In the DC stage of a slot: a slot whose sample time starts a checkpoint
+    period moves C1 to C0 and the accumulator as it entered the slot to C1;
+    then a snapshot slot with its old bit loads C0, which wins over a hold,
+    a held slot keeps the accumulator, and any other slot adds y. y uses the
+    accumulator that the slot entered with.
+    """
 
     def __init__(self, accumulator=0):
         self.accumulator = accumulator
+        self.newer = 0
+        self.older = 0
 
-    def slot(self, x, shift, held):
+    def slot(self, x, shift, held, checkpoint=False, load=False):
         before = self.accumulator
         y = x - (before >> shift)
-        if not held:
+        if checkpoint:
+            self.older, self.newer = self.newer, before
+        if load:
+            self.accumulator = self.older
+        elif not held:
             value = before + y
             if value >= DC_LIMIT or value < -DC_LIMIT:
                 value = ((value + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
             self.accumulator = value
         return y
+
+    def clear(self):
+        """DC_EN low, a disabled chain or reset."""
+        self.accumulator = self.newer = self.older = 0
 
 
 def iq_coefficients(ctrl_word, iq_a, iq_b):
@@ -108,10 +150,10 @@ def iq_correction(y, ctrl_word, iq_a, iq_b):
     return np.stack([i_out, q_out], axis=-1)
 
 
-def condition(samples, registers, chain, hold=None):
+def condition(samples, registers, chain, hold=None, times=None, load=None):
     """One chain through the datapath with its conditioner words (registers.cond[chain])."""
     words = registers.cond[chain]
-    return datapath(samples, words["CTRL"], words["DC"], words["IQ_A"], words["IQ_B"], hold)
+    return datapath(samples, words["CTRL"], words["DC"], words["IQ_A"], words["IQ_B"], hold, times, load)
 
 
 def log2a(value):
@@ -204,7 +246,7 @@ class ChainState:
 
 
 def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles=None, save_at=None,
-                    resume=None, dc_hold=None):
+                    resume=None, dc_hold=None, dc_load=None, times=None):
     """Every chain of a scene through the conditioner, one input slot per sample.
 
     adc: int (chains, T, 2) samples before the front end's gain stage.
@@ -214,14 +256,19 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
     C being the cycle after the last sample's, or None. It holds the AGC
     loops only. dc_hold: bool (C + LATENCY) the DC estimate's hold of every
     chain in each input cycle (the window freeze or cond_dc_hold), or None.
+    dc_load: bool (C + LATENCY) true in the DC-stage cycle of every snapshot
+    slot whose pending old bit is set, where acc loads C0, or None. times:
+    int (T,) the sample time of each slot, which places the checkpoints, or
+    None for the slot index.
     presets: (cycle, chain mask, word) pulses of cond_preset_valid.
     frontend: FrontEnd applying the gain words, or None for none.
     Returns dict: out (chains, T, 2) after blanking, blank (chains, T), gain
     (chains, T) the word after each slot, which shows on agc_gain from cycle
     cycles[t] + LATENCY, steps [(chain, t, word)], applied (chains, T, 2),
     the samples after the front end, raw (chains, T, 2), the output before
-    blanking (cond_out_raw), and offset (chains, T), the loop offset of each
-    slot (cond_out_offset, 0 to 1,023).
+    blanking (cond_out_raw), offset (chains, T), the loop offset of each
+    slot (cond_out_offset, 0 to 1,023), and dc (chains, 2, 3), the DC loops'
+    acc, C1 and C0 of I and Q after the last slot.
 
     save_at: a sample index at which the loop state of every chain whose gain
     can move is kept, in ``states``. resume: such a scene, whose samples
@@ -236,11 +283,14 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
         hold = np.zeros((chains, total + LATENCY), dtype=bool)
     hold = np.asarray(hold, dtype=bool)
     dc_hold = np.zeros(hold.shape[1], dtype=bool) if dc_hold is None else np.asarray(dc_hold, dtype=bool)
+    dc_load = np.zeros(len(dc_hold), dtype=bool) if dc_load is None else np.asarray(dc_load, dtype=bool)
+    marks = checkpoint_slots(times, count)
     out = np.zeros_like(adc)
     raw = np.zeros_like(adc)
     blank = np.zeros((chains, count), dtype=bool)
     gains = np.full((chains, count), GAIN_RESET, dtype=np.int64)
     offsets = np.zeros((chains, count), dtype=np.int64)
+    dc_state = np.zeros((chains, 2, 3), dtype=np.int64)
     applied = adc.copy()
     steps = []
     saved = {}
@@ -254,7 +304,8 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
             # no gain word can move: the datapath alone
             y = adc[chain]
             if state.ctrl & 1:
-                y, _ = dc_removal(y, state.shift, dc_hold[cycles + 1], (0, 0))
+                y = dc_run(y, state.shift, dc_hold[cycles + 1], state.dc_loops, marks, dc_load[cycles + 1])
+                dc_state[chain] = [[loop.accumulator, loop.newer, loop.older] for loop in state.dc_loops]
             out[chain] = iq_correction(y, state.ctrl, *registers_iq(registers, chain))
             raw[chain] = out[chain]
             continue
@@ -268,13 +319,15 @@ def condition_scene(adc, registers, hold=None, presets=(), frontend=None, cycles
                 target[chain, :start] = resume[key][chain, :start]
             steps += [(c, t, word) for c, t, word in resume["steps"] if c == chain and t < start]
         result = _chain_loop(adc[chain], state, hold[chain], chain_presets, frontend, cycles.tolist(), start,
-                             save_at, dc_hold)
+                             save_at, dc_hold, dc_load, marks)
         (out[chain, start:], blank[chain, start:], gains[chain, start:], applied[chain, start:],
          raw[chain, start:], offsets[chain, start:]) = result[:6]
         steps += [(chain, t, word) for t, word in result[6]]
         if result[7] is not None:
             saved[chain] = result[7]
-    scene = dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied, raw=raw, offset=offsets)
+        dc_state[chain] = [[loop.accumulator, loop.newer, loop.older] for loop in state.dc_loops]
+    scene = dict(out=out, blank=blank, gain=gains, steps=steps, applied=applied, raw=raw, offset=offsets,
+                 dc=dc_state)
     if save_at is not None:
         scene.update(states=saved, save_at=save_at)
     return scene
@@ -285,10 +338,12 @@ def registers_iq(registers, chain):
     return words["IQ_A"], words["IQ_B"]
 
 
-def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_at=None, dc_hold=None):
+def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_at=None, dc_hold=None,
+                dc_load=None, marks=None):
     """One chain's slots from ``start`` on, with ``state`` as it stands before that slot.
 
-    hold is the chain's AGC hold and dc_hold the DC hold in each cycle (none when None).
+    hold is the chain's AGC hold, dc_hold the DC hold and dc_load the old-estimate loads in each cycle
+    (none when None), and marks the checkpoint slots (indexed like samples, none when None).
 
     Returns the outputs from ``start`` on, the steps and a copy of the state before slot ``save_at``.
     """
@@ -334,8 +389,10 @@ def _chain_loop(samples, state, hold, presets, frontend, cycles, start=0, save_a
         # DC removal, hold sampled at the DC stage (one cycle after the input cycle)
         if dc_on:
             held_dc = dc_hold is not None and bool(dc_hold[cycle + 1])
-            y_i = state.dc_loops[0].slot(x_i, state.shift, held_dc)
-            y_q = state.dc_loops[1].slot(x_q, state.shift, held_dc)
+            load = dc_load is not None and bool(dc_load[cycle + 1])
+            mark = marks is not None and bool(marks[t])
+            y_i = state.dc_loops[0].slot(x_i, state.shift, held_dc, mark, load)
+            y_q = state.dc_loops[1].slot(x_q, state.shift, held_dc, mark, load)
         else:
             y_i, y_q = x_i, x_q
         i_out = max(-2048, min(2047, (a11 * y_i + a12 * y_q + 8192) >> 14))
@@ -431,13 +488,14 @@ class SceneCache:
     bursts and not with their square.
     """
 
-    def __init__(self, adc, registers, frontend=None, cycles=None):
+    def __init__(self, adc, registers, frontend=None, cycles=None, times=None):
         self.adc = np.asarray(adc, dtype=np.int64)
         self.registers = registers
         self.frontend = frontend
         chains, count = self.adc.shape[0], self.adc.shape[1]
         self.cycles = np.arange(count, dtype=np.int64) if cycles is None else np.asarray(cycles, dtype=np.int64)
         self.cycle_list = self.cycles.tolist()
+        self.marks = checkpoint_slots(times, count)
         self.out = np.zeros_like(self.adc)
         self.blank = np.zeros((chains, count), dtype=bool)
         self.gain = np.full((chains, count), GAIN_RESET, dtype=np.int64)
@@ -447,13 +505,14 @@ class SceneCache:
         self.steps = [[] for _ in range(chains)]
         self.hold = None
         self.dc_hold = None
+        self.dc_load = None
         self.presets = [None] * chains
         self.states = [None] * chains
         self.valid = [0] * chains
 
-    def run(self, hold, presets=(), upto=None, dc_hold=None):
-        """``condition_scene(adc, registers, hold, presets, frontend, cycles, dc_hold=dc_hold)`` for the slots
-        before ``upto``.
+    def run(self, hold, presets=(), upto=None, dc_hold=None, dc_load=None):
+        """``condition_scene(adc, registers, hold, presets, frontend, cycles, dc_hold=dc_hold,
+        dc_load=dc_load, times=times)`` for the slots before ``upto``.
 
         The arrays hold only those slots, and the steps only theirs. None
         stands for the whole scene. The arrays are views of the cache's own,
@@ -466,11 +525,17 @@ class SceneCache:
             hold = np.zeros((chains, total + LATENCY), dtype=bool)
         hold = np.asarray(hold, dtype=bool)
         dc_hold = np.zeros(hold.shape[1], dtype=bool) if dc_hold is None else np.asarray(dc_hold, dtype=bool)
+        dc_load = np.zeros(len(dc_hold), dtype=bool) if dc_load is None else np.asarray(dc_load, dtype=bool)
         dc_changed = None
         if self.dc_hold is not None:
-            differ = np.flatnonzero(self.dc_hold != dc_hold) if len(self.dc_hold) == len(dc_hold) else [0]
-            dc_changed = int(differ[0]) if len(differ) else None
+            changes = []
+            for before, now in ((self.dc_hold, dc_hold), (self.dc_load, dc_load)):
+                differ = np.flatnonzero(before != now) if len(before) == len(now) else [0]
+                if len(differ):
+                    changes.append(int(differ[0]))
+            dc_changed = min(changes) if changes else None
         self.dc_hold = dc_hold.copy()
+        self.dc_load = dc_load.copy()
         enabled = (self.registers.ctrl >> 4) & 0xF
         for chain in range(chains):
             if not (enabled >> chain) & 1:
@@ -540,7 +605,8 @@ class SceneCache:
             # no gain word can move: the datapath alone, as condition_scene runs it
             y = self.adc[chain, start:stop]
             if words["CTRL"] & 1:
-                y = dc_run(y, words["DC"] & 0xF, self.dc_hold[self.cycles[start:stop] + 1], state)
+                y = dc_run(y, words["DC"] & 0xF, self.dc_hold[self.cycles[start:stop] + 1], state,
+                           self.marks[start:stop], self.dc_load[self.cycles[start:stop] + 1])
             self.out[chain, start:stop] = iq_correction(y, words["CTRL"], words["IQ_A"], words["IQ_B"])
             self.raw[chain, start:stop] = self.out[chain, start:stop]
             return state
@@ -548,7 +614,7 @@ class SceneCache:
         end = min(stop + 1, self.adc.shape[1])
         keep = stop - start if stop < self.adc.shape[1] else None
         result = _chain_loop(self.adc[chain, start:end], state, hold, presets, self.frontend,
-                             self.cycle_list[start:end], 0, keep, self.dc_hold)
+                             self.cycle_list[start:end], 0, keep, self.dc_hold, self.dc_load, self.marks[start:end])
         length = stop - start
         self.out[chain, start:stop] = result[0][:length]
         self.blank[chain, start:stop] = result[1][:length]

@@ -105,9 +105,17 @@ def searched(descriptor, open_time):
 
 # samples from a window's DC snapshot time back to open - 2(N + CP) (burst controller document, DC snapshot
 # time and hold)
-DC_SNAP_AHEAD = 32
+DC_SNAP_AHEAD = defs.MCH_DC_SNAP_AHEAD
 
 
 def dc_snapshot_time(open_time, descriptor):
     """The snapshot time s = open - 2(N + CP) - 32 of an armed window, or 0 where that is negative."""
     return max(open_time - 2 * (descriptor.n + descriptor.cp) - DC_SNAP_AHEAD, 0)
+
+
+def dc_snapshot(open_time, descriptor, arm_time):
+    """(s, old) of an armed window: s = max(open - 2(N + CP) - 32, T + 32), and ctrl_dc_snap_old, set when
+    the second term governs (it is at least the first, or the first is negative)."""
+    first = open_time - 2 * (descriptor.n + descriptor.cp) - DC_SNAP_AHEAD
+    second = arm_time + DC_SNAP_AHEAD
+    return max(first, second), second >= first or first < 0
