@@ -1,10 +1,21 @@
 // Bound checker of the double correlator: window life cycle, one hold and one decision per arm,
-// and the reach test of a found window
+// and every decision against a curve rebuilt from the metric beats at the unit's ports
 module mch_dcor_chk (
     clk,
     rst_n,
+    dcor_met_valid,
+    dcor_met_time,
+    dcor_met_first,
+    dcor_met_metric,
     dcor_arm_valid,
+    dcor_arm_ctx,
+    dcor_arm_open,
+    dcor_arm_late,
+    dcor_arm_lead,
     dcor_abort_valid,
+    dcor_abort_ctx,
+    dcor_rec_valid,
+    dcor_rec_data,
     dcor_hold_valid,
     dcor_dec_valid,
     dcor_dec_found,
@@ -16,41 +27,30 @@ module mch_dcor_chk (
     beat_valid_s1,
     beat_first_s1,
     curve_scan_valid,
-    lag_scan_valid_q,
-    lead_q,
-    cp_q,
-    win_q,
-    span_q,
-    pairs_q,
-    thr_det_q,
-    reach_low_q,
-    reach_high_q,
-    first_pass,
-    first_index,
-    have_peak,
-    peak,
-    peak_index,
-    left_index,
-    right_index,
-    stream_curve,
-    stream_window,
-    stream_index,
-    stream_value,
-    scan_data_valid,
-    scan_data_addr,
-    scan_data
+    lag_scan_valid_q
 );
 
   `include "mch_all.vh"
   `include "mch_acq.vh"
 
-  localparam integer IdxW = MCH_ACQ_IDX_W;
-  localparam integer ValueW = MCH_ACQ_T_W;
+  localparam integer Entries = 1 << (MCH_ACQ_CURVE_AW + 1);
+  localparam integer History = 1024;
 
   input wire clk;
   input wire rst_n;
+  input wire dcor_met_valid;
+  input wire [MCH_TIME_W-1:0] dcor_met_time;
+  input wire dcor_met_first;
+  input wire [MCH_MET_W-1:0] dcor_met_metric;
   input wire dcor_arm_valid;
+  input wire [MCH_CTX_W-1:0] dcor_arm_ctx;
+  input wire [MCH_TIME_W-1:0] dcor_arm_open;
+  input wire dcor_arm_late;
+  input wire [MCH_ARM_LEAD_W-1:0] dcor_arm_lead;
   input wire dcor_abort_valid;
+  input wire [MCH_CTX_W-1:0] dcor_abort_ctx;
+  input wire dcor_rec_valid;
+  input wire [MCH_CTX_REC_W-1:0] dcor_rec_data;
   input wire dcor_hold_valid;
   input wire dcor_dec_valid;
   input wire dcor_dec_found;
@@ -63,34 +63,10 @@ module mch_dcor_chk (
   input wire beat_first_s1;
   input wire curve_scan_valid;
   input wire lag_scan_valid_q;
-  input wire [MCH_ARM_LEAD_W-1:0] lead_q;
-  input wire [MCH_CP_W-1:0] cp_q;
-  input wire [MCH_WIN_W-1:0] win_q;
-  input wire [MCH_SPAN_W-1:0] span_q;
-  input wire [MCH_PAIRS_W-1:0] pairs_q;
-  input wire [ValueW-1:0] thr_det_q;
-  input wire [IdxW-1:0] reach_low_q;
-  input wire [IdxW-1:0] reach_high_q;
-  input wire [MCH_ACQ_PASS_W-1:0] first_pass;
-  input wire [IdxW-1:0] first_index;
-  input wire have_peak;
-  input wire [ValueW-1:0] peak;
-  input wire [IdxW-1:0] peak_index;
-  input wire [IdxW-1:0] left_index;
-  input wire [IdxW-1:0] right_index;
-  input wire stream_curve;
-  input wire stream_window;
-  input wire [IdxW-1:0] stream_index;
-  input wire [ValueW-1:0] stream_value;
-  input wire scan_data_valid;
-  input wire [MCH_ACQ_CURVE_AW-1:0] scan_data_addr;
-  input wire [2*ValueW-1:0] scan_data;
 
   localparam [3:0] StIdle = 4'd0;
   localparam [3:0] StArm = 4'd1;
   localparam [3:0] StSetup = 4'd2;
-  localparam [3:0] StWait = 4'd3;
-  localparam [3:0] StPrep = 4'd5;
   localparam [3:0] StScan = 4'd6;
   localparam [3:0] StLag = 4'd8;
   localparam [3:0] StFinish = 4'd9;
@@ -157,107 +133,279 @@ module mch_dcor_chk (
       {dcor_dec_found, dcor_dec_timing, dcor_dec_peak, dcor_dec_lags, dcor_dec_flags}
   ));
 
-  // The reach, from the checker's own arithmetic: span - min(CP, lead + 16, span - 1) to
-  // span + W' - 1 + min(CP, span - 1).
-  int reach_left;
-  int reach_right;
-  int reach_low;
-  int reach_high;
-  always_comb begin
-    reach_left = int'(cp_q);
-    if (int'(lead_q) + MCH_REACH_EARLY < reach_left) reach_left = int'(lead_q) + MCH_REACH_EARLY;
-    if (int'(span_q) - 1 < reach_left) reach_left = int'(span_q) - 1;
-    reach_right = int'(cp_q);
-    if (int'(span_q) - 1 < reach_right) reach_right = int'(span_q) - 1;
-    reach_low = int'(span_q) - reach_left;
-    reach_high = int'(span_q) + int'(win_q) - 1 + reach_right;
-  end
-
-  a_reach_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state_q >= StWait && state_q <= StFinish |->
-        int'(reach_low_q) == reach_low && int'(reach_high_q) == reach_high);
-
-  // Own view of the last pass: the first maximum over the window, the first position past the
-  // reach above it, and the highest scanned position before the reach above it.
-  logic own_have_q;
-  logic [ValueW-1:0] own_peak_q;
-  logic [IdxW-1:0] own_index_q;
-  logic right_above_q;
-  logic [IdxW-1:0] right_above_index_q;
-  logic left_above_q;
-  int left_above_index_q;
-
-  function automatic logic written(int position);
-    return (first_pass != pairs_q - 1'b1) || (position >= int'(first_index));
+  // Own view of the window: configuration from the record, the second correlation of the beats,
+  // the curve with pass 0's own-term bit length per index, and the last pass's peak and right edge
+  function automatic int bit_length(longint value);
+    int length = 0;
+    while (value > 0) begin
+      value = value >>> 1;
+      length++;
+    end
+    return length;
   endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      own_have_q <= 1'b0;
-      own_peak_q <= '0;
-      own_index_q <= '0;
-      right_above_q <= 1'b0;
-      right_above_index_q <= '0;
-    end else if (dcor_arm_valid) begin
-      own_have_q <= 1'b0;
-      right_above_q <= 1'b0;
-    end else if (stream_curve) begin
-      if (stream_window && (!own_have_q || stream_value > own_peak_q)) begin
-        own_have_q <= 1'b1;
-        own_peak_q <= stream_value;
-        own_index_q <= stream_index;
-        right_above_q <= 1'b0;
-      end else if (own_have_q && !right_above_q && int'(stream_index) > reach_high &&
-                   stream_value > own_peak_q) begin
-        right_above_q <= 1'b1;
-        right_above_index_q <= stream_index;
-      end
-    end
-  end
+  function automatic longint frac_of(longint fraction, longint value);
+    return fraction * (value >>> 16) + ((fraction * (value & 64'hFFFF)) >>> 16);
+  endfunction
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    logic above;
-    int highest;
-    int position;
-    logic [ValueW-1:0] value;
+  bit armed;
+  bit configured;
+  bit started;
+  bit jumped;
+  bit late;
+  bit [MCH_CTX_W-1:0] ctx;
+  longint opening;
+  int lead;
+  int n;
+  int cp;
+  int searched;
+  int pairs;
+  longint delta;
+  int span;
+  int length;
+  longint edge_x;
+  longint edge_y;
+  int backoff;
+  longint thr_det;
+  int allowance;
+  int early;
+  longint base;
+
+  longint beats;
+  longint last_time;
+  longint sum;
+  longint metric_history[History];
+  longint product_history[History];
+  longint curve[Entries];
+  int curve_pass[Entries];
+  int first_bits[Entries];
+
+  bit have_peak;
+  longint peak;
+  int peak_index;
+  int peak_first_bits;
+  int peak_last_bits;
+  bit right_found;
+  int right_index;
+  bit pass_ended;
+  longint cycle;
+  longint end_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    longint rel;
+    longint metric_value;
+    longint delayed;
+    longint product;
+    longint term;
+    longint value;
+    int pass;
+    int index;
+    int half;
+    int size_coef;
+    int cp_coef;
+    longint start;
+    int win;
     if (!rst_n) begin
-      left_above_q <= 1'b0;
-      left_above_index_q <= 0;
-    end else if (dcor_arm_valid || state_q == StPrep) begin
-      left_above_q <= 1'b0;
-    end else if (scan_data_valid) begin
-      above = left_above_q;
-      highest = left_above_index_q;
-      for (int entry = 0; entry < 2; entry++) begin
-        position = 2 * int'(scan_data_addr) + entry;
-        value = written(position) ? scan_data[entry*ValueW+:ValueW] : '0;
-        if (position < reach_low && position >= int'(own_index_q) - int'(span_q) &&
-            value > own_peak_q && (!above || position > highest)) begin
-          above = 1'b1;
-          highest = position;
+      armed <= 1'b0;
+      configured <= 1'b0;
+      started <= 1'b0;
+      pass_ended <= 1'b0;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (dcor_arm_valid) begin
+        armed <= 1'b1;
+        configured <= 1'b0;
+        started <= 1'b0;
+        jumped <= 1'b0;
+        pass_ended <= 1'b0;
+        have_peak <= 1'b0;
+        right_found <= 1'b0;
+        ctx <= dcor_arm_ctx;
+        opening <= longint'(dcor_arm_open);
+        late <= dcor_arm_late;
+        lead <= int'(dcor_arm_lead);
+        for (int i = 0; i < Entries; i++) curve_pass[i] <= -1;
+      end else if (dcor_abort_valid && dcor_abort_ctx == ctx) begin
+        armed <= 1'b0;
+      end else if (dcor_dec_valid) begin
+        armed <= 1'b0;
+      end else if (armed) begin
+        if (dcor_rec_valid && !configured) begin
+          // descriptor and shadow words as the configuration table gives them
+          n = 1 << int'(dcor_rec_data[MCH_DESC_NLOG2_LSB+:MCH_NLOG2_W]);
+          cp = int'(dcor_rec_data[MCH_DESC_CP_LSB+:12]);
+          win = int'(dcor_rec_data[MCH_DESC_WIN_LSB+:12]);
+          pairs = int'(dcor_rec_data[MCH_DESC_PAIRS_LSB+:MCH_PAIRS_W]);
+          if (pairs == 0) pairs = 1;
+          if (pairs > 5) pairs = 5;
+          delta = longint'(dcor_rec_data[MCH_DESC_SPACING_LSB+:MCH_SPACING_W]) * (n + cp);
+          start = longint'(dcor_rec_data[MCH_DESC_START_LSB+:MCH_TIME_W]);
+          edge_x = longint'(dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_X+:16]);
+          edge_y = longint'(dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_EDGE_Y+:16]);
+          size_coef = int'($signed(dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+:16]));
+          cp_coef = int'($signed(dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_BACKOFF+16+:16]));
+          backoff = int'((longint'(size_coef) * n + 4 * longint'(cp_coef) * cp + 32768) >>> 16);
+          span = int'(dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_SPAN+:MCH_SPAN_W]);
+          if (span == 0 || span > n / 2 + cp) span = n / 2 + cp;
+          thr_det = longint'(dcor_rec_data[MCH_CTX_SHD_LSB+32*MCH_SHD_THRESH+:MCH_ACQ_THRESH_W]) *
+              pairs * (cp / 2);
+          searched = int'((start + win - opening) & 12'hFFF);
+          length = searched + 2 * span + (searched & 1);
+          base = opening - span;
+          allowance = cp < span ? cp : span;
+          early = lead + MCH_REACH_EARLY < cp / 2 ? lead + MCH_REACH_EARLY : cp / 2;
+          configured <= 1'b1;
+        end
+
+        if (dcor_met_valid && (started || dcor_met_first)) begin
+          if (dcor_met_first) begin
+            beats = 0;
+            sum = 0;
+          end else if (longint'(dcor_met_time) != last_time + 1) begin
+            // skipped positions keep stale RAM contents, which this view does not follow
+            jumped <= 1'b1;
+          end
+          started <= 1'b1;
+          last_time = longint'(dcor_met_time);
+
+          // second correlation over the last CP/2 beats
+          half = cp / 2;
+          metric_value = longint'(dcor_met_metric);
+          delayed = beats >= half ? metric_history[(beats-half)%History] : 0;
+          product = (metric_value * delayed) >>> 16;
+          sum += product - (beats >= half ? product_history[(beats-half)%History] : 0);
+          metric_history[beats%History] = metric_value;
+          product_history[beats%History] = product;
+          beats++;
+
+          // pass and curve index of the position
+          rel = longint'(dcor_met_time) - base;
+          if (rel >= 0) begin
+            pass = pairs > 1 ? int'(rel / delta) : 0;
+            index = pairs > 1 ? int'(rel % delta) : int'(rel);
+            if (pass > pairs - 1 || (pass == pairs - 1 && index >= length - 1)) begin
+              if (!pass_ended) end_cycle <= cycle;
+              pass_ended <= 1'b1;
+            end
+            if (pass < pairs && index < length) begin
+              term = sum;
+              if (pass > 0 && curve_pass[index] == pass - 1) begin
+                value = (curve[index] + term) & 64'hFFFF_FFFF;
+              end else begin
+                value = term;
+                first_bits[index] = 0;
+              end
+              if (pass == 0) first_bits[index] = bit_length(term);
+              curve[index] = value;
+              curve_pass[index] <= pass;
+              if (pass == pairs - 1) begin
+                if (index >= span - allowance && index <= span + searched - 1 + allowance &&
+                    (!have_peak || value > peak)) begin
+                  have_peak <= 1'b1;
+                  peak <= value;
+                  peak_index <= index;
+                  peak_first_bits <= first_bits[index];
+                  peak_last_bits <= bit_length(term);
+                  right_found <= 1'b0;
+                end else if (have_peak && !right_found && index > peak_index &&
+                             index <= peak_index + span && value < frac_of(edge_y, peak)) begin
+                  right_found <= 1'b1;
+                  right_index <= index;
+                end
+              end
+            end
+          end
         end
       end
-      left_above_q <= above;
-      left_above_index_q <= highest;
     end
   end
 
-  a_own_peak :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == StPrep && have_peak |-> own_have_q && own_peak_q == peak && own_index_q == peak_index);
+  // every decision against the own view, in the cycle it leaves
+  int decisions_checked;
 
-  // A tested position, Lf .. ip - 1 or ip + 1 .. R, never lies outside the reach above the peak
-  // of a found window, and a window with none is found whenever its peak meets the threshold.
-  wire reach_fail = (left_above_q && left_above_index_q >= int'(left_index)) ||
-                    (right_above_q && right_above_index_q <= right_index);
+  always @(posedge clk or negedge rst_n) begin
+    int left;
+    int right;
+    int floor_index;
+    int decided;
+    int lag;
+    int spread;
+    int bound;
+    longint limit;
+    longint value;
+    longint peak_word;
+    bit above;
+    bit found;
+    if (!rst_n) begin
+      decisions_checked <= 0;
+    end else if (dcor_dec_valid && armed && configured && started && !jumped) begin
+      decisions_checked <= decisions_checked + 1;
+      peak_word = have_peak ? peak / (8 * pairs * cp) : 0;
+      if (peak_word > 16'hFFFF) peak_word = 16'hFFFF;
+      above = have_peak && peak >= thr_det;
+      found = 1'b0;
+      lag = 0;
+      decided = 0;
+      if (above) begin
+        floor_index = peak_index - span > 0 ? peak_index - span : 0;
+        left = floor_index;
+        limit = frac_of(edge_x, peak);
+        for (int i = peak_index - 1; i >= floor_index; i--) begin
+          value = curve_pass[i] == pairs - 1 ? curve[i] : 0;
+          if (value < limit) begin
+            left = i;
+            break;
+          end
+        end
+        right = right_found ? right_index : peak_index + span;
+        decided = ((left + right) >>> 1) - backoff;
+        lag = decided - span;
+        spread = peak_first_bits - peak_last_bits;
+        found = lag >= -(early + cp / 2) && lag <= searched - 1 &&
+            (pairs == 1 || (spread <= MCH_PASS_SPREAD && -spread <= MCH_PASS_SPREAD));
+      end
 
-  a_reach_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dcor_dec_valid && dcor_dec_found |-> !reach_fail);
+      a_decision_found :
+      assert (dcor_dec_found == found)
+      else
+        $error(
+            "dcor: found %0d, expected %0d (peak %0d at %0d, lag index %0d, own terms %0d and %0d)",
+            dcor_dec_found,
+            found,
+            peak,
+            peak_index,
+            lag,
+            peak_first_bits,
+            peak_last_bits
+        );
 
-  a_reach_kept :
+      a_decision_timing :
+      assert (!found || longint'(dcor_dec_timing) == base + (pairs - 1) * delta + decided - (n - 1))
+      else
+        $error(
+            "dcor: timing %0d, expected %0d", dcor_dec_timing, base + (pairs - 1) * delta + decided - (n - 1)
+        );
+
+      a_decision_flags :
+      assert (dcor_dec_flags[MCH_FLAG_WINDOW_CLAMP] == (found && lag < 0) && dcor_dec_flags[0] == late)
+      else $error("dcor: flags %0h, lag index %0d", dcor_dec_flags, lag);
+
+      a_decision_peak :
+      assert (longint'(dcor_dec_peak) == peak_word)
+      else $error("dcor: peak word %0h, expected %0h", dcor_dec_peak, peak_word);
+
+      // the decision leaves 51 to max(span/2 + 36, 51) cycles after the end beat
+      bound = span / 2 + 36 > 51 ? span / 2 + 36 : 51;
+      a_decision_after_end :
+      assert (pass_ended && cycle - end_cycle >= 51 && cycle - end_cycle <= bound)
+      else $error("dcor: decision %0d cycles after the end beat, bounds 51 to %0d", cycle - end_cycle, bound);
+    end
+  end
+
+  // the record is in before the first beat
+  a_configured_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dcor_dec_valid && have_peak && peak >= thr_det_q && !reach_fail |-> dcor_dec_found);
+    armed && dcor_met_valid && dcor_met_first |-> configured);
 
 endmodule

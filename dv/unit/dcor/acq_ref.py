@@ -13,8 +13,10 @@ MET_MAX = (1 << 18) - 1
 COMP = [int(math.floor(16384 * 10 ** (j / 40) + 0.5)) for j in range(12)]
 COMP_LIMIT = 96
 OFFSET_MOD = 1024
-# positions before the opening that every window's reach takes in, on top of its lead
-REACH_EARLY = 16
+# early allowance of the binding region on top of the lead, and the largest bit-length
+# difference of the first and last passes' own terms at the peak
+REACH_EARLY = 80
+PASS_SPREAD = 2
 
 
 def wrap32(value):
@@ -186,6 +188,8 @@ def dcor(first_time, metric, lags, cfg):
     for k in range(pairs):
         for i in range(length):
             curve[i] += s_at(base + k * delta + i)
+    # own terms: bit length of pass 0's term (zero where pass 0 was never delivered) and of the last pass's
+    first_bits = [s_at(base + i).bit_length() for i in range(length)]
     lag_acc = [[0] * 6 for _ in range(win)]
     for k in range(pairs):
         for j in range(win):
@@ -197,59 +201,63 @@ def dcor(first_time, metric, lags, cfg):
     thr_det = cfg["thresh"] * kcp
     last_base = base + (pairs - 1) * delta
     delivered = [first_time <= last_base + i < stop for i in range(length)]
-    window_delivered = any(delivered[span:span + win])
-    result = dict(span=span, base=base, delta=delta, length=length, curve=curve)
+    allowance = min(cp, span)
+    early = min(cp // 2, cfg["lead"] + REACH_EARLY)
+    region = range(span - allowance, span + win + allowance)
+    region_delivered = [i for i in region if delivered[i]]
+    result = dict(span=span, base=base, delta=delta, length=length, curve=curve, allowance=allowance,
+                  early=early, region=(region.start, region.stop - 1))
     hold_index = next((i for i in range(length) if delivered[i] and curve[i] >= thr_det), None)
     hold = hold_index is not None
-    if window_delivered:
-        peak_index = max((i for i in range(span, span + win) if delivered[i]),
-                         key=lambda i: (curve[i], -i))
+    if region_delivered:
+        peak_index = max(region_delivered, key=lambda i: (curve[i], -i))
         peak = curve[peak_index]
     else:
         peak_index, peak = None, 0
-    found = window_delivered and peak >= thr_det
+    above = bool(region_delivered) and peak >= thr_det
     result.update(hold=hold, hold_position=None if hold_index is None else last_base + hold_index,
-                  found=found, peak=peak, peak_index=peak_index,
+                  above=above, peak=peak, peak_index=peak_index,
                   peak_report=min(0xFFFF, peak // (8 * pairs * cp)))
     flags = 1 if cfg.get("late") else 0
-    if not found:
-        result.update(timing=0, lags=[0] * 6, flags=flags, left=None, right=None)
+    if not above:
+        result.update(found=False, timing=0, lags=[0] * 6, flags=flags, left=None, right=None)
         return result
+
+    # right edge while the last pass streams, left edge by the backward scan clamped at index 0
     right_limit = frac_of(cfg["edge_y"], peak)
     right, right_found = peak_index + span, False
-    for i in range(peak_index + 1, peak_index + span + 1):
+    for i in range(peak_index + 1, min(peak_index + span, length - 1) + 1):
+        if not delivered[i]:
+            break
         if curve[i] < right_limit:
             right, right_found = i, True
             break
     left_limit = frac_of(cfg["edge_x"], peak)
-    left, left_found = peak_index - span, False
-    for i in range(peak_index - 1, peak_index - span - 1, -1):
+    floor = max(peak_index - span, 0)
+    left, left_found = floor, False
+    for i in range(peak_index - 1, floor - 1, -1):
         if curve[i] < left_limit:
             left, left_found = i, True
             break
 
-    # the reach: a curve above the peak outside it, between the edges or at the span limit of a side
-    # without an edge, rejects the window; on the right only delivered positions are seen
-    reach_low = span - min(cp, cfg["lead"] + REACH_EARLY, span - 1)
-    reach_high = span + win - 1 + min(cp, span - 1)
-    tested = list(range(left + 1 if left_found else left, peak_index))
-    tested += [i for i in range(peak_index + 1, right if right_found else right + 1) if delivered[i]]
-    for i in tested:
-        if (i < reach_low or i > reach_high) and curve[i] > peak:
-            result.update(found=False, timing=0, lags=[0] * 6, flags=flags, left=left, right=right, outside=i)
-            return result
-
     mid = (left + right) >> 1
     z = backoff_samples(cfg["backoff"], n, cp)
     decided = mid - z
-    timing = last_base + decided - (n - 1)
     lag_index = decided - span
-    clamp = lag_index < 0 or lag_index >= win
-    lag_index = min(max(lag_index, 0), win - 1)
-    if clamp:
+    first_term = first_bits[peak_index]
+    last_term = s_at(last_base + peak_index).bit_length()
+    in_region = -(early + cp // 2) <= lag_index <= win - 1
+    own_terms = pairs == 1 or abs(first_term - last_term) <= PASS_SPREAD
+    result.update(left=left, right=right, left_found=left_found, right_found=right_found, decided=decided,
+                  lag_index=lag_index, backoff=z, first_term=first_term, last_term=last_term,
+                  in_region=in_region, own_terms=own_terms)
+    if not (in_region and own_terms):
+        result.update(found=False, timing=0, lags=[0] * 6, flags=flags)
+        return result
+    if lag_index < 0:
         flags |= 1 << 9
-    result.update(timing=timing, lags=lag_acc[lag_index], flags=flags, left=left,
-                  right=right, decided=decided, backoff=z)
+    result.update(found=True, timing=last_base + decided - (n - 1), lags=lag_acc[max(lag_index, 0)],
+                  flags=flags)
     return result
 
 

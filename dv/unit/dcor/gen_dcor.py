@@ -167,7 +167,8 @@ def build(case, seed):
                               dopp=1 << 22, backoff=calibrated_backoff(8, 32, seed), thresh=0x1000,
                               truth=(time0 + s0 + 3 * 288, time0 + s0 + 3 * 288 + 32)))
     elif case == "late_k2":
-        # the first sample after the arming lands inside pass 0's window (stale RAM masked)
+        # the first sample after the arming lands inside pass 0's window (stale RAM masked), after the
+        # burst's own position, so the peak's pass-0 term reads zero and the window is refused
         length = 6000
         signal = np.zeros((4, length), complex)
         s0 = 600
@@ -298,10 +299,9 @@ def build(case, seed):
         windows.append(Window(4, 8, 32, 256, dp - 100, 8000, mask=0x3,
                               backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
     elif case == "odd_window":
-        # W = 64, then W = 1 with the burst at the window start and W = 5 with the decision clamped
-        # to the last position, so both odd windows read the lags of an even last entry. The W = 5
-        # window takes a back-off of zero, because a burst far enough past it to clamp with the
-        # calibrated back-off lies outside its reach.
+        # W = 64, then W = 1 with the burst at the window start and W = 5 decided on its last
+        # position, so both odd windows read the lags of an even last entry. The W = 5 window's
+        # back-off is set to put its lag index exactly on j = W - 1.
         length = 5000
         signal = np.zeros((4, length), complex)
         s0, s1, s2 = 300, 2000, 3600
@@ -314,6 +314,10 @@ def build(case, seed):
                               truth=(time0 + s0, time0 + s0 + 32)))
         windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
         windows.append(Window(2, 8, 32, 5, dp[2] - 16, 2800, backoff=backoff_word(0, 8, 32)))
+        shape = evaluate(time0, quantize(signal, rng, 0.0), windows[2], length, check=False)["decision"]
+        if shape.get("lag_index") is None:
+            raise SystemExit("odd_window: the W = 5 window must see its burst above the threshold")
+        windows[2].backoff = backoff_word(shape["lag_index"] - 4, 8, 32)
     elif case == "late_extent":
         # Two windows of W = 1,024 that open 600 positions after their start. The first burst lies
         # wholly past start + 1,023 and times out, the second lies inside and is found.
@@ -442,74 +446,9 @@ def build(case, seed):
         steps = [(0, s0 + 28, -4), (0, s0 + 92, -4), (0, s0 + 156, -4), (1, 0, 5), (1, s0 + 60, -8),
                  (1, s0 + 200, 3), (3, 1200, 6), (1, 2000, 10), (0, s1 + 10, 4), (2, s1 + 120, -100),
                  (3, s1 + 250, -2)]
-    elif case == "reach_before":
-        # an on-time window with a long lead and a burst whose curve peaks 60 positions before the opening
-        length = 3000
-        signal = np.zeros((4, length), complex)
-        s0 = 1200
-        place_burst(signal, rng, table, 8, 32, s0, offset=0.45, time0=time0)
-        dp = time0 + s0 + 32 + 255
-        windows.append(Window(0, 8, 32, 128, dp + 60, 10, backoff=calibrated_backoff(8, 32, seed)))
-    elif case == "reach_edge":
-        # long leads, so the reach starts CP = 32 before the opening: a curve that peaks 8 positions
-        # before it stays above the peak at the opening only inside the reach, one that peaks 20 before
-        # it does not
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        backoff = calibrated_backoff(8, 32, seed)
-        place_burst(signal, rng, table, 8, 32, s0, offset=-0.8, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=1.1, time0=time0)
-        dp = [time0 + s + 32 + 255 for s in (s0, s1)]
-        windows.append(Window(1, 8, 32, 128, dp[0] + 8, 10, backoff=backoff,
-                              truth=(time0 + s0, time0 + s0 + 32)))
-        windows.append(Window(2, 8, 32, 128, dp[1] + 20, 2000, backoff=backoff))
-    elif case == "reach_after":
-        # a burst whose curve peaks 60 positions past the window's last position
-        length = 3000
-        signal = np.zeros((4, length), complex)
-        s0 = 1200
-        place_burst(signal, rng, table, 8, 32, s0, offset=-1.6, time0=time0)
-        dp = time0 + s0 + 32 + 255
-        windows.append(Window(3, 8, 32, 64, dp - 63 - 60, 10, backoff=calibrated_backoff(8, 32, seed)))
-    elif case == "reach_late":
-        # late windows, lead 0, so the reach starts 16 positions before the opening: bursts whose
-        # curves peak about 24 and about 4 positions before it
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        backoff = calibrated_backoff(8, 32, seed)
-        place_burst(signal, rng, table, 8, 32, s0, offset=0.3, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=-0.2, time0=time0)
-        dp = [s + 32 + 255 for s in (s0, s1)]
-        windows.append(Window(4, 8, 32, 256, time0 + dp[0] - 100, dp[0] + 24 - 288, backoff=backoff))
-        windows.append(Window(5, 8, 32, 256, time0 + dp[1] - 100, dp[1] + 4 - 288, backoff=backoff,
-                              truth=(time0 + s1, time0 + s1 + 32)))
-    elif case == "reach_small_lead":
-        # on-time windows armed 4 positions ahead of the earliest opening, so the reach starts 20
-        # positions before the opening: curves peaking about 14 and about 4 positions before it
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        backoff = calibrated_backoff(8, 32, seed)
-        place_burst(signal, rng, table, 8, 32, s0, offset=1.4, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=-0.9, time0=time0)
-        dp = [s + 32 + 255 for s in (s0, s1)]
-        for ctx, position, before in ((6, dp[0], 14), (7, dp[1], 4)):
-            start = position + before
-            windows.append(Window(ctx, 8, 32, 128, time0 + start, start - 4 - LEAD_WARMUP - 288, backoff=backoff))
-        windows[1].truth = (time0 + s1, time0 + s1 + 32)
-    elif case == "reach_span":
-        # SPAN = CP, so neither edge search finds an edge on the flank of a curve peaking 100 positions
-        # before or past the window, and the span limits, which lie just outside the reach, are tested
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        place_burst(signal, rng, table, 8, 32, s0, offset=-0.5, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=0.7, time0=time0)
-        dp = [time0 + s + 32 + 255 for s in (s0, s1)]
-        windows.append(Window(0, 8, 32, 64, dp[0] + 100, 10, span=32))
-        windows.append(Window(1, 8, 32, 64, dp[1] - 63 - 100, 2000, span=32))
+    elif case in BINDING_CASES:
+        signal, windows = binding(case, seed, table, time0)
+        length = signal.shape[1]
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
@@ -532,9 +471,250 @@ def step_gain(samples, offset, chain, at, codes):
     offset[chain, at:] = (offset[chain, at:] + codes) % OFFSET_MOD
 
 
-# windows found in the cases of the reach rule, where every other window is rejected by it
-REACH_CASES = {"reach_before": [False], "reach_edge": [True, False], "reach_after": [False],
-               "reach_late": [False, True], "reach_small_lead": [False, True], "reach_span": [False, False]}
+class Scene:
+    """One burst and the window armed for it, laid out from index origin."""
+
+    def __init__(self, key, window, burst_at, pairs=1, spacing=2, offset=0.0, want=None):
+        self.key, self.window, self.burst_at = key, window, burst_at
+        self.pairs, self.spacing, self.offset = pairs, spacing, offset
+        self.want = want or {}
+
+
+def render(scenes, length, table, time0):
+    signal = np.zeros((4, length), complex)
+    for scene in scenes:
+        window = scene.window
+        place_burst(signal, np.random.default_rng(scene.key), table, window.nlog2, window.cp, scene.burst_at,
+                    pairs=scene.pairs, spacing=scene.spacing, ndata=1, offset=scene.offset, time0=time0)
+    return signal
+
+
+def range_end(window, time0):
+    """Index of the last position of the window's last pass."""
+    n = 1 << window.nlog2
+    span = window.span if 0 < window.span <= n // 2 + window.cp else n // 2 + window.cp
+    arm_time = time0 + window.arm
+    opening = window.open_time if window.open_time is not None else max(window.start, arm_time + n + window.cp)
+    searched = window.start + window.win - opening if opening > window.start else window.win
+    delta = window.spacing * (n + window.cp)
+    pairs = min(max(window.pairs, 1), 5)
+    return opening - span + (pairs - 1) * delta + searched + 2 * span + (searched & 1) - 1 - time0
+
+
+def scene_stop(scene, table, time0):
+    """First index after the scene: its burst and its window's range, then room for the decision."""
+    window = scene.window
+    n = 1 << window.nlog2
+    burst = place_burst(np.zeros((1, 0), complex), np.random.default_rng(scene.key), table, window.nlog2,
+                        window.cp, 0, pairs=scene.pairs, spacing=scene.spacing, ndata=1)
+    return max(range_end(window, time0), scene.burst_at + burst) + n // 2 + window.cp + 200
+
+
+def scene_result(scene, table, time0):
+    stop = scene_stop(scene, table, time0)
+    samples = quantize(render([scene], stop, table, time0), None, 0.0)
+    return evaluate(time0, samples, scene.window, stop, check=False)
+
+
+def place_for_lag(scene, table, time0, target):
+    """Move the scene's burst until the window decides on lag index target."""
+    tried = {}
+    at = scene.burst_at
+    for _ in range(16):
+        scene.burst_at = at
+        decision = scene_result(scene, table, time0)["decision"]
+        lag = decision.get("lag_index")
+        if lag is None:
+            raise SystemExit(f"burst at {at}: the window sees no peak above its threshold")
+        tried[at] = lag
+        if lag == target:
+            scene.want["lag"] = target
+            return scene
+        step = target - lag
+        at += step
+        while at in tried:
+            at += 1 if step > 0 else -1
+    raise SystemExit(f"no burst position gives lag index {target}: tried {tried}")
+
+
+def binding(case, seed, table, time0):
+    """Scenes of the binding region, each window with the properties it is written for."""
+    scenes = []
+    cursor = 0
+
+    def add(scene, target=None):
+        nonlocal cursor
+        shift = cursor - min(scene.window.arm, scene.burst_at) + 100
+        scene.window.arm += shift
+        scene.burst_at += shift
+        scene.window.start += shift
+        if scene.window.open_time is not None:
+            scene.window.open_time += shift
+        scene.key = seed * 100 + len(scenes)
+        scenes.append(scene)
+        if target is not None:
+            place_for_lag(scene, table, time0, target)
+        cursor = scene_stop(scene, table, time0)
+        return scene
+
+    def on_time(ctx, nlog2, cp, win, lead, **kw):
+        # armed at index 1,000 with the given lead
+        n = 1 << nlog2
+        start = time0 + 1000 + n + cp + LEAD_WARMUP + lead
+        return Window(ctx, nlog2, cp, win, start, 1000, edge_x=kw.pop("edge_x", RESET_EDGE_X),
+                      edge_y=kw.pop("edge_y", RESET_EDGE_Y), backoff=kw.pop("backoff", RESET_BACKOFF), **kw)
+
+    def burst_index(window, position):
+        # burst start for a pair-0 window position d = start + position
+        n = 1 << window.nlog2
+        return window.start - time0 + position - (n + window.cp - 1)
+
+    def truth(scene):
+        lo = time0 + scene.burst_at + (scene.pairs - 1) * scene.spacing * ((1 << scene.window.nlog2) + scene.window.cp)
+        scene.window.truth = (lo, lo + scene.window.cp)
+
+    if case == "bind_left":
+        # long lead, so a = CP/2 = 16: a curve peaking 8 positions before the opening is found and timed
+        # inside its CP from its own flanks, one 24 before the opening lies beyond O - a and is refused
+        for ctx, position, want in ((0, -8, dict(found=True, peak="left", clamp=True)),
+                                    (1, -24, dict(found=False, refused="region", peak="left"))):
+            window = on_time(ctx, 8, 32, 128, 1000)
+            scene = add(Scene(0, window, burst_index(window, position), offset=0.4 - ctx, want=want))
+            if want["found"]:
+                truth(scene)
+    elif case == "bind_right":
+        # a curve peaking 8 positions past the window's last position is found, one 40 past it refused
+        for ctx, position, want in ((2, 63 + 8, dict(found=True, peak="right", clamp=False)),
+                                    (3, 63 + 40, dict(found=False, refused="region", peak="right"))):
+            window = on_time(ctx, 8, 32, 64, 1000)
+            scene = add(Scene(0, window, burst_index(window, position), offset=-1.1 + ctx, want=want))
+            if want["found"]:
+                truth(scene)
+    elif case == "bind_lag_left":
+        # j = -(a + CP/2) = -32 found and -33 refused, with a = CP/2 from a long lead
+        for ctx, target, found in ((4, -32, True), (5, -33, False)):
+            window = on_time(ctx, 8, 32, 128, 1000)
+            scene = Scene(0, window, burst_index(window, target + 16), offset=0.7,
+                          want=dict(found=found, early=16, refused=None if found else "region"))
+            add(scene, target)
+    elif case == "bind_lag_right":
+        # late windows (lead 0, W' = 156 of W = 256): j = W' - 1 found and W' refused
+        for ctx, target, found in ((6, 155, True), (7, 156, False)):
+            n, cp = 256, 32
+            arm = 1000
+            opening = time0 + arm + n + cp + LEAD_WARMUP
+            window = Window(ctx, 8, cp, 256, opening - 100, arm, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y,
+                            late=1, open_time=opening)
+            scene = Scene(0, window, opening - time0 + target + 16 - (n + cp - 1), offset=-0.3,
+                          want=dict(found=found, searched=156, refused=None if found else "region"))
+            add(scene, target)
+    elif case == "bind_small_lead":
+        # N = 1,024, CP = 256 and a lead of 10, so a = 90 < CP/2: j = -218 found and -219 refused; the
+        # burst begins before the arming
+        for ctx, target, found in ((8, -218, True), (9, -219, False)):
+            window = on_time(ctx, 10, 256, 64, 10)
+            scene = Scene(0, window, burst_index(window, target + 128), offset=1.6,
+                          want=dict(found=found, early=90, refused=None if found else "region"))
+            add(scene, target)
+    elif case == "bind_span":
+        # SPAN = 24 < CP = 32, so g = 24 and the peak region starts at index 0: a curve peaking 6
+        # positions before the opening is found, one 40 past the window's last position is refused
+        for ctx, position, want in ((10, -6, dict(found=True, peak="left", allowance=24)),
+                                    (11, 63 + 40, dict(found=False, refused="region", peak="right", allowance=24))):
+            window = on_time(ctx, 8, 32, 64, 1000, span=24)
+            scene = add(Scene(0, window, burst_index(window, position), offset=2.2, want=want))
+            if want["found"]:
+                truth(scene)
+    elif case == "bind_scan_zero":
+        # SPAN = CP = 32 and a low left edge: the scan from a peak in the left allowance runs down to
+        # index 0 without an edge
+        window = on_time(12, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
+        add(Scene(0, window, burst_index(window, -14), offset=-2.5,
+                  want=dict(found=True, peak="left", scan_zero=True)))
+    elif case.startswith("bind_pairs_k"):
+        # K pairs, windows m pair spacings off the burst: refused by the own-term check for m != 0,
+        # found and inside the CP for m = 0
+        pairs = int(case[-1])
+        spacing = 3 if pairs in (2, 4) else 2
+        delta = spacing * 288
+        for index, m in enumerate(sorted({-(pairs - 1), -1, 0, 1, pairs - 1})):
+            window = on_time(index, 8, 32, 64, 300, pairs=pairs, spacing=spacing)
+            window.start += m * delta
+            window.arm += m * delta
+            want = dict(found=True) if m == 0 else dict(found=False, refused="own")
+            scene = add(Scene(0, window, burst_index(window, 20 - m * delta), pairs=pairs, spacing=spacing,
+                              offset=0.9 * m - 0.2, want=want))
+            if m == 0:
+                truth(scene)
+    elif case == "bind_pass0_masked":
+        # K = 2 windows armed inside pass 0's range: the peak on a pass-0 position before the first beat
+        # reads e0 = 0 and is refused, a peak past the masked positions is found
+        n, cp = 256, 32
+        delta = 2 * (n + cp)
+        d0 = 3000
+        window = Window(13, 8, cp, 128, time0 + d0 - 64, d0 + 100, pairs=2, spacing=2, late=1,
+                        open_time=time0 + d0 - 64, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
+        add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=0.3,
+                  want=dict(found=False, refused="own", masked=True)))
+        window = Window(14, 8, cp, 256, time0 + d0 - 200, d0 - 300, pairs=2, spacing=2, late=1,
+                        open_time=time0 + d0 - 200, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
+        scene = add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=-0.8,
+                          want=dict(found=True, masked_before=True)))
+        truth(scene)
+        del delta
+    else:
+        raise SystemExit(f"unknown case {case}")
+    signal = render(scenes, cursor, table, time0)
+    windows = [scene.window for scene in scenes]
+    for scene in scenes:
+        scene.window.want = scene.want
+    return signal, windows
+
+
+BINDING_CASES = ("bind_left", "bind_right", "bind_lag_left", "bind_lag_right", "bind_small_lead", "bind_span",
+                 "bind_scan_zero", "bind_pairs_k2", "bind_pairs_k3", "bind_pairs_k4", "bind_pairs_k5",
+                 "bind_pass0_masked")
+
+
+def check_binding(case, results, time0):
+    """Each window of a binding case must exercise what it is written for."""
+    for index, result in enumerate(results):
+        want = getattr(result["window"], "want", {})
+        decision = result["decision"]
+        span, win = decision["span"], acq_ref.searched_length(result["cfg"])
+        ip = decision["peak_index"]
+        seen = dict(found=decision["found"], lag=decision.get("lag_index"), early=decision["early"],
+                    allowance=decision["allowance"], searched=win, ip=ip,
+                    first_term=decision.get("first_term"), last_term=decision.get("last_term"))
+        problems = []
+        if not decision["above"]:
+            problems.append("peak below the threshold")
+        for key in ("found", "lag", "early", "allowance", "searched"):
+            if key in want and want[key] != seen[key]:
+                problems.append(f"{key} {seen[key]}, expected {want[key]}")
+        if "peak" in want and ip is not None:
+            where = "left" if ip < span else ("right" if ip > span + win - 1 else "window")
+            if where != want["peak"]:
+                problems.append(f"peak index {ip} lies in the {where} part, expected {want['peak']}")
+        if "clamp" in want and decision["found"] and bool(decision["flags"] >> 9 & 1) != want["clamp"]:
+            problems.append("window_clamp differs")
+        refused = want.get("refused")
+        if refused == "region" and decision.get("in_region", True):
+            problems.append(f"not refused by the binding region (lag {seen['lag']})")
+        if refused == "own" and (not decision.get("in_region") or decision.get("own_terms", True)):
+            problems.append(f"not refused by the own-term check alone (lag {seen['lag']}, terms "
+                            f"{seen['first_term']} and {seen['last_term']})")
+        first_time = time0 + result["window"].arm
+        if want.get("masked") and (ip is None or decision["base"] + ip >= first_time or seen["first_term"] != 0):
+            problems.append("the peak's pass-0 entry was delivered")
+        if want.get("masked_before") and not (decision["base"] < first_time <= decision["base"] + (ip or 0)):
+            problems.append("pass 0 has no masked position before a delivered peak")
+        if want.get("scan_zero") and not (ip is not None and ip < span and decision["left"] == 0
+                                          and not decision["left_found"]):
+            problems.append("the left scan does not run down to index 0 without an edge")
+        if problems:
+            raise SystemExit(f"{case} window {index}: " + "; ".join(problems))
+
 
 # one back-off for both S6 bursts: the one after silence centred in its CP
 S6_BACKOFF = None
@@ -554,47 +734,52 @@ def calibrated_backoff(nlog2, cp, seed, edge_x=0x4000, edge_y=0x2666, span=0):
     rng = np.random.default_rng(seed + 1000)
     table = tables.random_tables(seed + 1000)
     n = 1 << nlog2
-    length = 4 * n + 4 * cp + 200
+    length = 4 * n + 4 * cp + 1200
     signal = np.zeros((4, length), complex)
     s0 = n + 100
     place_burst(signal, rng, table, nlog2, cp, s0, ndata=1)
     samples = quantize(signal, rng, 0.0)
     dp = s0 + cp + n - 1
-    window = Window(0, nlog2, cp, 64, dp - 32, 0, backoff=0, edge_x=edge_x, edge_y=edge_y,
+    # a long window, so the midpoint of a zero back-off stays inside it
+    window = Window(0, nlog2, cp, 1024, dp - 32, 0, backoff=0, edge_x=edge_x, edge_y=edge_y,
                     span=span)
     result = expected(0, samples, [window])[0]
     return backoff_word(result["decision"]["timing"] - (s0 + cp // 2), nlog2, cp)
 
 
-def expected(time0, samples, windows, offset=None):
-    results = []
-    arms = [w.arm for w in windows] + [samples.shape[1]]
-    for index, window in enumerate(windows):
-        chunk = samples[:, arms[index]:arms[index + 1]]
-        chunk_offset = None if offset is None else offset[:, arms[index]:arms[index + 1]]
-        n = 1 << window.nlog2
-        arm_time = time0 + window.arm
-        open_time = max(window.start, arm_time + n + window.cp)
-        late = 1 if open_time > window.start else 0
-        if window.open_time is not None:
-            open_time = window.open_time
-        if window.late is not None:
-            late = window.late
-        lead = 0 if late else min(max(open_time - (arm_time + n + window.cp + LEAD_WARMUP), 0), LEAD_MAX)
-        # the relatch sample: the first one at or after O - (3N + 3CP) / 2
-        relatch = min(max(open_time - (3 * n + 3 * window.cp) // 2 - arm_time, 0), chunk.shape[1] - 1)
-        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset, relatch, window.floor)
-        cfg = dict(n=n, cp=window.cp, win=window.win, pairs=window.pairs,
-                   spacing=window.spacing, open=open_time, edge_x=window.edge_x,
-                   edge_y=window.edge_y, backoff=window.backoff, span=window.span,
-                   thresh=window.thresh, late=late, start=window.start, dopp=window.dopp,
-                   ramp=window.ramp, weights=window.weights, lead=lead)
-        decision = acq_ref.dcor(arm_time, metric, lags, cfg)
-        frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
+def evaluate(time0, samples, window, stop, offset=None, check=True):
+    """Decision of one window whose beats run from its arming to sample index stop."""
+    chunk = samples[:, window.arm:stop]
+    chunk_offset = None if offset is None else offset[:, window.arm:stop]
+    n = 1 << window.nlog2
+    arm_time = time0 + window.arm
+    open_time = max(window.start, arm_time + n + window.cp)
+    late = 1 if open_time > window.start else 0
+    if window.open_time is not None:
+        open_time = window.open_time
+    if window.late is not None:
+        late = window.late
+    lead = 0 if late else min(max(open_time - (arm_time + n + window.cp + LEAD_WARMUP), 0), LEAD_MAX)
+    # the relatch sample: the first one at or after O - (3N + 3CP) / 2
+    relatch = min(max(open_time - (3 * n + 3 * window.cp) // 2 - arm_time, 0), chunk.shape[1] - 1)
+    metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset, relatch, window.floor)
+    cfg = dict(n=n, cp=window.cp, win=window.win, pairs=window.pairs,
+               spacing=window.spacing, open=open_time, edge_x=window.edge_x,
+               edge_y=window.edge_y, backoff=window.backoff, span=window.span,
+               thresh=window.thresh, late=late, start=window.start, dopp=window.dopp,
+               ramp=window.ramp, weights=window.weights, lead=lead)
+    decision = acq_ref.dcor(arm_time, metric, lags, cfg)
+    frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
+    if check:
         cross_check(chunk, chunk_offset, relatch, window, cfg, arm_time, metric, lags, decision, frac)
-        results.append(dict(window=window, metric=metric, lags=lags, cfg=cfg,
-                            decision=decision, frac=frac, open=open_time, late=late, lead=lead))
-    return results
+    return dict(window=window, metric=metric, lags=lags, cfg=cfg,
+                decision=decision, frac=frac, open=open_time, late=late, lead=lead)
+
+
+def expected(time0, samples, windows, offset=None):
+    arms = [w.arm for w in windows] + [samples.shape[1]]
+    return [evaluate(time0, samples, window, arms[index + 1], offset)
+            for index, window in enumerate(windows)]
 
 
 def model_correlations(chunk, nlog2, mask, offset, relatch, floor):
@@ -624,7 +809,7 @@ def cross_check(chunk, offset, relatch, window, cfg, arm_time, metric, lags, dec
                               decision["span"], window.edge_x, window.edge_y, backoff,
                               window.thresh, late=bool(cfg["late"]), lead=cfg["lead"])
     same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
-            and model["flags"] == decision["flags"] and model["outside"] == decision.get("outside"))
+            and model["flags"] == decision["flags"])
     if same and model["found"]:
         same = (model["timing"] == decision["timing"]
                 and list(np.asarray(model["lags"]).reshape(-1)) == decision["lags"])
@@ -679,13 +864,8 @@ def main():
         raise SystemExit(f"odd_window: windows found {found}, expected all three")
     if case.startswith("rearm_") and found[1]:
         raise SystemExit("the window after the hazard must find nothing above its threshold")
-    if case in REACH_CASES:
-        # each case must keep a window that the reach rejects, and a peak above the threshold
-        # everywhere, so the rule decides at least one window
-        outside = [result["decision"].get("outside") is not None for result in results]
-        if found != REACH_CASES[case] or not any(outside) or any(not f and not o for f, o in zip(found, outside)):
-            raise SystemExit(f"{case}: windows found {found}, rejected by the reach {outside}, "
-                             f"expected found {REACH_CASES[case]}")
+    if case in BINDING_CASES:
+        check_binding(case, results, time0)
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):
@@ -749,7 +929,8 @@ def main():
               f"timing={decision['timing'] - time0 if decision['found'] else None} "
               f"truth={None if window.truth is None else (window.truth[0] - time0, window.truth[1] - time0)} "
               f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff:#010x} "
-              f"lead={result['lead']} outside={decision.get('outside')}")
+              f"lead={result['lead']} lag={decision.get('lag_index')} terms={decision.get('first_term')},"
+              f"{decision.get('last_term')}")
         if window.truth is not None and decision["found"]:
             if not window.truth[0] <= decision["timing"] <= window.truth[1]:
                 print(f"reference timing of window {index} lies outside the CP")
