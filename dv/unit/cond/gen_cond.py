@@ -3,7 +3,7 @@
 
 The expected values follow the document's rules cycle by cycle: input checks, DC removal, IQ
 correction, saturation, the AGC period, decision, update, preset and settle blanking, the loop
-offset and the power meter, with the DC freeze of a window and the DC hold. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
+offset and the power meter, with the DC freeze of a window, the DC hold and the DC checkpoints. The AGC log-domain step is the reference model's (mchmodel.fixed.cond.agc_step).
 """
 import os
 import random
@@ -17,8 +17,17 @@ LONG_PERIOD = 36000
 PRESET_IN_HOLD = (2700, 0b0011, 0x55)
 LATENCY = 5
 CHAIN_EN = 0b1011
+CKPT_MASK = (1 << 8) - 1
+# chain 3 disabled from cycle 10,000 to 11,000 in the old-estimate case, with no slot near either edge
+DISABLED = (10000, 11000)
+QUIET = 8
 SINCE_MAX = (1 << 18) - 1
 OFFSET_MASK = (1 << 10) - 1
+
+
+def enabled(row):
+    """Enabled chains of a stimulus row: the DC_EN column's high nibble disables chains."""
+    return CHAIN_EN & ~(row[10] >> 4) & 0xF
 
 
 def wrap(value, bits):
@@ -37,8 +46,11 @@ def config(case):
         ctrl = 0x4000 | 0x1 | (0x2 if chain in (1, 3) else 0) | (0x4 if chain in (0, 1) else 0) | 0x8
         iq_a = 0xFE20_3F00 if chain == 1 else (0x0110_4080 if chain == 3 else 0x0000_4000)
         iq_b = 0x4120_0150 if chain == 1 else (0x3F80_FF00 if chain == 3 else 0x4000_0000)
-        period = {"agc": 64 + 16 * chain, "dcsnap": 64 + 16 * chain, "edges": 64, "long": 1024,
-                  "vlong": LONG_PERIOD + 16 * chain}[case]
+        period = {"agc": 64 + 16 * chain, "dcsnap": 64 + 16 * chain, "dcold": 64 + 16 * chain, "edges": 64,
+                  "long": 1024, "vlong": LONG_PERIOD + 16 * chain}[case]
+        if case == "dcold" and chain == 3:
+            # chain 3 is disabled for a while, so its meter stays off
+            ctrl &= ~0x8
         timing = ((5 + chain) << 16) | period
         target = 0x0304_0F00 if case == "vlong" else 0x0304_1000
         meter = 8 + chain
@@ -59,6 +71,9 @@ def stimulus(rng, count, case):
     cycles = []
     time = 0xFFFF_FF00
     amplitude = 300
+    jumped = False
+    gap = 0
+    gapped = False
     for cycle in range(count):
         if case == "vlong":
             # quiet for most of the first period, loud in its last few thousand slots, so the
@@ -66,7 +81,18 @@ def stimulus(rng, count, case):
             amplitude = 200 if cycle < 38000 else 600
         elif cycle % 3000 == 0:
             amplitude = rng.randint(20, 1500)
-        if rng.random() < 0.85:
+        quiet = case == "dcold" and any(abs(cycle - edge) < QUIET for edge in DISABLED)
+        force = False
+        if case == "dcold" and 12000 <= cycle < 12600 and not gapped and time & CKPT_MASK == 0:
+            # three idle cycles on both sides of a checkpoint slot
+            gap += 1
+            quiet = gap <= 3
+            if not quiet:
+                gapped, force, gap = True, True, -3
+        elif gap < 0:
+            gap += 1
+            quiet = True
+        if (force or rng.random() < 0.85) and not quiet:
             valid = 0b1001 if rng.random() < 0.02 else 0b1111
             data = 0
             for chain in range(4):
@@ -77,6 +103,10 @@ def stimulus(rng, count, case):
                 time += 5
             sample_time = time
             time += 1
+            if case == "dcold" and cycle > 9000 and not jumped and time & CKPT_MASK == 0:
+                # a forward jump over a checkpoint time
+                jumped = True
+                time += 1
         else:
             valid, data, sample_time = 0, rng.getrandbits(96), rng.getrandbits(64)
         hold = 0b0001 if (cycle // 2500) % 3 == 1 else 0
@@ -93,6 +123,8 @@ def stimulus(rng, count, case):
         cycles.append([valid, data, sample_time, hold, preset, preset_gain, manual, 0, 0, 0, 0xF, dc_hold])
     if case == "dcsnap":
         dc_directed(cycles)
+    elif case == "dcold":
+        dc_old_directed(rng, cycles)
     else:
         dc_random(rng, cycles)
     return cycles
@@ -100,9 +132,9 @@ def stimulus(rng, count, case):
 
 def time_at(cycles, cycle):
     """Sample time of the next slot presented at or after the cycle."""
-    for valid, _data, sample_time, *_rest in cycles[cycle:]:
-        if valid & CHAIN_EN:
-            return sample_time
+    for row in cycles[cycle:]:
+        if row[0] & enabled(row):
+            return row[2]
     return cycles[-1][2]
 
 
@@ -119,7 +151,7 @@ def hit_cycle(cycles, cycle, target):
     """DC stage cycle of the first slot presented at or after the cycle with a time of at least target."""
     for k in range(cycle, len(cycles)):
         valid, _data, sample_time = cycles[k][:3]
-        if valid & CHAIN_EN and sample_time >= target:
+        if valid & enabled(cycles[k]) and sample_time >= target:
             return k + 1
     return len(cycles)
 
@@ -194,10 +226,95 @@ def dc_directed(cycles):
     bound(15000, 15700)
 
 
+def dc_old_directed(rng, cycles):
+    """The checkpoints and the old-estimate load (column 7 bit 1 is the snapshot's old bit)."""
+    def snap(cycle, ahead, old):
+        cycles[cycle][7] = 1 | old << 1
+        cycles[cycle][8] = (time_at(cycles, cycle) + ahead) % (1 << 64)
+        return cycles[cycle][8]
+
+    def boundary(cycle, after):
+        # the checkpoint time at least `after` sample times past the slot presented at the cycle
+        return ((time_at(cycles, cycle) + after + CKPT_MASK) & ~CKPT_MASK) - time_at(cycles, cycle)
+
+    def close(cycle):
+        cycles[cycle][9] = 1
+
+    def bound(first, last):
+        for cycle in range(first, last):
+            cycles[cycle][11] = 1
+
+    for row in cycles:
+        row[11] = 0
+    # right after reset, before any checkpoint: the load takes the cleared C0
+    snap(60, 40, 1)
+    close(300)
+    # a load on a checkpoint boundary and one off it
+    snap(1000, boundary(1000, 20), 1)
+    close(1400)
+    snap(2000, boundary(2000, 20) + 77, 1)
+    close(2500)
+    # the same without the old bit, for comparison
+    snap(3000, 100, 0)
+    close(3300)
+    # a snapshot slot inside the DC hold with the old bit: the load wins over the hold
+    bound(3600, 4000)
+    snap(3700, 60, 1)
+    close(3900)
+    bound(3900, 4200)
+    # a snapshot slot inside the DC hold without the old bit
+    bound(4400, 4800)
+    snap(4500, 60, 0)
+    close(4700)
+    # a new pulse replacing a pending old bit, and one setting it
+    snap(5000, 150, 1)
+    snap(5040, 150, 0)
+    close(5400)
+    snap(5600, 150, 0)
+    snap(5640, 120, 1)
+    close(6000)
+    # DC_EN low on chains 0 and 1 clears their checkpoints: a load soon after reads zeros there
+    for cycle in range(6500, 6700):
+        cycles[cycle][10] = 0b1100
+    snap(6800, 100, 1)
+    close(7100)
+    # DC_EN low on chain 3 during a freeze and at the load
+    snap(7500, 80, 1)
+    for cycle in range(7520, 7560):
+        cycles[cycle][10] = 0b0111
+    close(7800)
+    # a close in the DC stage cycle of an old-bit snapshot slot wins over the freeze, not over the load
+    target = snap(8200, 30, 1)
+    close(hit_cycle(cycles, 8201, target))
+    # chain 3 disabled, then a load soon after it is enabled again
+    for cycle in range(*DISABLED):
+        cycles[cycle][10] = 0xF | 0b1000 << 4
+    snap(DISABLED[1] + 100, 120, 1)
+    close(DISABLED[1] + 600)
+    # a load across the jump that skipped a checkpoint time (after cycle 9,000), and after the
+    # checkpoint slot with idle cycles around it (after cycle 12,000)
+    snap(11800, 60, 1)
+    close(12000)
+    snap(12700, boundary(12700, 0) + 30, 1)
+    close(13300)
+    # windows every few cycles through tvalid gaps, with the old bit on every other one
+    for index, cycle in enumerate(range(13500, 14000, 9)):
+        snap(cycle, 2, index & 1)
+        close(cycle + 6)
+    # then at random, as the controller sends them
+    for cycle in range(15000, len(cycles) - 400, 700):
+        at = cycle + rng.randint(0, 300)
+        snap(at, rng.randint(0, 300), rng.randint(0, 1))
+        close(at + rng.randint(320, 380))
+        if rng.random() < 0.5:
+            bound(at + 380, at + 700)
+
+
 class Chain:
     def __init__(self, words):
         self.ctrl, self.dc, self.iq_a, self.iq_b, self.target, self.timing, self.settle, self.meter = words
         self.acc = [0, 0]
+        self.checkpoints = [[0, 0], [0, 0]]
         self.gain = 0x40
         self.pcount = 0
         self.since = SINCE_MAX
@@ -215,22 +332,43 @@ class Chain:
 def dc_stage(words, cycles, chains):
     """DC removal cycle by cycle. Returns y (I, Q) per chain for the slot presented in each cycle."""
     ys = {}
+    events = dict.fromkeys(("load_at_reset", "load_on_checkpoint", "load_off_checkpoint", "load_held",
+                            "load_zero_after_clear", "load_zero_after_disable", "load_nonzero",
+                            "old_bit_replaced", "checkpoint_between_idle", "checkpoint_jumped"), 0)
+    cleared = [None] * 4
+    disabled = [None] * 4
+    last_slot_time = None
     pending = False
+    pending_old = False
     pending_time = 0
     freeze = False
     for cycle in range(1, len(cycles) + 1):
         k = cycle - 1
         valid, data, sample_time = cycles[k][:3]
-        slot = (valid & CHAIN_EN) != 0
+        chain_en = enabled(cycles[k])
+        slot = (valid & chain_en) != 0
         now = cycles[cycle] if cycle < len(cycles) else [0] * 12
         # the DC_EN column is registered with the rest of the configuration
         dc_en_word = cycles[cycle - 1][10]
         hit = slot and pending and sample_time >= pending_time
+        load = hit and pending_old
+        checkpoint = slot and sample_time & CKPT_MASK == 0
         held = freeze or now[11]
+        if load:
+            events["load_held"] += bool(held)
+            events["load_on_checkpoint" if checkpoint else "load_off_checkpoint"] += 1
+            events["load_at_reset"] += k < 300
+        if checkpoint and not cycles[k - 1][0] and cycle < len(cycles) and not cycles[cycle][0]:
+            events["checkpoint_between_idle"] += 1
+        if slot and last_slot_time is not None and sample_time >> 8 != last_slot_time >> 8 \
+                and sample_time & CKPT_MASK:
+            events["checkpoint_jumped"] += 1
+        if slot:
+            last_slot_time = sample_time
         close = now[9]
         row = []
         for c, s in enumerate(chains):
-            on = (CHAIN_EN >> c) & 1
+            on = (chain_en >> c) & 1
             dc_en = (s.ctrl & 1) and (dc_en_word >> c) & 1
             shift = s.dc & 0xF
             x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
@@ -239,15 +377,32 @@ def dc_stage(words, cycles, chains):
             for part in range(2):
                 dc = (s.acc[part] >> shift) if dc_en else 0
                 y.append(parts[part] - dc)
+                newer, older = s.checkpoints
                 if not dc_en or not on:
-                    s.acc[part] = 0
-                elif slot and not held:
-                    s.acc[part] = wrap(s.acc[part] + parts[part] - dc, 28)
+                    s.acc[part] = newer[part] = older[part] = 0
+                    if s.ctrl & 1 and on:
+                        cleared[c] = k
+                    if not on and (CHAIN_EN >> c) & 1:
+                        disabled[c] = k
+                elif slot:
+                    if checkpoint:
+                        older[part] = newer[part]
+                        newer[part] = s.acc[part]
+                    if load:
+                        s.acc[part] = older[part]
+                        recent = [mark is not None and k - mark < 700 for mark in (cleared[c], disabled[c])]
+                        events["load_zero_after_clear"] += recent[0] and older == [0, 0]
+                        events["load_zero_after_disable"] += recent[1] and older == [0, 0]
+                        events["load_nonzero"] += older != [0, 0]
+                    elif not held:
+                        s.acc[part] = wrap(s.acc[part] + parts[part] - dc, 28)
             row.append(y)
         if slot:
             ys[k] = row
-        if now[7]:
+        if now[7] & 1:
+            events["old_bit_replaced"] += pending and pending_old != bool(now[7] & 2)
             pending = True
+            pending_old = bool(now[7] & 2)
             pending_time = now[8]
         elif hit or close:
             pending = False
@@ -255,21 +410,22 @@ def dc_stage(words, cycles, chains):
             freeze = False
         elif hit:
             freeze = True
-    return ys
+    return ys, events
 
 
 def expected(words, cycles):
     chains = [Chain(w) for w in words]
-    ys = dc_stage(words, cycles, chains)
+    ys, events = dc_stage(words, cycles, chains)
     out = [dict(valid=0, time=0, data=0, blank=0, raw=0, offset=0, terr=0, timeerr=0, gain=0x40404040)
            for _ in range(len(cycles) + 8)]
     seen = False
     expect = 0
     slots = {}
     for cycle, (valid, data, sample_time, *_rest) in enumerate(cycles):
-        slot = (valid & CHAIN_EN) != 0
+        chain_en = enabled(cycles[cycle])
+        slot = (valid & chain_en) != 0
         if slot:
-            out[cycle + 1]["terr"] = CHAIN_EN & ~valid & 0xF
+            out[cycle + 1]["terr"] = chain_en & ~valid & 0xF
             out[cycle + 2]["timeerr"] = int(seen and sample_time != expect)
             seen = True
             expect = (sample_time + 1) % (1 << 64)
@@ -284,7 +440,7 @@ def expected(words, cycles):
             record = out[cycle + 1]
             record.update(valid=1, time=sample_time, data=0, blank=0, raw=0, offset=0)
             for c, s in enumerate(chains):
-                on = (CHAIN_EN >> c) & 1
+                on = (enabled(cycles[k]) >> c) & 1
                 x = (data >> (24 * c)) & 0xFFFFFF if ((valid >> c) & 1 and on) else 0
                 parts = [wrap(x & 0xFFF, 12), wrap(x >> 12, 12)]
                 iq_en = (s.ctrl >> 1) & 1
@@ -378,7 +534,7 @@ def expected(words, cycles):
                 pending_gain[c] = cycles[cycle][5]
             elif applied[c] or not agc_en:
                 pending[c] = False
-    return out[:len(cycles)], chains
+    return out[:len(cycles)], chains, events
 
 
 def main():
@@ -389,7 +545,12 @@ def main():
     os.makedirs(out_dir, exist_ok=True)
     words = config(case)
     cycles = stimulus(rng, LONG_CYCLES if case == "vlong" else CYCLES, case)
-    outputs, chains = expected(words, cycles)
+    outputs, chains, events = expected(words, cycles)
+    if case == "dcold":
+        missing = [name for name, count in events.items() if not count]
+        print("old-estimate events: " + ", ".join(f"{name} {count}" for name, count in events.items()))
+        if missing:
+            sys.exit("gen_cond: the old-estimate case no longer reaches " + ", ".join(missing))
     with open(os.path.join(out_dir, "cfg.txt"), "w") as cfg:
         for chain_words in words:
             cfg.write(" ".join(f"{w:08x}" for w in chain_words) + "\n")

@@ -21,6 +21,7 @@ module tb_cond;
   reg [MCH_CHAINS-1:0] preset_valid = 0;
   reg [MCH_GAIN_W-1:0] preset_gain = 0;
   reg dc_snap_valid = 1'b0;
+  reg dc_snap_old = 1'b0;
   reg [MCH_TIME_W-1:0] dc_snap_time = 0;
   reg dc_close = 1'b0;
   reg dc_hold = 1'b0;
@@ -48,6 +49,7 @@ module tb_cond;
       .cond_preset_gain(preset_gain),
       .cond_dc_snap_valid(dc_snap_valid),
       .cond_dc_snap_time(dc_snap_time),
+      .cond_dc_snap_old(dc_snap_old),
       .cond_dc_close(dc_close),
       .cond_dc_hold(dc_hold),
       .cond_agc_gain(gain),
@@ -102,7 +104,7 @@ module tb_cond;
     reg [3:0] snap_in;
     reg [63:0] snap_time_in;
     reg [3:0] close_in;
-    reg [3:0] dc_en_in;
+    reg [7:0] dc_en_in;
     reg [3:0] dc_hold_in;
     reg [3:0] dc_en_base;
     integer exp_valid;
@@ -205,11 +207,14 @@ module tb_cond;
       preset_gain = preset_word;
       cfg[3*MCH_COND_CFG_W+MCH_COND_CTRL_GAIN_LSB+:MCH_GAIN_W] = manual;
       dc_snap_valid = snap_in[0];
+      dc_snap_old = snap_in[1];
       dc_snap_time = snap_time_in;
       dc_close = close_in[0];
       dc_hold = dc_hold_in[0];
+      // DC_EN per chain, and chains disabled by the column's high nibble
       for (c = 0; c < MCH_CHAINS; c = c + 1)
         cfg[c*MCH_COND_CFG_W+MCH_COND_CTRL*32+MCH_COND_CTRL_DC_EN] = dc_en_base[c] & dc_en_in[c];
+      chain_en = 4'b1011 & ~dc_en_in[7:4];
       cycles = cycles + 1;
     end
     $fclose(file);
