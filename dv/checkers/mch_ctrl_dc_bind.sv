@@ -10,5 +10,6 @@ bind mch_ctrl_hold mch_ctrl_dc_chk u_ctrl_dc_chk (
     .dc_hold(hold_dc_hold),
     .snap_valid(hold_dc_snap_valid),
     .snap_time(hold_dc_snap_time),
+    .snap_old(hold_dc_snap_old),
     .close(hold_dc_close)
 );

@@ -98,6 +98,7 @@ module tb_ctrl;
   wire [MCH_GAIN_W-1:0] preset_gain;
   wire dc_snap_valid;
   wire [63:0] dc_snap_time;
+  wire dc_snap_old;
   wire dc_close;
   wire dc_hold;
   wire arm_valid;
@@ -216,6 +217,7 @@ module tb_ctrl;
       .ctrl_preset_gain(preset_gain),
       .ctrl_dc_snap_valid(dc_snap_valid),
       .ctrl_dc_snap_time(dc_snap_time),
+      .ctrl_dc_snap_old(dc_snap_old),
       .ctrl_dc_close(dc_close),
       .ctrl_dc_hold(dc_hold),
       .ctrl_arm_valid(arm_valid),
@@ -772,6 +774,8 @@ module tb_ctrl;
             fail($sformatf("tag %0d lead %0d, expected %0d", tag, lead_seen, lead_expected));
           snap_expect[cyc+2] = (open_expected > t_arm + 2 * (n + cp) + 2 * DcSnapAhead)
               ? open_expected - 2 * (n + cp) - DcSnapAhead : t_arm + DcSnapAhead;
+          // the older estimate whenever the arm-time term governs
+          snap_old_expect[cyc+2] = !(open_expected > t_arm + 2 * (n + cp) + 2 * DcSnapAhead);
           arm_ctx_of[tag] = ctx;
           arm_late_of[tag] = late_expected;
           arm_lead_of[tag] = lead_expected;
@@ -1059,6 +1063,8 @@ module tb_ctrl;
   // DC snapshot time three cycles after each arming; a window close only two cycles after a
   // decision or one after an abort pulse; the DC hold rises only with a close
   longint unsigned snap_expect[longint unsigned];
+  bit snap_old_expect[longint unsigned];
+  int snaps_old_checked = 0;
   bit arm_seen[longint unsigned];
   bit [1:0] dec_pipe = 2'b00;
   bit abort_last = 1'b0;
@@ -1070,6 +1076,7 @@ module tb_ctrl;
     if (!rst_n) begin
       arm_seen.delete();
       snap_expect.delete();
+      snap_old_expect.delete();
     end else begin
       if (arm_valid) arm_seen[cyc] = 1'b1;
       if (dc_snap_valid !== arm_seen.exists(cyc - 3))
@@ -1078,8 +1085,12 @@ module tb_ctrl;
       if (snap_expect.exists(cyc)) begin
         if (dc_snap_time !== snap_expect[cyc][63:0])
           fail($sformatf("DC snapshot time %0d, expected %0d", dc_snap_time, snap_expect[cyc]));
+        if (dc_snap_old !== snap_old_expect[cyc])
+          fail($sformatf("DC snapshot old bit %b, expected %b", dc_snap_old, snap_old_expect[cyc]));
+        if (snap_old_expect[cyc]) snaps_old_checked++;
         snaps_checked++;
         snap_expect.delete(cyc);
+        snap_old_expect.delete(cyc);
       end
       if (arm_seen.exists(cyc - 3)) arm_seen.delete(cyc - 3);
     end

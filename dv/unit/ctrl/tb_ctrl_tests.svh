@@ -1216,6 +1216,10 @@ task automatic test_dcsnap();
   wait_cycles(2600);
   if (dc_hold) fail("DC hold left after every end time");
   if (snaps_checked != 3) fail($sformatf("%0d DC snapshot times checked, expected 3", snaps_checked));
+  // the late window's snapshot takes the older estimate, and some on-time one does not
+  if (snaps_old_checked < 1 || snaps_old_checked >= snaps_checked)
+    fail($sformatf("%0d of %0d DC snapshots with the old bit, expected some but not all",
+                   snaps_old_checked, snaps_checked));
   if (closes_seen != 3) fail($sformatf("%0d window closes, expected 3", closes_seen));
   // a preset window: its commit raises the AGC hold and neither a close nor the DC hold
   p = quick_plan(1205, 2000);
