@@ -182,18 +182,24 @@ Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx`
 Burst before or after its window beyond the reach           ``top_reach_before_*`` and ``top_reach_after_*``
 (refused), and within it (received)                         (TIMEOUT), ``top_reach_before_inside_*`` and
                                                             ``top_reach_after_cp_*`` (received and decoded),
-                                                            ``dcor_reach_before``, ``dcor_reach_after``,
-                                                            ``dcor_reach_edge`` (unit)
+                                                            ``dcor_bind_left``, ``dcor_bind_right``,
+                                                            ``dcor_bind_lag_left``, ``dcor_bind_lag_right``
+                                                            (unit)
 Late window whose burst lies before its opening, a small    ``top_reach_late_k64_*``, ``_k150_*``, ``_k300_*``
 lead, a window armed during a burst, a small ``SPAN``       (TIMEOUT), ``top_reach_late_inside_*``
                                                             (received), ``top_reach_under_way_*``
-                                                            (``SPAN`` = 64, TIMEOUT), ``dcor_reach_late``,
-                                                            ``dcor_reach_small_lead``, ``dcor_reach_span``
+                                                            (``SPAN`` = 64, TIMEOUT),
+                                                            ``dcor_bind_small_lead``, ``dcor_bind_span``,
+                                                            ``dcor_bind_scan_zero``
                                                             (unit), ``ctrl_lead`` (the lead of every arming)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
-A DC snapshot slot in the gap after an earlier burst       ``top_dc_snapshot_hold_rx``,
+A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_hold_rx``,
                                                             ``top_dc_snapshot_hold_sync``
+Burst with K = 2 to 5 pairs off its window by one or more   ``dcor_bind_pairs_k2`` to ``_k5`` (refused by
+pair spacings, peak on a pass-0 entry before the first      the own terms), ``dcor_bind_pass0_masked``
+beat
+DC snapshot taking the older estimate, checkpoints          ``cond_dc_old`` (unit), ``ctrl_dcsnap``
 Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
 TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_rx``, ``top_timeout_held_sync``
