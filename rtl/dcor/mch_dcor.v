@@ -3,7 +3,9 @@
 // last pass tracks the peak and the right edge as it streams; a backward scan of the stored
 // curve then finds the left edge, and the timing is the edge midpoint less the back-off.
 // Positions the stream never delivered are masked to zero instead of being written. A window
-// whose edge searches pass a position outside its reach that lies above the peak is not found.
+// is found only when both edges cross their fractions, the decided lag index lies in the
+// binding region and, for K > 1, the first and last passes' own terms at the peak are of
+// similar size, which pass 0 leaves as a bit length beside every curve entry.
 module mch_dcor (
     clk,
     rst_n,
@@ -117,10 +119,11 @@ module mch_dcor (
   reg [IdxW-1:0] range_q;
   reg [IdxW-1:0] win_end_q;
   reg [IdxW-1:0] win_last_q;
-  reg [MCH_SPAN_W-1:0] reach_left_q;
-  reg [MCH_SPAN_W-1:0] reach_right_q;
-  reg [IdxW-1:0] reach_low_q;
-  reg [IdxW-1:0] reach_high_q;
+  reg [MCH_SPAN_W-1:0] peak_margin_q;
+  reg [IdxW-1:0] region_low_q;
+  reg [IdxW-1:0] region_high_q;
+  reg [MCH_CP_W-1:0] early_q;
+  reg signed [IdxW+1:0] lag_low_q;
   reg [MCH_ACQ_KCP_W-1:0] kcp_q;
   reg [DposW-1:0] delta_q;
   reg [DposW-1:0] pass_base_q[0:Passes-1];
@@ -158,6 +161,7 @@ module mch_dcor (
   wire pos_inrange;
   wire pos_window;
   wire pos_last;
+  wire pos_pass_zero;
   wire pos_end;
   wire pos_old_ok;
   wire pos_curve_start;
@@ -177,20 +181,25 @@ module mch_dcor (
   // curve and lag engines
   wire curve_req;
   wire curve_out_valid;
-  wire [MCH_ACQ_T_W-1:0] curve_old;
-  wire [MCH_ACQ_T_W-1:0] curve_new;
+  wire [MCH_ACQ_ENTRY_W-1:0] curve_old;
+  wire [MCH_ACQ_ENTRY_W-1:0] curve_new;
+  // The scan reads T alone, the first pass's bit lengths stay unused there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*MCH_ACQ_ENTRY_W-1:0] curve_scan_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [2*MCH_ACQ_T_W-1:0] curve_scan_data;
   wire curve_idle;
   wire curve_scan_valid;
   wire [MCH_ACQ_CURVE_AW-1:0] curve_scan_addr;
   reg [2:0] cv_valid_q;
   reg [2:0] cv_old_ok_q;
-  reg [2:0] cv_window_q;
   reg [2:0] cv_last_q;
+  reg [2:0] cv_pass_zero_q;
   reg [2:0] cv_end_q;
   reg [IdxW-1:0] cv_index_q[0:2];
   reg [IdxW-1:0] cv_index_span_q[0:2];
   reg [MCH_ACQ_S_W-1:0] cv_s_q[0:2];
+  reg [MCH_ACQ_E0_W-1:0] cv_own_q[1:2];
   reg [2:0] cv_past_only_q;
 
   wire lag_req;
@@ -208,10 +217,13 @@ module mch_dcor (
   wire pass_done;
   wire have_peak;
   wire [MCH_ACQ_T_W-1:0] peak;
+  wire [MCH_ACQ_E0_W-1:0] peak_own_first;
+  wire [MCH_ACQ_E0_W-1:0] peak_own_last;
   wire [IdxW-1:0] right_index;
+  wire right_crossed;
   wire left_found;
   wire [IdxW-1:0] left_index;
-  wire outside;
+  wire left_crossed;
 
   // decision
   reg [2:0] mid_step_q;
@@ -223,13 +235,15 @@ module mch_dcor (
   reg signed [IdxW+1:0] lag_pos_q;
   reg [MCH_ACQ_LAG_AW:0] lag_idx_q;
   reg clamp_q;
+  reg region_ok_q;
+  reg spread_ok_q;
+  reg accept_q;
   reg [32:0] timing_low_q;
   reg [MCH_TIME_W-1:0] timing_q;
   reg [2:0] lag_wait_q;
   reg lag_ok_q;
   reg [3*2*MCH_LAGACC_W-1:0] dec_lags_q;
   reg found_q;
-  reg outside_q;
   wire dec_found;
   reg dec_valid_q;
   reg div_start_q;
@@ -467,25 +481,28 @@ module mch_dcor (
           bo_size_s1 <= {{(MCH_ACQ_BO_PROD_W - MCH_ACQ_BO_COEF_W) {bo_size_q[MCH_ACQ_BO_COEF_W-1]}}, bo_size_q}
                         <<< nlog2_q;
           bo_cp_s1 <= bo_cp_q * $signed({1'b0, cp_q});
-          if ({2'b00, lead_q} + MCH_REACH_EARLY[MCH_ARM_LEAD_W+1:0] < {3'b000, cp_q}) begin
-            reach_left_q <= {2'b00, lead_q[MCH_CP_W-2:0]} + MCH_REACH_EARLY[MCH_SPAN_W-1:0];
+          // early allowance a = min(CP/2, lead + G) of the binding region
+          if ({2'b00, lead_q} + MCH_REACH_EARLY[MCH_ARM_LEAD_W+1:0] < {3'b000, cp_half}) begin
+            early_q <= lead_q[MCH_CP_W-1:0] + MCH_REACH_EARLY[MCH_CP_W-1:0];
           end else begin
-            reach_left_q <= {1'b0, cp_q};
+            early_q <= cp_half;
           end
         end
         3'd1: begin
           range_q <= {2'b00, win_q} + {1'b0, span_q, 1'b0} + {{(IdxW - 1) {1'b0}}, win_q[0]};
           win_end_q <= {2'b00, win_q} + {2'b00, span_q};
           win_last_q <= {2'b00, win_q} + {2'b00, span_q} - 1'b1;
-          // reach allowances, at most span - 1 so that the edge searches can pass the reach
-          if (reach_left_q >= span_q) begin
-            reach_left_q <= span_q - 1'b1;
-          end
+          // peak allowance g = min(CP, span - 1), which keeps the peak region off index 0
           if ({1'b0, cp_q} < span_q) begin
-            reach_right_q <= {1'b0, cp_q};
+            peak_margin_q <= {1'b0, cp_q};
           end else begin
-            reach_right_q <= span_q - 1'b1;
+            peak_margin_q <= span_q - 1'b1;
           end
+          lag_low_q <= $signed(
+              {(IdxW + 2) {1'b0}}
+          ) - $signed(
+              {{(IdxW + 2 - MCH_CP_W) {1'b0}}, early_q + cp_half}
+          );
           thr_det_q <= thresh_q * kcp_q;
           delta_q <= spacing_q * symbol_len_q;
           bo_sum_s2 <= $signed(
@@ -498,8 +515,8 @@ module mch_dcor (
           {base_borrow_q, base_q[31:0]} <= {1'b0, open_q[31:0]} - {21'd0, span_q};
         end
         3'd2: begin
-          reach_low_q <= {2'b00, span_q - reach_left_q};
-          reach_high_q <= win_last_q + {2'b00, reach_right_q};
+          region_low_q <= {2'b00, span_q - peak_margin_q};
+          region_high_q <= win_last_q + {2'b00, peak_margin_q};
           pass_base_q[0] <= {DposW{1'b0}};
           pass_base_q[1] <= delta_q;
           pass_base_q[2] <= {delta_q[DposW-2:0], 1'b0};
@@ -593,6 +610,7 @@ module mch_dcor (
       .pos_out_inrange(pos_inrange),
       .pos_out_window(pos_window),
       .pos_out_last(pos_last),
+      .pos_out_pass_zero(pos_pass_zero),
       .pos_out_end(pos_end),
       .pos_out_old_ok(pos_old_ok),
       .pos_out_curve_start(pos_curve_start),
@@ -616,7 +634,7 @@ module mch_dcor (
   assign curve_req = pos_valid && pos_inrange && sc_valid && (state_q == StStream);
 
   mch_acq_pairram #(
-      .ENTRY_W(MCH_ACQ_T_W),
+      .ENTRY_W(MCH_ACQ_ENTRY_W),
       .LANES(1),
       .DEPTH(MCH_ACQ_CURVE_WORDS),
       .AW(MCH_ACQ_CURVE_AW)
@@ -635,9 +653,13 @@ module mch_dcor (
       .pr_new(curve_new),
       .pr_scan_valid(curve_scan_valid),
       .pr_scan_addr(curve_scan_addr),
-      .pr_scan_data(curve_scan_data),
+      .pr_scan_data(curve_scan_word),
       .pr_idle(curve_idle)
   );
+
+  assign curve_scan_data = {
+    curve_scan_word[MCH_ACQ_ENTRY_W+:MCH_ACQ_T_W], curve_scan_word[0+:MCH_ACQ_T_W]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,8 +676,8 @@ module mch_dcor (
 
   always @(posedge clk) begin
     cv_old_ok_q <= {cv_old_ok_q[1:0], pos_old_ok};
-    cv_window_q <= {cv_window_q[1:0], pos_window};
     cv_last_q <= {cv_last_q[1:0], pos_last};
+    cv_pass_zero_q <= {cv_pass_zero_q[1:0], pos_pass_zero};
     cv_end_q <= {cv_end_q[1:0], pos_end};
     cv_index_q[0] <= pos_index;
     cv_index_span_q[0] <= pos_index_span;
@@ -665,10 +687,31 @@ module mch_dcor (
       cv_index_span_q[stage] <= cv_index_span_q[stage-1];
       cv_s_q[stage] <= cv_s_q[stage-1];
     end
+    cv_own_q[1] <= bit_length(cv_s_q[0]);
+    cv_own_q[2] <= cv_own_q[1];
   end
 
-  assign curve_new = (cv_old_ok_q[2] ? curve_old : {MCH_ACQ_T_W{1'b0}}) +
-                     {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s_q[2]};
+  // Pass 0 stores the bit length of its own term beside T, and later passes carry it. A masked
+  // entry carries zero, as pass 0 never delivered it.
+  assign curve_new = {
+    cv_pass_zero_q[2] ? cv_own_q[2] :
+        (cv_old_ok_q[2] ? curve_old[MCH_ACQ_T_W+:MCH_ACQ_E0_W] : {MCH_ACQ_E0_W{1'b0}}),
+    (cv_old_ok_q[2] ? curve_old[MCH_ACQ_T_W-1:0] : {MCH_ACQ_T_W{1'b0}}) +
+        {{(MCH_ACQ_T_W - MCH_ACQ_S_W) {1'b0}}, cv_s_q[2]}
+  };
+
+  function [MCH_ACQ_E0_W-1:0] bit_length;
+    input [MCH_ACQ_S_W-1:0] value;
+    integer position;
+    begin
+      bit_length = {MCH_ACQ_E0_W{1'b0}};
+      for (position = 0; position < MCH_ACQ_S_W; position = position + 1) begin
+        if (value[position]) begin
+          bit_length = position[MCH_ACQ_E0_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
 
   // lag accumulation over the window proper
   assign lag_req = curve_req && pos_window;
@@ -726,12 +769,13 @@ module mch_dcor (
       .edge_scan((state_q == StScan) && !window_close),
       .edge_in_curve(curve_out_valid && cv_valid_q[2]),
       .edge_in_past(cv_past_only_q[2]),
-      .edge_in_window(cv_window_q[2]),
       .edge_in_last(cv_last_q[2]),
       .edge_in_end(cv_end_q[2]),
       .edge_in_index(cv_index_q[2]),
       .edge_in_index_span(cv_index_span_q[2]),
-      .edge_in_value(curve_new),
+      .edge_in_value(curve_new[MCH_ACQ_T_W-1:0]),
+      .edge_in_own_first(curve_new[MCH_ACQ_T_W+:MCH_ACQ_E0_W]),
+      .edge_in_own_last(cv_own_q[2]),
       .edge_x(edge_x_q),
       .edge_y(edge_y_q),
       .edge_thr_det(thr_det_q),
@@ -739,8 +783,8 @@ module mch_dcor (
       .edge_pairs(pairs_q),
       .edge_first_pass(first_pass),
       .edge_first_index(first_index),
-      .edge_reach_low(reach_low_q),
-      .edge_reach_high(reach_high_q),
+      .edge_region_low(region_low_q),
+      .edge_region_high(region_high_q),
       .edge_scan_data(curve_scan_data),
       .edge_scan_valid(curve_scan_valid),
       .edge_scan_addr(curve_scan_addr),
@@ -749,13 +793,21 @@ module mch_dcor (
       .edge_pass_done(pass_done),
       .edge_have_peak(have_peak),
       .edge_peak(peak),
+      .edge_own_first(peak_own_first),
+      .edge_own_last(peak_own_last),
       .edge_right(right_index),
+      .edge_right_crossed(right_crossed),
       .edge_left_found(left_found),
       .edge_left(left_index),
-      .edge_outside(outside)
+      .edge_left_crossed(left_crossed)
   );
 
-  // midpoint, back-off, lag position and timing
+  // bit lengths of the first and last passes' own terms at the peak
+  localparam [MCH_ACQ_E0_W:0] PassSpread = MCH_PASS_SPREAD[MCH_ACQ_E0_W:0];
+  wire [MCH_ACQ_E0_W:0] own_first_wide = {1'b0, peak_own_first};
+  wire [MCH_ACQ_E0_W:0] own_last_wide = {1'b0, peak_own_last};
+
+  // midpoint, back-off, lag position, binding checks and timing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mid_step_q <= 3'd0;
@@ -774,16 +826,19 @@ module mch_dcor (
         {{(IdxW + 2 - MCH_ACQ_BO_W) {backoff_q[MCH_ACQ_BO_W-1]}}, backoff_q}
     );
     lag_pos_q <= decided_q - $signed({4'b0000, span_q});
+    // A lag index past the window refuses the window, and its read stays on the last entry.
     if (lag_pos_q < 0) begin
       lag_idx_q <= {(MCH_ACQ_LAG_AW + 1) {1'b0}};
-      clamp_q   <= 1'b1;
     end else if (lag_pos_q >= $signed({4'b0000, win_q})) begin
       lag_idx_q <= win_q[MCH_ACQ_LAG_AW:0] - 1'b1;
-      clamp_q   <= 1'b1;
     end else begin
       lag_idx_q <= lag_pos_q[MCH_ACQ_LAG_AW:0];
-      clamp_q   <= 1'b0;
     end
+    clamp_q <= lag_pos_q < 0;
+    region_ok_q <= (lag_pos_q >= lag_low_q) && (lag_pos_q < $signed({4'b0000, win_q}));
+    spread_ok_q <= (pairs_q == 3'd1) || ((own_first_wide <= own_last_wide + PassSpread) &&
+                                         (own_last_wide <= own_first_wide + PassSpread));
+    accept_q <= region_ok_q && spread_ok_q && left_crossed && right_crossed;
     // The carry out of the low word is bit 32 alone, so the offset's sign must not reach it.
     timing_low_q <= {1'b0, timing_base_q[31:0]} +
                     {1'b0, {(32 - IdxW - 2) {decided_q[IdxW+1]}}, decided_q};
@@ -879,22 +934,18 @@ module mch_dcor (
     if (!rst_n) begin
       dec_valid_q <= 1'b0;
       found_q <= 1'b0;
-      outside_q <= 1'b0;
     end else begin
       dec_valid_q <= (state_q == StFinish) && div_ready_q && !arm_hit && !abort_hit;
       if (state_q == StPrep) begin
         found_q <= have_peak && (peak >= thr_det_q);
       end
-      if (state_q == StPrep) begin
-        outside_q <= 1'b0;
-      end else if ((state_q == StScan) && left_found) begin
-        outside_q <= outside;
-      end
     end
   end
 
-  // a peak above the threshold is refused when the burst lies outside the reach
-  assign dec_found = found_q && !outside_q;
+  // A peak at or above the threshold is refused when an edge search ran out, the burst lies
+  // outside the binding region or one of the passes saw no pair of it. The checks settle in the
+  // midpoint steps, long before the decision.
+  assign dec_found = found_q && accept_q;
 
   assign dcor_hold_valid = hold_valid;
   assign dcor_hold_ctx = ctx_q;

@@ -1,9 +1,9 @@
 // Edge search of the double correlator's last pass. As the curve streams it tracks the
-// peak over the window, the right edge (restarted whenever the peak moves) and the first
-// threshold crossing for the hold; after the pass a backward scan of the stored curve, one
-// word of two positions per cycle, finds the left edge. Every position that either search
-// passes above its threshold is also compared with the peak, and one outside the window's
-// reach that exceeds it marks the window as outside.
+// peak over the peak region, the right edge (restarted whenever the peak moves) and the first
+// threshold crossing for the hold, and keeps the first and last passes' own-term bit lengths
+// at the peak. After the pass a backward scan of the stored curve, one word of two positions
+// per cycle, finds the left edge. Each edge says whether the curve really crossed its fraction
+// or the search ran out at its limit.
 module mch_dcor_edge (
     clk,
     rst_n,
@@ -13,12 +13,13 @@ module mch_dcor_edge (
     edge_scan,
     edge_in_curve,
     edge_in_past,
-    edge_in_window,
     edge_in_last,
     edge_in_end,
     edge_in_index,
     edge_in_index_span,
     edge_in_value,
+    edge_in_own_first,
+    edge_in_own_last,
     edge_x,
     edge_y,
     edge_thr_det,
@@ -26,8 +27,8 @@ module mch_dcor_edge (
     edge_pairs,
     edge_first_pass,
     edge_first_index,
-    edge_reach_low,
-    edge_reach_high,
+    edge_region_low,
+    edge_region_high,
     edge_scan_data,
     edge_scan_valid,
     edge_scan_addr,
@@ -36,10 +37,13 @@ module mch_dcor_edge (
     edge_pass_done,
     edge_have_peak,
     edge_peak,
+    edge_own_first,
+    edge_own_last,
     edge_right,
+    edge_right_crossed,
     edge_left_found,
     edge_left,
-    edge_outside
+    edge_left_crossed
 );
 
   `include "mch_all.vh"
@@ -48,6 +52,7 @@ module mch_dcor_edge (
   localparam integer YDelay = 2;
   localparam integer IdxW = MCH_ACQ_IDX_W;
   localparam integer FracW = MCH_ACQ_FRAC_REG_W;
+  localparam integer OwnW = MCH_ACQ_E0_W;
 
   input wire clk;
   input wire rst_n;
@@ -57,12 +62,13 @@ module mch_dcor_edge (
   input wire edge_scan;
   input wire edge_in_curve;
   input wire edge_in_past;
-  input wire edge_in_window;
   input wire edge_in_last;
   input wire edge_in_end;
   input wire [IdxW-1:0] edge_in_index;
   input wire [IdxW-1:0] edge_in_index_span;
   input wire [MCH_ACQ_T_W-1:0] edge_in_value;
+  input wire [OwnW-1:0] edge_in_own_first;
+  input wire [OwnW-1:0] edge_in_own_last;
   input wire [FracW-1:0] edge_x;
   input wire [FracW-1:0] edge_y;
   input wire [MCH_ACQ_T_W-1:0] edge_thr_det;
@@ -70,8 +76,8 @@ module mch_dcor_edge (
   input wire [MCH_PAIRS_W-1:0] edge_pairs;
   input wire [MCH_ACQ_PASS_W-1:0] edge_first_pass;
   input wire [IdxW-1:0] edge_first_index;
-  input wire [IdxW-1:0] edge_reach_low;
-  input wire [IdxW-1:0] edge_reach_high;
+  input wire [IdxW-1:0] edge_region_low;
+  input wire [IdxW-1:0] edge_region_high;
   input wire [2*MCH_ACQ_T_W-1:0] edge_scan_data;
   output wire edge_scan_valid;
   output wire [MCH_ACQ_CURVE_AW-1:0] edge_scan_addr;
@@ -80,29 +86,34 @@ module mch_dcor_edge (
   output wire edge_pass_done;
   output wire edge_have_peak;
   output wire [MCH_ACQ_T_W-1:0] edge_peak;
+  output wire [OwnW-1:0] edge_own_first;
+  output wire [OwnW-1:0] edge_own_last;
   output wire [IdxW-1:0] edge_right;
+  output wire edge_right_crossed;
   output wire edge_left_found;
   output wire [IdxW-1:0] edge_left;
-  output wire edge_outside;
+  output wire edge_left_crossed;
 
   // curve stream E0 .. E2
   reg e0_valid;
   reg e0_past;
-  reg e0_window;
   reg e0_last;
   reg e0_end;
   reg [IdxW-1:0] e0_index;
   reg [IdxW-1:0] e0_index_span;
   reg [MCH_ACQ_T_W-1:0] e0_value;
+  reg [OwnW-1:0] e0_own_first;
+  reg [OwnW-1:0] e0_own_last;
   reg [YDelay-1:0] ed_valid;
   reg [YDelay-1:0] ed_past;
-  reg [YDelay-1:0] ed_window;
+  reg [YDelay-1:0] ed_region;
   reg [YDelay-1:0] ed_last;
   reg [YDelay-1:0] ed_end;
-  reg [YDelay-1:0] ed_beyond;
   reg [IdxW-1:0] ed_index[0:YDelay-1];
   reg [IdxW-1:0] ed_index_span[0:YDelay-1];
   reg [MCH_ACQ_T_W-1:0] ed_value[0:YDelay-1];
+  reg [OwnW-1:0] ed_own_first[0:YDelay-1];
+  reg [OwnW-1:0] ed_own_last[0:YDelay-1];
   reg [2*FracW-1:0] ymul_high_e1;
   // Only the upper half of each low partial product is used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,10 +127,12 @@ module mch_dcor_edge (
   reg [MCH_ACQ_T_W-1:0] peak_q;
   reg [IdxW-1:0] peak_idx_q;
   reg [IdxW-1:0] peak_idx_span_q;
+  reg [OwnW-1:0] peak_own_first_q;
+  reg [OwnW-1:0] peak_own_last_q;
   reg [MCH_ACQ_T_W-1:0] thr_right_q;
   reg right_found_q;
+  reg right_crossed_q;
   reg [IdxW-1:0] right_q;
-  reg right_outside_q;
   reg hold_sent_q;
   reg hold_valid_q;
   reg pass_done;
@@ -141,11 +154,9 @@ module mch_dcor_edge (
   reg hit_high_q;
   reg hit_low_q;
   reg hit_lastword_q;
-  reg above_high_q;
-  reg above_low_q;
-  reg left_outside_q;
   reg [MCH_ACQ_CURVE_AW-1:0] hit_addr_q;
   reg left_found_q;
+  reg left_crossed_q;
   reg [IdxW-1:0] left_q;
 
   integer stage;
@@ -166,27 +177,33 @@ module mch_dcor_edge (
 
   always @(posedge clk) begin
     e0_past <= edge_in_past && !edge_in_curve;
-    e0_window <= edge_in_window;
     e0_last <= edge_in_last;
     e0_end <= edge_in_end;
     e0_index <= edge_in_index;
     e0_index_span <= edge_in_index_span;
     e0_value <= edge_in_value;
+    e0_own_first <= edge_in_own_first;
+    e0_own_last <= edge_in_own_last;
     ymul_high_e1 <= edge_y * e0_value[MCH_ACQ_T_W-1:16];
     ymul_low_e1 <= edge_y * e0_value[15:0];
     yfrac_e2 <= ymul_high_e1 + {16'd0, ymul_low_e1[2*FracW-1:16]};
     ed_past <= {ed_past[YDelay-2:0], e0_past};
-    ed_window <= {ed_window[YDelay-2:0], e0_window};
+    ed_region <= {
+      ed_region[YDelay-2:0], (e0_index >= edge_region_low) && (e0_index <= edge_region_high)
+    };
     ed_last <= {ed_last[YDelay-2:0], e0_last};
     ed_end <= {ed_end[YDelay-2:0], e0_end};
-    ed_beyond <= {ed_beyond[YDelay-2:0], e0_index > edge_reach_high};
     ed_index[0] <= e0_index;
     ed_index_span[0] <= e0_index_span;
     ed_value[0] <= e0_value;
+    ed_own_first[0] <= e0_own_first;
+    ed_own_last[0] <= e0_own_last;
     for (stage = 1; stage < YDelay; stage = stage + 1) begin
       ed_index[stage] <= ed_index[stage-1];
       ed_index_span[stage] <= ed_index_span[stage-1];
       ed_value[stage] <= ed_value[stage-1];
+      ed_own_first[stage] <= ed_own_first[stage-1];
+      ed_own_last[stage] <= ed_own_last[stage-1];
     end
   end
 
@@ -207,10 +224,12 @@ module mch_dcor_edge (
       peak_q <= {MCH_ACQ_T_W{1'b0}};
       peak_idx_q <= {IdxW{1'b0}};
       peak_idx_span_q <= {IdxW{1'b0}};
+      peak_own_first_q <= {OwnW{1'b0}};
+      peak_own_last_q <= {OwnW{1'b0}};
       thr_right_q <= {MCH_ACQ_T_W{1'b0}};
       right_found_q <= 1'b0;
+      right_crossed_q <= 1'b0;
       right_q <= {IdxW{1'b0}};
-      right_outside_q <= 1'b0;
       hold_sent_q <= 1'b0;
       hold_valid_q <= 1'b0;
       pass_done <= 1'b0;
@@ -218,7 +237,7 @@ module mch_dcor_edge (
       have_peak_q <= 1'b0;
       peak_q <= {MCH_ACQ_T_W{1'b0}};
       right_found_q <= 1'b0;
-      right_outside_q <= 1'b0;
+      right_crossed_q <= 1'b0;
       hold_sent_q <= 1'b0;
       hold_valid_q <= 1'b0;
       pass_done <= 1'b0;
@@ -230,22 +249,21 @@ module mch_dcor_edge (
           hold_sent_q  <= 1'b1;
           hold_valid_q <= 1'b1;
         end
-        if (ed_window[YDelay-1] && (!have_peak_q || (e2_value > peak_q))) begin
+        if (ed_region[YDelay-1] && (!have_peak_q || (e2_value > peak_q))) begin
           have_peak_q <= 1'b1;
           peak_q <= e2_value;
           peak_idx_q <= e2_index;
           peak_idx_span_q <= ed_index_span[YDelay-1];
+          peak_own_first_q <= ed_own_first[YDelay-1];
+          peak_own_last_q <= ed_own_last[YDelay-1];
           thr_right_q <= yfrac_e2;
           right_found_q <= 1'b0;
-          right_outside_q <= 1'b0;
+          right_crossed_q <= 1'b0;
         end else if (have_peak_q && !right_found_q &&
                      ((e2_value < thr_right_q) || (e2_index == peak_idx_span_q))) begin
           right_found_q <= 1'b1;
+          right_crossed_q <= e2_value < thr_right_q;
           right_q <= e2_index;
-        end
-        // Only positions past the window can lie beyond the reach, so the peak is final there.
-        if (have_peak_q && !right_found_q && ed_beyond[YDelay-1] && (e2_value > peak_q)) begin
-          right_outside_q <= 1'b1;
         end
       end
       if (e2_valid && !pass_done && (ed_past[YDelay-1] ||
@@ -254,12 +272,13 @@ module mch_dcor_edge (
       end
       if (pass_done && !right_found_q) begin
         right_found_q <= 1'b1;
+        right_crossed_q <= 1'b0;
         right_q <= peak_idx_span_q;
       end
     end
   end
 
-  // left scan from the peak down to peak - span
+  // left scan from the peak down to max(peak - span, 0)
   always @(posedge clk) begin
     xmul_high_q <= edge_x * peak_q[MCH_ACQ_T_W-1:16];
     xmul_low_q  <= edge_x * peak_q[15:0];
@@ -281,9 +300,9 @@ module mch_dcor_edge (
         if (prep_count_q != 3'd3) begin
           prep_count_q <= prep_count_q + 1'b1;
         end
-        scan_low_q   <= peak_idx_q - {2'b00, edge_span};
+        scan_low_q   <= span_below(peak_idx_q);
         scan_addr_q  <= peak_idx_sub_one(peak_idx_q);
-        scan_stop_q  <= scan_word(peak_idx_q - {2'b00, edge_span});
+        scan_stop_q  <= scan_word(span_below(peak_idx_q));
         scan_issue_q <= 1'b1;
       end else begin
         prep_count_q <= 3'd0;
@@ -312,6 +331,7 @@ module mch_dcor_edge (
     end
   endfunction
 
+  // The peak region starts at index 1 or later, so the word below the peak never wraps.
   function [MCH_ACQ_CURVE_AW-1:0] peak_idx_sub_one;
     input [IdxW-1:0] index;
     reg [IdxW-1:0] below;
@@ -321,6 +341,15 @@ module mch_dcor_edge (
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function [IdxW-1:0] span_below;
+    input [IdxW-1:0] index;
+    reg [IdxW:0] difference;
+    begin
+      difference = {1'b0, index} - {3'b000, edge_span};
+      span_below = difference[IdxW] ? {IdxW{1'b0}} : difference[IdxW-1:0];
+    end
+  endfunction
 
   // scan results, checked in arrival order; a word past the first hit is ignored
   always @(posedge clk or negedge rst_n) begin
@@ -332,16 +361,14 @@ module mch_dcor_edge (
       hit_low_q <= 1'b0;
       hit_lastword_q <= 1'b0;
       hit_addr_q <= {MCH_ACQ_CURVE_AW{1'b0}};
-      above_high_q <= 1'b0;
-      above_low_q <= 1'b0;
       left_found_q <= 1'b0;
+      left_crossed_q <= 1'b0;
       left_q <= {IdxW{1'b0}};
-      left_outside_q <= 1'b0;
     end else if (edge_flush || edge_prep) begin
       sr_valid <= 2'b00;
       hit_valid_q <= 1'b0;
       left_found_q <= 1'b0;
-      left_outside_q <= 1'b0;
+      left_crossed_q <= 1'b0;
     end else begin
       sr_valid <= {sr_valid[0], scan_valid_q};
       sr_lastword <= {sr_lastword[0], scan_valid_q && (scan_req_addr_q == scan_stop_q)};
@@ -350,22 +377,16 @@ module mch_dcor_edge (
           {1'b0, sr_addr[1], 1'b1}, edge_scan_data[2*MCH_ACQ_T_W-1:MCH_ACQ_T_W]
       );
       hit_low_q <= scan_below({1'b0, sr_addr[1], 1'b0}, edge_scan_data[MCH_ACQ_T_W-1:0]);
-      above_high_q <= scan_above(
-          {1'b0, sr_addr[1], 1'b1}, edge_scan_data[2*MCH_ACQ_T_W-1:MCH_ACQ_T_W]
-      );
-      above_low_q <= scan_above({1'b0, sr_addr[1], 1'b0}, edge_scan_data[MCH_ACQ_T_W-1:0]);
       hit_lastword_q <= sr_lastword[1];
       hit_addr_q <= sr_addr[1];
-      // The entry below the edge in the edge's own word is not tested.
-      if (hit_valid_q && !left_found_q && (above_high_q || (above_low_q && !hit_high_q))) begin
-        left_outside_q <= 1'b1;
-      end
       if (hit_valid_q && !left_found_q) begin
         if (hit_high_q) begin
           left_found_q <= 1'b1;
+          left_crossed_q <= 1'b1;
           left_q <= {1'b0, hit_addr_q, 1'b1};
         end else if (hit_low_q) begin
           left_found_q <= 1'b1;
+          left_crossed_q <= 1'b1;
           left_q <= {1'b0, hit_addr_q, 1'b0};
         end else if (hit_lastword_q) begin
           left_found_q <= 1'b1;
@@ -403,16 +424,6 @@ module mch_dcor_edge (
     end
   endfunction
 
-  // a scanned position before the reach that holds a value above the peak
-  function scan_above;
-    input [IdxW-1:0] position;
-    input [MCH_ACQ_T_W-1:0] value;
-    begin
-      scan_above = (position < edge_reach_low) && (position >= scan_low_q) &&
-          (scan_value(position, value) > peak_q);
-    end
-  endfunction
-
   assign edge_scan_valid = scan_valid_q;
   assign edge_scan_addr = scan_req_addr_q;
   assign edge_prep_ready = prep_count_q == 3'd3;
@@ -420,9 +431,12 @@ module mch_dcor_edge (
   assign edge_pass_done = pass_done;
   assign edge_have_peak = have_peak_q;
   assign edge_peak = peak_q;
+  assign edge_own_first = peak_own_first_q;
+  assign edge_own_last = peak_own_last_q;
   assign edge_right = right_q;
+  assign edge_right_crossed = right_crossed_q;
   assign edge_left_found = left_found_q;
   assign edge_left = left_q;
-  assign edge_outside = left_outside_q || right_outside_q;
+  assign edge_left_crossed = left_crossed_q;
 
 endmodule

@@ -20,6 +20,7 @@ module mch_dcor_pos (
     pos_out_inrange,
     pos_out_window,
     pos_out_last,
+    pos_out_pass_zero,
     pos_out_end,
     pos_out_old_ok,
     pos_out_curve_start,
@@ -59,6 +60,7 @@ module mch_dcor_pos (
   output wire pos_out_inrange;
   output wire pos_out_window;
   output wire pos_out_last;
+  output wire pos_out_pass_zero;
   output wire pos_out_end;
   output wire pos_out_old_ok;
   output wire pos_out_curve_start;
@@ -87,6 +89,7 @@ module mch_dcor_pos (
   reg inrange_s5;
   reg window_s5;
   reg last_s5;
+  reg pass_zero_s5;
   reg end_s5;
   reg old_ok_s5;
   reg curve_start_s5;
@@ -99,6 +102,7 @@ module mch_dcor_pos (
   reg [1:0] inrange_delay_q;
   reg [1:0] window_delay_q;
   reg [1:0] last_delay_q;
+  reg [1:0] pass_zero_delay_q;
   reg [1:0] end_delay_q;
   reg [1:0] old_ok_delay_q;
   reg [1:0] curve_start_delay_q;
@@ -235,6 +239,7 @@ module mch_dcor_pos (
     inrange_s5 <= inrange_s4;
     window_s5 <= inrange_s4 && in_window(index_s4);
     last_s5 <= pass_s4 == pos_pairs - 1'b1;
+    pass_zero_s5 <= pass_s4 == {PassW{1'b0}};
     end_s5 <= (pass_s4 == pos_pairs - 1'b1) && (index_s4 == pos_range - 1'b1);
     old_ok_s5 <= have_first_q && (pass_s4 > first_pass_q) &&
                  ((index_s4 >= first_index_q) || (pass_s4 >= first_pass_q + 3'd2));
@@ -252,6 +257,7 @@ module mch_dcor_pos (
     inrange_delay_q <= {inrange_delay_q[0], inrange_s5};
     window_delay_q <= {window_delay_q[0], window_s5};
     last_delay_q <= {last_delay_q[0], last_s5};
+    pass_zero_delay_q <= {pass_zero_delay_q[0], pass_zero_s5};
     end_delay_q <= {end_delay_q[0], end_s5};
     old_ok_delay_q <= {old_ok_delay_q[0], old_ok_s5};
     curve_start_delay_q <= {curve_start_delay_q[0], curve_start_s5};
@@ -270,6 +276,7 @@ module mch_dcor_pos (
   assign pos_out_inrange = inrange_delay_q[1];
   assign pos_out_window = window_delay_q[1];
   assign pos_out_last = last_delay_q[1];
+  assign pos_out_pass_zero = pass_zero_delay_q[1];
   assign pos_out_end = end_delay_q[1];
   assign pos_out_old_ok = old_ok_delay_q[1];
   assign pos_out_curve_start = curve_start_delay_q[1];
