@@ -43,6 +43,9 @@ module mch_formal_dcor_bound_props #(
     input wire [SIZE_W-1:0] symbol_len,
     input wire [IDX_W-1:0] range,
     input wire [IDX_W-1:0] win_end,
+    input wire [SPAN_W-1:0] peak_margin,
+    input wire [IDX_W-1:0] region_low,
+    input wire [IDX_W-1:0] region_high,
     input wire [DPOS_W-1:0] delta,
     input wire [5*DPOS_W-1:0] pass_base,
     input wire [REL_W-1:0] end_rel,
@@ -76,7 +79,6 @@ module mch_formal_dcor_bound_props #(
     // curve stage
     input wire [2:0] cv_valid,
     input wire [2:0] cv_past,
-    input wire [2:0] cv_window,
     input wire [2:0] cv_last,
     input wire [2:0] cv_end,
     input wire [3*IDX_W-1:0] cv_index,
@@ -88,7 +90,7 @@ module mch_formal_dcor_bound_props #(
     // edge stream
     input wire [2:0] ed_valid,
     input wire [2:0] ed_past,
-    input wire [2:0] ed_window,
+    input wire [1:0] ed_region,
     input wire [2:0] ed_last,
     input wire [2:0] ed_end,
     input wire [3*IDX_W-1:0] ed_index,
@@ -153,6 +155,8 @@ module mch_formal_dcor_bound_props #(
   wire [23:0] symbol_len_eff = {{(24 - SIZE_W - 1) {1'b0}}, size_full} + {{(24 - CP_W) {1'b0}}, cp};
   wire [IDX_W-1:0] range_eff = {2'b00, win} + {1'b0, span_eff, 1'b0} + {{(IDX_W - 1) {1'b0}}, win[0]};
   wire [IDX_W-1:0] win_end_eff = {2'b00, win} + {2'b00, span_eff};
+  // peak region: the window proper widened by g = min(CP, span - 1) on each side
+  wire [SPAN_W-1:0] margin_eff = ({1'b0, cp} < span) ? {1'b0, cp} : span - 1'b1;
   wire [2:0] last_pass = pairs - 3'd1;
   reg [DPOS_W-1:0] last_base;
 
@@ -174,6 +178,13 @@ module mch_formal_dcor_bound_props #(
     input [IDX_W-1:0] index;
     begin
       in_window = (index >= {2'b00, span}) && (index < win_end);
+    end
+  endfunction
+
+  function automatic in_region;
+    input [IDX_W-1:0] index;
+    begin
+      in_region = (index >= region_low) && (index <= region_high);
     end
   endfunction
 
@@ -274,10 +285,10 @@ module mch_formal_dcor_bound_props #(
     end
   end
 
-  // scan words from the word below the peak down to the word of peak - span
+  // scan words from the word below the peak down to the word of max(peak - span, 0)
   wire [IDX_W-1:0] peak_below = peak_idx - 1'b1;
   wire [CURVE_AW-1:0] scan_start = peak_below[CURVE_AW:1];
-  wire [IDX_W-1:0] peak_low = peak_idx - {2'b00, span};
+  wire [IDX_W-1:0] peak_low = (peak_idx > {2'b00, span}) ? peak_idx - {2'b00, span} : {IDX_W{1'b0}};
   wire [CountW-1:0] scan_words = {1'b0, scan_start - scan_stop} + 1'b1;
   wire [CountW-1:0] scan_issued = {1'b0, scan_start - scan_addr};
 `ifdef MCH_FORMAL_SPEC_FLOOR
@@ -346,7 +357,12 @@ module mch_formal_dcor_bound_props #(
       if (geometry_ready || (state == StSetup && setup_count >= 3'd2)) begin
         assert (range == range_eff);
         assert (win_end == win_end_eff);
+        assert (peak_margin == margin_eff);
         assert (base[31:0] == open[31:0] - {20'd0, span});
+      end
+      if (geometry_ready || (state == StSetup && setup_count >= 3'd3)) begin
+        assert (region_low == {2'b00, span - margin_eff});
+        assert (region_high == win_end_eff - 1'b1 + {2'b00, margin_eff});
       end
       if (geometry_ready || (state == StSetup && setup_count >= 3'd3)) begin
         assert (pass_base[0+:DPOS_W] == {DPOS_W{1'b0}});
@@ -387,15 +403,14 @@ module mch_formal_dcor_bound_props #(
           if (pos_valid[4+k] && pos_window_late[k]) begin
             assert (in_window(pos_index_late[k*IDX_W+:IDX_W]));
           end
-          if ((cv_valid[k] || cv_past[k]) && cv_window[k]) begin
-            assert (in_window(cv_index[k*IDX_W+:IDX_W]));
-          end
-          if (ed_valid[k] && ed_window[k]) begin
-            assert (in_window(ed_index[k*IDX_W+:IDX_W]));
+        end
+        for (k = 1; k < 3; k = k + 1) begin
+          if (ed_valid[k] && ed_region[k-1]) begin
+            assert (in_region(ed_index[k*IDX_W+:IDX_W]));
           end
         end
         if (have_peak) begin
-          assert (in_window(peak_idx));
+          assert (in_region(peak_idx));
         end
       end
 
