@@ -8,10 +8,11 @@ single peak at the last sample of the short preamble, and accumulates that
 curve over the K preamble pairs of the burst. On the last pass it finds the
 peak, a right edge while the curve streams past and a left edge by a short
 backward scan of the stored curve. The timing is the midpoint of the two
-edges less a back-off. A window is found only when the peak is above the
-threshold and neither edge search passes a higher curve outside the window's
-reach, which keeps bursts that lie before or after the window from being
-timed on its flank. The method is the double Schmidl-Cox correlation with
+edges less a back-off. A window is found only when the peak reaches the
+threshold, both edges are found, the decided position lies in the window's
+binding region and, for K > 1, the first and last passes both see a pair of
+the burst at the peak. This keeps bursts that lie before or after the window
+from being timed on its flank. The method is the double Schmidl-Cox correlation with
 its fractional edge rule and the averaging over preambles of *Timing and
 frequency synchronization in ultra-high-speed OFDM links* (chapter 2,
 sections 2.2 and 2.3).
@@ -35,7 +36,7 @@ dcor_hold_valid     out     1           Pulse at the first threshold crossing of
 dcor_hold_ctx       out     MCH_CTX_W   Its context
 dcor_dec_valid      out     1           Decision pulse, once per armed window
 dcor_dec_ctx        out     MCH_CTX_W   Context of the window
-dcor_dec_found      out     1           Peak at or above the threshold and within the reach
+dcor_dec_found      out     1           Window found: threshold, both edges, burst bound
 dcor_dec_timing     out     64          Timing (see Decision), zero when not found
 dcor_dec_peak       out     16          Mean product at the peak, 12 fraction bits
 dcor_dec_lags       out     3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
@@ -76,7 +77,8 @@ cycle t with the arming. The lead λ is the number of positions from the
 window's earliest opening E = T + N + CP + 64 to its opening O, where T is
 the arm time of the controller's Opening time. It is saturated at 4,095
 (``MCH_ARM_LEAD_W`` = 12 bits) and is zero for a late window, which opens at
-E. The unit uses it only for the left end of the reach (see Decision).
+E. The unit uses it only for the early allowance of the binding region (see
+Decision).
 
 The window record starts with the beat marked ``dcor_met_first``. Beats
 before it, and every beat while no window is armed, are ignored.
@@ -128,9 +130,9 @@ Geometry
 The window searches the positions from its opening O to the end of its
 descriptor's window, start + W - 1. That is W' = start + W - O positions,
 and W' = W for a window that opens on time (O = start). A late window
-searches fewer. A burst whose curve rises above the window's peak more than
-gR positions past the window's last position is not bound (see Decision),
-even when it lies within W positions of the opening. The controller
+searches fewer, and a burst decided past start + W - 1 + CP/2 is not bound
+(see Decision), even when it lies within W positions of the opening. The
+controller
 arms a late window only while at least one position is left (controller
 document, Opening time), so W' is 1 to W, and the unit forms it from the low
 12 bits of start, W and O when the record is loaded.
@@ -138,16 +140,12 @@ document, Opening time), so W' is 1 to W, and the unit forms it from the low
 With Δ = S (N + CP), the base B = O - span and the range length
 L = W' + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
 the positions B + kΔ + i for i = 0 .. L-1. Index i is the curve index. The
-window proper, where the peak may lie, is i = span .. span + W' - 1, and the
-lag index is j = i - span. L is at most 8,192 and W' at most 2,048. For K > 1
+window proper is i = span .. span + W' - 1, and the lag index is
+j = i - span. L is at most 8,192 and W' at most 2,048. For K > 1
 the controller guarantees L <= Δ, so passes never overlap.
 
 For example, a window with start = 10,000 and W = 1,024 that opens late at
 O = 10,600 has W' = 424 and searches positions 10,600 to 11,023 in pass 0.
-A burst at position 11,424 lies outside it. Where its curve reaches the
-window above the threshold, it is still rising at the window's last
-position, so the right-edge search passes a higher curve more than gR past
-it. Either way the window times out.
 
 Second correlation
 ------------------
@@ -170,13 +168,20 @@ per pair of samples (``mch_acq_pairram``).
 Accumulation
 ------------
 
-The curve RAM (``mch_ram_sp``, 4,096 words of 2 x 32 bits) holds
+The curve RAM (``mch_ram_sp``, 4,096 words of 2 x 37 bits) holds
 T_k(i) = T_(k-1)(i) + S(B + kΔ + i), with T_(-1) = 0. A position that the
 stream never delivered (before the first beat, or in passes before the
 first delivered one) counts as zero. The unit does not write those
 positions. It remembers the pass and index of the first delivered position
 and masks every read below it to zero, which gives the same result as
 writing zeros. T fits in 32 bits for K <= 5.
+
+Beside T each entry keeps e0(i), the bit length of pass 0's own term
+S(B + i) in 5 bits (``MCH_ACQ_E0_W``). The bit length of 0 is 0 and that of
+any other v is the number of bits up to its leading one, so e0 <= 30. Pass
+0 writes it, later passes carry it, and a masked entry carries 0, the bit
+length of a position that pass 0 never delivered. The bit length has its
+own register stage ahead of the write-back.
 
 The lag RAM (``mch_ram_sp``, 1,024 words of 2 x 120 bits) accumulates the
 three normalised lags over the window positions in the same way. Each part
@@ -205,20 +210,21 @@ The last pass (k = K-1) sees T(i) = T_(K-1)(i) as it is written. With
   after the cycle in which the sample at position B + (K-1)Δ + i was
   presented at the coarse detector's input.
 * **Peak.** The peak is the first maximum of T over the positions of the
-  window proper that the last pass delivers, at index ip.
+  peak region (see Decision) that the last pass delivers, at index ip. It
+  may lie up to g positions outside the window proper.
 * **Right edge.** The right edge R is the first i in ip+1 .. ip + span with
-  T(i) < frac(y, T(ip)), or ip + span if there is none. The search runs as
-  the curve streams, and restarts whenever the peak moves.
+  T(i) < frac(y, T(ip)). The search runs as the curve streams, and restarts
+  whenever the peak moves. Positions after the last one delivered are not
+  searched. When no position qualifies, R = ip + span and the right edge is
+  not found.
 * **Left edge.** After the pass, a backward scan reads the curve from ip-1
-  down to ip - span, two positions per cycle. The left edge Lf is the last
-  i before the peak, that is the largest i in ip - span .. ip-1, with
-  T(i) < frac(x, T(ip)), or ip - span if there is none.
-* **Tested positions.** Both searches compare every position that they pass
-  with T(ip). On the left these are Lf+1 .. ip-1 when a left edge was found,
-  and ip - span .. ip-1 when none was. On the right they are ip+1 .. R-1 when
-  a right edge was found, and ip+1 .. ip + span when none was, or every
-  position after ip that the pass delivered when it ends before ip + span.
-  The scan entry below the edge in the edge's own word is not tested.
+  down to max(ip - span, 0), two positions per cycle. The left edge Lf is
+  the last i before the peak, that is the largest i in that range with
+  T(i) < frac(x, T(ip)). When no position qualifies, Lf = max(ip - span, 0)
+  and the left edge is not found.
+* **Own terms.** With the peak the unit registers e0(ip) and
+  eL(ip) = bitlen(S(B + (K-1)Δ + ip)), the bit length of the last pass's own
+  term there.
 
 Here ``frac(f, v) = f (v >> 16) + ((f (v & 0xFFFF)) >> 16)``, which equals
 floor(f v / 2^16) and is formed with two 16 x 16 products.
@@ -226,34 +232,50 @@ floor(f v / 2^16) and is formed with two 16 x 16 products.
 Decision
 --------
 
-The reach of the window runs over the curve indices::
+In the setup cycles the unit forms two allowances and the peak region::
 
-    gL = min(CP, λ + 16, span - 1)
-    gR = min(CP, span - 1)
-    reach = span - gL .. span + W' - 1 + gR
+    g = min(CP, span - 1)                  peak allowance
+    a = min(CP/2, λ + 144)                 early allowance
+    peak region = span - g .. span + W' - 1 + g
 
-The 16 is ``MCH_REACH_EARLY``. The window is found when T(ip) >= thr_det
-and no tested position outside the reach has T(i) > T(ip). Inside the
-window proper no position can exceed T(ip), so only the left and right spans
-can fail the test. Because both allowances are below span, the position
-ip - span or ip + span that a search reaches without finding an edge always
-lies outside the reach when ip is the window's first or last index, and the
-test is never void.
+The 144 is ``MCH_REACH_EARLY``. The peak region lies inside 1 .. L - 2.
+After the left scan the unit forms::
+
+    mid = (Lf + R) >> 1
+    pd  = mid - z
+    j   = pd - span
+
+The window is found when all of these hold:
+
+* T(ip) >= thr_det,
+* both the left and the right edge were found,
+* -(a + CP/2) <= j <= W' - 1,
+* K = 1, or e0(ip) and eL(ip) differ by at most ``MCH_PASS_SPREAD`` = 3.
+
+With d^ = O + j + CP/2, the position that the decision gives the burst's
+pair 0, the third rule binds a burst when d^ lies from O - a to
+start + W - 1 + CP/2. This is the binding region. A timing inside the CP
+puts d^ within CP/2 of the burst's own position d. With a = CP/2 every burst
+inside the window proper whose decision lies inside its CP is therefore
+bound. The last rule always holds when one own term is at most 8 times the
+other, and never when it is 16 times the other or more.
 
 For example, take N = 256, CP = 32, the default span of 160, an on-time
-window of W = 128 and a lead of 1,000. Then gL = min(32, 1,016, 159) = 32,
-gR = 32 and the reach is indices 128 .. 319 (positions O - 32 to
-start + W - 1 + 32). A burst whose curve peaks 60 positions before the
-opening, near index 100, leaves a falling curve across the window, so
-ip = 160, the window's first index. The scan passes the whole falling flank
-down to index 0, and the burst's own peak lies among the tested positions,
-below 128 and above T(160). The window is refused. The same burst at 8 positions
-before the opening peaks near index 152, inside the reach, and is found.
+window of W = 128 and a lead of 1,000. Then g = min(32, 159) = 32,
+a = min(16, 1,144) = 16, the peak region is indices 128 .. 319 (positions
+O - 32 to start + W - 1 + 32), and a found window has j from -32 to 127.
+With the reset registers z = 8, and a noiseless burst is decided 8 to 22
+positions before its own position d, since t - z = 10 to 24 at this size
+(see the table in `Back-off and CP lower bound over table sets`_). A burst
+at d = O - 8 is
+decided at j = -30 to -16 and is found, with ``window_clamp`` set and its
+lags read at index 0. A burst at d = O - 40 would be decided at j = -62 to
+-48 from its own edges, and the binding sweep (`Why the window has a
+reach`_) binds no burst at this size further before the opening than
+d = O - 15.
 
 A found window then has::
 
-    mid    = (Lf + R) >> 1
-    pd     = mid - z
     timing = B + (K-1)Δ + pd - (N - 1)
 
 The peak of S sits on the last sample of the short preamble, so pd is the
@@ -263,32 +285,32 @@ FFT window, which the burst buffer takes as the job start. A timing inside
 the CP means timing in [s, s + CP] for a short preamble whose CP starts at
 s.
 
-The lags are read at j = pd - span, clamped into 0 .. W'-1. A clamp sets the
-``window_clamp`` flag. Each 20-bit part is sign-extended to 24 bits on
-``dcor_dec_lags``.
+The lags are read at max(j, 0), and j < 0 sets the ``window_clamp`` flag.
+Each 20-bit part is sign-extended to 24 bits on ``dcor_dec_lags``.
 
 ``dcor_dec_peak`` is min(2^16 - 1, floor(T(ip) / (8 K CP))), the mean
 product M M at the peak per pass with 12 fraction bits. It is formed by a
 bit-serial divider.
 
 When the window is not found, the decision carries ``found`` = 0, the peak
-and the flags, and zero timing and lags. A window refused by the reach sends
-the same decision as one below the threshold, with its own peak word, so its
-report is a TIMEOUT. When the window proper received no beat at all in the
-last pass the peak is zero.
+and the flags, and zero timing and lags. A window refused by an edge, the
+binding region or the own terms sends the same decision as one below the
+threshold, with its own peak word, so its report is a TIMEOUT. When the peak
+region received no beat at all in the last pass the peak is zero.
 
-The unit forms the reach bounds in the setup cycles and registers them. The
-right-edge search compares each position with the upper bound one stage
-before it compares the value with T(ip), and the scan compares each entry
-with T(ip) and the lower bound in the same stage as with the left
-threshold. The test therefore needs no extra read or cycle.
+The unit registers g, a, the peak region's bounds and the lowest lag index
+-(a + CP/2) in the setup cycles. The stream compares each index with the
+peak region one stage before it compares the value with T(ip). The range of
+j and the own terms are checked in registered steps alongside the midpoint,
+so the checks need no extra read or cycle.
 
 The pass ends with the beat of index L-1 of the last pass, or with any beat
 past it, and ``pass_done`` follows 15 cycles after that beat reached the
 unit. The divider starts in the next cycle and is done 33 cycles later, and
 the decision waits for it, so the decision leaves no earlier than 51 cycles
 after the beat. A window whose peak is below the threshold decides exactly
-then. With a peak at or above it, found or refused, the left scan starts 20 cycles after the beat and stops at the
+then. With a peak at or above it, found or refused, the left scan starts
+20 cycles after the beat and stops at the
 first word that holds the edge, after at most span/2 + 1 reads, and the
 last read's result, the midpoint and the lag read take 15 more cycles. The
 decision therefore leaves between 51 and max(span/2 + 36, 51) cycles after
@@ -326,8 +348,7 @@ within ±4,096 for legal CP values. For example, the reset word 0x18A0_FB80
 (cN = -1,152 / 2^16, cCP = 6,304 / 2^14) gives z = 8 at N = 256, CP = 32,
 z = 20 at CP = 64, z = 0 at N = 1,024, CP = 48, z = 31 at CP = 128 and
 z = -35 at N = 4,096, CP = 96. A negative z moves the decision later than
-the edge midpoint, and nothing in the unit assumes z >= 0: the lag read
-position is clamped into the window either way.
+the edge midpoint, and nothing in the unit assumes z >= 0.
 
 A noiseless burst lands t samples after the start of its CP for z = 0, and it is inside the CP for z from t - CP to t - 1. The offset t
 grows with N, because the flanks of M scale with N, and with CP, so z is a
@@ -352,50 +373,62 @@ asked for it.
 Why the window has a reach
 --------------------------
 
-The peak is the first maximum of T over the window proper. When a burst
-lies before the window, the curve is still falling at the window's first
-index, so that index becomes the peak and the edges form around it. The
-decision then lands well after the burst's own position, and the burst would
-be received with its timing outside the CP. A burst just past the window is
-the mirror case, with the peak at the window's last index on a rising curve.
-The reach refuses both, because the searches then pass the burst's own,
-higher curve outside it. A burst that was already under way when the window
-was armed has a curve of another shape, but its maximum lies before
-E - 16 (its window position is at most T + N + CP - 1), so its flank is
-refused in the same way whenever it reaches the window.
+The window reaches beyond its own positions, because a burst at either end
+of the window proper must keep its own peak and edges. Its curve maximum
+does not say where it lies. Noise moves the maximum of a curve's flat top by
+tens of positions, and at N = 4,096 with a small CP even a noiseless curve
+stays close to its maximum over a wide top. The edges sit on the flanks,
+where the curve is steep, and their midpoint is what a timing inside the CP
+rests on. We therefore search the peak over the peak region, g positions
+wider than the window proper on each side, and let the midpoint decide
+whether the window binds the burst.
 
-The left allowance λ + 16 keeps the conditioner's DC snapshot clear of every
-noiseless burst that the window binds. The snapshot slot is
-s = max(O - 2(N + CP) - 32, T + 32) (controller document, DC snapshot time
-and hold). A found window has no position above T(ip) before O - gL among
-its tested positions. If the burst's curve maximum p lay before that, the
-curve would fall from p to the window, ip would be the window's first index,
-and every position from max(p, ip - span) up to ip would be tested, so the
-window would be refused. Hence p >= O - gL >= E - 16 = T + N + CP + 48. A
-noiseless curve peaks within -10 to +12 positions of the burst's position
-d over the table sets of the sweep below (one to five pairs), so
-d >= T + N + CP + 36 and the burst's first sample, d - N - CP + 1, is at or
-after T + 37, past T + 32. With gL <= CP the same sample is also past
-O - 2(N + CP) - 32. A late window therefore binds no
-burst whose curve peaks more than 16 positions before its opening, and the
-16 positions leave room for a burst at the opening whose curve peaks a few
-positions early.
+Both edges must be found. With a ``SPAN`` well below N/2 + CP the peak
+region reaches close to index 0, and an edge replaced by its search limit
+would keep the midpoint within span/2 of ip wherever the burst lies. A
+window could then bind a burst far before or after it, with its timing
+outside the CP.
 
-Elsewhere the allowance is a full CP on each side. A burst whose curve peaks
-within a CP outside the window is still timed from its own flanks, and at
-the noisy targets the flat top of the curve moves its maximum by more than a
-few positions, so a narrower reach would refuse bursts that lie at the
-window's edges. The cost falls on late windows and on on-time windows armed
-just in time (λ below CP - 16). Noise can push the curve maximum of a burst
-shortly after such an opening before O - λ - 16, and the window then times
-out. This is listed as a known issue.
+For K > 1 the curve sums the passes. A burst one pair spacing Δ before or
+after its window meets the window's passes with all its pairs but one, so
+the curve peaks inside the window proper. Pass 0 or pass K-1 then sees the
+burst only where it has no pair (filler, data or silence), and its own term
+at the peak is far smaller than the other's. The own-term check refuses
+these windows. It cannot refuse a burst whose missing pair is replaced by a
+neighbouring burst's preamble. For example, at N = 256, CP = 32, K = 2 and
+S = 3, take a window with start = d - Δ - 100, one spacing before a burst B
+at position d, and a burst A of one pair and one data symbol that ends one
+CP before B. Pass 0 then sees A's pair and pass 1 sees B's pair 0. Both own
+terms are those of real preambles, and the window binds B one spacing away
+from its own position. This is listed as a known issue.
 
-The reach speaks of the curve, which for K > 1 sums the passes. A burst
-whose pair k meets pass k is handled as above. A burst one pair spacing Δ
-before or after its window can still be bound through a neighbouring pair,
-because pass k then sees pair k + 1 or k - 1 and the curve peaks inside the
-window proper. Such a burst is timed a whole Δ away from its own
-position. This case is also listed as a known issue.
+The early allowance a keeps the conditioner's DC estimate free of every
+bound burst. The snapshot slot is s = max(O - 2(N + CP) - 32, T + 32)
+(controller document, DC snapshot time and hold). When its first term
+governs, a bound burst decided inside its CP has d >= O - CP + 1, so it
+begins after s. When the second term governs, the window was armed late or
+just in time and can bind a burst that began before T. Its snapshot slot
+then takes the older estimate of a checkpoint at T - 480 or earlier
+(conditioner document, DC estimate of a burst), which holds none of the
+burst's samples. Where CP/2 exceeds λ + 144 the allowance stays
+smaller than CP/2, so that no bound burst begins before that checkpoint.
+
+A bound burst that began before the arming has its first samples zero in
+the detector's sums, which moves its curve, and its timing, later. The
+binding sweep of the reference model measures how far. Every burst is
+noiseless on one chain with its own table set and carrier offset and every
+register at reset, one burst per window position d in steps of 3, at
+CP = L(N), N/8 and N/4 and K = 1 to 5 at S = 2, with W = 256. A late window
+(start = E - 200) sweeps d from E + 16 down to E - CP - 200, and an on-time
+window with a lead of 300 sweeps d from O - CP - 100 to O + W + CP + 100.
+Of 31,840 bursts, 14,051 were bound. Every burst inside the window proper
+was found, and the bound bursts began no earlier than 309 samples before
+the arm time T, which leaves 171 samples to the checkpoint. Four bound
+bursts were timed outside their CP, 1 to 17 samples after its end. All four
+had one pair in a late window at CP = 256 (N = 1,024 and 2,048) and began
+186 to 204 samples before T. From ``dv/model``::
+
+    PYTHONPATH=. python3 -m mchmodel.timing_sweep --binding late,ontime
 
 Why the record starts at the arming
 -----------------------------------
@@ -522,8 +555,7 @@ word keeps its margin, which is at most L(N). ``--fit`` fits a word
 instead, ``--backoff WORD`` evaluates another one, and
 ``--before`` and ``--after`` name the edge words compared. Its last line
 gives the spread of the curve's maximum less the burst's window position d
-over all these bursts, -10 to +12, on which the reach's DC argument rests
-(`Why the window has a reach`_).
+over all these bursts, -10 to +12.
 
 A louder burst before
 ~~~~~~~~~~~~~~~~~~~~~
