@@ -63,7 +63,7 @@ def check_own_term_bit_length():
     # a position that pass 0 never delivered reads e0 = 0: a window whose pass 0 starts before the first beat
     # (base 2,240, pass 1 from 2,816), with a plateau that only pass 1 sees
     metric = np.zeros(3000, dtype=np.int64)
-    metric[100:700] = int(1.5 * 65536)
+    metric[250:330] = int(1.5 * 65536)
     decision = dcor.decide(metric, np.zeros((3000, 3, 2), dtype=np.int64), 2700, 2400, 8, 32, 64, 2, 2, 160,
                            0xD000, 0xF333, 0, 0x2000, lead=0)
     assert decision["e0"] == 0 and decision["el"] > 20 and decision["refused"] == "passes", decision["refused"]
@@ -109,21 +109,23 @@ def check_dc_checkpoint_load():
     first_time = 100000 + 37
     times = first_time + np.arange(count)
     period = 1 << defs.MCH_DC_CKPT_LOG2
-    for snapshot_time in (first_time + 1500, 100000 + 6 * period, 100000 + 6 * period - 1):
+    on_boundary = period * (first_time // period + 4)
+    for snapshot_time in (first_time + 1500, on_boundary, on_boundary - 1, on_boundary + 1):
+        assert first_time + 2 * period <= snapshot_time < first_time + count - 1
         snapshot = snapshot_time - first_time
         boundary = period * (snapshot_time // period) - period
         y, state = _loaded(samples, shift, times, snapshot)
-        # the load holds exactly the slots before b = 256 floor(s / 256) - 256
+        # the load holds exactly the slots before b = P floor(s / P) - P
         assert state == _plain_accumulator(samples, shift, boundary - first_time), snapshot_time
-        assert 256 <= snapshot_time - boundary < 512
+        assert period <= snapshot_time - boundary < 2 * period
         # the snapshot slot's own output uses the estimate it entered with, the next one the loaded estimate
         live, _ = cond.dc_removal(samples, shift, np.zeros(count, dtype=bool), (0, 0))
         assert np.array_equal(y[:snapshot + 1], live[:snapshot + 1])
         assert tuple(y[snapshot + 1]) == (samples[snapshot + 1, 0] - (state[0] >> shift),
                                           samples[snapshot + 1, 1] - (state[1] >> shift))
-        # the load takes precedence over a hold of the snapshot slot
+        # a held snapshot slot keeps the estimate it entered with, and the freeze holds that
         _y, held_state = _loaded(samples, shift, times, snapshot, hold_at=True)
-        assert held_state == state
+        assert held_state == _plain_accumulator(samples, shift, snapshot)
     # the same snapshot slot without the old bit keeps the estimate that learned through it
     snapshot = 1500
     hold = np.zeros(count, dtype=bool)

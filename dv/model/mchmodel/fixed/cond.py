@@ -90,12 +90,14 @@ def dc_run(samples, shift, hold, loops, checkpoint=None, load=None):
             result[index] = x - (before >> shift)
             if marks[index]:
                 older, newer = newer, before
+            if frozen[index]:
+                continue
             if loads[index]:
                 accumulator = older
-            elif not frozen[index]:
-                accumulator = before + result[index]
-                if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
-                    accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
+                continue
+            accumulator = before + result[index]
+            if accumulator >= DC_LIMIT or accumulator < -DC_LIMIT:
+                accumulator = ((accumulator + DC_LIMIT) & ((1 << 28) - 1)) - DC_LIMIT
         out[:, part] = result
         loop.accumulator, loop.newer, loop.older = accumulator, newer, older
     return out
@@ -106,8 +108,8 @@ class DcLoop:
 
     In the DC stage of a slot: a slot whose sample time starts a checkpoint
     period moves C1 to C0 and the accumulator as it entered the slot to C1;
-    then a snapshot slot with its old bit loads C0, which wins over a hold,
-    a held slot keeps the accumulator, and any other slot adds y. y uses the
+    then a held slot keeps the accumulator, a snapshot slot with its old bit
+    that nothing holds loads C0, and any other slot adds y. y uses the
     accumulator that the slot entered with.
     """
 
@@ -121,7 +123,7 @@ class DcLoop:
         y = x - (before >> shift)
         if checkpoint:
             self.older, self.newer = self.newer, before
-        if load:
+        if load and not held:
             self.accumulator = self.older
         elif not held:
             value = before + y

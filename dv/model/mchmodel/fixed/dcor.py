@@ -43,8 +43,8 @@ def geometry(open_time, nlog2, cp, win, pairs, space, span):
 
 
 def allowances(cp, span, lead):
-    """(g, a): the peak allowance min(CP, span) and the early allowance min(CP/2, lead + MCH_REACH_EARLY)."""
-    return min(cp, span), min(cp // 2, lead + defs.MCH_REACH_EARLY)
+    """(g, a): the peak allowance min(CP, span - 1) and the early allowance min(CP/2, lead + MCH_REACH_EARLY)."""
+    return min(cp, span - 1), min(cp // 2, lead + defs.MCH_REACH_EARLY)
 
 
 def own_bits(value):
@@ -86,11 +86,14 @@ def edge_search(curve, ip, span, x_limit, y_limit, delivered, compare=None):
             right is not None)
 
 
-def refusal(peak_value, threshold, lag_index, win, cp, early, pairs, own_first, own_last):
-    """None for a found window, else why not: 'threshold', 'region' (j outside -(a + CP/2) .. W'-1) or
-    'passes' (the first and last passes' own terms more than MCH_PASS_SPREAD bits apart)."""
+def refusal(peak_value, threshold, lag_index, win, cp, early, pairs, own_first, own_last, edges=(True, True)):
+    """None for a found window, else why not: 'threshold', 'edge' (a search ended without an edge),
+    'region' (j outside -(a + CP/2) .. W'-1) or 'passes' (the first and last passes' own terms more than
+    MCH_PASS_SPREAD bits apart)."""
     if peak_value < threshold:
         return "threshold"
+    if not all(edges):
+        return "edge"
     if not -(early + cp // 2) <= lag_index <= win - 1:
         return "region"
     if pairs > 1 and abs(own_first - own_last) > defs.MCH_PASS_SPREAD:
@@ -111,8 +114,9 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     timing, peak, lags (3, 2), flags and, for checking, the curve, ip, left,
     right, hold index, the own-term bit lengths e0 and eL at ip, decided (pd) and
     lag_index (j) where the edges were searched, and refused: None when found or
-    below the threshold, 'region' when j lies outside the binding region and
-    'passes' when the own terms differ by more than MCH_PASS_SPREAD bits.
+    below the threshold, 'edge' when a search ended without an edge, 'region'
+    when j lies outside the binding region and 'passes' when the own terms
+    differ by more than MCH_PASS_SPREAD bits.
     """
     n = 1 << nlog2
     shape = geometry(open_time, nlog2, cp, win, pairs, space, span)
@@ -158,15 +162,16 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     if peak_value < thr_det:
         return result
 
-    left, right, _left_found, _right_found = edge_search(curve, ip, span, frac(x, peak_value),
-                                                         frac(y, peak_value), delivered)
+    left, right, left_found, right_found = edge_search(curve, ip, span, frac(x, peak_value),
+                                                       frac(y, peak_value), delivered)
     # own terms: pass 0's bit length stored beside T, read as 0 where pass 0 never delivered the position
     own_first = own_bits(own[0][ip])
     own_last = own_bits(own[-1][ip])
     decided = ((left + right) >> 1) - z
     lag_index = decided - span
     result.update(left=left, right=right, e0=own_first, el=own_last, decided=decided, lag_index=lag_index)
-    refused = refusal(peak_value, thr_det, lag_index, win, cp, early, pairs, own_first, own_last)
+    refused = refusal(peak_value, thr_det, lag_index, win, cp, early, pairs, own_first, own_last,
+                      (left_found, right_found))
     if refused is not None:
         result.update(refused=refused)
         return result

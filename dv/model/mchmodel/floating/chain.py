@@ -84,12 +84,13 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     result = dict(found=False, peak=peak / (pairs * half), curve=curve, ip=ip, refused=None)
     if peak < thr_det:
         return result
-    left, right, _left_found, _right_found = fixed_dcor.edge_search(curve, ip, span, x * peak, y * peak, delivered)
+    left, right, left_found, right_found = fixed_dcor.edge_search(curve, ip, span, x * peak, y * peak, delivered)
     own_first, own_last = own_bits(own[0][ip]), own_bits(own[-1][ip])
     decided = ((left + right) >> 1) - backoff
     lag_index = decided - span
     result.update(left=left, right=right, decided=decided, lag_index=lag_index, e0=own_first, el=own_last)
-    refused = fixed_dcor.refusal(peak, thr_det, lag_index, win, cp, early, pairs, own_first, own_last)
+    refused = fixed_dcor.refusal(peak, thr_det, lag_index, win, cp, early, pairs, own_first, own_last,
+                                 (left_found, right_found))
     if refused is not None:
         result.update(refused=refused)
         return result
