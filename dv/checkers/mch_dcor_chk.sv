@@ -253,7 +253,7 @@ module mch_dcor_chk (
           searched = int'((start + win - opening) & 12'hFFF);
           length = searched + 2 * span + (searched & 1);
           base = opening - span;
-          allowance = cp < span ? cp : span;
+          allowance = cp < span - 1 ? cp : span - 1;
           early = lead + MCH_REACH_EARLY < cp / 2 ? lead + MCH_REACH_EARLY : cp / 2;
           configured <= 1'b1;
         end
@@ -336,6 +336,7 @@ module mch_dcor_chk (
     longint value;
     longint peak_word;
     bit above;
+    bit left_found;
     bit found;
     if (!rst_n) begin
       decisions_checked <= 0;
@@ -350,11 +351,13 @@ module mch_dcor_chk (
       if (above) begin
         floor_index = peak_index - span > 0 ? peak_index - span : 0;
         left = floor_index;
+        left_found = 1'b0;
         limit = frac_of(edge_x, peak);
         for (int i = peak_index - 1; i >= floor_index; i--) begin
           value = curve_pass[i] == pairs - 1 ? curve[i] : 0;
           if (value < limit) begin
             left = i;
+            left_found = 1'b1;
             break;
           end
         end
@@ -362,7 +365,8 @@ module mch_dcor_chk (
         decided = ((left + right) >>> 1) - backoff;
         lag = decided - span;
         spread = peak_first_bits - peak_last_bits;
-        found = lag >= -(early + cp / 2) && lag <= searched - 1 &&
+        // an edge search that ends without an edge refuses the window
+        found = left_found && right_found && lag >= -(early + cp / 2) && lag <= searched - 1 &&
             (pairs == 1 || (spread <= MCH_PASS_SPREAD && -spread <= MCH_PASS_SPREAD));
       end
 
@@ -370,11 +374,15 @@ module mch_dcor_chk (
       assert (dcor_dec_found == found)
       else
         $error(
-            "dcor: found %0d, expected %0d (peak %0d at %0d, lag index %0d, own terms %0d and %0d)",
+            "dcor: found %0d, expected %0d (peak %0d at %0d, edges %0d/%0d at %0d and %0d, lag index %0d, own terms %0d and %0d)",
             dcor_dec_found,
             found,
             peak,
             peak_index,
+            left_found,
+            right_found,
+            left,
+            right,
             lag,
             peak_first_bits,
             peak_last_bits

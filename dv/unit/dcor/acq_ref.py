@@ -15,8 +15,8 @@ COMP_LIMIT = 96
 OFFSET_MOD = 1024
 # early allowance of the binding region on top of the lead, and the largest bit-length
 # difference of the first and last passes' own terms at the peak
-REACH_EARLY = 80
-PASS_SPREAD = 2
+REACH_EARLY = 144
+PASS_SPREAD = 3
 
 
 def wrap32(value):
@@ -201,7 +201,7 @@ def dcor(first_time, metric, lags, cfg):
     thr_det = cfg["thresh"] * kcp
     last_base = base + (pairs - 1) * delta
     delivered = [first_time <= last_base + i < stop for i in range(length)]
-    allowance = min(cp, span)
+    allowance = min(cp, span - 1)
     early = min(cp // 2, cfg["lead"] + REACH_EARLY)
     region = range(span - allowance, span + win + allowance)
     region_delivered = [i for i in region if delivered[i]]
@@ -248,10 +248,12 @@ def dcor(first_time, metric, lags, cfg):
     last_term = s_at(last_base + peak_index).bit_length()
     in_region = -(early + cp // 2) <= lag_index <= win - 1
     own_terms = pairs == 1 or abs(first_term - last_term) <= PASS_SPREAD
+    # a window whose edge search ends without an edge is refused, whatever its midpoint
+    edges = left_found and right_found
     result.update(left=left, right=right, left_found=left_found, right_found=right_found, decided=decided,
                   lag_index=lag_index, backoff=z, first_term=first_term, last_term=last_term,
-                  in_region=in_region, own_terms=own_terms)
-    if not (in_region and own_terms):
+                  in_region=in_region, own_terms=own_terms, edges=edges)
+    if not (edges and in_region and own_terms):
         result.update(found=False, timing=0, lags=[0] * 6, flags=flags)
         return result
     if lag_index < 0:

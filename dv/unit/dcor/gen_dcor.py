@@ -146,7 +146,8 @@ def build(case, seed):
         windows.append(Window(1, 10, 64, 128, dp - 64, 30, backoff=calibrated_backoff(10, 64, seed),
                               truth=(time0 + s0, time0 + s0 + 64)))
     elif case == "span_bound":
-        # a short span register bounds both edges, and the backward scan runs its full length
+        # a short span register bounds both edge searches, and the backward scan runs its full length
+        # without an edge, so the window is refused
         length = 7000
         signal = np.zeros((4, length), complex)
         s0 = 2500
@@ -537,6 +538,55 @@ def place_for_lag(scene, table, time0, target):
     raise SystemExit(f"no burst position gives lag index {target}: tried {tried}")
 
 
+def place_for_edge(scene, table, time0, near):
+    """Move the scene's burst later until the left scan finds its edge at index near or below."""
+    for _ in range(48):
+        decision = scene_result(scene, table, time0)["decision"]
+        if decision.get("left_found"):
+            if decision["left"] > near:
+                raise SystemExit(f"burst at {scene.burst_at}: left edge at index {decision['left']}, past {near}")
+            return scene
+        scene.burst_at += 1
+    raise SystemExit("no burst position gives a left edge near index 0")
+
+
+def fallback_decision(result, time0):
+    """Timing the window would give if the span limit and index 0 stood in for missing edges, with
+    g = min(CP, span) and the early allowance of 80, or None where that rule refuses it too."""
+    decision, cfg = result["decision"], result["cfg"]
+    curve, span, length = decision["curve"], decision["span"], decision["length"]
+    win = acq_ref.searched_length(cfg)
+    last_base = decision["base"] + (min(max(cfg["pairs"], 1), 5) - 1) * decision["delta"]
+    start = time0 + result["window"].arm
+    stop = start + len(result["metric"])
+    delivered = [start <= last_base + i < stop for i in range(length)]
+    allowance = min(cfg["cp"], span)
+    region = [i for i in range(span - allowance, span + win + allowance) if delivered[i]]
+    if not region:
+        return None
+    ip = max(region, key=lambda i: (curve[i], -i))
+    peak = curve[ip]
+    if peak < cfg["thresh"] * min(max(cfg["pairs"], 1), 5) * (cfg["cp"] // 2):
+        return None
+    right = ip + span
+    for i in range(ip + 1, min(ip + span, length - 1) + 1):
+        if not delivered[i]:
+            break
+        if curve[i] < acq_ref.frac_of(cfg["edge_y"], peak):
+            right = i
+            break
+    left = max(ip - span, 0)
+    for i in range(ip - 1, left - 1, -1):
+        if curve[i] < acq_ref.frac_of(cfg["edge_x"], peak):
+            left = i
+            break
+    decided = ((left + right) >> 1) - acq_ref.backoff_samples(cfg["backoff"], cfg["n"], cfg["cp"])
+    lag = decided - span
+    if not -(min(cfg["cp"] // 2, cfg["lead"] + 80) + cfg["cp"] // 2) <= lag <= win - 1:
+        return None
+    return last_base + decided - (cfg["n"] - 1)
+
+
 def binding(case, seed, table, time0):
     """Scenes of the binding region, each window with the properties it is written for."""
     scenes = []
@@ -544,7 +594,8 @@ def binding(case, seed, table, time0):
 
     def add(scene, target=None):
         nonlocal cursor
-        shift = cursor - min(scene.window.arm, scene.burst_at) + 100
+        # room before the scene for a burst that place_for_lag moves earlier
+        shift = cursor - min(scene.window.arm, scene.burst_at) + (100 if target is None else 600)
         scene.window.arm += shift
         scene.burst_at += shift
         scene.window.start += shift
@@ -609,28 +660,66 @@ def binding(case, seed, table, time0):
                           want=dict(found=found, searched=156, refused=None if found else "region"))
             add(scene, target)
     elif case == "bind_small_lead":
-        # N = 1,024, CP = 256 and a lead of 10, so a = 90 < CP/2: j = -218 found and -219 refused; the
+        # N = 2,048, CP = 512 and a lead of 10, so a = 154 < CP/2: j = -410 found and -411 refused; the
         # burst begins before the arming
-        for ctx, target, found in ((8, -218, True), (9, -219, False)):
-            window = on_time(ctx, 10, 256, 64, 10)
-            scene = Scene(0, window, burst_index(window, target + 128), offset=1.6,
-                          want=dict(found=found, early=90, refused=None if found else "region"))
+        for ctx, target, found in ((8, -410, True), (9, -411, False)):
+            window = on_time(ctx, 11, 512, 64, 10)
+            scene = Scene(0, window, burst_index(window, target + 256), offset=1.6,
+                          want=dict(found=found, early=154, refused=None if found else "region"))
             add(scene, target)
     elif case == "bind_span":
-        # SPAN = 24 < CP = 32, so g = 24 and the peak region starts at index 0: a curve peaking 6
-        # positions before the opening is found, one 40 past the window's last position is refused
-        for ctx, position, want in ((10, -6, dict(found=True, peak="left", allowance=24)),
-                                    (11, 63 + 40, dict(found=False, refused="region", peak="right", allowance=24))):
-            window = on_time(ctx, 8, 32, 64, 1000, span=24)
-            scene = add(Scene(0, window, burst_index(window, position), offset=2.2, want=want))
-            if want["found"]:
-                truth(scene)
+        # SPAN = 24 < CP = 32, so g = 23 and the peak region starts at index 1: a peak in the left allowance
+        # with its left edge near index 0 is found, the same with a low left edge, whose scan reaches index 0
+        # without one, is refused, and a curve still rising at the region's end is refused because its right
+        # search is cut at the last position without an edge
+        window = on_time(10, 8, 32, 64, 1000, span=24)
+        scene = add(Scene(0, window, burst_index(window, -8), offset=2.2,
+                          want=dict(found=True, peak="left", allowance=23, left_near=4)))
+        place_for_edge(scene, table, time0, 4)
+        truth(scene)
+        window = on_time(11, 8, 32, 64, 1000, span=24, edge_x=0x1000)
+        add(Scene(0, window, burst_index(window, -8), offset=-0.6,
+                  want=dict(found=False, refused="edges", missing="left", peak="left", allowance=23,
+                            scan_zero=True)))
+        window = on_time(15, 8, 32, 64, 1000, span=24)
+        add(Scene(0, window, burst_index(window, 63 + 27), offset=1.3,
+                  want=dict(found=False, refused="edges", missing="right", peak="right", allowance=23,
+                            cut=True)))
     elif case == "bind_scan_zero":
-        # SPAN = CP = 32 and a low left edge: the scan from a peak in the left allowance runs down to
-        # index 0 without an edge
+        # SPAN = CP = 32: with a low left edge the scan from a peak in the left allowance reaches index 0
+        # without an edge and refuses the window; with the reset edge the same burst, moved until its edge
+        # lies at index 0 to 4, is found
         window = on_time(12, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
         add(Scene(0, window, burst_index(window, -14), offset=-2.5,
-                  want=dict(found=True, peak="left", scan_zero=True)))
+                  want=dict(found=False, refused="edges", missing="left", peak="left", scan_zero=True)))
+        window = on_time(13, 8, 32, 64, 1000, span=32, backoff=backoff_word(0, 8, 32))
+        scene = add(Scene(0, window, burst_index(window, -14), offset=-2.5,
+                          want=dict(found=True, left_near=4)))
+        place_for_edge(scene, table, time0, 4)
+    elif case in ("bind_far_span64", "bind_far_span16"):
+        # N = 1,024, CP = 128, W = 256: noiseless bursts 300 and 600 positions before the opening of an
+        # on-time window (lead 1,000) and of a late one, and 145 and 345 positions after the end of an
+        # on-time window. The span limit no longer stands in for a missing edge, so every one is refused;
+        # the ones that the fall-back edges bound outside their CP are marked
+        span = int(case[len("bind_far_span"):])
+        n, cp = 1024, 128
+        bound = FAR_BOUND[span]
+        for ctx, (kind, position) in enumerate((("on_time", -300), ("on_time", -600), ("late", -300),
+                                                ("late", -600), ("on_time", 255 + 145),
+                                                ("on_time", 255 + 345))):
+            if kind == "on_time":
+                window = on_time(ctx, 10, cp, 256, 1000, span=span, thresh=0x0400)
+                opening = window.start
+            else:
+                arm = 3000
+                opening = time0 + arm + n + cp + LEAD_WARMUP
+                window = Window(ctx, 10, cp, 256, opening - 100, arm, span=span, thresh=0x0400,
+                                edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y, late=1, open_time=opening)
+            want = dict(found=False, refused="edges")
+            if (kind, position) in bound:
+                want["fallback_outside"] = True
+            add(Scene(0, window, opening - time0 + position - (n + cp - 1), offset=0.3 * ctx - 0.7,
+                      want=want))
     elif case.startswith("bind_pairs_k"):
         # K pairs, windows m pair spacings off the burst: refused by the own-term check for m != 0,
         # found and inside the CP for m = 0
@@ -668,12 +757,18 @@ def binding(case, seed, table, time0):
     windows = [scene.window for scene in scenes]
     for scene in scenes:
         scene.window.want = scene.want
+        # CP start of the burst's last pair
+        n = 1 << scene.window.nlog2
+        scene.window.burst_cp = time0 + scene.burst_at + (scene.pairs - 1) * scene.spacing * (n + scene.window.cp)
     return signal, windows
 
 
 BINDING_CASES = ("bind_left", "bind_right", "bind_lag_left", "bind_lag_right", "bind_small_lead", "bind_span",
-                 "bind_scan_zero", "bind_pairs_k2", "bind_pairs_k3", "bind_pairs_k4", "bind_pairs_k5",
-                 "bind_pass0_masked")
+                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_pairs_k2", "bind_pairs_k3",
+                 "bind_pairs_k4", "bind_pairs_k5", "bind_pass0_masked")
+# bursts of the far cases that the span limit and index 0 standing in for missing edges bound outside their CP
+FAR_BOUND = {64: {("on_time", -300), ("on_time", -600), ("late", -300), ("late", -600)},
+             16: {("on_time", 255 + 145), ("on_time", 255 + 345)}}
 
 
 def check_binding(case, results, time0):
@@ -699,17 +794,35 @@ def check_binding(case, results, time0):
         if "clamp" in want and decision["found"] and bool(decision["flags"] >> 9 & 1) != want["clamp"]:
             problems.append("window_clamp differs")
         refused = want.get("refused")
-        if refused == "region" and decision.get("in_region", True):
-            problems.append(f"not refused by the binding region (lag {seen['lag']})")
-        if refused == "own" and (not decision.get("in_region") or decision.get("own_terms", True)):
+        if refused == "region" and (not decision.get("edges") or decision.get("in_region", True)):
+            problems.append(f"not refused by the binding region alone (lag {seen['lag']})")
+        if refused == "own" and (not decision.get("edges") or not decision.get("in_region")
+                                 or decision.get("own_terms", True)):
             problems.append(f"not refused by the own-term check alone (lag {seen['lag']}, terms "
                             f"{seen['first_term']} and {seen['last_term']})")
+        if refused == "edges" and decision.get("edges", True):
+            problems.append("both edges found")
+        missing = want.get("missing")
+        if missing == "left" and (decision.get("left_found", True) or not decision.get("right_found")):
+            problems.append("not refused by a missing left edge alone")
+        if missing == "right" and (decision.get("right_found", True) or not decision.get("left_found")):
+            problems.append("not refused by a missing right edge alone")
+        if want.get("cut") and not (ip is not None and ip + span > decision["length"] - 1):
+            problems.append("the right search is not cut at the last position")
+        if "left_near" in want and not (decision.get("left_found") and decision["left"] <= want["left_near"]):
+            problems.append(f"left edge {decision.get('left')} not found at index {want['left_near']} or below")
+        if want.get("fallback_outside"):
+            timing = fallback_decision(result, time0)
+            window = result["window"]
+            cp_start = window.burst_cp
+            if timing is None or cp_start <= timing <= cp_start + window.cp:
+                problems.append(f"the fall-back edges do not bind the burst outside its CP (timing {timing})")
         first_time = time0 + result["window"].arm
         if want.get("masked") and (ip is None or decision["base"] + ip >= first_time or seen["first_term"] != 0):
             problems.append("the peak's pass-0 entry was delivered")
         if want.get("masked_before") and not (decision["base"] < first_time <= decision["base"] + (ip or 0)):
             problems.append("pass 0 has no masked position before a delivered peak")
-        if want.get("scan_zero") and not (ip is not None and ip < span and decision["left"] == 0
+        if want.get("scan_zero") and not (ip is not None and ip < span and ip - span <= 0
                                           and not decision["left_found"]):
             problems.append("the left scan does not run down to index 0 without an edge")
         if problems:
@@ -854,10 +967,16 @@ def main():
     results = expected(time0, samples, windows, offset)
     length = samples.shape[1]
     found = [result["decision"]["found"] for result in results]
-    if case == "floor_dc" and found != [False, True, True]:
-        raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
-    if case == "floor_edge" and found != [True, False]:
-        raise SystemExit(f"floor_edge: windows found {found}, expected the first only")
+    # a constant residual gives a flat curve without edges, so the floor shows in the hold and the peak
+    above = [result["decision"]["above"] and result["decision"]["hold"] for result in results]
+    if case == "floor_dc" and (above != [False, True, True] or found != [False, False, True]):
+        raise SystemExit(f"floor_dc: windows above the threshold {above} and found {found}, expected the residual "
+                         f"above it only without the floor, and the later burst found")
+    if case == "floor_edge" and (above != [True, False] or any(found)):
+        raise SystemExit(f"floor_edge: windows above the threshold {above} and found {found}, expected the first "
+                         f"above it and neither found")
+    if case == "span_bound" and (found[0] or results[0]["decision"].get("edges", True)):
+        raise SystemExit("span_bound: the window must search both edges to the span limit and be refused")
     if case == "late_extent" and (found != [False, True] or [r["late"] for r in results] != [1, 1]):
         raise SystemExit(f"late_extent: windows found {found}, expected a time-out and then a detection")
     if case == "odd_window" and not all(found):
