@@ -17,7 +17,7 @@ LONG_PERIOD = 36000
 PRESET_IN_HOLD = (2700, 0b0011, 0x55)
 LATENCY = 5
 CHAIN_EN = 0b1011
-CKPT_MASK = (1 << 8) - 1
+CKPT_MASK = (1 << 9) - 1
 # chain 3 disabled from cycle 10,000 to 11,000 in the old-estimate case, with no slot near either edge
 DISABLED = (10000, 11000)
 QUIET = 8
@@ -250,18 +250,22 @@ def dc_old_directed(rng, cycles):
     snap(60, 40, 1)
     close(300)
     # a load on a checkpoint boundary and one off it
-    snap(1000, boundary(1000, 20), 1)
-    close(1400)
-    snap(2000, boundary(2000, 20) + 77, 1)
-    close(2500)
+    target = snap(1000, boundary(1000, 20), 1)
+    close(hit_cycle(cycles, 1001, target) + 100)
+    target = snap(2000, boundary(2000, 20) + 77, 1)
+    close(hit_cycle(cycles, 2001, target) + 100)
     # the same without the old bit, for comparison
     snap(3000, 100, 0)
     close(3300)
-    # a snapshot slot inside the DC hold with the old bit: the load wins over the hold
+    # a snapshot slot inside the DC hold with the old bit: the slot is held, so acc keeps its value
     bound(3600, 4000)
     snap(3700, 60, 1)
     close(3900)
     bound(3900, 4200)
+    # a second old-bit pulse while the first window's freeze holds: its snapshot slot is held by the freeze
+    snap(4220, 30, 1)
+    snap(4300, 40, 1)
+    close(4380)
     # a snapshot slot inside the DC hold without the old bit
     bound(4400, 4800)
     snap(4500, 60, 0)
@@ -295,8 +299,8 @@ def dc_old_directed(rng, cycles):
     # checkpoint slot with idle cycles around it (after cycle 12,000)
     snap(11800, 60, 1)
     close(12000)
-    snap(12700, boundary(12700, 0) + 30, 1)
-    close(13300)
+    target = snap(12700, boundary(12700, 0) + 30, 1)
+    close(hit_cycle(cycles, 12701, target) + 60)
     # windows every few cycles through tvalid gaps, with the old bit on every other one
     for index, cycle in enumerate(range(13500, 14000, 9)):
         snap(cycle, 2, index & 1)
@@ -332,8 +336,8 @@ class Chain:
 def dc_stage(words, cycles, chains):
     """DC removal cycle by cycle. Returns y (I, Q) per chain for the slot presented in each cycle."""
     ys = {}
-    events = dict.fromkeys(("load_at_reset", "load_on_checkpoint", "load_off_checkpoint", "load_held",
-                            "load_zero_after_clear", "load_zero_after_disable", "load_nonzero",
+    events = dict.fromkeys(("load_at_reset", "load_on_checkpoint", "load_off_checkpoint", "old_held_by_dc_hold",
+                            "old_held_by_freeze", "load_zero_after_clear", "load_zero_after_disable", "load_nonzero",
                             "old_bit_replaced", "checkpoint_between_idle", "checkpoint_jumped"), 0)
     cleared = [None] * 4
     disabled = [None] * 4
@@ -351,16 +355,18 @@ def dc_stage(words, cycles, chains):
         # the DC_EN column is registered with the rest of the configuration
         dc_en_word = cycles[cycle - 1][10]
         hit = slot and pending and sample_time >= pending_time
-        load = hit and pending_old
         checkpoint = slot and sample_time & CKPT_MASK == 0
         held = freeze or now[11]
+        # a held snapshot slot keeps acc and takes no older estimate
+        load = hit and pending_old and not held
+        if hit and pending_old and held:
+            events["old_held_by_freeze" if freeze else "old_held_by_dc_hold"] += 1
         if load:
-            events["load_held"] += bool(held)
             events["load_on_checkpoint" if checkpoint else "load_off_checkpoint"] += 1
             events["load_at_reset"] += k < 300
         if checkpoint and not cycles[k - 1][0] and cycle < len(cycles) and not cycles[cycle][0]:
             events["checkpoint_between_idle"] += 1
-        if slot and last_slot_time is not None and sample_time >> 8 != last_slot_time >> 8 \
+        if slot and last_slot_time is not None and sample_time >> 9 != last_slot_time >> 9 \
                 and sample_time & CKPT_MASK:
             events["checkpoint_jumped"] += 1
         if slot:
