@@ -43,6 +43,7 @@ module mch_ctrl (
     ctrl_preset_gain,
     ctrl_dc_snap_valid,
     ctrl_dc_snap_time,
+    ctrl_dc_snap_old,
     ctrl_dc_close,
     ctrl_dc_hold,
     ctrl_arm_valid,
@@ -166,6 +167,7 @@ module mch_ctrl (
   output wire [MCH_GAIN_W-1:0] ctrl_preset_gain;
   output wire ctrl_dc_snap_valid;
   output wire [MCH_TIME_W-1:0] ctrl_dc_snap_time;
+  output wire ctrl_dc_snap_old;
   output wire ctrl_dc_close;
   output wire ctrl_dc_hold;
   output wire ctrl_arm_valid;
@@ -898,6 +900,7 @@ module mch_ctrl (
       .hold_close(dec_hit | abort_win_fire),
       .hold_dc_snap_valid(ctrl_dc_snap_valid),
       .hold_dc_snap_time(ctrl_dc_snap_time),
+      .hold_dc_snap_old(ctrl_dc_snap_old),
       .hold_dc_close(ctrl_dc_close),
       .hold_dc_hold(ctrl_dc_hold)
   );

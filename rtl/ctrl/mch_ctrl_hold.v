@@ -29,6 +29,7 @@ module mch_ctrl_hold (
     hold_close,
     hold_dc_snap_valid,
     hold_dc_snap_time,
+    hold_dc_snap_old,
     hold_dc_close,
     hold_dc_hold
 );
@@ -62,6 +63,7 @@ module mch_ctrl_hold (
   input wire hold_close;
   output wire hold_dc_snap_valid;
   output wire [MCH_TIME_W-1:0] hold_dc_snap_time;
+  output wire hold_dc_snap_old;
   output wire hold_dc_close;
   output wire hold_dc_hold;
 
@@ -270,9 +272,9 @@ module mch_ctrl_hold (
     end
   end
 
-  // DC snapshot time max(open - 2(N + CP) - 32, T + 32) in halves over three cycles, and the
-  // window close and DC hold two cycles after the decision, so that the conditioner's freeze
-  // hands over with no gap
+  // DC snapshot time max(open - 2(N + CP) - 32, T + 32) in halves over three cycles, marked old
+  // when the second term wins, and the window close and DC hold two cycles after the decision,
+  // so that the conditioner's freeze hands over with no gap
   localparam [32:0] SNAP_AHEAD = {1'b0, MCH_DC_SNAP_AHEAD[31:0]};
 
   reg [2:0] snap_step_q;
@@ -285,6 +287,7 @@ module mch_ctrl_hold (
   reg [31:0] back_lo_s2_q;
   reg [31:0] floor_lo_s2_q;
   reg [MCH_TIME_W-1:0] snap_time_q;
+  reg snap_old_q;
   reg [1:0] close_q;
   reg dc_hold_q;
 
@@ -314,6 +317,14 @@ module mch_ctrl_hold (
   wire back_neg = back_hi_q[32];
   wire back_wins = ~back_neg & ({back_hi_q[31:0], back_lo_s2_q} > {floor_hi_q, floor_lo_s2_q});
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_old_q <= 1'b0;
+    end else if (snap_step_q[1]) begin
+      snap_old_q <= ~back_wins;
+    end
+  end
+
   always @(posedge clk) begin
     if (hold_arm_valid) begin
       back_lo_q <= {1'b0, hold_arm_open[31:0]} - {{(32 - LEN_W) {1'b0}}, hold_win_sym, 1'b0}
@@ -335,6 +346,7 @@ module mch_ctrl_hold (
 
   assign hold_dc_snap_valid = snap_step_q[2];
   assign hold_dc_snap_time = snap_time_q;
+  assign hold_dc_snap_old = snap_old_q;
   assign hold_dc_close = close_q[1];
   assign hold_dc_hold = dc_hold_q;
 
