@@ -3,7 +3,8 @@
 // the AGC loop. Every slot in which an enabled chain is valid leaves the unit a fixed five
 // cycles later, with its sample time, as one beat for all four chains. The DC estimates of all
 // chains freeze after the first slot at or past an armed window's snapshot time, until the
-// controller closes the window or holds its bound burst.
+// controller closes the window or holds its bound burst. An unheld snapshot slot marked old
+// takes the estimate of two checkpoints back instead of learning.
 module mch_cond (
     clk,
     rst_n,
@@ -17,6 +18,7 @@ module mch_cond (
     cond_preset_gain,
     cond_dc_snap_valid,
     cond_dc_snap_time,
+    cond_dc_snap_old,
     cond_dc_close,
     cond_dc_hold,
     cond_agc_gain,
@@ -46,6 +48,7 @@ module mch_cond (
   input wire [MCH_GAIN_W-1:0] cond_preset_gain;
   input wire cond_dc_snap_valid;
   input wire [MCH_TIME_W-1:0] cond_dc_snap_time;
+  input wire cond_dc_snap_old;
   input wire cond_dc_close;
   input wire cond_dc_hold;
   output wire [MCH_CHAINS*MCH_GAIN_W-1:0] cond_agc_gain;
@@ -134,23 +137,43 @@ module mch_cond (
   // DC snapshot slot and window freeze, common to all chains
   reg dc_pend_q;
   reg [MCH_TIME_W-1:0] dc_time_q;
+  reg dc_old_q;
   reg dc_freeze_q;
+  reg dc_hi_above_s1;
+  reg dc_hi_equal_s1;
+  reg dc_lo_reached_s1;
+  reg dc_checkpoint_s1;
 
-  wire dc_hit = valid_s1 & dc_pend_q & (time_s1 >= dc_time_q);
+  // We compare the slot's time at the input, in two halves, with the pending time as it will
+  // stand in the slot's DC stage. The DC stage then finds the snapshot slot from a few register
+  // bits, early enough for the older estimate's load to reach the accumulators' operands.
+  wire dc_hit;
+  wire dc_pend_next = cond_dc_snap_valid | (dc_pend_q & ~dc_hit & ~cond_dc_close);
+  wire [MCH_TIME_W-1:0] dc_time_next = cond_dc_snap_valid ? cond_dc_snap_time : dc_time_q;
+  wire dc_old_next = cond_dc_snap_valid ? cond_dc_snap_old : dc_old_q;
+
+  assign dc_hit = valid_s1 & dc_pend_q & (dc_hi_above_s1 | (dc_hi_equal_s1 & dc_lo_reached_s1));
+  wire dc_load = dc_hit & dc_old_q;
   wire dc_hold = dc_freeze_q | cond_dc_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_pend_q   <= 1'b0;
-      dc_time_q   <= {MCH_TIME_W{1'b0}};
+      dc_pend_q <= 1'b0;
+      dc_time_q <= {MCH_TIME_W{1'b0}};
+      dc_old_q <= 1'b0;
       dc_freeze_q <= 1'b0;
+      dc_hi_above_s1 <= 1'b0;
+      dc_hi_equal_s1 <= 1'b0;
+      dc_lo_reached_s1 <= 1'b0;
+      dc_checkpoint_s1 <= 1'b0;
     end else begin
-      if (cond_dc_snap_valid) begin
-        dc_pend_q <= 1'b1;
-        dc_time_q <= cond_dc_snap_time;
-      end else if (dc_hit || cond_dc_close) begin
-        dc_pend_q <= 1'b0;
-      end
+      dc_pend_q <= dc_pend_next;
+      dc_time_q <= dc_time_next;
+      dc_old_q <= dc_old_next;
+      dc_hi_above_s1 <= cond_adc_time[MCH_TIME_W-1:HalfW] > dc_time_next[MCH_TIME_W-1:HalfW];
+      dc_hi_equal_s1 <= cond_adc_time[MCH_TIME_W-1:HalfW] == dc_time_next[MCH_TIME_W-1:HalfW];
+      dc_lo_reached_s1 <= cond_adc_time[HalfW-1:0] >= dc_time_next[HalfW-1:0];
+      dc_checkpoint_s1 <= slot & ~(|cond_adc_time[MCH_DC_CKPT_LOG2-1:0]);
       if (cond_dc_close) begin
         dc_freeze_q <= 1'b0;
       end else if (dc_hit) begin
@@ -170,6 +193,8 @@ module mch_cond (
           .chain_cfg(cond_cfg[g*MCH_COND_CFG_W+:MCH_COND_CFG_W]),
           .chain_hold(cond_hold[g]),
           .chain_dc_hold(dc_hold),
+          .chain_dc_checkpoint(dc_checkpoint_s1),
+          .chain_dc_load(dc_load),
           .chain_preset_valid(cond_preset_valid[g]),
           .chain_preset_gain(cond_preset_gain),
           .chain_in_valid(valid_s1),

@@ -1,6 +1,6 @@
-// One conditioner chain: DC removal by a leaky integrator, the 2x2 IQ correction, saturation
-// and settle blanking, then the power meter on the output. The AGC loop sits beside it and
-// sees the output power of every slot.
+// One conditioner chain: DC removal by a leaky integrator with two checkpoints of its estimate,
+// the 2x2 IQ correction, saturation and settle blanking, then the power meter on the output.
+// The AGC loop sits beside it and sees the output power of every slot.
 module mch_cond_chain (
     clk,
     rst_n,
@@ -8,6 +8,8 @@ module mch_cond_chain (
     chain_cfg,
     chain_hold,
     chain_dc_hold,
+    chain_dc_checkpoint,
+    chain_dc_load,
     chain_preset_valid,
     chain_preset_gain,
     chain_in_valid,
@@ -32,6 +34,8 @@ module mch_cond_chain (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire chain_hold;
   input wire chain_dc_hold;
+  input wire chain_dc_checkpoint;
+  input wire chain_dc_load;
   input wire chain_preset_valid;
   input wire [MCH_GAIN_W-1:0] chain_preset_gain;
   input wire chain_in_valid;
@@ -103,6 +107,10 @@ module mch_cond_chain (
   reg valid_s2;
   reg [DW-1:0] acc_i_q;
   reg [DW-1:0] acc_q_q;
+  reg [DW-1:0] checkpoint1_i_q;
+  reg [DW-1:0] checkpoint1_q_q;
+  reg [DW-1:0] checkpoint0_i_q;
+  reg [DW-1:0] checkpoint0_q_q;
   reg [YW-1:0] y_i_s2;
   reg [YW-1:0] y_q_s2;
 
@@ -117,27 +125,56 @@ module mch_cond_chain (
   wire [YW-1:0] dc_q = dc_en_q ? dc_q_full[YW-1:0] : {YW{1'b0}};
   wire [YW-1:0] xe_i = {{(YW - XW) {x_i[XW-1]}}, x_i};
   wire [YW-1:0] xe_q = {{(YW - XW) {x_q[XW-1]}}, x_q};
-  wire [DW-1:0] xa_i = {{(DW - XW) {x_i[XW-1]}}, x_i};
-  wire [DW-1:0] xa_q = {{(DW - XW) {x_q[XW-1]}}, x_q};
-  wire [DW-1:0] da_i = {{(DW - YW) {dc_i[YW-1]}}, dc_i};
-  wire [DW-1:0] da_q = {{(DW - YW) {dc_q[YW-1]}}, dc_q};
+
+  // The load of an older estimate enters through the adder's operands, whose selects come from
+  // registers, so the accumulator's path through the shifter gains no mux. The subtrahend skips
+  // the DC_EN gate because the accumulator is cleared while DC_EN is low.
+  wire [DW-1:0] older_i = chain_dc_checkpoint ? checkpoint1_i_q : checkpoint0_i_q;
+  wire [DW-1:0] older_q = chain_dc_checkpoint ? checkpoint1_q_q : checkpoint0_q_q;
+  wire [DW-1:0] base_i = chain_dc_load ? older_i : acc_i_q;
+  wire [DW-1:0] base_q = chain_dc_load ? older_q : acc_q_q;
+  wire [XW-1:0] add_i = chain_dc_load ? {XW{1'b0}} : x_i;
+  wire [XW-1:0] add_q = chain_dc_load ? {XW{1'b0}} : x_q;
+  wire [YW-1:0] sub_i = chain_dc_load ? {YW{1'b0}} : dc_i_full[YW-1:0];
+  wire [YW-1:0] sub_q = chain_dc_load ? {YW{1'b0}} : dc_q_full[YW-1:0];
+  wire [DW-1:0] xa_i = {{(DW - XW) {add_i[XW-1]}}, add_i};
+  wire [DW-1:0] xa_q = {{(DW - XW) {add_q[XW-1]}}, add_q};
+  wire [DW-1:0] da_i = {{(DW - YW) {sub_i[YW-1]}}, sub_i};
+  wire [DW-1:0] da_q = {{(DW - YW) {sub_q[YW-1]}}, sub_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      acc_i_q  <= {DW{1'b0}};
-      acc_q_q  <= {DW{1'b0}};
-      y_i_s2   <= {YW{1'b0}};
-      y_q_s2   <= {YW{1'b0}};
+      acc_i_q <= {DW{1'b0}};
+      acc_q_q <= {DW{1'b0}};
+      checkpoint1_i_q <= {DW{1'b0}};
+      checkpoint1_q_q <= {DW{1'b0}};
+      checkpoint0_i_q <= {DW{1'b0}};
+      checkpoint0_q_q <= {DW{1'b0}};
+      y_i_s2 <= {YW{1'b0}};
+      y_q_s2 <= {YW{1'b0}};
     end else begin
       valid_s2 <= chain_in_valid;
 
       if (!dc_en_q || !chain_en) begin
         acc_i_q <= {DW{1'b0}};
         acc_q_q <= {DW{1'b0}};
-      end else if (chain_in_valid && !chain_dc_hold) begin
-        acc_i_q <= acc_i_q + xa_i - da_i;
-        acc_q_q <= acc_q_q + xa_q - da_q;
+        checkpoint1_i_q <= {DW{1'b0}};
+        checkpoint1_q_q <= {DW{1'b0}};
+        checkpoint0_i_q <= {DW{1'b0}};
+        checkpoint0_q_q <= {DW{1'b0}};
+      end else begin
+        // checkpoint, then the estimate
+        if (chain_in_valid && chain_dc_checkpoint) begin
+          checkpoint1_i_q <= acc_i_q;
+          checkpoint1_q_q <= acc_q_q;
+          checkpoint0_i_q <= checkpoint1_i_q;
+          checkpoint0_q_q <= checkpoint1_q_q;
+        end
+        if (chain_in_valid && !chain_dc_hold) begin
+          acc_i_q <= base_i + xa_i - da_i;
+          acc_q_q <= base_q + xa_q - da_q;
+        end
       end
 
       if (chain_in_valid) begin
