@@ -162,6 +162,7 @@ module mch_core (
   wire [MCH_GAIN_W-1:0] ctrl_preset_gain;
   wire ctrl_dc_snap_valid;
   wire [MCH_TIME_W-1:0] ctrl_dc_snap_time;
+  wire ctrl_dc_snap_old;
   wire ctrl_dc_close;
   wire ctrl_dc_hold;
   wire ctrl_arm_valid;
@@ -462,6 +463,7 @@ module mch_core (
       .ctrl_preset_gain(ctrl_preset_gain),
       .ctrl_dc_snap_valid(ctrl_dc_snap_valid),
       .ctrl_dc_snap_time(ctrl_dc_snap_time),
+      .ctrl_dc_snap_old(ctrl_dc_snap_old),
       .ctrl_dc_close(ctrl_dc_close),
       .ctrl_dc_hold(ctrl_dc_hold),
       .ctrl_arm_valid(ctrl_arm_valid),
@@ -556,6 +558,7 @@ module mch_core (
       .cond_preset_gain(ctrl_preset_gain),
       .cond_dc_snap_valid(ctrl_dc_snap_valid),
       .cond_dc_snap_time(ctrl_dc_snap_time),
+      .cond_dc_snap_old(ctrl_dc_snap_old),
       .cond_dc_close(ctrl_dc_close),
       .cond_dc_hold(ctrl_dc_hold),
       .cond_agc_gain(agc_gain),
