@@ -12,10 +12,10 @@ edges less a back-off. A window is found only when the peak reaches the
 threshold, both edges are found, the decided position lies in the window's
 binding region and, for K > 1, the first and last passes both see a pair of
 the burst at the peak. This keeps bursts that lie before or after the window
-from being timed on its flank. The method is the double Schmidl-Cox correlation with
-its fractional edge rule and the averaging over preambles of *Timing and
-frequency synchronization in ultra-high-speed OFDM links* (chapter 2,
-sections 2.2 and 2.3).
+from being timed on its flank. The method is the double Schmidl-Cox
+correlation with its fractional edge rule and the averaging over preambles
+of *Timing and frequency synchronization in ultra-high-speed OFDM links*
+(chapter 2, sections 2.2 and 2.3).
 
 Ports
 -----
@@ -132,10 +132,9 @@ descriptor's window, start + W - 1. That is W' = start + W - O positions,
 and W' = W for a window that opens on time (O = start). A late window
 searches fewer, and a burst decided past start + W - 1 + CP/2 is not bound
 (see Decision), even when it lies within W positions of the opening. The
-controller
-arms a late window only while at least one position is left (controller
-document, Opening time), so W' is 1 to W, and the unit forms it from the low
-12 bits of start, W and O when the record is loaded.
+controller arms a late window only while at least one position is left
+(controller document, Opening time), so W' is 1 to W, and the unit forms it
+from the low 12 bits of start, W and O when the record is loaded.
 
 With Δ = S (N + CP), the base B = O - span and the range length
 L = W' + 2 span, rounded up to an even number, pass k (k = 0 .. K-1) covers
