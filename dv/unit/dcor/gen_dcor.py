@@ -146,7 +146,8 @@ def build(case, seed):
         windows.append(Window(1, 10, 64, 128, dp - 64, 30, backoff=calibrated_backoff(10, 64, seed),
                               truth=(time0 + s0, time0 + s0 + 64)))
     elif case == "span_bound":
-        # a short span register bounds both edges, and the backward scan runs its full length
+        # a short span register bounds both edge searches, and the backward scan runs its full length
+        # without an edge, so the window is refused
         length = 7000
         signal = np.zeros((4, length), complex)
         s0 = 2500
@@ -167,7 +168,8 @@ def build(case, seed):
                               dopp=1 << 22, backoff=calibrated_backoff(8, 32, seed), thresh=0x1000,
                               truth=(time0 + s0 + 3 * 288, time0 + s0 + 3 * 288 + 32)))
     elif case == "late_k2":
-        # the first sample after the arming lands inside pass 0's window (stale RAM masked)
+        # the first sample after the arming lands inside pass 0's window (stale RAM masked), after the
+        # burst's own position, so the peak's pass-0 term reads zero and the window is refused
         length = 6000
         signal = np.zeros((4, length), complex)
         s0 = 600
@@ -298,10 +300,9 @@ def build(case, seed):
         windows.append(Window(4, 8, 32, 256, dp - 100, 8000, mask=0x3,
                               backoff=(0x7FF0 << 16) | (-0x1000 & 0xFFFF)))
     elif case == "odd_window":
-        # W = 64, then W = 1 with the burst at the window start and W = 5 with the decision clamped
-        # to the last position, so both odd windows read the lags of an even last entry. The W = 5
-        # window takes a back-off of zero, because a burst far enough past it to clamp with the
-        # calibrated back-off lies outside its reach.
+        # W = 64, then W = 1 with the burst at the window start and W = 5 decided on its last
+        # position, so both odd windows read the lags of an even last entry. The W = 5 window's
+        # back-off is set to put its lag index exactly on j = W - 1.
         length = 5000
         signal = np.zeros((4, length), complex)
         s0, s1, s2 = 300, 2000, 3600
@@ -314,6 +315,10 @@ def build(case, seed):
                               truth=(time0 + s0, time0 + s0 + 32)))
         windows.append(Window(1, 8, 32, 1, dp[1], 1200, backoff=backoff))
         windows.append(Window(2, 8, 32, 5, dp[2] - 16, 2800, backoff=backoff_word(0, 8, 32)))
+        shape = evaluate(time0, quantize(signal, rng, 0.0), windows[2], length, check=False)["decision"]
+        if shape.get("lag_index") is None:
+            raise SystemExit("odd_window: the W = 5 window must see its burst above the threshold")
+        windows[2].backoff = backoff_word(shape["lag_index"] - 4, 8, 32)
     elif case == "late_extent":
         # Two windows of W = 1,024 that open 600 positions after their start. The first burst lies
         # wholly past start + 1,023 and times out, the second lies inside and is found.
@@ -442,74 +447,9 @@ def build(case, seed):
         steps = [(0, s0 + 28, -4), (0, s0 + 92, -4), (0, s0 + 156, -4), (1, 0, 5), (1, s0 + 60, -8),
                  (1, s0 + 200, 3), (3, 1200, 6), (1, 2000, 10), (0, s1 + 10, 4), (2, s1 + 120, -100),
                  (3, s1 + 250, -2)]
-    elif case == "reach_before":
-        # an on-time window with a long lead and a burst whose curve peaks 60 positions before the opening
-        length = 3000
-        signal = np.zeros((4, length), complex)
-        s0 = 1200
-        place_burst(signal, rng, table, 8, 32, s0, offset=0.45, time0=time0)
-        dp = time0 + s0 + 32 + 255
-        windows.append(Window(0, 8, 32, 128, dp + 60, 10, backoff=calibrated_backoff(8, 32, seed)))
-    elif case == "reach_edge":
-        # long leads, so the reach starts CP = 32 before the opening: a curve that peaks 8 positions
-        # before it stays above the peak at the opening only inside the reach, one that peaks 20 before
-        # it does not
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        backoff = calibrated_backoff(8, 32, seed)
-        place_burst(signal, rng, table, 8, 32, s0, offset=-0.8, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=1.1, time0=time0)
-        dp = [time0 + s + 32 + 255 for s in (s0, s1)]
-        windows.append(Window(1, 8, 32, 128, dp[0] + 8, 10, backoff=backoff,
-                              truth=(time0 + s0, time0 + s0 + 32)))
-        windows.append(Window(2, 8, 32, 128, dp[1] + 20, 2000, backoff=backoff))
-    elif case == "reach_after":
-        # a burst whose curve peaks 60 positions past the window's last position
-        length = 3000
-        signal = np.zeros((4, length), complex)
-        s0 = 1200
-        place_burst(signal, rng, table, 8, 32, s0, offset=-1.6, time0=time0)
-        dp = time0 + s0 + 32 + 255
-        windows.append(Window(3, 8, 32, 64, dp - 63 - 60, 10, backoff=calibrated_backoff(8, 32, seed)))
-    elif case == "reach_late":
-        # late windows, lead 0, so the reach starts 16 positions before the opening: bursts whose
-        # curves peak about 24 and about 4 positions before it
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        backoff = calibrated_backoff(8, 32, seed)
-        place_burst(signal, rng, table, 8, 32, s0, offset=0.3, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=-0.2, time0=time0)
-        dp = [s + 32 + 255 for s in (s0, s1)]
-        windows.append(Window(4, 8, 32, 256, time0 + dp[0] - 100, dp[0] + 24 - 288, backoff=backoff))
-        windows.append(Window(5, 8, 32, 256, time0 + dp[1] - 100, dp[1] + 4 - 288, backoff=backoff,
-                              truth=(time0 + s1, time0 + s1 + 32)))
-    elif case == "reach_small_lead":
-        # on-time windows armed 4 positions ahead of the earliest opening, so the reach starts 20
-        # positions before the opening: curves peaking about 14 and about 4 positions before it
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        backoff = calibrated_backoff(8, 32, seed)
-        place_burst(signal, rng, table, 8, 32, s0, offset=1.4, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=-0.9, time0=time0)
-        dp = [s + 32 + 255 for s in (s0, s1)]
-        for ctx, position, before in ((6, dp[0], 14), (7, dp[1], 4)):
-            start = position + before
-            windows.append(Window(ctx, 8, 32, 128, time0 + start, start - 4 - LEAD_WARMUP - 288, backoff=backoff))
-        windows[1].truth = (time0 + s1, time0 + s1 + 32)
-    elif case == "reach_span":
-        # SPAN = CP, so neither edge search finds an edge on the flank of a curve peaking 100 positions
-        # before or past the window, and the span limits, which lie just outside the reach, are tested
-        length = 5000
-        signal = np.zeros((4, length), complex)
-        s0, s1 = 900, 3000
-        place_burst(signal, rng, table, 8, 32, s0, offset=-0.5, time0=time0)
-        place_burst(signal, rng, table, 8, 32, s1, offset=0.7, time0=time0)
-        dp = [time0 + s + 32 + 255 for s in (s0, s1)]
-        windows.append(Window(0, 8, 32, 64, dp[0] + 100, 10, span=32))
-        windows.append(Window(1, 8, 32, 64, dp[1] - 63 - 100, 2000, span=32))
+    elif case in BINDING_CASES:
+        signal, windows = binding(case, seed, table, time0)
+        length = signal.shape[1]
     else:
         raise SystemExit(f"unknown case {case}")
     samples = quantize(signal, rng, noise)
@@ -532,9 +472,362 @@ def step_gain(samples, offset, chain, at, codes):
     offset[chain, at:] = (offset[chain, at:] + codes) % OFFSET_MOD
 
 
-# windows found in the cases of the reach rule, where every other window is rejected by it
-REACH_CASES = {"reach_before": [False], "reach_edge": [True, False], "reach_after": [False],
-               "reach_late": [False, True], "reach_small_lead": [False, True], "reach_span": [False, False]}
+class Scene:
+    """One burst and the window armed for it, laid out from index origin."""
+
+    def __init__(self, key, window, burst_at, pairs=1, spacing=2, offset=0.0, want=None):
+        self.key, self.window, self.burst_at = key, window, burst_at
+        self.pairs, self.spacing, self.offset = pairs, spacing, offset
+        self.want = want or {}
+
+
+def render(scenes, length, table, time0):
+    signal = np.zeros((4, length), complex)
+    for scene in scenes:
+        window = scene.window
+        place_burst(signal, np.random.default_rng(scene.key), table, window.nlog2, window.cp, scene.burst_at,
+                    pairs=scene.pairs, spacing=scene.spacing, ndata=1, offset=scene.offset, time0=time0)
+    return signal
+
+
+def range_end(window, time0):
+    """Index of the last position of the window's last pass."""
+    n = 1 << window.nlog2
+    span = window.span if 0 < window.span <= n // 2 + window.cp else n // 2 + window.cp
+    arm_time = time0 + window.arm
+    opening = window.open_time if window.open_time is not None else max(window.start, arm_time + n + window.cp)
+    searched = window.start + window.win - opening if opening > window.start else window.win
+    delta = window.spacing * (n + window.cp)
+    pairs = min(max(window.pairs, 1), 5)
+    return opening - span + (pairs - 1) * delta + searched + 2 * span + (searched & 1) - 1 - time0
+
+
+def scene_stop(scene, table, time0):
+    """First index after the scene: its burst and its window's range, then room for the decision."""
+    window = scene.window
+    n = 1 << window.nlog2
+    burst = place_burst(np.zeros((1, 0), complex), np.random.default_rng(scene.key), table, window.nlog2,
+                        window.cp, 0, pairs=scene.pairs, spacing=scene.spacing, ndata=1)
+    return max(range_end(window, time0), scene.burst_at + burst) + n // 2 + window.cp + 200
+
+
+def scene_result(scene, table, time0):
+    stop = scene_stop(scene, table, time0)
+    samples = quantize(render([scene], stop, table, time0), None, 0.0)
+    return evaluate(time0, samples, scene.window, stop, check=False)
+
+
+def place_for_lag(scene, table, time0, target):
+    """Move the scene's burst until the window decides on lag index target."""
+    tried = {}
+    at = scene.burst_at
+    for _ in range(16):
+        scene.burst_at = at
+        decision = scene_result(scene, table, time0)["decision"]
+        lag = decision.get("lag_index")
+        if lag is None:
+            raise SystemExit(f"burst at {at}: the window sees no peak above its threshold")
+        tried[at] = lag
+        if lag == target:
+            scene.want["lag"] = target
+            return scene
+        step = target - lag
+        at += step
+        while at in tried:
+            at += 1 if step > 0 else -1
+    raise SystemExit(f"no burst position gives lag index {target}: tried {tried}")
+
+
+def place_for_edge(scene, table, time0, near):
+    """Move the scene's burst later until the left scan finds its edge at index near or below."""
+    for _ in range(48):
+        decision = scene_result(scene, table, time0)["decision"]
+        if decision.get("left_found"):
+            if decision["left"] > near:
+                raise SystemExit(f"burst at {scene.burst_at}: left edge at index {decision['left']}, past {near}")
+            return scene
+        scene.burst_at += 1
+    raise SystemExit("no burst position gives a left edge near index 0")
+
+
+def fallback_decision(result, time0):
+    """Timing the window would give if the span limit and index 0 stood in for missing edges, with
+    g = min(CP, span) and the early allowance of 80, or None where that rule refuses it too."""
+    decision, cfg = result["decision"], result["cfg"]
+    curve, span, length = decision["curve"], decision["span"], decision["length"]
+    win = acq_ref.searched_length(cfg)
+    last_base = decision["base"] + (min(max(cfg["pairs"], 1), 5) - 1) * decision["delta"]
+    start = time0 + result["window"].arm
+    stop = start + len(result["metric"])
+    delivered = [start <= last_base + i < stop for i in range(length)]
+    allowance = min(cfg["cp"], span)
+    region = [i for i in range(span - allowance, span + win + allowance) if delivered[i]]
+    if not region:
+        return None
+    ip = max(region, key=lambda i: (curve[i], -i))
+    peak = curve[ip]
+    if peak < cfg["thresh"] * min(max(cfg["pairs"], 1), 5) * (cfg["cp"] // 2):
+        return None
+    right = ip + span
+    for i in range(ip + 1, min(ip + span, length - 1) + 1):
+        if not delivered[i]:
+            break
+        if curve[i] < acq_ref.frac_of(cfg["edge_y"], peak):
+            right = i
+            break
+    left = max(ip - span, 0)
+    for i in range(ip - 1, left - 1, -1):
+        if curve[i] < acq_ref.frac_of(cfg["edge_x"], peak):
+            left = i
+            break
+    decided = ((left + right) >> 1) - acq_ref.backoff_samples(cfg["backoff"], cfg["n"], cfg["cp"])
+    lag = decided - span
+    if not -(min(cfg["cp"] // 2, cfg["lead"] + 80) + cfg["cp"] // 2) <= lag <= win - 1:
+        return None
+    return last_base + decided - (cfg["n"] - 1)
+
+
+def binding(case, seed, table, time0):
+    """Scenes of the binding region, each window with the properties it is written for."""
+    scenes = []
+    cursor = 0
+
+    def add(scene, target=None):
+        nonlocal cursor
+        # room before the scene for a burst that place_for_lag moves earlier
+        shift = cursor - min(scene.window.arm, scene.burst_at) + (100 if target is None else 600)
+        scene.window.arm += shift
+        scene.burst_at += shift
+        scene.window.start += shift
+        if scene.window.open_time is not None:
+            scene.window.open_time += shift
+        scene.key = seed * 100 + len(scenes)
+        scenes.append(scene)
+        if target is not None:
+            place_for_lag(scene, table, time0, target)
+        cursor = scene_stop(scene, table, time0)
+        return scene
+
+    def on_time(ctx, nlog2, cp, win, lead, **kw):
+        # armed at index 1,000 with the given lead
+        n = 1 << nlog2
+        start = time0 + 1000 + n + cp + LEAD_WARMUP + lead
+        return Window(ctx, nlog2, cp, win, start, 1000, edge_x=kw.pop("edge_x", RESET_EDGE_X),
+                      edge_y=kw.pop("edge_y", RESET_EDGE_Y), backoff=kw.pop("backoff", RESET_BACKOFF), **kw)
+
+    def burst_index(window, position):
+        # burst start for a pair-0 window position d = start + position
+        n = 1 << window.nlog2
+        return window.start - time0 + position - (n + window.cp - 1)
+
+    def truth(scene):
+        lo = time0 + scene.burst_at + (scene.pairs - 1) * scene.spacing * ((1 << scene.window.nlog2) + scene.window.cp)
+        scene.window.truth = (lo, lo + scene.window.cp)
+
+    if case == "bind_left":
+        # long lead, so a = CP/2 = 16: a curve peaking 8 positions before the opening is found and timed
+        # inside its CP from its own flanks, one 24 before the opening lies beyond O - a and is refused
+        for ctx, position, want in ((0, -8, dict(found=True, peak="left", clamp=True)),
+                                    (1, -24, dict(found=False, refused="region", peak="left"))):
+            window = on_time(ctx, 8, 32, 128, 1000)
+            scene = add(Scene(0, window, burst_index(window, position), offset=0.4 - ctx, want=want))
+            if want["found"]:
+                truth(scene)
+    elif case == "bind_right":
+        # a curve peaking 8 positions past the window's last position is found, one 40 past it refused
+        for ctx, position, want in ((2, 63 + 8, dict(found=True, peak="right", clamp=False)),
+                                    (3, 63 + 40, dict(found=False, refused="region", peak="right"))):
+            window = on_time(ctx, 8, 32, 64, 1000)
+            scene = add(Scene(0, window, burst_index(window, position), offset=-1.1 + ctx, want=want))
+            if want["found"]:
+                truth(scene)
+    elif case == "bind_lag_left":
+        # j = -(a + CP/2) = -32 found and -33 refused, with a = CP/2 from a long lead
+        for ctx, target, found in ((4, -32, True), (5, -33, False)):
+            window = on_time(ctx, 8, 32, 128, 1000)
+            scene = Scene(0, window, burst_index(window, target + 16), offset=0.7,
+                          want=dict(found=found, early=16, refused=None if found else "region"))
+            add(scene, target)
+    elif case == "bind_lag_right":
+        # late windows (lead 0, W' = 156 of W = 256): j = W' - 1 found and W' refused
+        for ctx, target, found in ((6, 155, True), (7, 156, False)):
+            n, cp = 256, 32
+            arm = 1000
+            opening = time0 + arm + n + cp + LEAD_WARMUP
+            window = Window(ctx, 8, cp, 256, opening - 100, arm, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y,
+                            late=1, open_time=opening)
+            scene = Scene(0, window, opening - time0 + target + 16 - (n + cp - 1), offset=-0.3,
+                          want=dict(found=found, searched=156, refused=None if found else "region"))
+            add(scene, target)
+    elif case == "bind_small_lead":
+        # N = 2,048, CP = 512 and a lead of 10, so a = 154 < CP/2: j = -410 found and -411 refused; the
+        # burst begins before the arming
+        for ctx, target, found in ((8, -410, True), (9, -411, False)):
+            window = on_time(ctx, 11, 512, 64, 10)
+            scene = Scene(0, window, burst_index(window, target + 256), offset=1.6,
+                          want=dict(found=found, early=154, refused=None if found else "region"))
+            add(scene, target)
+    elif case == "bind_span":
+        # SPAN = 24 < CP = 32, so g = 23 and the peak region starts at index 1: a peak in the left allowance
+        # with its left edge near index 0 is found, the same with a low left edge, whose scan reaches index 0
+        # without one, is refused, and a curve still rising at the region's end is refused because its right
+        # search is cut at the last position without an edge
+        window = on_time(10, 8, 32, 64, 1000, span=24)
+        scene = add(Scene(0, window, burst_index(window, -8), offset=2.2,
+                          want=dict(found=True, peak="left", allowance=23, left_near=4)))
+        place_for_edge(scene, table, time0, 4)
+        truth(scene)
+        window = on_time(11, 8, 32, 64, 1000, span=24, edge_x=0x1000)
+        add(Scene(0, window, burst_index(window, -8), offset=-0.6,
+                  want=dict(found=False, refused="edges", missing="left", peak="left", allowance=23,
+                            scan_zero=True)))
+        window = on_time(15, 8, 32, 64, 1000, span=24)
+        add(Scene(0, window, burst_index(window, 63 + 27), offset=1.3,
+                  want=dict(found=False, refused="edges", missing="right", peak="right", allowance=23,
+                            cut=True)))
+    elif case == "bind_scan_zero":
+        # SPAN = CP = 32: with a low left edge the scan from a peak in the left allowance reaches index 0
+        # without an edge and refuses the window; with the reset edge the same burst, moved until its edge
+        # lies at index 0 to 4, is found
+        window = on_time(12, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
+        add(Scene(0, window, burst_index(window, -14), offset=-2.5,
+                  want=dict(found=False, refused="edges", missing="left", peak="left", scan_zero=True)))
+        window = on_time(13, 8, 32, 64, 1000, span=32, backoff=backoff_word(0, 8, 32))
+        scene = add(Scene(0, window, burst_index(window, -14), offset=-2.5,
+                          want=dict(found=True, left_near=4)))
+        place_for_edge(scene, table, time0, 4)
+    elif case in ("bind_far_span64", "bind_far_span16"):
+        # N = 1,024, CP = 128, W = 256: noiseless bursts 300 and 600 positions before the opening of an
+        # on-time window (lead 1,000) and of a late one, and 145 and 345 positions after the end of an
+        # on-time window. The span limit no longer stands in for a missing edge, so every one is refused;
+        # the ones that the fall-back edges bound outside their CP are marked
+        span = int(case[len("bind_far_span"):])
+        n, cp = 1024, 128
+        bound = FAR_BOUND[span]
+        for ctx, (kind, position) in enumerate((("on_time", -300), ("on_time", -600), ("late", -300),
+                                                ("late", -600), ("on_time", 255 + 145),
+                                                ("on_time", 255 + 345))):
+            if kind == "on_time":
+                window = on_time(ctx, 10, cp, 256, 1000, span=span, thresh=0x0400)
+                opening = window.start
+            else:
+                arm = 3000
+                opening = time0 + arm + n + cp + LEAD_WARMUP
+                window = Window(ctx, 10, cp, 256, opening - 100, arm, span=span, thresh=0x0400,
+                                edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y, late=1, open_time=opening)
+            want = dict(found=False, refused="edges")
+            if (kind, position) in bound:
+                want["fallback_outside"] = True
+            add(Scene(0, window, opening - time0 + position - (n + cp - 1), offset=0.3 * ctx - 0.7,
+                      want=want))
+    elif case.startswith("bind_pairs_k"):
+        # K pairs, windows m pair spacings off the burst: refused by the own-term check for m != 0,
+        # found and inside the CP for m = 0
+        pairs = int(case[-1])
+        spacing = 3 if pairs in (2, 4) else 2
+        delta = spacing * 288
+        for index, m in enumerate(sorted({-(pairs - 1), -1, 0, 1, pairs - 1})):
+            window = on_time(index, 8, 32, 64, 300, pairs=pairs, spacing=spacing)
+            window.start += m * delta
+            window.arm += m * delta
+            want = dict(found=True) if m == 0 else dict(found=False, refused="own")
+            scene = add(Scene(0, window, burst_index(window, 20 - m * delta), pairs=pairs, spacing=spacing,
+                              offset=0.9 * m - 0.2, want=want))
+            if m == 0:
+                truth(scene)
+    elif case == "bind_pass0_masked":
+        # K = 2 windows armed inside pass 0's range: the peak on a pass-0 position before the first beat
+        # reads e0 = 0 and is refused, a peak past the masked positions is found
+        n, cp = 256, 32
+        delta = 2 * (n + cp)
+        d0 = 3000
+        window = Window(13, 8, cp, 128, time0 + d0 - 64, d0 + 100, pairs=2, spacing=2, late=1,
+                        open_time=time0 + d0 - 64, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
+        add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=0.3,
+                  want=dict(found=False, refused="own", masked=True)))
+        window = Window(14, 8, cp, 256, time0 + d0 - 200, d0 - 300, pairs=2, spacing=2, late=1,
+                        open_time=time0 + d0 - 200, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
+        scene = add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=-0.8,
+                          want=dict(found=True, masked_before=True)))
+        truth(scene)
+        del delta
+    else:
+        raise SystemExit(f"unknown case {case}")
+    signal = render(scenes, cursor, table, time0)
+    windows = [scene.window for scene in scenes]
+    for scene in scenes:
+        scene.window.want = scene.want
+        # CP start of the burst's last pair
+        n = 1 << scene.window.nlog2
+        scene.window.burst_cp = time0 + scene.burst_at + (scene.pairs - 1) * scene.spacing * (n + scene.window.cp)
+    return signal, windows
+
+
+BINDING_CASES = ("bind_left", "bind_right", "bind_lag_left", "bind_lag_right", "bind_small_lead", "bind_span",
+                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_pairs_k2", "bind_pairs_k3",
+                 "bind_pairs_k4", "bind_pairs_k5", "bind_pass0_masked")
+# bursts of the far cases that the span limit and index 0 standing in for missing edges bound outside their CP
+FAR_BOUND = {64: {("on_time", -300), ("on_time", -600), ("late", -300), ("late", -600)},
+             16: {("on_time", 255 + 145), ("on_time", 255 + 345)}}
+
+
+def check_binding(case, results, time0):
+    """Each window of a binding case must exercise what it is written for."""
+    for index, result in enumerate(results):
+        want = getattr(result["window"], "want", {})
+        decision = result["decision"]
+        span, win = decision["span"], acq_ref.searched_length(result["cfg"])
+        ip = decision["peak_index"]
+        seen = dict(found=decision["found"], lag=decision.get("lag_index"), early=decision["early"],
+                    allowance=decision["allowance"], searched=win, ip=ip,
+                    first_term=decision.get("first_term"), last_term=decision.get("last_term"))
+        problems = []
+        if not decision["above"]:
+            problems.append("peak below the threshold")
+        for key in ("found", "lag", "early", "allowance", "searched"):
+            if key in want and want[key] != seen[key]:
+                problems.append(f"{key} {seen[key]}, expected {want[key]}")
+        if "peak" in want and ip is not None:
+            where = "left" if ip < span else ("right" if ip > span + win - 1 else "window")
+            if where != want["peak"]:
+                problems.append(f"peak index {ip} lies in the {where} part, expected {want['peak']}")
+        if "clamp" in want and decision["found"] and bool(decision["flags"] >> 9 & 1) != want["clamp"]:
+            problems.append("window_clamp differs")
+        refused = want.get("refused")
+        if refused == "region" and (not decision.get("edges") or decision.get("in_region", True)):
+            problems.append(f"not refused by the binding region alone (lag {seen['lag']})")
+        if refused == "own" and (not decision.get("edges") or not decision.get("in_region")
+                                 or decision.get("own_terms", True)):
+            problems.append(f"not refused by the own-term check alone (lag {seen['lag']}, terms "
+                            f"{seen['first_term']} and {seen['last_term']})")
+        if refused == "edges" and decision.get("edges", True):
+            problems.append("both edges found")
+        missing = want.get("missing")
+        if missing == "left" and (decision.get("left_found", True) or not decision.get("right_found")):
+            problems.append("not refused by a missing left edge alone")
+        if missing == "right" and (decision.get("right_found", True) or not decision.get("left_found")):
+            problems.append("not refused by a missing right edge alone")
+        if want.get("cut") and not (ip is not None and ip + span > decision["length"] - 1):
+            problems.append("the right search is not cut at the last position")
+        if "left_near" in want and not (decision.get("left_found") and decision["left"] <= want["left_near"]):
+            problems.append(f"left edge {decision.get('left')} not found at index {want['left_near']} or below")
+        if want.get("fallback_outside"):
+            timing = fallback_decision(result, time0)
+            window = result["window"]
+            cp_start = window.burst_cp
+            if timing is None or cp_start <= timing <= cp_start + window.cp:
+                problems.append(f"the fall-back edges do not bind the burst outside its CP (timing {timing})")
+        first_time = time0 + result["window"].arm
+        if want.get("masked") and (ip is None or decision["base"] + ip >= first_time or seen["first_term"] != 0):
+            problems.append("the peak's pass-0 entry was delivered")
+        if want.get("masked_before") and not (decision["base"] < first_time <= decision["base"] + (ip or 0)):
+            problems.append("pass 0 has no masked position before a delivered peak")
+        if want.get("scan_zero") and not (ip is not None and ip < span and ip - span <= 0
+                                          and not decision["left_found"]):
+            problems.append("the left scan does not run down to index 0 without an edge")
+        if problems:
+            raise SystemExit(f"{case} window {index}: " + "; ".join(problems))
+
 
 # one back-off for both S6 bursts: the one after silence centred in its CP
 S6_BACKOFF = None
@@ -554,47 +847,52 @@ def calibrated_backoff(nlog2, cp, seed, edge_x=0x4000, edge_y=0x2666, span=0):
     rng = np.random.default_rng(seed + 1000)
     table = tables.random_tables(seed + 1000)
     n = 1 << nlog2
-    length = 4 * n + 4 * cp + 200
+    length = 4 * n + 4 * cp + 1200
     signal = np.zeros((4, length), complex)
     s0 = n + 100
     place_burst(signal, rng, table, nlog2, cp, s0, ndata=1)
     samples = quantize(signal, rng, 0.0)
     dp = s0 + cp + n - 1
-    window = Window(0, nlog2, cp, 64, dp - 32, 0, backoff=0, edge_x=edge_x, edge_y=edge_y,
+    # a long window, so the midpoint of a zero back-off stays inside it
+    window = Window(0, nlog2, cp, 1024, dp - 32, 0, backoff=0, edge_x=edge_x, edge_y=edge_y,
                     span=span)
     result = expected(0, samples, [window])[0]
     return backoff_word(result["decision"]["timing"] - (s0 + cp // 2), nlog2, cp)
 
 
-def expected(time0, samples, windows, offset=None):
-    results = []
-    arms = [w.arm for w in windows] + [samples.shape[1]]
-    for index, window in enumerate(windows):
-        chunk = samples[:, arms[index]:arms[index + 1]]
-        chunk_offset = None if offset is None else offset[:, arms[index]:arms[index + 1]]
-        n = 1 << window.nlog2
-        arm_time = time0 + window.arm
-        open_time = max(window.start, arm_time + n + window.cp)
-        late = 1 if open_time > window.start else 0
-        if window.open_time is not None:
-            open_time = window.open_time
-        if window.late is not None:
-            late = window.late
-        lead = 0 if late else min(max(open_time - (arm_time + n + window.cp + LEAD_WARMUP), 0), LEAD_MAX)
-        # the relatch sample: the first one at or after O - (3N + 3CP) / 2
-        relatch = min(max(open_time - (3 * n + 3 * window.cp) // 2 - arm_time, 0), chunk.shape[1] - 1)
-        metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset, relatch, window.floor)
-        cfg = dict(n=n, cp=window.cp, win=window.win, pairs=window.pairs,
-                   spacing=window.spacing, open=open_time, edge_x=window.edge_x,
-                   edge_y=window.edge_y, backoff=window.backoff, span=window.span,
-                   thresh=window.thresh, late=late, start=window.start, dopp=window.dopp,
-                   ramp=window.ramp, weights=window.weights, lead=lead)
-        decision = acq_ref.dcor(arm_time, metric, lags, cfg)
-        frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
+def evaluate(time0, samples, window, stop, offset=None, check=True):
+    """Decision of one window whose beats run from its arming to sample index stop."""
+    chunk = samples[:, window.arm:stop]
+    chunk_offset = None if offset is None else offset[:, window.arm:stop]
+    n = 1 << window.nlog2
+    arm_time = time0 + window.arm
+    open_time = max(window.start, arm_time + n + window.cp)
+    late = 1 if open_time > window.start else 0
+    if window.open_time is not None:
+        open_time = window.open_time
+    if window.late is not None:
+        late = window.late
+    lead = 0 if late else min(max(open_time - (arm_time + n + window.cp + LEAD_WARMUP), 0), LEAD_MAX)
+    # the relatch sample: the first one at or after O - (3N + 3CP) / 2
+    relatch = min(max(open_time - (3 * n + 3 * window.cp) // 2 - arm_time, 0), chunk.shape[1] - 1)
+    metric, lags = acq_ref.cdet(chunk, window.nlog2, window.mask, chunk_offset, relatch, window.floor)
+    cfg = dict(n=n, cp=window.cp, win=window.win, pairs=window.pairs,
+               spacing=window.spacing, open=open_time, edge_x=window.edge_x,
+               edge_y=window.edge_y, backoff=window.backoff, span=window.span,
+               thresh=window.thresh, late=late, start=window.start, dopp=window.dopp,
+               ramp=window.ramp, weights=window.weights, lead=lead)
+    decision = acq_ref.dcor(arm_time, metric, lags, cfg)
+    frac = acq_ref.frac(decision["found"], decision["timing"], decision["lags"], cfg)
+    if check:
         cross_check(chunk, chunk_offset, relatch, window, cfg, arm_time, metric, lags, decision, frac)
-        results.append(dict(window=window, metric=metric, lags=lags, cfg=cfg,
-                            decision=decision, frac=frac, open=open_time, late=late, lead=lead))
-    return results
+    return dict(window=window, metric=metric, lags=lags, cfg=cfg,
+                decision=decision, frac=frac, open=open_time, late=late, lead=lead)
+
+
+def expected(time0, samples, windows, offset=None):
+    arms = [w.arm for w in windows] + [samples.shape[1]]
+    return [evaluate(time0, samples, window, arms[index + 1], offset)
+            for index, window in enumerate(windows)]
 
 
 def model_correlations(chunk, nlog2, mask, offset, relatch, floor):
@@ -624,7 +922,7 @@ def cross_check(chunk, offset, relatch, window, cfg, arm_time, metric, lags, dec
                               decision["span"], window.edge_x, window.edge_y, backoff,
                               window.thresh, late=bool(cfg["late"]), lead=cfg["lead"])
     same = (model["found"] == decision["found"] and model["peak"] == decision["peak_report"]
-            and model["flags"] == decision["flags"] and model["outside"] == decision.get("outside"))
+            and model["flags"] == decision["flags"])
     if same and model["found"]:
         same = (model["timing"] == decision["timing"]
                 and list(np.asarray(model["lags"]).reshape(-1)) == decision["lags"])
@@ -669,23 +967,24 @@ def main():
     results = expected(time0, samples, windows, offset)
     length = samples.shape[1]
     found = [result["decision"]["found"] for result in results]
-    if case == "floor_dc" and found != [False, True, True]:
-        raise SystemExit(f"floor_dc: windows found {found}, expected the residual found only without the floor")
-    if case == "floor_edge" and found != [True, False]:
-        raise SystemExit(f"floor_edge: windows found {found}, expected the first only")
+    # a constant residual gives a flat curve without edges, so the floor shows in the hold and the peak
+    above = [result["decision"]["above"] and result["decision"]["hold"] for result in results]
+    if case == "floor_dc" and (above != [False, True, True] or found != [False, False, True]):
+        raise SystemExit(f"floor_dc: windows above the threshold {above} and found {found}, expected the residual "
+                         f"above it only without the floor, and the later burst found")
+    if case == "floor_edge" and (above != [True, False] or any(found)):
+        raise SystemExit(f"floor_edge: windows above the threshold {above} and found {found}, expected the first "
+                         f"above it and neither found")
+    if case == "span_bound" and (found[0] or results[0]["decision"].get("edges", True)):
+        raise SystemExit("span_bound: the window must search both edges to the span limit and be refused")
     if case == "late_extent" and (found != [False, True] or [r["late"] for r in results] != [1, 1]):
         raise SystemExit(f"late_extent: windows found {found}, expected a time-out and then a detection")
     if case == "odd_window" and not all(found):
         raise SystemExit(f"odd_window: windows found {found}, expected all three")
     if case.startswith("rearm_") and found[1]:
         raise SystemExit("the window after the hazard must find nothing above its threshold")
-    if case in REACH_CASES:
-        # each case must keep a window that the reach rejects, and a peak above the threshold
-        # everywhere, so the rule decides at least one window
-        outside = [result["decision"].get("outside") is not None for result in results]
-        if found != REACH_CASES[case] or not any(outside) or any(not f and not o for f, o in zip(found, outside)):
-            raise SystemExit(f"{case}: windows found {found}, rejected by the reach {outside}, "
-                             f"expected found {REACH_CASES[case]}")
+    if case in BINDING_CASES:
+        check_binding(case, results, time0)
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):
@@ -749,7 +1048,8 @@ def main():
               f"timing={decision['timing'] - time0 if decision['found'] else None} "
               f"truth={None if window.truth is None else (window.truth[0] - time0, window.truth[1] - time0)} "
               f"frac={result['frac']:#06x} hold={decision['hold']} backoff={window.backoff:#010x} "
-              f"lead={result['lead']} outside={decision.get('outside')}")
+              f"lead={result['lead']} lag={decision.get('lag_index')} terms={decision.get('first_term')},"
+              f"{decision.get('last_term')}")
         if window.truth is not None and decision["found"]:
             if not window.truth[0] <= decision["timing"] <= window.truth[1]:
                 print(f"reference timing of window {index} lies outside the CP")
