@@ -38,6 +38,7 @@ DIVIDE_CYCLES = 33
 LAG_READ_AFTER_SAMPLE = 52
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
+CONTEXTS_ARMED = 8
 AMPLITUDE = 350.0
 RESET_EDGE_X = 0xD000
 RESET_EDGE_Y = 0xF333
@@ -662,7 +663,7 @@ def binding(case, seed, table, time0):
     elif case == "bind_small_lead":
         # N = 2,048, CP = 512 and a lead of 10, so a = 154 < CP/2: j = -410 found and -411 refused; the
         # burst begins before the arming
-        for ctx, target, found in ((8, -410, True), (9, -411, False)):
+        for ctx, target, found in ((0, -410, True), (1, -411, False)):
             window = on_time(ctx, 11, 512, 64, 10)
             scene = Scene(0, window, burst_index(window, target + 256), offset=1.6,
                           want=dict(found=found, early=154, refused=None if found else "region"))
@@ -672,16 +673,16 @@ def binding(case, seed, table, time0):
         # with its left edge near index 0 is found, the same with a low left edge, whose scan reaches index 0
         # without one, is refused, and a curve still rising at the region's end is refused because its right
         # search is cut at the last position without an edge
-        window = on_time(10, 8, 32, 64, 1000, span=24)
+        window = on_time(0, 8, 32, 64, 1000, span=24)
         scene = add(Scene(0, window, burst_index(window, -8), offset=2.2,
                           want=dict(found=True, peak="left", allowance=23, left_near=4)))
         place_for_edge(scene, table, time0, 4)
         truth(scene)
-        window = on_time(11, 8, 32, 64, 1000, span=24, edge_x=0x1000)
+        window = on_time(1, 8, 32, 64, 1000, span=24, edge_x=0x1000)
         add(Scene(0, window, burst_index(window, -8), offset=-0.6,
                   want=dict(found=False, refused="edges", missing="left", peak="left", allowance=23,
                             scan_zero=True)))
-        window = on_time(15, 8, 32, 64, 1000, span=24)
+        window = on_time(2, 8, 32, 64, 1000, span=24)
         add(Scene(0, window, burst_index(window, 63 + 27), offset=1.3,
                   want=dict(found=False, refused="edges", missing="right", peak="right", allowance=23,
                             cut=True)))
@@ -689,10 +690,10 @@ def binding(case, seed, table, time0):
         # SPAN = CP = 32: with a low left edge the scan from a peak in the left allowance reaches index 0
         # without an edge and refuses the window; with the reset edge the same burst, moved until its edge
         # lies at index 0 to 4, is found
-        window = on_time(12, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
+        window = on_time(3, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
         add(Scene(0, window, burst_index(window, -14), offset=-2.5,
                   want=dict(found=False, refused="edges", missing="left", peak="left", scan_zero=True)))
-        window = on_time(13, 8, 32, 64, 1000, span=32, backoff=backoff_word(0, 8, 32))
+        window = on_time(4, 8, 32, 64, 1000, span=32, backoff=backoff_word(0, 8, 32))
         scene = add(Scene(0, window, burst_index(window, -14), offset=-2.5,
                           want=dict(found=True, left_near=4)))
         place_for_edge(scene, table, time0, 4)
@@ -741,11 +742,11 @@ def binding(case, seed, table, time0):
         n, cp = 256, 32
         delta = 2 * (n + cp)
         d0 = 3000
-        window = Window(13, 8, cp, 128, time0 + d0 - 64, d0 + 100, pairs=2, spacing=2, late=1,
+        window = Window(5, 8, cp, 128, time0 + d0 - 64, d0 + 100, pairs=2, spacing=2, late=1,
                         open_time=time0 + d0 - 64, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
         add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=0.3,
                   want=dict(found=False, refused="own", masked=True)))
-        window = Window(14, 8, cp, 256, time0 + d0 - 200, d0 - 300, pairs=2, spacing=2, late=1,
+        window = Window(6, 8, cp, 256, time0 + d0 - 200, d0 - 300, pairs=2, spacing=2, late=1,
                         open_time=time0 + d0 - 200, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
         scene = add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=-0.8,
                           want=dict(found=True, masked_before=True)))
@@ -966,6 +967,11 @@ def main():
         time0, samples, windows, gaps, offset = build(case, seed)
     results = expected(time0, samples, windows, offset)
     length = samples.shape[1]
+    # the arming event carries three bits of context, and each context holds one record
+    records = {}
+    for window in windows:
+        if window.ctx >= CONTEXTS_ARMED or records.setdefault(window.ctx, id(window)) != id(window):
+            raise SystemExit(f"{case}: context {window.ctx} is out of range or used by two windows")
     found = [result["decision"]["found"] for result in results]
     # a constant residual gives a flat curve without edges, so the floor shows in the hold and the peak
     above = [result["decision"]["above"] and result["decision"]["hold"] for result in results]
