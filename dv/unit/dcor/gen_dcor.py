@@ -38,7 +38,6 @@ DIVIDE_CYCLES = 33
 LAG_READ_AFTER_SAMPLE = 52
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
 CONTEXTS = 16
-CONTEXTS_ARMED = 8
 AMPLITUDE = 350.0
 RESET_EDGE_X = 0xD000
 RESET_EDGE_Y = 0xF333
@@ -343,7 +342,7 @@ def build(case, seed):
             s0 = index * slot + 700
             place_burst(signal, rng, table, 8, 32, s0, ndata=1, offset=rng.uniform(-3, 3), time0=time0)
             dp = time0 + s0 + 32 + 255
-            windows.append(Window(index % 8, 8, 32, 16, dp - 8, index * slot + 10, backoff=backoff))
+            windows.append(Window(index, 8, 32, 16, dp - 8, index * slot + 10, backoff=backoff))
         shapes = expected(time0, quantize(signal, np.random.default_rng(seed), 0.0), windows)
         for index, shape in enumerate(shapes):
             decision = shape["decision"]
@@ -967,11 +966,12 @@ def main():
         time0, samples, windows, gaps, offset = build(case, seed)
     results = expected(time0, samples, windows, offset)
     length = samples.shape[1]
-    # the arming event carries three bits of context, and each context holds one record
+    # each context holds one record, so windows that share a context must share its record
     records = {}
     for window in windows:
-        if window.ctx >= CONTEXTS_ARMED or records.setdefault(window.ctx, id(window)) != id(window):
-            raise SystemExit(f"{case}: context {window.ctx} is out of range or used by two windows")
+        shared = record(window, window.start)
+        if window.ctx >= CONTEXTS or records.setdefault(window.ctx, shared) != shared:
+            raise SystemExit(f"{case}: context {window.ctx} is out of range or shared by windows of other records")
     found = [result["decision"]["found"] for result in results]
     # a constant residual gives a flat curve without edges, so the floor shows in the hold and the peak
     above = [result["decision"]["above"] and result["decision"]["hold"] for result in results]
@@ -1064,8 +1064,9 @@ def main():
         handle.write("\n".join(ctx_lines) + "\n")
     with open(os.path.join(out, "events.hex"), "w") as handle:
         for sample, kind, ctx, late, open_time, lead in events:
-            word = sample | kind << 32 | ctx << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40 | lead << 104
-            handle.write(hexline(word, 116) + "\n")
+            word = sample | kind << 32 | (ctx & 7) << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40
+            word |= lead << 104 | (ctx >> 3) << 116
+            handle.write(hexline(word, 119) + "\n")
     with open(os.path.join(out, "met.hex"), "w") as handle:
         handle.write("\n".join(met_lines) + "\n")
     with open(os.path.join(out, "windows.hex"), "w") as handle:

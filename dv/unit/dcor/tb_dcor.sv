@@ -11,7 +11,7 @@ module tb_dcor;
   localparam integer MAX_EVENTS = 32;
   localparam integer MAX_WINDOWS = 16;
   localparam integer SAMPLE_W = 136;
-  localparam integer EVENT_W = 116;
+  localparam integer EVENT_W = 119;
   localparam integer MET_W = 184;
   localparam integer WIN_W = 616;
   localparam integer WATCHDOG = 400000;
@@ -363,7 +363,7 @@ module tb_dcor;
           if (arms > 0 && dec_count < arms && !win_mem[arms-1][119])
             fail("window armed before the previous decision");
           arm_valid <= 1'b1;
-          arm_ctx <= ev[38:36];
+          arm_ctx <= MCH_CTX_W'({ev[118:116], ev[38:36]});
           arm_late <= ev[39];
           arm_open <= ev[103:40];
           arm_lead <= ev[115:104];
@@ -371,7 +371,7 @@ module tb_dcor;
           arms++;
         end else if (ev[35:32] == 2) begin
           abort_valid <= 1'b1;
-          abort_ctx   <= ev[38:36];
+          abort_ctx   <= MCH_CTX_W'({ev[118:116], ev[38:36]});
         end
         if (ev[35:32] == 3) begin
           // reset in mid-traffic; the next event, an arming, comes in the first cycle after it
