@@ -15,7 +15,7 @@ COMP_LIMIT = 96
 OFFSET_MOD = 1024
 # early allowance of the binding region on top of the lead, and the largest bit-length
 # difference of the first and last passes' own terms at the peak
-REACH_EARLY = 144
+REACH_EARLY = 80
 PASS_SPREAD = 3
 
 

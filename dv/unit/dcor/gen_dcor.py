@@ -552,7 +552,7 @@ def place_for_edge(scene, table, time0, near):
 
 def fallback_decision(result, time0):
     """Timing the window would give if the span limit and index 0 stood in for missing edges, with
-    g = min(CP, span) and the early allowance of 80, or None where that rule refuses it too."""
+    g = min(CP, span), or None where that rule refuses it too."""
     decision, cfg = result["decision"], result["cfg"]
     curve, span, length = decision["curve"], decision["span"], decision["length"]
     win = acq_ref.searched_length(cfg)
@@ -582,7 +582,7 @@ def fallback_decision(result, time0):
             break
     decided = ((left + right) >> 1) - acq_ref.backoff_samples(cfg["backoff"], cfg["n"], cfg["cp"])
     lag = decided - span
-    if not -(min(cfg["cp"] // 2, cfg["lead"] + 80) + cfg["cp"] // 2) <= lag <= win - 1:
+    if not -(min(cfg["cp"] // 2, cfg["lead"] + acq_ref.REACH_EARLY) + cfg["cp"] // 2) <= lag <= win - 1:
         return None
     return last_base + decided - (cfg["n"] - 1)
 
@@ -660,12 +660,12 @@ def binding(case, seed, table, time0):
                           want=dict(found=found, searched=156, refused=None if found else "region"))
             add(scene, target)
     elif case == "bind_small_lead":
-        # N = 2,048, CP = 512 and a lead of 10, so a = 154 < CP/2: j = -410 found and -411 refused; the
+        # N = 1,024, CP = 256 and a lead of 10, so a = 90 < CP/2: j = -218 found and -219 refused; the
         # burst begins before the arming
-        for ctx, target, found in ((0, -410, True), (1, -411, False)):
-            window = on_time(ctx, 11, 512, 64, 10)
-            scene = Scene(0, window, burst_index(window, target + 256), offset=1.6,
-                          want=dict(found=found, early=154, refused=None if found else "region"))
+        for ctx, target, found in ((0, -218, True), (1, -219, False)):
+            window = on_time(ctx, 10, 256, 64, 10)
+            scene = Scene(0, window, burst_index(window, target + 128), offset=1.6,
+                          want=dict(found=found, early=90, refused=None if found else "region"))
             add(scene, target)
     elif case == "bind_span":
         # SPAN = 24 < CP = 32, so g = 23 and the peak region starts at index 1: a peak in the left allowance
