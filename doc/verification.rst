@@ -192,6 +192,10 @@ lead, a window armed during a burst, a small ``SPAN``       (TIMEOUT), ``top_rea
                                                             ``dcor_bind_small_lead``, ``dcor_bind_span``,
                                                             ``dcor_bind_scan_zero``
                                                             (unit), ``ctrl_lead`` (the lead of every arming)
+Edge search that ends without an edge: a left scan to       ``dcor_bind_scan_zero``, ``dcor_bind_span``,
+index 0, a right search cut at the last position, bursts    ``dcor_bind_far_span64``,
+300 and 600 before and 145 and 345 after a window with      ``dcor_bind_far_span16`` (unit, TIMEOUT),
+``SPAN`` = 64 and 16                                        ``dcor_span_bound`` (both scans to the span)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_hold_rx``,
@@ -199,7 +203,8 @@ A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_ho
 Burst with K = 2 to 5 pairs off its window by one or more   ``dcor_bind_pairs_k2`` to ``_k5`` (refused by
 pair spacings, peak on a pass-0 entry before the first      the own terms), ``dcor_bind_pass0_masked``
 beat
-DC snapshot taking the older estimate, checkpoints          ``cond_dc_old`` (unit), ``ctrl_dcsnap``
+DC snapshot taking the older estimate, checkpoints, a       ``cond_dc_old`` (unit), ``ctrl_dcsnap``,
+held snapshot slot that keeps its estimate                  ``top_dc_old_load_rx``, ``top_dc_old_load_sync``
 Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
 TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_rx``, ``top_timeout_held_sync``
