@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Check that a scenario reaches the DC snapshot's older estimate, and that the load shows.
 
-Usage: dc_old.py SCENARIO VECTORS BUILD
+Usage: dc_old.py SCENARIO VECTORS BUILD [--none]
 
 A window armed within 2(N + CP) + 64 samples of its opening takes its snapshot
 at T + 32 with the old bit set, and its snapshot slot loads the older
@@ -10,7 +10,8 @@ the reference model on the scenario again, once as it is and once with every
 load dropped. It passes when some snapshot slot loads C0, no load falls in a
 held slot (where the slot keeps its estimate instead), and the expected
 outputs of the two runs differ, so a design that kept the live estimate fails
-against the vectors.
+against the vectors. With --none it passes only when no snapshot slot loads
+C0, the premise of a scenario whose snapshots all take the first term.
 """
 import filecmp
 import os
@@ -45,13 +46,18 @@ def run(scenario, out, build, keep_loads, seen):
 
 
 def main():
-    if len(sys.argv) != 4:
+    if len(sys.argv) not in (4, 5) or sys.argv[4:] not in ([], ["--none"]):
         sys.exit(__doc__)
-    scenario, folder, build = sys.argv[1:]
+    scenario, folder, build = sys.argv[1:4]
     seen = {}
     loaded = os.path.join(folder, "dc_old", "loaded")
     dropped = os.path.join(folder, "dc_old", "dropped")
     run(scenario, loaded, build, True, seen)
+    if sys.argv[4:] == ["--none"]:
+        if seen:
+            sys.exit(f"dc_old: snapshot slots in cycles {sorted(seen)} load the older checkpoint")
+        print("dc_old: no snapshot slot loads the older checkpoint")
+        return
     run(scenario, dropped, build, False, {})
     if not seen:
         sys.exit("dc_old: no snapshot slot loads the older checkpoint; the scenario no longer reaches its case")

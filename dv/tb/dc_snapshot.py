@@ -5,7 +5,8 @@ Usage: dc_snapshot.py VECTORS
 
 A window that opens on time freezes the DC estimate after its snapshot
 sample start - 2(N + CP) - 32 (conditioner document, DC estimate of a
-burst), which the scenario's windows keep later than their arm time plus 32.
+burst), which the scenario's windows keep later than their arm time plus 32
+(dc_old.py --none checks that no snapshot takes the older estimate).
 A bound burst's DC hold ends with its ``agc_hold``, and the DC stage of the
 slot presented in cycle i samples the holds of cycle i + 1. The check passes
 when every burst arrives after its window's snapshot sample, and some
