@@ -195,7 +195,9 @@ lead, a window armed during a burst, a small ``SPAN``       (TIMEOUT), ``top_rea
 Edge search that ends without an edge: a left scan to       ``dcor_bind_scan_zero``, ``dcor_bind_span``,
 index 0, a right search cut at the last position, bursts    ``dcor_bind_far_span64``,
 300 and 600 before and 145 and 345 after a window with      ``dcor_bind_far_span16`` (unit, TIMEOUT),
-``SPAN`` = 64 and 16                                        ``dcor_span_bound`` (both scans to the span)
+``SPAN`` = 64 and 16, and bursts from 1,500 before to       ``dcor_span_bound`` (both scans to the span),
+1,445 after the window with ``SPAN`` = 16, 64 and 128       ``dcor_bind_sweep_span16``, ``_span64``,
+                                                            ``_span128`` (unit)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_hold_rx``,

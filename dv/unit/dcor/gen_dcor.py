@@ -37,7 +37,7 @@ DIVIDE_CYCLES = 33
 # cycles from the sample at a window's range end to its first lag-read cycle, less one per left-scan read
 LAG_READ_AFTER_SAMPLE = 52
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
-CONTEXTS = 16
+CONTEXTS = 56
 AMPLITUDE = 350.0
 RESET_EDGE_X = 0xD000
 RESET_EDGE_Y = 0xF333
@@ -720,6 +720,17 @@ def binding(case, seed, table, time0):
                 want["fallback_outside"] = True
             add(Scene(0, window, opening - time0 + position - (n + cp - 1), offset=0.3 * ctx - 0.7,
                       want=want))
+    elif case.startswith("bind_sweep_span"):
+        # N = 1,024, CP = 128, W = 256 and a lead of 1,000: noiseless bursts from 1,500 positions before the
+        # opening to 1,445 after the window's end in steps of 100. A window binds only a burst that it
+        # times inside its CP
+        span = int(case[len("bind_sweep_span"):])
+        n, cp = 1024, 128
+        for index, position in enumerate(range(-1500, 255 + 1501, 100)):
+            window = on_time(index, 10, cp, 256, 1000, span=span, thresh=0x0400)
+            scene = add(Scene(0, window, burst_index(window, position), offset=0.37 * index - 5.0,
+                              want=dict(bound_inside=True)))
+            truth(scene)
     elif case.startswith("bind_pairs_k"):
         # K pairs, windows m pair spacings off the burst: refused by the own-term check for m != 0,
         # found and inside the CP for m = 0
@@ -764,7 +775,8 @@ def binding(case, seed, table, time0):
 
 
 BINDING_CASES = ("bind_left", "bind_right", "bind_lag_left", "bind_lag_right", "bind_small_lead", "bind_span",
-                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_pairs_k2", "bind_pairs_k3",
+                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_sweep_span16", "bind_sweep_span64",
+                 "bind_sweep_span128", "bind_pairs_k2", "bind_pairs_k3",
                  "bind_pairs_k4", "bind_pairs_k5", "bind_pass0_masked")
 # bursts of the far cases that the span limit and index 0 standing in for missing edges bound outside their CP
 FAR_BOUND = {64: {("on_time", -300), ("on_time", -600), ("late", -300), ("late", -600)},
@@ -782,7 +794,11 @@ def check_binding(case, results, time0):
                     allowance=decision["allowance"], searched=win, ip=ip,
                     first_term=decision.get("first_term"), last_term=decision.get("last_term"))
         problems = []
-        if not decision["above"]:
+        if want.get("bound_inside"):
+            lo, hi = result["window"].truth
+            if decision["found"] and not lo <= decision["timing"] <= hi:
+                problems.append(f"bound with timing {decision['timing'] - lo} from the CP start")
+        elif not decision["above"]:
             problems.append("peak below the threshold")
         for key in ("found", "lag", "early", "allowance", "searched"):
             if key in want and want[key] != seen[key]:
@@ -991,6 +1007,13 @@ def main():
         raise SystemExit("the window after the hazard must find nothing above its threshold")
     if case in BINDING_CASES:
         check_binding(case, results, time0)
+    if case.startswith("bind_sweep_span"):
+        # SPAN = 128 binds the bursts in its window; 16 and 64 are shorter than the curve's flanks down to the
+        # reset edge fractions, so every burst is refused
+        refused_edges = sum(r["decision"]["above"] and not r["decision"].get("edges", True) for r in results)
+        if any(found) != (results[0]["decision"]["span"] >= 128) or not refused_edges:
+            raise SystemExit(f"{case}: {sum(found)} bursts bound and {refused_edges} refused for a missing edge")
+        print(f"{case}: {sum(found)} of {len(found)} bursts bound, {refused_edges} refused for a missing edge")
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):

@@ -6,15 +6,15 @@ module tb_dcor;
   `include "mch_cond.vh"
   `include "mch_acq.vh"
 
-  localparam integer MAX_SAMPLES = 1 << 15;
-  localparam integer MAX_MET = 1 << 16;
-  localparam integer MAX_EVENTS = 32;
-  localparam integer MAX_WINDOWS = 16;
+  localparam integer MAX_SAMPLES = 1 << 18;
+  localparam integer MAX_MET = 1 << 18;
+  localparam integer MAX_EVENTS = 128;
+  localparam integer MAX_WINDOWS = 64;
   localparam integer SAMPLE_W = 136;
   localparam integer EVENT_W = 119;
   localparam integer MET_W = 184;
   localparam integer WIN_W = 616;
-  localparam integer WATCHDOG = 400000;
+  localparam integer WATCHDOG = 1000000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
