@@ -27,6 +27,7 @@ cond_preset_valid      in    4             Load ``cond_preset_gain`` into the ch
 cond_preset_gain       in    8             Preset gain word
 cond_dc_snap_valid     in    1             Pulse: ``cond_dc_snap_time`` is an armed window's snapshot time
 cond_dc_snap_time      in    64            Sample time of the window's DC snapshot slot
+cond_dc_snap_old       in    1             With ``cond_dc_snap_valid``: the snapshot slot loads the older estimate
 cond_dc_close          in    1             Pulse: the armed window closed, its DC freeze ends
 cond_dc_hold           in    1             DC hold of bound bursts, common to all chains
 cond_agc_gain          out   4 x 8         Gain word per chain, to the front end
@@ -68,11 +69,21 @@ Per chain and per component (I and Q separately), with x the 12-bit input:
    zero) gives ``dc = acc >>> k`` with k = ``DC.SHIFT``. The output is
    ``y = x - dc`` (14 bits). Then ``acc = acc + y``, except in a slot that
    is held, when acc keeps its value (the estimate is frozen but still
-   subtracted). A slot is held by an armed window's freeze or by
-   ``cond_dc_hold``, which hold all chains at once (see `DC estimate of a
-   burst`_). Both are applied in the slot's DC stage, the cycle after its
-   input cycle. With DC_EN low, ``y = x`` and acc is cleared. A disabled
-   chain keeps acc cleared.
+   subtracted), and in a snapshot slot that loads the older estimate. A
+   slot is held by an armed window's freeze or by ``cond_dc_hold``, which
+   hold all chains at once (see `DC estimate of a burst`_). Both are
+   applied in the slot's DC stage, the cycle after its input cycle. With
+   DC_EN low, ``y = x`` and acc is cleared. A disabled chain keeps acc
+   cleared.
+
+   Two checkpoint registers C1 and C0 (28 bits each) keep older values of
+   acc. A slot whose sample time has its low 9 bits zero
+   (``MCH_DC_CKPT_LOG2``) is a checkpoint slot, and in its DC stage C0
+   takes C1 and C1 takes acc as it stood before the slot's update. The
+   snapshot slot of a window whose old bit is set then loads acc from C0,
+   as it stands after that step (so from C1 when the snapshot slot is a
+   checkpoint slot too), unless the slot is held. The slot's own y uses
+   the acc it entered with. C1 and C0 are cleared with acc.
 2. IQ correction (``CTRL.IQ_EN``), with the Q2.14 coefficients of ``IQ_A``
    and ``IQ_B``:
 
@@ -113,24 +124,38 @@ holds part of an earlier burst's preamble, because its time constant is
 We therefore freeze the estimate of all chains before the burst begins and
 keep it frozen until the burst ends. The burst controller sends, for every
 window it arms, a snapshot time s = open - 2(N + CP) - 32, but never
-earlier than T + 32, where T is the window's arm time (controller document,
-DC snapshot time and hold). A burst's window position is the last sample of its first short
-preamble (interface document, Job descriptors). A window binds a burst only
-when the burst's curve peaks within the window's reach, which begins at most
-CP positions before ``open`` and, for a late window or one armed just in
-time, at most 16 positions before T + N + CP + 64 (double correlator
-document, Why the window has a reach). Every noiseless burst that a window
-binds therefore begins after s, whichever term of s applies, and its
-estimate holds none of its samples.
+earlier than T + 32, where T is the window's arm time, and marks it old when
+the second term T + 32 applies (controller document, DC snapshot time and
+hold). A burst's window position is the last sample of its first short
+preamble (interface document, Job descriptors). Under the first term every
+noiseless burst that the window binds begins after s, and the estimate of
+slot s holds none of its samples.
+
+Under the second term the window opens late or was armed at most N + CP
+positions ahead of its opening, and it can bind a burst that began before T,
+up to 309 samples before it in the reference model's sweep (controller
+document, DC snapshot time and hold). The estimate of slot s would then hold
+up to 341 of the burst's samples. The snapshot slot of such a window
+therefore loads C0 (see Datapath), the estimate of the checkpoint slot
+b = 512 floor(s/512) - 512. When the sample time advances by one per slot, b
+lies at least 512 and fewer than 1,024 slots before s, and with s = T + 32
+it is at most T - 480, so the loaded estimate holds no sample of the burst
+either. A burst bound this way still has its samples from its first sample f
+up to s corrected with the live estimate of each slot, which has taken in
+the burst's earlier samples. That touches at most its first s - f samples,
+which in the sweep are at most 341 and always fewer than the burst's CP.
+From slot s + 1 on the burst is corrected with the loaded estimate.
 
 **Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
-``cond_dc_snap_time`` the pending time from cycle p + 1, and replaces a time
-that is still pending. The snapshot slot is the first slot presented in
-cycle p or later whose sample time is at least the pending time. The slot
-itself is formed and learned as usual. From the next slot on, the window
-freeze holds every chain's acc, and the time is no longer pending. The
-controller's timing makes the snapshot slot the slot with sample time s
-whenever the sample time advances by one per slot.
+``cond_dc_snap_time`` the pending time and ``cond_dc_snap_old`` its old bit
+from cycle p + 1, and replaces a pair that is still pending. The snapshot
+slot is the first slot presented in cycle p or later whose sample time is at
+least the pending time. The slot's own output is formed as usual. With the
+old bit clear it is learned as usual, and with the old bit set it loads C0
+into acc. Either way a slot that is held keeps acc. From the next slot on,
+the window freeze holds every chain's acc, and the time is no longer
+pending. The controller's timing makes the snapshot slot the slot with
+sample time s whenever the sample time advances by one per slot.
 
 **Close.** A ``cond_dc_close`` pulse in cycle r ends the window freeze and
 drops a pending time at the end of cycle r. A slot in its DC stage in cycle
@@ -148,26 +173,35 @@ A slot is held when the window freeze or ``cond_dc_hold`` holds it in its
 DC stage. The freeze does not depend on ``cond_hold``, so a window with
 ``preset`` set, whose AGC hold rises at a commit cycle that samples do not
 fix, freezes at s like any other. A pulse of ``cond_dc_snap_valid`` in the
-cycle of a snapshot slot's DC stage does not stop that freeze, and a close
-in the cycle of a snapshot slot's DC stage wins over it. The controller
-never sends these that close together.
+cycle of a snapshot slot's DC stage does not stop that freeze or change that
+slot's load, and a close in the cycle of a snapshot slot's DC stage wins
+over the freeze. The controller never sends these that close together.
 
-**Clear.** In a cycle with DC_EN low, or with the chain disabled, acc is
-cleared whatever else happens. The freeze and the pending time belong to
-the unit and are kept. Reset clears acc, the pending time and the freeze.
+A snapshot slot that is held keeps acc and ignores its old bit, and the
+freeze then holds that value. This happens when the window is armed while a
+bound burst's ``cond_dc_hold`` is high. The held estimate was frozen before
+that earlier burst, so it holds nothing of the new window's bursts, and a
+load would change the earlier burst's estimate in the middle of its data.
+
+**Clear.** In a cycle with DC_EN low, or with the chain disabled, acc, C1
+and C0 are cleared whatever else happens. The freeze, the pending time and
+its old bit belong to the unit and are kept. Reset clears acc, C1, C0, the
+pending time, its old bit and the freeze.
 
 A burst that is bound therefore sees these steps:
 
-#. Up to the snapshot slot s the loop learns as usual. Nothing of the
-   burst has arrived.
-#. From slot s + 1 the estimate is frozen on every chain, and every sample
-   of the burst, its preambles included, is corrected with the estimate of
-   slot s.
+#. Up to the snapshot slot s the loop learns as usual. Under the first
+   term nothing of the burst has arrived.
+#. Slot s keeps learning under the first term. Under the second it loads
+   the estimate of checkpoint b, which holds no sample of the burst.
+#. From slot s + 1 the estimate that slot s left is frozen on every chain,
+   and every later sample of the burst, its preambles included, is
+   corrected with it.
 #. At the decision the window freeze hands over to ``cond_dc_hold`` with
    no gap, and the estimate stays frozen to 1,024 samples past the
    burst's end time.
-#. When ``cond_dc_hold`` falls, the loop resumes from the estimate of slot
-   s, so no sample of the burst enters it.
+#. When ``cond_dc_hold`` falls, the loop resumes from the estimate that
+   slot s left, so no sample of the burst enters it.
 
 The end time comes from the decided timing, which can lie up to CP samples
 early inside the CP, so the burst's last samples can arrive up to CP
@@ -190,9 +224,9 @@ bound burst, so with windows back to back the estimate stays at the value
 frozen before the first of them.
 A clear during a freeze leaves the cleared estimate frozen, so a burst
 shortly after a clear gets that estimate rather than its own preamble. The
-estimate is in input units at the gain of slot s, so a gain step between s
-and the burst leaves it at the old gain. A burst that no window finds is
-learned like any other signal.
+estimate is in input units at the gain of slot s (of slot b for an old
+snapshot), so a gain step between then and the burst leaves it at the old
+gain. A burst that no window finds is learned like any other signal.
 
 Worked cases
 ~~~~~~~~~~~~
@@ -215,23 +249,32 @@ The cases below assume one sample per cycle.
   lies inside A, so the snapshot slot is held by A and the
   freeze continues A's frozen estimate. B is corrected with an estimate
   that holds nothing of A or B, on every chain, and the loop learns
-  nothing between the bursts.
-* A window that opens late, with arm time T. Then open = T + N + CP + 64
-  and s = T + 32 (controller document, DC snapshot time and hold). A
-  noiseless burst that the window binds peaks at open - 16 or later and
-  starts at T + 37 at the earliest. A burst 64 positions before the
-  opening, which starts just after T and would carry about 30 of its own
-  samples in the estimate, is refused and the window times out.
+  nothing between the bursts. When A is short enough that the second term
+  T + 32 applies, s still lies inside A's hold, and the held snapshot slot
+  ignores its old bit.
+* A window that opens late, with arm time T = 10,000, N = 4,096 and
+  CP = 1,024. Then open = T + N + CP + 64 = 15,184 and s = T + 32 = 10,032,
+  the second term, so the snapshot is old. The checkpoint slots before s are
+  9,216 and 9,728, and slot 10,032 loads the estimate that checkpoint 9,216
+  took, which holds slots up to 9,215. A noiseless burst that the window
+  binds begins at 9,715 (T - 285) or later in the sweep. Its samples up to
+  10,032 are corrected with the live estimate, and every later one with the
+  estimate of slots up to 9,215. With T = 9,696 the snapshot slot 9,728 is
+  itself a checkpoint slot, and it loads what checkpoint 9,216 took as well.
 * A window with ``preset``. Its AGC hold rises at its commit, and the loop
   keeps learning until s, as for any window.
 * A timeout or an abort, with or without a crossing. The freeze runs from
   s to the close two cycles after the decision (or after the abort is acted
-  on), and the loop then resumes from the estimate of slot s. A window that
-  closes before its snapshot slot drops its pending time and never freezes.
+  on), and the loop then resumes from the estimate that slot s left. A
+  window that closes before its snapshot slot drops its pending time and
+  never freezes.
 * DC_EN written low and high again about 100 samples before a burst. If
   DC_EN goes high again before s, the estimate at s holds what the loop
   learned since, which is no sample of the burst. If it is low at s or
-  later, the frozen estimate is the cleared one.
+  later, the frozen estimate is the cleared one. An old snapshot loads the
+  estimate of checkpoint b instead, which is the cleared one whenever
+  DC_EN was low in the DC stage of slot b or later, because a clear
+  empties C1 and C0 and only one checkpoint slot lies between b and s.
 * Reset in mid-burst clears acc, the freeze, the pending time and every
   hold of the controller, so the next burst gets the estimate learned from
   the reset to its own snapshot slot.
@@ -397,7 +440,8 @@ slot presented on ``s_adc_*`` in cycle c, the events fall in these cycles:
 Event                                                  Cycle
 =====================================================  ==============
 Bit of ``cond_tvalid_err``                             c + 1
-DC freeze and ``cond_dc_hold`` applied (DC stage)      c + 1
+DC freeze, checkpoint, load and ``cond_dc_hold``       c + 1
+applied (DC stage)
 ``cond_time_err``                                      c + 2
 A read of ``CHAIN_ERR`` or ``IRQ_STATUS`` accepted     c + 2
 from this cycle shows the tvalid error
@@ -504,10 +548,10 @@ different masks, and a clear of DC_EN shortly before a burst.
 Reset
 -----
 
-Reset clears the pipeline, the DC accumulators, the pending snapshot time
-and the window freeze, the meter and the AGC state (the loop offset and its pending
-sum included), and sets every gain word to 64
-(the ``CTRL.GAIN`` reset value). So
-``cond_agc_gain`` shows 0x40 on every chain while reset is asserted and in
-the first cycle after its release, and keeps that value until the first
-step. The first slot after reset never raises ``cond_time_err``.
+Reset clears the pipeline, the DC accumulators and their checkpoints, the
+pending snapshot time with its old bit and the window freeze, the meter and
+the AGC state (the loop offset and its pending sum included), and sets every
+gain word to 64 (the ``CTRL.GAIN`` reset value). So ``cond_agc_gain`` shows
+0x40 on every chain while reset is asserted and in the first cycle after its
+release, and keeps that value until the first step. The first slot after
+reset never raises ``cond_time_err``.

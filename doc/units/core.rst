@@ -77,6 +77,7 @@ Controller output          Conditioner input          Content
 ``ctrl_preset_gain``       ``cond_preset_gain``       Preset word
 ``ctrl_dc_snap_valid``     ``cond_dc_snap_valid``     An armed window's snapshot time
 ``ctrl_dc_snap_time``      ``cond_dc_snap_time``      Snapshot time s (64 bits)
+``ctrl_dc_snap_old``       ``cond_dc_snap_old``       s is the second term, load the older estimate
 ``ctrl_dc_close``          ``cond_dc_close``          The armed window closed
 ``ctrl_dc_hold``           ``cond_dc_hold``           DC hold of the bound bursts
 =========================  =========================  =======================================

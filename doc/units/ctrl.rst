@@ -512,6 +512,8 @@ Output                     Width  Meaning
 =========================  =====  ====================================================
 ``ctrl_dc_snap_valid``     1      Pulse: a window entered ARMED
 ``ctrl_dc_snap_time``      64     Its snapshot time s, valid with the pulse
+``ctrl_dc_snap_old``       1      Valid with the pulse: s is the second term, so the
+                                  conditioner loads an older estimate
 ``ctrl_dc_close``          1      Pulse: the armed window closed
 ``ctrl_dc_hold``           1      DC hold of the bound bursts, all chains
 =========================  =====  ====================================================
@@ -523,17 +525,19 @@ high in cycle m + 3 with
   with ``MCH_DC_SNAP_AHEAD`` = 32,
 
 where T is the arm time of `Opening time`_ and the first term counts as
-lower than the second where it is negative. INVALID and LATE descriptors
-send nothing. The first term keeps the snapshot ahead of any burst that
-the window can find by its curve's tail from before ``open`` (conditioner
-document, DC estimate of a burst). The second keeps the snapshot slot a
-sample that the ports fix, because the slots before it may already have
-passed the conditioner's DC stage when the time arrives, and which slot
-that is depends on the commit cycle. For a late window,
-open = T + N + CP + 64, so s = T + 32. The time is formed in 32-bit halves
-over three cycles: the two differences from ``ctrl_arm_open``, the arming
-pipeline's N + CP and the arm time captured with the descriptor, then the
-compare.
+lower than the second where it is negative. ``ctrl_dc_snap_old`` is high
+with the pulse when s is the second term, that is, when the first term is
+not above it. INVALID and LATE descriptors send nothing. The first term
+keeps the snapshot ahead of any burst that the window can find by its
+curve's tail from before ``open`` (conditioner document, DC estimate of a
+burst). The second keeps the snapshot slot a sample that the ports fix,
+because the slots before it may already have passed the conditioner's DC
+stage when the time arrives, and which slot that is depends on the commit
+cycle. For a late window, open = T + N + CP + 64, so s = T + 32. The time is
+formed in 32-bit halves over three cycles: the two differences from
+``ctrl_arm_open``, the arming pipeline's N + CP and the arm time captured
+with the descriptor, then the compare, which also gives
+``ctrl_dc_snap_old``.
 
 The conditioner compares s from the slot presented in cycle m + 3, which is
 capture + 9. Sample T was presented at the latest in capture - 5, because
@@ -545,16 +549,27 @@ There s can have passed, and the snapshot slot is then the first slot
 presented from cycle m + 3 on. No subtraction can wrap into a time that is
 taken: a negative first term loses to the second.
 
-A window binds a burst only when its curve peaks within the window's reach,
-which starts at most min(CP, lead + 16) positions before ``open`` (double
-correlator document, Decision). A noiseless curve peaks from 10 positions
-before to 12 after the burst's window position, so a bound noiseless burst
-whose pair k meets pass k begins after s under either term. Its curve peaks
-at E - 16 = T + N + CP + 48 or later, so its first sample is at T + 37 or
-later, and it peaks at open - CP or later, so its first sample is at
-open - N - 2CP - 11 or later. A burst that was already under way at the
-arming peaks before E - 16 and is never bound, in a late window or an
-on-time one.
+A window binds a burst whose decided window position d^ lies from
+open - a to the window's last position plus CP/2, where
+a = min(CP/2, lead + 144) (double correlator document, Decision). The first
+term is above the second only when open - T exceeds 2(N + CP) + 64, that
+is, when the lead exceeds N + CP, and then a = CP/2. A burst timed inside
+its CP has d^ at most CP/2 - 1 after its window position d, so a bound one
+has d >= open - CP + 1, and its first sample d - N - CP + 1 lies at least
+N + 34 samples after s.
+
+Under the second term the lead is at most N + CP, and the binding region
+can reach back past the arming, so a bound burst can begin before T. The
+late-window sweep of the reference model (``mchmodel.timing_sweep
+--binding late,ontime``, one noiseless burst every 3 positions from E + 16
+down to E - CP - 200) binds bursts that begin up to 285 samples before T.
+Its on-time windows, armed with a lead of 300, bind bursts that begin up to
+309 samples before T. Both figures are at N = 4,096, CP = 1,024 with one
+pair, and the estimate of slot s = T + 32 would hold up to 341 samples of
+such a burst. ``ctrl_dc_snap_old`` therefore makes the conditioner load the
+estimate of its checkpoint b = 512 floor(s/512) - 512 instead. That slot is
+at most T - 480, so the loaded estimate holds none of these bursts
+(conditioner document, DC estimate of a burst).
 
 ``ctrl_dc_close`` is high in cycle x + 2 when the armed window closes in
 cycle x: a counted decision of any status in x, or a window abort acted on
