@@ -37,7 +37,7 @@ DIVIDE_CYCLES = 33
 # cycles from the sample at a window's range end to its first lag-read cycle, less one per left-scan read
 LAG_READ_AFTER_SAMPLE = 52
 REC_W = 256 + 512 + 64 + 16 + 16 + 16 + 1
-CONTEXTS = 16
+CONTEXTS = 56
 AMPLITUDE = 350.0
 RESET_EDGE_X = 0xD000
 RESET_EDGE_Y = 0xF333
@@ -342,7 +342,7 @@ def build(case, seed):
             s0 = index * slot + 700
             place_burst(signal, rng, table, 8, 32, s0, ndata=1, offset=rng.uniform(-3, 3), time0=time0)
             dp = time0 + s0 + 32 + 255
-            windows.append(Window(index % 8, 8, 32, 16, dp - 8, index * slot + 10, backoff=backoff))
+            windows.append(Window(index, 8, 32, 16, dp - 8, index * slot + 10, backoff=backoff))
         shapes = expected(time0, quantize(signal, np.random.default_rng(seed), 0.0), windows)
         for index, shape in enumerate(shapes):
             decision = shape["decision"]
@@ -552,7 +552,7 @@ def place_for_edge(scene, table, time0, near):
 
 def fallback_decision(result, time0):
     """Timing the window would give if the span limit and index 0 stood in for missing edges, with
-    g = min(CP, span) and the early allowance of 80, or None where that rule refuses it too."""
+    g = min(CP, span), or None where that rule refuses it too."""
     decision, cfg = result["decision"], result["cfg"]
     curve, span, length = decision["curve"], decision["span"], decision["length"]
     win = acq_ref.searched_length(cfg)
@@ -582,7 +582,7 @@ def fallback_decision(result, time0):
             break
     decided = ((left + right) >> 1) - acq_ref.backoff_samples(cfg["backoff"], cfg["n"], cfg["cp"])
     lag = decided - span
-    if not -(min(cfg["cp"] // 2, cfg["lead"] + 80) + cfg["cp"] // 2) <= lag <= win - 1:
+    if not -(min(cfg["cp"] // 2, cfg["lead"] + acq_ref.REACH_EARLY) + cfg["cp"] // 2) <= lag <= win - 1:
         return None
     return last_base + decided - (cfg["n"] - 1)
 
@@ -660,28 +660,28 @@ def binding(case, seed, table, time0):
                           want=dict(found=found, searched=156, refused=None if found else "region"))
             add(scene, target)
     elif case == "bind_small_lead":
-        # N = 2,048, CP = 512 and a lead of 10, so a = 154 < CP/2: j = -410 found and -411 refused; the
+        # N = 1,024, CP = 256 and a lead of 10, so a = 90 < CP/2: j = -218 found and -219 refused; the
         # burst begins before the arming
-        for ctx, target, found in ((8, -410, True), (9, -411, False)):
-            window = on_time(ctx, 11, 512, 64, 10)
-            scene = Scene(0, window, burst_index(window, target + 256), offset=1.6,
-                          want=dict(found=found, early=154, refused=None if found else "region"))
+        for ctx, target, found in ((0, -218, True), (1, -219, False)):
+            window = on_time(ctx, 10, 256, 64, 10)
+            scene = Scene(0, window, burst_index(window, target + 128), offset=1.6,
+                          want=dict(found=found, early=90, refused=None if found else "region"))
             add(scene, target)
     elif case == "bind_span":
         # SPAN = 24 < CP = 32, so g = 23 and the peak region starts at index 1: a peak in the left allowance
         # with its left edge near index 0 is found, the same with a low left edge, whose scan reaches index 0
         # without one, is refused, and a curve still rising at the region's end is refused because its right
         # search is cut at the last position without an edge
-        window = on_time(10, 8, 32, 64, 1000, span=24)
+        window = on_time(0, 8, 32, 64, 1000, span=24)
         scene = add(Scene(0, window, burst_index(window, -8), offset=2.2,
                           want=dict(found=True, peak="left", allowance=23, left_near=4)))
         place_for_edge(scene, table, time0, 4)
         truth(scene)
-        window = on_time(11, 8, 32, 64, 1000, span=24, edge_x=0x1000)
+        window = on_time(1, 8, 32, 64, 1000, span=24, edge_x=0x1000)
         add(Scene(0, window, burst_index(window, -8), offset=-0.6,
                   want=dict(found=False, refused="edges", missing="left", peak="left", allowance=23,
                             scan_zero=True)))
-        window = on_time(15, 8, 32, 64, 1000, span=24)
+        window = on_time(2, 8, 32, 64, 1000, span=24)
         add(Scene(0, window, burst_index(window, 63 + 27), offset=1.3,
                   want=dict(found=False, refused="edges", missing="right", peak="right", allowance=23,
                             cut=True)))
@@ -689,10 +689,10 @@ def binding(case, seed, table, time0):
         # SPAN = CP = 32: with a low left edge the scan from a peak in the left allowance reaches index 0
         # without an edge and refuses the window; with the reset edge the same burst, moved until its edge
         # lies at index 0 to 4, is found
-        window = on_time(12, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
+        window = on_time(3, 8, 32, 64, 1000, span=32, edge_x=0x1000, backoff=backoff_word(0, 8, 32))
         add(Scene(0, window, burst_index(window, -14), offset=-2.5,
                   want=dict(found=False, refused="edges", missing="left", peak="left", scan_zero=True)))
-        window = on_time(13, 8, 32, 64, 1000, span=32, backoff=backoff_word(0, 8, 32))
+        window = on_time(4, 8, 32, 64, 1000, span=32, backoff=backoff_word(0, 8, 32))
         scene = add(Scene(0, window, burst_index(window, -14), offset=-2.5,
                           want=dict(found=True, left_near=4)))
         place_for_edge(scene, table, time0, 4)
@@ -720,6 +720,17 @@ def binding(case, seed, table, time0):
                 want["fallback_outside"] = True
             add(Scene(0, window, opening - time0 + position - (n + cp - 1), offset=0.3 * ctx - 0.7,
                       want=want))
+    elif case.startswith("bind_sweep_span"):
+        # N = 1,024, CP = 128, W = 256 and a lead of 1,000: noiseless bursts from 1,500 positions before the
+        # opening to 1,445 after the window's end in steps of 100. A window binds only a burst that it
+        # times inside its CP
+        span = int(case[len("bind_sweep_span"):])
+        n, cp = 1024, 128
+        for index, position in enumerate(range(-1500, 255 + 1501, 100)):
+            window = on_time(index, 10, cp, 256, 1000, span=span, thresh=0x0400)
+            scene = add(Scene(0, window, burst_index(window, position), offset=0.37 * index - 5.0,
+                              want=dict(bound_inside=True)))
+            truth(scene)
     elif case.startswith("bind_pairs_k"):
         # K pairs, windows m pair spacings off the burst: refused by the own-term check for m != 0,
         # found and inside the CP for m = 0
@@ -741,11 +752,11 @@ def binding(case, seed, table, time0):
         n, cp = 256, 32
         delta = 2 * (n + cp)
         d0 = 3000
-        window = Window(13, 8, cp, 128, time0 + d0 - 64, d0 + 100, pairs=2, spacing=2, late=1,
+        window = Window(5, 8, cp, 128, time0 + d0 - 64, d0 + 100, pairs=2, spacing=2, late=1,
                         open_time=time0 + d0 - 64, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
         add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=0.3,
                   want=dict(found=False, refused="own", masked=True)))
-        window = Window(14, 8, cp, 256, time0 + d0 - 200, d0 - 300, pairs=2, spacing=2, late=1,
+        window = Window(6, 8, cp, 256, time0 + d0 - 200, d0 - 300, pairs=2, spacing=2, late=1,
                         open_time=time0 + d0 - 200, edge_x=RESET_EDGE_X, edge_y=RESET_EDGE_Y)
         scene = add(Scene(0, window, d0 - (n + cp - 1), pairs=2, offset=-0.8,
                           want=dict(found=True, masked_before=True)))
@@ -764,7 +775,8 @@ def binding(case, seed, table, time0):
 
 
 BINDING_CASES = ("bind_left", "bind_right", "bind_lag_left", "bind_lag_right", "bind_small_lead", "bind_span",
-                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_pairs_k2", "bind_pairs_k3",
+                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_sweep_span16", "bind_sweep_span64",
+                 "bind_sweep_span128", "bind_pairs_k2", "bind_pairs_k3",
                  "bind_pairs_k4", "bind_pairs_k5", "bind_pass0_masked")
 # bursts of the far cases that the span limit and index 0 standing in for missing edges bound outside their CP
 FAR_BOUND = {64: {("on_time", -300), ("on_time", -600), ("late", -300), ("late", -600)},
@@ -782,7 +794,11 @@ def check_binding(case, results, time0):
                     allowance=decision["allowance"], searched=win, ip=ip,
                     first_term=decision.get("first_term"), last_term=decision.get("last_term"))
         problems = []
-        if not decision["above"]:
+        if want.get("bound_inside"):
+            lo, hi = result["window"].truth
+            if decision["found"] and not lo <= decision["timing"] <= hi:
+                problems.append(f"bound with timing {decision['timing'] - lo} from the CP start")
+        elif not decision["above"]:
             problems.append("peak below the threshold")
         for key in ("found", "lag", "early", "allowance", "searched"):
             if key in want and want[key] != seen[key]:
@@ -966,6 +982,12 @@ def main():
         time0, samples, windows, gaps, offset = build(case, seed)
     results = expected(time0, samples, windows, offset)
     length = samples.shape[1]
+    # each context holds one record, so windows that share a context must share its record
+    records = {}
+    for window in windows:
+        shared = record(window, window.start)
+        if window.ctx >= CONTEXTS or records.setdefault(window.ctx, shared) != shared:
+            raise SystemExit(f"{case}: context {window.ctx} is out of range or shared by windows of other records")
     found = [result["decision"]["found"] for result in results]
     # a constant residual gives a flat curve without edges, so the floor shows in the hold and the peak
     above = [result["decision"]["above"] and result["decision"]["hold"] for result in results]
@@ -985,6 +1007,13 @@ def main():
         raise SystemExit("the window after the hazard must find nothing above its threshold")
     if case in BINDING_CASES:
         check_binding(case, results, time0)
+    if case.startswith("bind_sweep_span"):
+        # SPAN = 128 binds the bursts in its window; 16 and 64 are shorter than the curve's flanks down to the
+        # reset edge fractions, so every burst is refused
+        refused_edges = sum(r["decision"]["above"] and not r["decision"].get("edges", True) for r in results)
+        if any(found) != (results[0]["decision"]["span"] >= 128) or not refused_edges:
+            raise SystemExit(f"{case}: {sum(found)} bursts bound and {refused_edges} refused for a missing edge")
+        print(f"{case}: {sum(found)} of {len(found)} bursts bound, {refused_edges} refused for a missing edge")
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):
@@ -1058,8 +1087,9 @@ def main():
         handle.write("\n".join(ctx_lines) + "\n")
     with open(os.path.join(out, "events.hex"), "w") as handle:
         for sample, kind, ctx, late, open_time, lead in events:
-            word = sample | kind << 32 | ctx << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40 | lead << 104
-            handle.write(hexline(word, 116) + "\n")
+            word = sample | kind << 32 | (ctx & 7) << 36 | late << 39 | (open_time & ((1 << 64) - 1)) << 40
+            word |= lead << 104 | (ctx >> 3) << 116
+            handle.write(hexline(word, 119) + "\n")
     with open(os.path.join(out, "met.hex"), "w") as handle:
         handle.write("\n".join(met_lines) + "\n")
     with open(os.path.join(out, "windows.hex"), "w") as handle:
