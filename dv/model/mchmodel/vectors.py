@@ -22,7 +22,8 @@ BURST_DEFAULTS = dict(tag=None, nlog2=8, cp=32, used=200, pairs=1, space=2, ndat
                       chains=1, tset=0, preset=0, gain=0, dopp=0, ramp=0, win=256, early=96, gap=1024,
                       offset=0.0, snr_db=None, level=256.0, taps=None, ppm=0.0, ramp_error=0.0,
                       present=True, overrides={}, agc_steps=[], registers={}, abort_after_slip=None, offer=None,
-                      abort_window=None, abort_exact=False, abort_after_end=None, arming_free=False)
+                      abort_window=None, abort_exact=False, abort_after_end=None, arming_free=False,
+                      just_in_time=False)
 FRAC_TOLERANCE = 0.05
 
 
@@ -457,13 +458,19 @@ def run_model(built, arith, build_name="rx"):
             previous_decision = None
             capture_cycles = later_capture(capture_cycles)
             continue
-        if late and offered is not None:
-            # a window offered late opens a warm-up after its arm time, and the arming cycle is only
-            # known to a few cycles, so the result is taken at nominal values and must hold for all of them
+        just_in_time = bool(placement["spec"]["just_in_time"])
+        if just_in_time and offered is None:
+            raise ValueError("tag %d: just_in_time needs offer" % descriptor.tag)
+        if offered is not None and (late or just_in_time):
+            # a window offered late, or just in time, opens a warm-up after its arm time, and the arming
+            # cycle is only known to a few cycles, so the result is taken at nominal values and must hold
+            # for all of them
             arm = capture + OFFER_ARM
             metric_from = arm + OFFER_METRIC
             late, open_time, nothing_left = ctrl.opening(arm, descriptor)
-            if nothing_left or not late:
+            earliest = ctrl.opening(arm - OFFER_ARM + min(OFFER_ARM_RANGE), descriptor)[0]
+            latest = ctrl.opening(arm - OFFER_ARM + max(OFFER_ARM_RANGE), descriptor)[0]
+            if nothing_left or earliest != latest or late == just_in_time:
                 raise ValueError("tag %d: offered so close to the opening that it may open late or not"
                                  % descriptor.tag)
         elif late or arm + descriptor.n + descriptor.cp + ctrl.WARMUP_EXTRA + SAFE_ARMING > descriptor.start - span:
@@ -606,7 +613,7 @@ def run_model(built, arith, build_name="rx"):
                     cycle_of(built, result.ends - built.first_time) > own_hold[2] - 2:
                 result = receiver_fixed.receive(samples, built.first_time, descriptor, registers, tables,
                                                 arm, build_name, blank, metric_from, detector_input(built))
-        if late:
+        if late or just_in_time:
             others = check_late_window(result, samples, blank, built.first_time, descriptor, registers, tables,
                                        arm, metric_from, build_name, detector_input(built),
                                        placement["spec"]["arming_free"])
@@ -830,13 +837,16 @@ def check_late_window(result, samples, blank, first_time, descriptor, registers,
     return others
 
 
+# cycles from the latest decision or hold fall of an arming_free window to the next window's offer
+ARMING_FREE_MARGIN = 256
+
+
 def free_arming_hold(built, placement, descriptor, registers, open_time, results):
     """Leave the hold of a late window unchecked from its earliest rise to its latest fall over the armings.
 
-    The decision cycle then moves with the arming as well, so the window must be the scenario's last.
+    The decision cycle then moves with the arming as well, so the window must be the scenario's last, or
+    the next window must be offered after the latest fall.
     """
-    if placement is not built.placements[-1]:
-        raise ValueError("tag %d: arming_free needs the scenario's last window" % descriptor.tag)
     pairs = min(max(descriptor.pairs, 1), 5)
     rises, falls = [], []
     for result in results:
@@ -853,6 +863,17 @@ def free_arming_hold(built, placement, descriptor, registers, open_time, results
     if rises:
         low = min(rises) - 1
         built.hold_free.append((descriptor.chains, low, None, max(falls) + 2 - low))
+    # a later window must be captured from an offer after every decision the armings can give
+    index = built.placements.index(placement)
+    if index + 1 < len(built.placements):
+        following = built.placements[index + 1]
+        if following["spec"]["offer"] is None:
+            raise ValueError("tag %d: arming_free needs the scenario's last window, or a next one with offer"
+                             % descriptor.tag)
+        offered = following["descriptor"].start - int(following["spec"]["offer"])
+        if cycle_of(built, offered - built.first_time) <= max(falls) + ARMING_FREE_MARGIN:
+            raise ValueError("tag %d: the next window is offered before this one's latest decision"
+                             % descriptor.tag)
 
 
 def burst_abort(result, descriptor, delay, first_time):
@@ -1648,6 +1669,10 @@ def write_quiet_check(built, outcomes, out, build_name):
     # a descriptor that breaks a rule gets its INVALID report from the bounds, and no data
     placements = [placement for placement in quiet_bursts(built)
                   if not ctrl.invalid_reasons(placement["descriptor"], built.registers.shadow["SPAN"])]
+    # "bound" asks it only of the bursts that the model binds, where the scenario also has refused ones
+    if built.scenario.get("quiet_check") == "bound":
+        bound = [outcome.placement for outcome in outcomes if outcome.result.status == defs.MCH_STATUS_OK]
+        placements = [placement for placement in placements if any(placement is other for other in bound)]
     with open(os.path.join(out, "quiet_check.txt"), "w") as handle:
         handle.write("# tag chains nv_max\n")
         for placement in placements:
