@@ -59,6 +59,9 @@ targets:
 	@python3 dv/tb/targets.py sum timing_4ch --build $(TARGETS_DIR)/timing_4ch
 	@$(TARGETS_RUN) timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/timing_1ch_k5
 	@$(TARGETS_RUN) offset_1ch --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/offset_1ch
+	@$(TARGETS_RUN) timing_4ch_open --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/timing_4ch_open
+	@$(TARGETS_RUN) timing_1ch_k5_open --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/timing_1ch_k5_open
+	@$(TARGETS_RUN) offset_1ch_open --bursts 1000 --chunk 25 --seed 3001 --build $(TARGETS_DIR)/offset_1ch_open
 	@$(TARGETS_RUN) evm --bursts 1000 --chunk 20 --seed 3001 --build $(TARGETS_DIR)/evm
 	@$(TARGETS_RUN) evm_long --bursts 20 --chunk 20 --seed 3001 --build $(TARGETS_DIR)/evm_long
 	@$(TARGETS_RUN) back_to_back --bursts 100 --seed 5001 --build $(TARGETS_DIR)/back_to_back

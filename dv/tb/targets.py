@@ -33,7 +33,35 @@ KINDS = {
     # 90 data symbols drift 2.07 samples at 20 ppm
     "evm_long": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=30.0, pairs=1, targets="e", mod=3, ndata=90,
                      taps="3tap", ppm=20.0, in_all=False, chunk=20),
+    # the burst right after the opening: every other window opens late and has its burst 3 positions after
+    # the opening, and the rest are armed just in time with their burst 3 positions after start
+    "timing_4ch_open": dict(nlog2=10, cp=128, used=800, chains=15, snr_db=0.0, pairs=1, targets="t", chunk=25,
+                            windows=("late", "just")),
+    "timing_1ch_k5_open": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=5, space=2, targets="t",
+                               chunk=25, windows=("late", "just")),
+    "offset_1ch_open": dict(nlog2=10, cp=128, used=800, chains=1, snr_db=-3.0, pairs=1, targets="tg", chunk=25,
+                            windows=("late", "just")),
+    # N = 256 with a lead of 300: the burst 3 positions before the window's last one, or after a late opening
+    # no timing target is stated at N = 256, where the floating-point model itself misses the CP in one burst of ten
+    "timing_1ch_n256_open": dict(nlog2=8, cp=32, used=200, chains=1, snr_db=-3.0, pairs=1, targets="g", chunk=25,
+                                 windows=("end", "late")),
 }
+
+# the opening windows: samples of noise ahead of the first burst, between two bursts, and the window length
+OPEN_LEAD = 9000
+OPEN_GAP = 2048
+OPEN_WIN = 256
+# positions from the earliest opening E = T + N + CP + 64 to the window start: a late window starts 200
+# before E, and an on-time one near the window's end has a lead of 300
+LATE_START = -200
+END_LEAD = 300
+# arming lead of a window armed just in time, drawn at the latest arm time of the offer's range
+JUST_LEAD = (4, 100)
+# the model takes T = offered sample - 3, and T up to 4 samples after the offered one (model README, offer)
+OFFER_ARM = -3
+OFFER_ARM_LATEST = 4
+# positions from the window's opening or start to the burst, and from the burst to the window's last one
+AFTER_OPENING = 3
 
 # random back-to-back bursts one CP apart, checked bit for bit by the continuous test (dv/tb/continuous.py)
 BACK_TO_BACK = "back_to_back"
@@ -52,11 +80,40 @@ def scenario(kind, bursts, seed, gap=None):
                 entry[key] = spec[key]
         if "space" in spec:
             entry["space"] = spec["space"]
+        if "windows" in spec:
+            entry.update(opening_window(spec, spec["windows"][len(entries) % len(spec["windows"])], draw))
         if gap is not None:
             entry["gap"] = gap
         entries.append(entry)
     # every acquisition register keeps its reset value; a kind may set others (the tracking loop)
-    return dict(seed=seed, tables_seed=7, registers=dict(spec.get("registers", {})), bursts=entries)
+    result = dict(seed=seed, tables_seed=7, registers=dict(spec.get("registers", {})), bursts=entries)
+    if "windows" in spec:
+        # The arming cycle of an offered window is known only to a few samples, and so would be the DC
+        # snapshot, which the model follows only where the DC loop stands still, so DC removal is off.
+        result.update(cond_ctrl=OPEN_COND_CTRL, lead=OPEN_LEAD)
+    return result
+
+
+# conditioner CTRL with DC removal off and every other field at its reset value
+OPEN_COND_CTRL = 0x4008
+
+
+def opening_window(spec, window, draw):
+    """Window start (as early, positions from start to the burst) and offer of one opening-window burst."""
+    n = 1 << spec["nlog2"]
+    warm = n + spec["cp"] + 64
+    entry = dict(win=OPEN_WIN, gap=OPEN_GAP, arming_free=True)
+    if window == "late":
+        # E = d - 3 at the nominal arm time, start = E - 200
+        entry.update(early=AFTER_OPENING - LATE_START, offer=warm + OFFER_ARM + LATE_START)
+    elif window == "just":
+        # start = E + lead at the latest arm time, burst 3 positions after start
+        lead = draw.randint(*JUST_LEAD)
+        entry.update(early=AFTER_OPENING, offer=warm + OFFER_ARM_LATEST + lead, just_in_time=True)
+    else:
+        # on time with a lead of 300, burst 3 positions before start + W - 1
+        entry.update(early=OPEN_WIN - 1 - AFTER_OPENING, offer=warm + OFFER_ARM + END_LEAD)
+    return entry
 
 
 def run_chunk(kind, bursts, seed, build_dir, gap=None):
@@ -106,6 +163,9 @@ def run_chunk(kind, bursts, seed, build_dir, gap=None):
     if result.returncode != 0 or not passed:
         print(f"{kind} seed {seed}: the bench did not pass, log {out}/run.log")
         return None
+    # the bench held every report's status to the model's, so the model's found windows are the design's
+    truth = json.load(open(os.path.join(out, "vectors", "truth.json")))
+    counts["found"] = sum(1 for entry in truth if entry["present"] and entry["status"] == 0)
     if kind.startswith("evm"):
         counts.update(evm_powers(os.path.join(out, "float", "twin_points.npz"), os.path.join(out, "symbols.txt")))
     # the counts stay with the chunk, so that finished chunks can be summed when a run is cut short
@@ -216,6 +276,8 @@ def report(kind, results):
     rtl_rms = math.sqrt(sum(r["rtl_square"] for r in results) / frac_n) if frac_n else float("nan")
     float_rms = math.sqrt(sum(r["float_square"] for r in results) / frac_n) if frac_n else float("nan")
     print(f"{kind}: {total} bursts")
+    if all("found" in r for r in results):
+        print(f"  found                     {sum(r['found'] for r in results)} of {total}")
     checked = KINDS[kind]["targets"]
     note = {letter: "" if letter in checked else ", not a target of this scenario" for letter in "tgfe"}
     print(f"  timing inside the CP      {timing} of {total} ({100.0 * timing / total:.1f} %), target 99 %{note['t']}")
