@@ -184,12 +184,31 @@ Burst before or after its window beyond the reach           ``top_reach_before_*
                                                             ``top_reach_after_cp_*`` (received and decoded),
                                                             ``dcor_reach_before``, ``dcor_reach_after``,
                                                             ``dcor_reach_edge`` (unit)
-Late window whose burst lies before its opening, a small    ``top_reach_late_k64_*``, ``_k150_*``, ``_k300_*``
+Late window whose burst lies before its opening, a small    ``top_reach_late_k120_*``, ``_k150_*``, ``_k300_*``
 lead, a window armed during a burst, a small ``SPAN``       (TIMEOUT), ``top_reach_late_inside_*``
                                                             (received), ``top_reach_under_way_*``
                                                             (``SPAN`` = 64, TIMEOUT), ``dcor_reach_late``,
                                                             ``dcor_reach_small_lead``, ``dcor_reach_span``
                                                             (unit), ``ctrl_lead`` (the lead of every arming)
+Edges of the binding region, noiseless 256-QAM              ``top_region_ontime_n1024_*``,
+                                                            ``top_region_ontime_n256_*`` (DC removal on,
+                                                            2 to 3 positions inside and outside each
+                                                            end), ``top_region_late_cp256_*`` (N = 1,024,
+                                                            CP = 256, bursts at E + 3, E - 40 and E - 100
+                                                            received, one at E - 200 that began before the
+                                                            arming refused), ``top_region_late_n4096_*``
+                                                            (N = 4,096, CP = 96, flat curve, 3 positions
+                                                            after a late opening)
+Burst one or more pair spacings outside its window          ``top_pair_k2_*`` to ``top_pair_k5_*`` (S = 2,
+                                                            3 and 4, every m from -(K - 1) to K - 1:
+                                                            TIMEOUT, and m = 0 received and decoded)
+Noisy burst right after a late opening, or after the        ``target_timing_4ch_open_rx``,
+start of a window armed just in time                        ``target_timing_1ch_k5_open_*``,
+                                                            ``target_offset_1ch_open_*`` (measured like the
+                                                            targets), ``target_timing_1ch_n256_open_*``
+                                                            (N = 256, near the end of a window with a lead
+                                                            of 300 and after late openings, found and
+                                                            integer offset right)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A DC snapshot slot in the gap after an earlier burst       ``top_dc_snapshot_hold_rx``,
@@ -337,9 +356,26 @@ Timing, -3 dB, five preambles           ``run timing_1ch_k5 --bursts 1000 --chun
 Integer offset and fractional error     ``run offset_1ch --bursts 1000 --chunk 25 --seed 3001``
 EVM, 256-QAM, 30 dB                     ``run evm --bursts 1000 --chunk 20 --seed 3001``
 Long-burst EVM                          ``run evm_long --bursts 20 --chunk 20 --seed 3001``
+Timing, bursts at an opening, 0 dB,     ``run timing_4ch_open --bursts 1000 --chunk 25 --seed 3001``
+four chains
+Timing, bursts at an opening, -3 dB,    ``run timing_1ch_k5_open --bursts 1000 --chunk 25 --seed 3001``
+five preambles
+Integer offset, bursts at an opening    ``run offset_1ch_open --bursts 1000 --chunk 25 --seed 3001``
 Back-to-back, 100 random bursts         ``run back_to_back --bursts 100 --seed 5001`` (both builds)
 Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuous_long.suite``
 ======================================  ==============================================================
+
+The ``_open`` kinds repeat the timing and offset targets with each burst right
+after the opening of its window. Every other window opens late, 200
+positions after its start, with its burst 3 positions after the opening,
+and the rest are armed just in time, with the start 4 to 100 positions
+after the earliest opening T + N + CP + 64 (drawn per burst at the latest
+arm time that the model allows for the offer) and the burst 3 positions
+after the start. The scene has 9,000 samples of noise ahead of the first
+burst. DC removal is off in these scenes only, because the arm time of an
+offered window is known to the model only within 14 samples and so is its
+DC snapshot, which the model can follow only where the DC loop stands
+still (reference model README, ``offer``).
 
 Every row below was measured with these commands on the RTL of commit
 d05ab4f, and every chunk matched the model beat for beat. The chunk sizes
