@@ -322,8 +322,11 @@ channel-store space or for a pilot snapshot, so the reader takes N cycles
 per window against the N + CP samples that each symbol brings, and every
 symbol read pays back CP samples of backlog.
 
-The budget assumes a CP of 16, which is below L(N) at every size. L(N) may
-rise with N, never above N/8, and a larger CP only relaxes the budget.
+Figures for one FFT size are worked at its smallest legal CP, L(N), with
+W = 2,048 and the default span. A larger CP brings a larger backlog but pays
+back more of it with every symbol, so the backlog drains in fewer symbols
+and those figures only relax. Bounds that mix sizes count 16 samples paid
+back per symbol, half the smallest L(N), so they hold at every legal CP.
 
 The figures in the table are design values. The last column names the test
 that checks each one, and the README's known issues say which of them do
@@ -355,9 +358,9 @@ in the cycle after the previous one ended. The budget allows the whole chain
 after the FFT, skid stages included, at most two idle cycles per data symbol
 in total, because idle cycles of different units at different points of a
 symbol add up. The bin pipeline therefore takes N + e cycles per data symbol
-with e <= 2 (e = 0 by design). This is below the smallest CP, so the output
-gains at least 14 cycles per symbol on the input even when it is the
-bottleneck.
+with e <= 2 (e = 0 by design). This is below the smallest legal CP of 32,
+so the output gains at least 30 cycles per symbol on the input even when it
+is the bottleneck.
 
 **Channel pass.** The channel estimator's pass takes two sweeps of its
 preamble store and ends with the snapshot-done pulse of symbols 0 and 1 at
@@ -402,8 +405,9 @@ written, at most 7,352 + 4,096 = 11,448 of its 12,288 bins, so the FFT
 never waits for space. At one size alone the margin is wider. At N = 4,096
 symbol j + 3 needs the blocks of symbol j, which are free in time when
 L(j) + e <= N, where L(j) is the time from symbol j's last beat at the FFT
-output to its first output read. With CP = 16 the largest backlog at this
-size is 9,448 samples, so L <= 1,760 + 2 x 591 = 2,942.
+output to its first output read. At CP = 96, the smallest legal CP at this
+size, the largest backlog is 9,648 samples, which the reader pays back in
+101 symbols, so L <= 1,760 + 2 x 101 = 1,962.
 
 **Channel store.** The channel store is 24 blocks of 512 bins per chain,
 and a burst holds max(1, N/512) consecutive blocks from its FULL window's
@@ -433,8 +437,8 @@ is late (see the burst buffer document). The record of symbol j leaves
 tracking three cycles after its estimate, so it is in time while the bin
 pipeline's lag behind the reader stays below about D N - 4,286 -
 3 ceil(N/Df) cycles: 738 at N = 256 (Df = 8), 1,154 at 512, 2,498 at 1,024,
-3,138 at 2,048 and 6,466 at 4,096. Within bursts of one size L stays below
-these limits (at N = 256 and CP = 16 it peaks at 320 + 2 x 171 = 662). The
+5,186 at 2,048 and 10,562 at 4,096. Within bursts of one size L stays below
+these limits (at N = 256 and CP = 32 it peaks at 320 + 2 x 87 = 494). The
 lag can pass the limit when short bursts follow a long one whose output is
 still queued. The reader then waits until the record arrives, at most the
 queued work less the limit (about 2,500 cycles at N = 256 after a burst at
@@ -453,8 +457,8 @@ The worked cases, with four chains and every sink ready:
 Case                                          Input per    FFT cycles   Peak backlog
                                               period       per period
 ============================================  ===========  ===========  ===============
-Ten-symbol bursts (one pair, eight data) at   41,664       40,960       9,568
-N = 4,096, CP = 64, W = 2,048, one CP apart
+Ten-symbol bursts (one pair, eight data) at   42,016       40,960       9,648
+N = 4,096, CP = 96, W = 2,048, one CP apart
 A (N = 4,096, CP = 512, W = 2,048, one pair,  16,128       13,824       10,688
 one data) then B1, B2 (N = 256, CP = 32,
 W = 16, one pair, one data), one CP apart,
@@ -463,16 +467,17 @@ One burst at N = 256, CP = 32, W = 2,048,     288 per      256 per      2,768
 2,000 data symbols                            symbol       symbol
 ============================================  ===========  ===========  ===============
 
-In the first case the backlog falls by 704 samples per burst until the
+In the first case the backlog falls by 1,056 samples per burst until the
 reader waits for each decision, L stays below 1,776, and two bursts hold 16
-channel-store blocks. In the second the FFT gains 2,304 cycles per group,
+channel-store blocks. ``top_b2b_s3_rx`` measures a peak backlog of 7,548
+samples in it. In the second the FFT gains 2,304 cycles per group,
 and B2's FULL window finds 15 free blocks while A's symbol is still in its
 output pass. A's blocks can still be held when the next A's FULL window
 arrives, about 294 cycles too early, and that window finds 14 free blocks.
 The B bursts need a short window: B2's window is armed only after B1's
 decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 32 samples per
-symbol for the first 87 symbols, L peaks below 662 cycles (three symbols of
-the 48 the store holds), and from then on each symbol leaves at least 14
+symbol for the first 87 symbols, L stays within 494 cycles (two symbols of
+the 48 the store holds), and from then on each symbol leaves at least 30
 cycles of slack. The peak backlogs are the detection backlogs of the
 descriptors.
 The top-level tests that measure these cases are ``top_b2b_s3``,
