@@ -129,21 +129,41 @@ The window position d of a burst is the sample index at which the short
 preamble's last sample of pair 0 arrives, and the window covers positions
 ``start`` to ``start + win - 1``. A window that opens after its start
 (``late_open``) is searched only from its opening to ``start + win - 1``, and
-one that has no position left gives a LATE report. A burst is bound only
-when its curve peaks within the window's reach, which extends the searched
-positions by up to CP on each side (less with a ``SPAN`` below CP + 1). On
-the opening side of a late window,
-or of one that opens less than CP - 16 positions after its earliest opening
-(the arm time plus N + CP + 64), the reach ends 16 positions before that
-earliest opening instead. A burst further outside is refused and the window
-times out, so a noiseless burst that is bound begins after the DC
-estimate's snapshot and is timed inside its CP (double correlator document,
-Decision). The exception is a burst with K > 1 that lies one pair spacing
-before or after its window: it can be bound through a neighbouring pair and
-is then timed that spacing away. The carrier frequency
-applied before detection is ``dopp + ramp * 2^-24 * (t - start)`` in 2^-32
-cycles per sample at absolute sample index t. The residual offset to acquire
-after this pre-compensation is within ±34 subcarrier spacings.
+one that has no position left gives a LATE report. The window's earliest
+opening is its arm time plus N + CP + 64, and its lead λ is the number of
+positions from the earliest opening to its opening (zero for a late window).
+
+The decision places the burst's window position at d^ = p + CP/2, where p
+is the decided position of pair 0's short-preamble last sample, so the
+report's timing is p - (N - 1) + (K - 1) S (N + CP). A window binds the
+burst when the window's peak reaches the threshold and d^ lies in its
+binding region, from a positions before the opening to CP/2 positions
+after ``start + win - 1``, with
+
+    a = min(CP/2, λ + 80)
+
+With K > 1 it also needs the second-correlation sums of its first and last
+passes at the peak to agree within a factor of about four (double
+correlator document, Decision). A burst one or more pair spacings off its
+window has a pair in only one of those passes, so it is refused. A window
+that binds no burst closes with a TIMEOUT report.
+
+A burst timed inside its CP has d^ within CP/2 of d. Every such burst whose
+window position lies among the searched positions is therefore bound where
+a = CP/2, which holds for a CP of 160 or less and for a lead of at least
+CP/2 - 80. Where a is smaller, a burst just after the opening is bound when
+it is timed at least CP/2 - a samples after the start of its CP, as every
+noiseless burst is. A noiseless burst that is bound is timed inside its CP, and its
+samples after the DC snapshot (see `AGC interface`_) are corrected with a
+DC estimate formed before its first sample. A window armed late or just in
+time can bind a burst that began shortly before the snapshot. That burst's
+samples up to the snapshot, which all lie in its first CP, are corrected
+with the estimate as it learns.
+
+The carrier frequency applied before detection is
+``dopp + ramp * 2^-24 * (t - start)`` in 2^-32 cycles per sample at absolute
+sample index t. The residual offset to acquire after this pre-compensation
+is within ±34 subcarrier spacings.
 
 A descriptor is checked when it reaches the head of the queue. It is illegal,
 and gives an INVALID report in its turn and no window, when any field is out
@@ -231,9 +251,10 @@ Bit  Flag                Meaning
 The statuses mean:
 
 * OK: the burst was detected and every data symbol was delivered.
-* TIMEOUT: no peak above the threshold in the window, or a peak that a
-  burst outside the window's reach leaves on its flank (see Job
-  descriptors). The report's peak tells the two apart only by its value.
+* TIMEOUT: the window bound no burst, because its peak stayed below the
+  threshold, the decision placed the burst outside the window's binding
+  region, or the first and last passes disagreed (see Job descriptors). The
+  report's peak tells these apart only by its value.
 * INVALID: the descriptor broke a rule above.
 * LATE: the window had already passed when it could be armed.
 * ABORT: an abort ended the window or the burst (``nsym`` tells how many
@@ -294,16 +315,19 @@ closes without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
-DC removal has a hold of its own. Every armed window marks the sample
-open - 2(N + CP) - 32, where ``open`` is its first position, but no
-earlier than 32 samples after its arm time. From the next
-sample the DC estimates of all chains are frozen, until the window closes
-without a detection or, for a bound burst, until 1,024 samples after its
-end time, also when an abort or an overflow ended it earlier. So
-a burst is corrected with an estimate that holds none of its samples, and
-the samples of a detected burst never enter it. A preset window's
-``agc_hold`` from its arming does not freeze the estimate. The conditioner
-document (DC estimate of a burst) gives the exact slots.
+DC removal has a hold of its own. Every armed window marks the snapshot
+sample s = open - 2(N + CP) - 32, where ``open`` is its first position, but
+no earlier than 32 samples after its arm time. From the next sample the DC
+estimates of all chains are frozen, until the window closes without a
+detection or, for a bound burst, until 1,024 samples after its end time,
+also when an abort or an overflow ended it earlier. Where the arm time
+sets s, the estimate that is frozen is the one the conditioner had before
+sample 256 floor(s/256) - 256, 256 to 511 samples before s, so that it holds
+no sample of a burst that began shortly before the arming. So a bound burst
+is corrected after s with an estimate that holds none of its samples, and
+the samples of a detected burst never enter the estimate kept after it. A
+preset window's ``agc_hold`` from its arming does not freeze the estimate.
+The conditioner document (DC estimate of a burst) gives the exact slots.
 
 Interrupt
 ---------
