@@ -133,9 +133,9 @@ slot s holds none of its samples.
 
 Under the second term the window opens late or was armed at most N + CP
 positions ahead of its opening, and it can bind a burst that began before T,
-up to 309 samples before it in the reference model's sweep (controller
+up to 156 samples before it in the reference model's sweep (controller
 document, DC snapshot time and hold). The estimate of slot s would then hold
-up to 341 of the burst's samples. The snapshot slot of such a window
+up to 188 of the burst's samples. The snapshot slot of such a window
 therefore loads C0 (see Datapath), the estimate of the checkpoint slot
 b = 512 floor(s/512) - 512. When the sample time advances by one per slot, b
 lies at least 512 and fewer than 1,024 slots before s, and with s = T + 32
@@ -143,7 +143,7 @@ it is at most T - 480, so the loaded estimate holds no sample of the burst
 either. A burst bound this way still has its samples from its first sample f
 up to s corrected with the live estimate of each slot, which has taken in
 the burst's earlier samples. That touches at most its first s - f samples,
-which in the sweep are at most 341 and always fewer than the burst's CP.
+which in the sweep are at most 188 and always fewer than the burst's CP.
 From slot s + 1 on the burst is corrected with the loaded estimate.
 
 **Snapshot slot.** A ``cond_dc_snap_valid`` pulse in cycle p makes
@@ -257,7 +257,7 @@ The cases below assume one sample per cycle.
   the second term, so the snapshot is old. The checkpoint slots before s are
   9,216 and 9,728, and slot 10,032 loads the estimate that checkpoint 9,216
   took, which holds slots up to 9,215. A noiseless burst that the window
-  binds begins at 9,715 (T - 285) or later in the sweep. Its samples up to
+  binds begins at 9,844 (T - 156) or later in the sweep. Its samples up to
   10,032 are corrected with the live estimate, and every later one with the
   estimate of slots up to 9,215. With T = 9,696 the snapshot slot 9,728 is
   itself a checkpoint slot, and it loads what checkpoint 9,216 took as well.

@@ -551,7 +551,7 @@ taken: a negative first term loses to the second.
 
 A window binds a burst whose decided window position d^ lies from
 open - a to the window's last position plus CP/2, where
-a = min(CP/2, lead + 144) (double correlator document, Decision). The first
+a = min(CP/2, lead + 80) (double correlator document, Decision). The first
 term is above the second only when open - T exceeds 2(N + CP) + 64, that
 is, when the lead exceeds N + CP, and then a = CP/2. A burst timed inside
 its CP has d^ at most CP/2 - 1 after its window position d, so a bound one
@@ -562,10 +562,10 @@ Under the second term the lead is at most N + CP, and the binding region
 can reach back past the arming, so a bound burst can begin before T. The
 late-window sweep of the reference model (``mchmodel.timing_sweep
 --binding late,ontime``, one noiseless burst every 3 positions from E + 16
-down to E - CP - 200) binds bursts that begin up to 285 samples before T.
+down to E - CP - 200) binds bursts that begin up to 156 samples before T.
 Its on-time windows, armed with a lead of 300, bind bursts that begin up to
-309 samples before T. Both figures are at N = 4,096, CP = 1,024 with one
-pair, and the estimate of slot s = T + 32 would hold up to 341 samples of
+138 samples before T. Both figures are at N = 4,096, CP = 1,024 with one
+pair, and the estimate of slot s = T + 32 would hold up to 188 samples of
 such a burst. ``ctrl_dc_snap_old`` therefore makes the conditioner load the
 estimate of its checkpoint b = 512 floor(s/512) - 512 instead. That slot is
 at most T - 480, so the loaded estimate holds none of these bursts
