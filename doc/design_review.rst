@@ -1114,11 +1114,13 @@ from the case of L3.
        pair, and at 32 positions after the opening none, none and 4 %.
        Every refused burst was timed inside its CP without the rule.
      - high
-     - None in the design. A wider allowance in these windows would let a
-       burst that began before the DC snapshot slot be bound, and the
-       conditioner has no older estimate to freeze to. The README lists the
-       loss among the known issues.
-     - not written
+     - Mended by the binding region (`Review of the binding region`_). A
+       window now binds a burst by its decided position, whose early
+       allowance a = min(CP/2, lead + 80) is CP/2 at this size for every
+       lead, and a window armed late or just in time takes the older DC
+       estimate.
+     - ``target_timing_4ch_open_rx``, ``target_timing_1ch_k5_open_*``,
+       ``target_offset_1ch_open_*``
    * - L2
      - A ``SPAN`` at or below CP + 1 left no tested position outside the
        reach. With ``SPAN`` = 128 at N = 1,024, CP = 128 a burst 300
@@ -1131,7 +1133,7 @@ from the case of L3.
        edge tests the position at its span limit as well, which then lies
        outside the reach whenever the peak sits at the window's first or
        last index.
-     - ``dcor_reach_span``, ``top_reach_under_way_*`` (``SPAN`` = 64)
+     - ``dcor_bind_span``, ``top_reach_under_way_*`` (``SPAN`` = 64)
    * - L3
      - With K > 1 a burst one pair spacing before or after its window is
        bound through a neighbouring pair. At N = 256, CP = 32, K = 2, S = 2,
@@ -1140,10 +1142,10 @@ from the case of L3.
        17 samples late, with 67 samples of its first pair in the DC
        estimate.
      - medium
-     - None in this change. The case needs a burst outside its own window
-       and predates the reach. The interface and double correlator
-       documents state it, and the README lists it among the known issues.
-     - not written
+     - Mended by the own-term check (`Review of the binding region`_),
+       except where another burst's preamble fills the empty pass (M2).
+     - ``top_pair_k2_*`` to ``top_pair_k5_*``, ``dcor_bind_pairs_k2`` to
+       ``_k5``
    * - L4
      - A TIMEOUT report can now carry a peak above the threshold, which the
        interface's status list excluded.
@@ -1151,3 +1153,145 @@ from the case of L3.
      - The status list names the refused peak.
      - document only
 
+Review of the binding region
+----------------------------
+
+The change decides a window from the midpoint of its edges within a binding
+region, checks the first and last passes' own terms for K > 1, and gives a
+window armed late or just in time an older DC estimate from checkpoints
+(double correlator document, Decision, and conditioner document, DC
+estimate of a burst). It was reviewed before its RTL, with the change's
+decision written on the bit-true model's second correlation and geometry,
+and the rule was amended as the Fix column says before the RTL was written.
+With the default span the review found no noiseless burst outside its window
+that the rule binds with a timing outside its CP, from 1,500 positions
+before the opening to 1,500 after the window's end, at N = 256, CP = 32,
+N = 1,024, CP = 128 and 256, and N = 4,096, CP = 96 and 1,024, in late
+windows and with a lead of 1,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - With a ``SPAN`` below about N/2 the midpoint no longer shows where
+       the burst lies. The peak region then starts at index 0 (g = span),
+       and an edge that is not found is replaced by the span limit or by
+       index 0, so the midpoint stays within span/2 of ip. At N = 1,024,
+       CP = 128, ``SPAN`` = 64, W = 256, one noiseless pair 300 positions
+       before the opening (lead 1,000, and a late window alike) gives
+       ip = 0, Lf = 0, R = 9, pd = 4 - 31 = -27 and j = -91, which is at
+       least -(64 + 64). The window is found with a timing 337 samples
+       after the CP start, and 636 samples after it for a burst 600
+       positions before. With ``SPAN`` = 16, bursts at O + 400 and
+       O + 600, 145 and 345 positions after the end of an on-time window,
+       are timed 32 and 232 samples before the CP start. In the late window the burst 600 positions before the
+       opening starts at T - 535, before the checkpoint b (above T - 480),
+       so the estimate also holds its samples. Over offsets of -1,500 to
+       1,500 in steps of 25, bursts outside the window were bound outside
+       their CP 76, 44 and 2 times with ``SPAN`` = 16, 64 and 128 at
+       N = 1,024, CP = 128, and 142 down to 56 times with ``SPAN`` = 16
+       to 320 at N = 4,096, CP = 1,024. The current rule binds none of
+       them at these two sizes.
+     - high
+     - The peak allowance is g = min(CP, span - 1), and a window whose
+       left scan or right search ends without crossing its edge fraction
+       is refused, so the midpoint always comes from two real edges. The
+       proposed guard index beyond the peak region was not taken: at
+       N = 4,096, CP = 96 a noiseless curve is flat within a few percent
+       over about 100 positions, and a guard would refuse a burst at the
+       window's start whose maximum lies just beyond the region.
+     - ``dcor_bind_far_span16``, ``dcor_bind_far_span64``,
+       ``dcor_bind_sweep_span16``, ``_span64``, ``_span128``,
+       ``dcor_bind_scan_zero``, ``top_reach_under_way_*``
+   * - M2
+     - The own-term check cannot refuse a burst one pair spacing outside
+       its window when a neighbouring burst's preamble fills the other
+       pass. N = 256, CP = 32, K = 2, S = 3 (Δ = 864), noiseless 256-QAM,
+       W = 256, start = d - Δ - 100, and a burst A of one pair and one
+       data symbol at the same level ending one CP before the burst, so
+       that A's short preamble ends at d - Δ - CP. Pass 0 sees A's pair
+       and pass 1 the burst's pair 0, e0 = eL = 22, j = 66 to 71, and
+       the window is found with a timing 861 to 866 samples before the
+       last pair's CP start. Pair 0 is taken for the last pair and pair
+       1's preambles for data, under an OK report. The mirror case, with
+       start = d + Δ - 100 and the next burst one CP after a burst of one
+       data symbol, is found 892 to 896 samples late. The same holds at
+       N = 1,024, CP = 128, S = 3, at N = 1,024, CP = 48, S = 5 (A with 3
+       data symbols) and at N = 4,096, CP = 96, S = 3, whenever A has
+       S - 2 data symbols. The change states that every offset of a
+       whole spacing times out.
+     - high
+     - None. Both own terms are real preambles. The interface and double
+       correlator documents state the exception with its geometry, and
+       the README lists it among the known issues.
+     - ``top_pair_neighbour_*`` (known failure)
+   * - M3
+     - Where CP/2 exceeds 80 + λ (CP above 160 in a late window), a burst
+       at the opening that noise times early in its CP is refused. At
+       N = 4,096, CP = 1,024, -3 dB on one chain, one pair, a late window
+       (start = O - 200, W = 256) and the burst at d = O, 5 of 150 bursts
+       gave TIMEOUT with j = -594 to -624, so d^ = O - 82 to O - 112,
+       below O - 80. Their timing would have been 400 to 430 samples
+       into the CP. With λ = 1,000 (a = 512) all 150 were found. At
+       N = 1,024, CP = 256 none of 1,000 was refused, but the earliest
+       d^ was d - 69, 11 positions inside the limit. The change's noisy
+       sweeps used CP = 128 only, where a = CP/2 for every lead.
+     - medium
+     - Not mended. An early allowance of 144 with a checkpoint every 512
+       sample times was tried in the model and bound noiseless bursts at
+       CP = 256 that began up to 204 samples before the arming, with a
+       timing past their CP, because the detector's sums count the samples
+       before the arming as zero. G stays 80, where the late-window sweep
+       times every bound burst inside its CP, and the README lists the
+       loss at CP above 160.
+     - ``mchmodel.timing_sweep --binding late,ontime`` (noiseless); the
+       noisy loss is not a test
+   * - M4
+     - The change's figures for bursts bound in late windows are
+       understated, and the reason given for G = 80 uses the wrong side of
+       the CP. Noiseless bursts from d = E + 16 down to E - CP - 200 in
+       steps of 3 (6 table sets, K = 1 and 5) are bound down to
+       f - T = -159 at N = 4,096, CP = 1,024, -102 at N = 2,048, CP = 512,
+       -84 at N = 1,024, CP = 256 and -30 at N = 1,024, CP = 128, against
+       the stated -111 and -15. A snapshot at T + 32 would hold up to 191
+       of the burst's samples, not 157. The claim b <= T - 224 still
+       holds, 65 samples ahead. The bound d^ >= O - a needs
+       a >= CP/2 - Late - 1, which is 7 at N = 4,096, CP = 1,024. The
+       figure CP/2 - Early = 63 is the decision's latest position after
+       d and governs the right end, so only noise justifies G.
+     - low
+     - The documents give the figures of the late-window sweep
+       (``mchmodel.timing_sweep --binding late,ontime``), and the
+       checkpoint period is 512, so the loaded estimate ends at
+       T - 480 or earlier.
+     - ``mchmodel.timing_sweep --binding late,ontime``
+   * - M5
+     - ``MCH_PASS_SPREAD`` = 2 on bit lengths is not a factor of about 4.
+       It accepts S_0 = 2^20 against S_(K-1) = 2^23 - 1 (bit lengths 21
+       and 23, a ratio near 8) and refuses S_0 = 2^20 - 1 against 2^22
+       (20 and 23, a ratio just above 4). At -3 dB on one chain, N = 256,
+       CP = 32, K = 2, 13 of 1,500 bursts sat at a difference of 2 and
+       none at 3, so the margin is one step.
+     - low
+     - ``MCH_PASS_SPREAD`` = 3. Bit lengths that differ by at most 3 pass,
+       so a ratio of 8 or less always passes and one of 16 or more is
+       always refused. The documents state it in these terms.
+     - ``dcor_bind_pairs_k2`` to ``_k5``, ``top_pair_k*``
+   * - M6
+     - The older estimate's load overrides ``cond_dc_hold``. A late window
+       A bound at N = 256, CP = 32, ``SPAN`` = 64, W' = 16 decides
+       about N + CP + 138 + W' + span = 506 samples after s_A, so the next
+       window's s_B can lie less than 512 after s_A. Its checkpoint b_B
+       then falls before s_A, and the load replaces A's frozen estimate
+       in the middle of A's data, which the hold should keep to A's end
+       plus 1,024.
+     - low
+     - As proposed: a held snapshot slot keeps its estimate and ignores the
+       load.
+     - ``cond_dc_old`` (unit, a held slot with the old bit)
