@@ -234,10 +234,10 @@ Decision
 In the setup cycles the unit forms two allowances and the peak region::
 
     g = min(CP, span - 1)                  peak allowance
-    a = min(CP/2, λ + 144)                 early allowance
+    a = min(CP/2, λ + 80)                  early allowance
     peak region = span - g .. span + W' - 1 + g
 
-The 144 is ``MCH_REACH_EARLY``. The peak region lies inside 1 .. L - 2.
+The 80 is ``MCH_REACH_EARLY``. The peak region lies inside 1 .. L - 2.
 After the left scan the unit forms::
 
     mid = (Lf + R) >> 1
@@ -261,7 +261,7 @@ other, and never when it is 16 times the other or more.
 
 For example, take N = 256, CP = 32, the default span of 160, an on-time
 window of W = 128 and a lead of 1,000. Then g = min(32, 159) = 32,
-a = min(16, 1,144) = 16, the peak region is indices 128 .. 319 (positions
+a = min(16, 1,080) = 16, the peak region is indices 128 .. 319 (positions
 O - 32 to start + W - 1 + 32), and a found window has j from -32 to 127.
 With the reset registers z = 8, and a noiseless burst is decided 8 to 22
 positions before its own position d, since t - z = 10 to 24 at this size
@@ -409,8 +409,9 @@ begins after s. When the second term governs, the window was armed late or
 just in time and can bind a burst that began before T. Its snapshot slot
 then takes the older estimate of a checkpoint at T - 480 or earlier
 (conditioner document, DC estimate of a burst), which holds none of the
-burst's samples. Where CP/2 exceeds λ + 144 the allowance stays
-smaller than CP/2, so that no bound burst begins before that checkpoint.
+burst's samples. Where CP/2 exceeds λ + 80 the allowance stays smaller
+than CP/2, so that a bound burst begins late enough for its timing to stay
+inside its CP (below).
 
 A bound burst that began before the arming has its first samples zero in
 the detector's sums, which moves its curve, and its timing, later. The
@@ -420,12 +421,13 @@ register at reset, one burst per window position d in steps of 3, at
 CP = L(N), N/8 and N/4 and K = 1 to 5 at S = 2, with W = 256. A late window
 (start = E - 200) sweeps d from E + 16 down to E - CP - 200, and an on-time
 window with a lead of 300 sweeps d from O - CP - 100 to O + W + CP + 100.
-Of 31,840 bursts, 14,051 were bound. Every burst inside the window proper
-was found, and the bound bursts began no earlier than 309 samples before
-the arm time T, which leaves 171 samples to the checkpoint. Four bound
-bursts were timed outside their CP, 1 to 17 samples after its end. All four
-had one pair in a late window at CP = 256 (N = 1,024 and 2,048) and began
-186 to 204 samples before T. From ``dv/model``::
+Of 31,840 bursts, 13,162 were bound. Every burst inside the window proper
+was found, every bound burst was timed inside its CP, and the bound bursts
+began no earlier than 156 samples before the arm time T (one pair at
+N = 4,096, CP = 1,024 in a late window), which leaves 324 samples to the
+checkpoint. A larger allowance binds bursts that began further before T.
+At λ + 144 the same sweep times one-pair bursts at CP = 256 that began
+about 200 samples before T past the end of their CP. From ``dv/model``::
 
     PYTHONPATH=. python3 -m mchmodel.timing_sweep --binding late,ontime
 
