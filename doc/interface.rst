@@ -143,10 +143,13 @@ after ``start + win - 1``, with
     a = min(CP/2, λ + 80)
 
 With K > 1 it also needs the second-correlation sums of its first and last
-passes at the peak to agree within a factor of about four (double
-correlator document, Decision). A burst one or more pair spacings off its
-window has a pair in only one of those passes, so it is refused. A window
-that binds no burst closes with a TIMEOUT report.
+passes at the peak to agree: sums within a factor of 8 of each other always
+pass, and a factor of 16 or more is always refused (double correlator
+document, Decision). A burst one or more pair spacings off its window has a
+pair in only one of those passes, so it is refused, unless another burst's
+preamble lies where its missing pair would be (for example a one-pair burst
+that ends one CP before it, with S - 2 data symbols). A window that binds no
+burst closes with a TIMEOUT report.
 
 A burst timed inside its CP has d^ within CP/2 of d. Every such burst whose
 window position lies among the searched positions is therefore bound where
@@ -322,8 +325,10 @@ estimates of all chains are frozen, until the window closes without a
 detection or, for a bound burst, until 1,024 samples after its end time,
 also when an abort or an overflow ended it earlier. Where the arm time
 sets s, the estimate that is frozen is the one the conditioner had before
-sample 256 floor(s/256) - 256, 256 to 511 samples before s, so that it holds
-no sample of a burst that began shortly before the arming. So a bound burst
+sample 512 floor(s/512) - 512, 512 to 1,023 samples before s, so that it
+holds no sample of a burst that began shortly before the arming. A snapshot
+sample that an earlier bound burst's hold already freezes keeps that
+estimate. So a bound burst
 is corrected after s with an estimate that holds none of its samples, and
 the samples of a detected burst never enter the estimate kept after it. A
 preset window's ``agc_hold`` from its arming does not freeze the estimate.
