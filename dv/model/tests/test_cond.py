@@ -50,7 +50,10 @@ def check_scene_follows_unit_rules():
     words = rules.config("agc")
     words[3][0] = (words[3][0] & ~0xFF00) | 0x4000   # fixed manual gain on the chain without AGC
     cycles = _stimulus(rng, count, chain_mask)
-    expected, _chains = rules.expected(words, cycles)
+    expected, _chains, events = rules.expected(words, cycles)
+    # no snapshot pulse, so the scene conditioner never loads an older estimate
+    loads = ("load_on_checkpoint", "load_off_checkpoint", "old_held_by_dc_hold", "old_held_by_freeze")
+    assert not any(events[name] for name in loads), events
 
     registers = registers_module.Registers()
     registers.ctrl = (registers.ctrl & ~0xF0) | (chain_mask << 4)
