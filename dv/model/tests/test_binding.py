@@ -19,9 +19,10 @@ def check_peak_in_left_allowance_found():
         assert decision["found"] and decision["refused"] is None, decision["refused"]
         assert span - 128 <= decision["ip"] < span, decision["ip"]
         assert _inside_cp(t, 128), t
+        # the lag record starts g = CP positions before the opening, so the lags are read at j itself
+        assert -128 <= decision["lag_index"] < 0 and decision["lag_entry"] == decision["lag_index"] + 128
         if not twin:
-            # the lags are read at j = 0 and the clamp is flagged
-            assert decision["lag_index"] < 0 and decision["flags"] & (1 << 9)
+            assert not decision["flags"] & (1 << 9)
 
 
 def check_burst_refused_by_lag_index():
@@ -67,6 +68,71 @@ def check_own_term_bit_length():
     decision = dcor.decide(metric, np.zeros((3000, 3, 2), dtype=np.int64), 2700, 2400, 8, 32, 64, 2, 2, 160,
                            0xD000, 0xF333, 0, 0x2000, lead=0)
     assert decision["e0"] == 0 and decision["el"] > 20 and decision["refused"] == "passes", decision["refused"]
+
+
+def _bump_window(centre, span, z, cp=32, win=64, open_time=1000, twin=False):
+    """A window at N = 256 on one wide metric bump, whose curve stays above 0.25 of its peak for more than
+    the span on both sides, with the lag of each position set to the position itself."""
+    count = 1600
+    positions = np.arange(count)
+    metric = np.round(1.5 * 65536 * np.exp(-((positions - centre) / 60.0) ** 2)).astype(np.int64)
+    lags = np.zeros((count, 3, 2), dtype=np.int64)
+    lags[:, 0, 0] = positions
+    backoff = (512 * z) << 16
+    assert dcor.backoff_samples(backoff, 8, cp) == z
+    if twin:
+        from mchmodel.floating import chain as float_chain
+        return float_chain.decide(metric / 65536.0, lags[:, :, 0].astype(complex), 0, open_time, 8, cp, win, 1, 2,
+                                  span, 0.25, 0.15, z, 0.5, lead=1000)
+    return dcor.decide(metric, lags, 0, open_time, 8, cp, win, 1, 2, span, 0x4000, 0x2666, backoff, 0x8000,
+                       lead=1000)
+
+
+def check_cut_span_found_on_peak():
+    # SPAN = 48 > CP: g = 32. Both searches end at their span limits, the midpoint is the peak, and the lags
+    # are read at O + j
+    for twin in (False, True):
+        decision = _bump_window(1000 + 20 - 15, 48, 0, twin=twin)
+        ip = decision["ip"]
+        assert decision["found"] and 48 <= ip <= 48 + 63, (ip, decision["refused"])
+        assert (decision["left"], decision["right"]) == (ip - 48, ip + 48)
+        assert decision["lag_index"] == ip - 48
+        lag = decision["lags"][0, 0] if not twin else decision["lags"][0].real
+        assert lag == 1000 + decision["lag_index"]
+
+
+def check_clamped_or_cut_search_refused():
+    # a peak in the left allowance whose scan reaches index 0 without an edge, and one in the right allowance
+    # whose search stops at the last position short of ip + span, are refused; a peak on the opening is found
+    for twin in (False, True):
+        early = _bump_window(1000 - 20 - 15, 48, 0, twin=twin)
+        assert early["ip"] < 48 and not early["found"] and early["refused"] == "edge", (early["ip"], early["refused"])
+        late = _bump_window(1000 + 64 + 20 - 15, 48, 0, twin=twin)
+        assert late["ip"] > 48 + 63 and not late["found"] and late["refused"] == "edge", (late["ip"], late["refused"])
+    for centre in range(1000 - 20, 1000 + 20):
+        decision = _bump_window(centre - 15, 48, 0)
+        if decision["ip"] == 48:
+            assert decision["found"] and decision["left"] == 0
+            break
+    else:
+        raise AssertionError("no bump puts the peak on the opening")
+
+
+def check_lag_record_before_opening():
+    # SPAN = 16 <= CP = 32: g = 15. With a back-off of 25 and the midpoint on the peak, j runs from -25 up, so
+    # j >= -15 reads its own lag and j < -15 reads O - 15 with window_clamp set
+    seen = set()
+    for centre in range(1000 - 15, 1000 + 15):
+        decision = _bump_window(centre, 16, 25)
+        if not decision["found"]:
+            assert decision["refused"] == "edge" and decision["ip"] < 16, (decision["ip"], decision["refused"])
+            continue
+        j = decision["lag_index"]
+        clamp = j < -15
+        assert bool(decision["flags"] & (1 << 9)) == clamp, j
+        assert decision["lags"][0, 0] == 1000 + max(j, -15), (j, decision["lags"][0, 0])
+        seen.add(clamp)
+    assert seen == {False, True}, seen
 
 
 def check_snapshot_old_flag():

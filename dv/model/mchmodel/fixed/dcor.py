@@ -62,17 +62,21 @@ def peak_index(curve, low, high, delivered):
 
 
 def edge_search(curve, ip, span, x_limit, y_limit, delivered, compare=None):
-    """(Lf, R, left found, right found) around the peak at ip.
+    """(Lf, R, left usable, right usable) around the peak at ip.
 
     R is the first delivered i in ip+1 .. ip+span below y_limit, or ip + span; Lf the largest i in
-    max(ip - span, 0) .. ip-1 below x_limit, or max(ip - span, 0). compare(value, limit) is value < limit
-    unless given.
+    max(ip - span, 0) .. ip-1 below x_limit, or max(ip - span, 0). A search without an edge that reached its
+    span limit is still usable (the cut span). It is not usable when the left scan was clamped at index 0
+    (ip - span < 0) or the right search stopped before ip + span at the last delivered position.
+    compare(value, limit) is value < limit unless given.
     """
     below = compare or (lambda value, limit: value < limit)
     right = None
+    reached = ip
     for i in range(ip + 1, min(ip + span, len(curve) - 1) + 1):
         if not delivered[i]:
             break
+        reached = i
         if below(curve[i], y_limit):
             right = i
             break
@@ -82,14 +86,16 @@ def edge_search(curve, ip, span, x_limit, y_limit, delivered, compare=None):
         if below(curve[i], x_limit):
             left = i
             break
-    return (low if left is None else left, ip + span if right is None else right, left is not None,
-            right is not None)
+    left_usable = left is not None or ip - span >= 0
+    right_usable = right is not None or reached == ip + span
+    return (low if left is None else left, ip + span if right is None else right, left_usable,
+            right_usable)
 
 
 def refusal(peak_value, threshold, lag_index, win, cp, early, pairs, own_first, own_last, edges=(True, True)):
-    """None for a found window, else why not: 'threshold', 'edge' (a search ended without an edge),
-    'region' (j outside -(a + CP/2) .. W'-1) or 'passes' (the first and last passes' own terms more than
-    MCH_PASS_SPREAD bits apart)."""
+    """None for a found window, else why not: 'threshold', 'edge' (a search without an edge clamped at
+    index 0 or cut at the last delivered position), 'region' (j outside -(a + CP/2) .. W'-1) or 'passes'
+    (the first and last passes' own terms more than MCH_PASS_SPREAD bits apart)."""
     if peak_value < threshold:
         return "threshold"
     if not all(edges):
@@ -99,6 +105,11 @@ def refusal(peak_value, threshold, lag_index, win, cp, early, pairs, own_first, 
     if pairs > 1 and abs(own_first - own_last) > defs.MCH_PASS_SPREAD:
         return "passes"
     return None
+
+
+def lag_read(lag_index, peak_allowance):
+    """(record entry, window_clamp) of a found window: the lags are read at max(j, -g), entry j + g."""
+    return max(lag_index, -peak_allowance) + peak_allowance, lag_index < -peak_allowance
 
 
 def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, span, edge_x, edge_y, backoff,
@@ -113,10 +124,11 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     opening to the opening (zero when late). Returns a dict with found,
     timing, peak, lags (3, 2), flags and, for checking, the curve, ip, left,
     right, hold index, the own-term bit lengths e0 and eL at ip, decided (pd) and
-    lag_index (j) where the edges were searched, and refused: None when found or
-    below the threshold, 'edge' when a search ended without an edge, 'region'
-    when j lies outside the binding region and 'passes' when the own terms
-    differ by more than MCH_PASS_SPREAD bits.
+    lag_index (j) where the edges were searched, lag_entry (j + g of the record
+    read) when found, and refused: None when found or below the threshold,
+    'edge' when a search without an edge was clamped at index 0 or cut at the
+    last delivered position, 'region' when j lies outside the binding region and
+    'passes' when the own terms differ by more than MCH_PASS_SPREAD bits.
     """
     n = 1 << nlog2
     shape = geometry(open_time, nlog2, cp, win, pairs, space, span)
@@ -124,7 +136,10 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     second = second_correlation(metric, cp)
     lags = np.asarray(lags, dtype=np.int64)
     curve = np.zeros(length, dtype=np.int64)
-    lag_sum = np.zeros((win, 3, 2), dtype=np.int64)
+    peak_allowance, early = allowances(cp, span, lead)
+    # the lag record runs from the peak region's first index span - g to the window's last one
+    record = win + peak_allowance
+    lag_sum = np.zeros((record, 3, 2), dtype=np.int64)
     index = np.arange(length)
     own = []
     for k in range(pairs):
@@ -134,9 +149,9 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
         values[delivered] = second[positions[delivered]]
         own.append(values)
         curve = wrap(curve + values, 32)
-        lag_positions = positions[span:span + win]
-        lag_delivered = delivered[span:span + win]
-        lag_values = np.zeros((win, 3, 2), dtype=np.int64)
+        lag_positions = positions[span - peak_allowance:span + win]
+        lag_delivered = delivered[span - peak_allowance:span + win]
+        lag_values = np.zeros((record, 3, 2), dtype=np.int64)
         lag_values[lag_delivered] = lags[lag_positions[lag_delivered]]
         lag_sum = wrap(lag_sum + lag_values, LAG_WIDTH)
 
@@ -150,7 +165,6 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     crossing = np.flatnonzero(curve >= thr_det)
     hold_index = int(crossing[0]) if len(crossing) else None
     # the peak over the window proper widened by g on both sides, among the last pass's positions
-    peak_allowance, early = allowances(cp, span, lead)
     ip = peak_index(curve, span - peak_allowance, span + win - 1 + peak_allowance, delivered)
     peak_value = 0 if ip is None else int(curve[ip])
     if ip is None:
@@ -162,8 +176,8 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     if peak_value < thr_det:
         return result
 
-    left, right, left_found, right_found = edge_search(curve, ip, span, frac(x, peak_value),
-                                                       frac(y, peak_value), delivered)
+    left, right, left_usable, right_usable = edge_search(curve, ip, span, frac(x, peak_value),
+                                                         frac(y, peak_value), delivered)
     # own terms: pass 0's bit length stored beside T, read as 0 where pass 0 never delivered the position
     own_first = own_bits(own[0][ip])
     own_last = own_bits(own[-1][ip])
@@ -171,13 +185,14 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     lag_index = decided - span
     result.update(left=left, right=right, e0=own_first, el=own_last, decided=decided, lag_index=lag_index)
     refused = refusal(peak_value, thr_det, lag_index, win, cp, early, pairs, own_first, own_last,
-                      (left_found, right_found))
+                      (left_usable, right_usable))
     if refused is not None:
         result.update(refused=refused)
         return result
 
     timing = base + (pairs - 1) * delta + decided - (n - 1)
-    if lag_index < 0:
+    entry, clamp = lag_read(lag_index, peak_allowance)
+    if clamp:
         flags |= 1 << 9
-    result.update(found=True, timing=timing, lags=lag_sum[max(lag_index, 0)], flags=flags)
+    result.update(found=True, timing=timing, lags=lag_sum[entry], flags=flags, lag_entry=entry)
     return result

@@ -63,7 +63,9 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     second = total.copy()
     second[half:] -= total[:-half]
     curve = np.zeros(length)
-    lag_sum = np.zeros((win, 3), dtype=complex)
+    peak_allowance, early = fixed_dcor.allowances(cp, span, lead)
+    # lags recorded from the peak region's first index span - g to the window's last one
+    lag_sum = np.zeros((win + peak_allowance, 3), dtype=complex)
     index = np.arange(length)
     own = []
     for k in range(pairs):
@@ -73,10 +75,9 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
         values[delivered] = second[positions[delivered]]
         own.append(values)
         curve += values
-        window_positions = positions[span:span + win]
-        window_delivered = delivered[span:span + win]
+        window_positions = positions[span - peak_allowance:span + win]
+        window_delivered = delivered[span - peak_allowance:span + win]
         lag_sum[window_delivered] += lags[window_positions[window_delivered]]
-    peak_allowance, early = fixed_dcor.allowances(cp, span, lead)
     ip = fixed_dcor.peak_index(curve, span - peak_allowance, span + win - 1 + peak_allowance, delivered)
     peak = 0.0 if ip is None else curve[ip]
     ip = span - peak_allowance if ip is None else ip
@@ -84,18 +85,19 @@ def decide(metric, lags, first_time, open_time, nlog2, cp, win, pairs, space, sp
     result = dict(found=False, peak=peak / (pairs * half), curve=curve, ip=ip, refused=None)
     if peak < thr_det:
         return result
-    left, right, left_found, right_found = fixed_dcor.edge_search(curve, ip, span, x * peak, y * peak, delivered)
+    left, right, left_usable, right_usable = fixed_dcor.edge_search(curve, ip, span, x * peak, y * peak, delivered)
     own_first, own_last = own_bits(own[0][ip]), own_bits(own[-1][ip])
     decided = ((left + right) >> 1) - backoff
     lag_index = decided - span
     result.update(left=left, right=right, decided=decided, lag_index=lag_index, e0=own_first, el=own_last)
     refused = fixed_dcor.refusal(peak, thr_det, lag_index, win, cp, early, pairs, own_first, own_last,
-                                 (left_found, right_found))
+                                 (left_usable, right_usable))
     if refused is not None:
         result.update(refused=refused)
         return result
-    result.update(found=True, timing=base + (pairs - 1) * delta + decided - (n - 1),
-                  lags=lag_sum[max(lag_index, 0)])
+    entry, clamp = fixed_dcor.lag_read(lag_index, peak_allowance)
+    result.update(found=True, timing=base + (pairs - 1) * delta + decided - (n - 1), lags=lag_sum[entry],
+                  lag_entry=entry, window_clamp=clamp)
     return result
 
 
