@@ -190,9 +190,11 @@ def dcor(first_time, metric, lags, cfg):
             curve[i] += s_at(base + k * delta + i)
     # own terms: bit length of pass 0's term (zero where pass 0 was never delivered) and of the last pass's
     first_bits = [s_at(base + i).bit_length() for i in range(length)]
-    lag_acc = [[0] * 6 for _ in range(win)]
+    # the lag record covers lag indices -g .. W'-1, the peak region's left allowance included
+    allowance = min(cp, span - 1)
+    lag_acc = {j: [0] * 6 for j in range(-allowance, win)}
     for k in range(pairs):
-        for j in range(win):
+        for j in lag_acc:
             values = lag_at(base + k * delta + span + j)
             for part in range(6):
                 lag_acc[j][part] += values[part]
@@ -201,7 +203,6 @@ def dcor(first_time, metric, lags, cfg):
     thr_det = cfg["thresh"] * kcp
     last_base = base + (pairs - 1) * delta
     delivered = [first_time <= last_base + i < stop for i in range(length)]
-    allowance = min(cp, span - 1)
     early = min(cp // 2, cfg["lead"] + REACH_EARLY)
     region = range(span - allowance, span + win + allowance)
     region_delivered = [i for i in region if delivered[i]]
@@ -226,9 +227,11 @@ def dcor(first_time, metric, lags, cfg):
     # right edge while the last pass streams, left edge by the backward scan clamped at index 0
     right_limit = frac_of(cfg["edge_y"], peak)
     right, right_found = peak_index + span, False
+    searched_to = peak_index
     for i in range(peak_index + 1, min(peak_index + span, length - 1) + 1):
         if not delivered[i]:
             break
+        searched_to = i
         if curve[i] < right_limit:
             right, right_found = i, True
             break
@@ -248,18 +251,24 @@ def dcor(first_time, metric, lags, cfg):
     last_term = s_at(last_base + peak_index).bit_length()
     in_region = -(early + cp // 2) <= lag_index <= win - 1
     own_terms = pairs == 1 or abs(first_term - last_term) <= PASS_SPREAD
-    # a window whose edge search ends without an edge is refused, whatever its midpoint
-    edges = left_found and right_found
+    # A search without an edge stands at its span limit, unless the left scan was clamped at index 0 or the
+    # right search ran out of delivered positions before ip + span; then the window is refused.
+    left_clamped = not left_found and peak_index - span < 0
+    right_cut = not right_found and searched_to < peak_index + span
+    edges = not (left_clamped or right_cut)
     result.update(left=left, right=right, left_found=left_found, right_found=right_found, decided=decided,
                   lag_index=lag_index, backoff=z, first_term=first_term, last_term=last_term,
-                  in_region=in_region, own_terms=own_terms, edges=edges)
+                  in_region=in_region, own_terms=own_terms, edges=edges, left_clamped=left_clamped,
+                  right_cut=right_cut)
     if not (edges and in_region and own_terms):
         result.update(found=False, timing=0, lags=[0] * 6, flags=flags)
         return result
-    if lag_index < 0:
+    # read at max(j, -g); window_clamp only below the record
+    lag_read = max(lag_index, -allowance)
+    if lag_index < -allowance:
         flags |= 1 << 9
-    result.update(found=True, timing=last_base + decided - (n - 1), lags=lag_acc[max(lag_index, 0)],
-                  flags=flags)
+    result.update(found=True, timing=last_base + decided - (n - 1), lags=lag_acc[lag_read], flags=flags,
+                  lag_read=lag_read, lags_at_open=lag_acc[0] if win > 0 else None)
     return result
 
 

@@ -146,8 +146,8 @@ def build(case, seed):
         windows.append(Window(1, 10, 64, 128, dp - 64, 30, backoff=calibrated_backoff(10, 64, seed),
                               truth=(time0 + s0, time0 + s0 + 64)))
     elif case == "span_bound":
-        # a short span register bounds both edge searches, and the backward scan runs its full length
-        # without an edge, so the window is refused
+        # a short span register bounds both edge searches, which end at their span limits without an
+        # edge inside the range, so the window is found with the midpoint on its peak
         length = 7000
         signal = np.zeros((4, length), complex)
         s0 = 2500
@@ -473,12 +473,16 @@ def step_gain(samples, offset, chain, at, codes):
 
 
 class Scene:
-    """One burst and the window armed for it, laid out from index origin."""
+    """One burst and the window armed for it, laid out from index origin.
 
-    def __init__(self, key, window, burst_at, pairs=1, spacing=2, offset=0.0, want=None):
+    noise: None, or the rms of white noise over the burst's pair 0 only (its first spacing of samples).
+    """
+
+    def __init__(self, key, window, burst_at, pairs=1, spacing=2, offset=0.0, want=None, noise=None):
         self.key, self.window, self.burst_at = key, window, burst_at
         self.pairs, self.spacing, self.offset = pairs, spacing, offset
         self.want = want or {}
+        self.noise = noise
 
 
 def render(scenes, length, table, time0):
@@ -487,6 +491,13 @@ def render(scenes, length, table, time0):
         window = scene.window
         place_burst(signal, np.random.default_rng(scene.key), table, window.nlog2, window.cp, scene.burst_at,
                     pairs=scene.pairs, spacing=scene.spacing, ndata=1, offset=scene.offset, time0=time0)
+        if scene.noise:
+            # the same noise shape at every rms, so a search over the rms is deterministic
+            count = scene.spacing * ((1 << window.nlog2) + window.cp)
+            shape = np.random.default_rng(scene.key + 7).normal(size=(2, count))
+            stop = min(length, scene.burst_at + count)
+            signal[0, scene.burst_at:stop] += ((shape[0] + 1j * shape[1]) * scene.noise / np.sqrt(2))[
+                :stop - scene.burst_at]
     return signal
 
 
@@ -536,6 +547,45 @@ def place_for_lag(scene, table, time0, target):
         while at in tried:
             at += 1 if step > 0 else -1
     raise SystemExit(f"no burst position gives lag index {target}: tried {tried}")
+
+
+def place_for_peak(scene, table, time0, target):
+    """Move the scene's burst until the window's peak lies at curve index target. The maximum of a flat top
+    can skip an index, so other carrier offsets are tried too."""
+    tried = {}
+    start, offset = scene.burst_at, scene.offset
+    for attempt in range(8):
+        scene.offset = offset + 0.13 * attempt
+        at = start
+        tried = {}
+        for _ in range(12):
+            scene.burst_at = at
+            ip = scene_result(scene, table, time0)["decision"]["peak_index"]
+            if ip is None:
+                raise SystemExit(f"burst at {at}: the window sees no peak")
+            tried[at] = ip
+            if ip == target:
+                scene.want["ip"] = target
+                return scene
+            step = target - ip
+            at += step
+            while at in tried:
+                at += 1 if step > 0 else -1
+    raise SystemExit(f"no burst position gives peak index {target}: tried {tried}")
+
+
+def place_for_spread(scene, table, time0, spread):
+    """Raise the noise over pair 0 until the own terms at the peak lie exactly spread bits apart, with both
+    edge searches usable and j inside the binding region."""
+    for step in range(120):
+        scene.noise = 40.0 * 1.05 ** step
+        decision = scene_result(scene, table, time0)["decision"]
+        if decision.get("first_term") is None or not (decision["edges"] and decision["in_region"]):
+            continue
+        if abs(decision["first_term"] - decision["last_term"]) == spread:
+            scene.want["spread"] = spread
+            return scene
+    raise SystemExit(f"no noise level gives own terms {spread} bits apart")
 
 
 def place_for_edge(scene, table, time0, near):
@@ -626,8 +676,9 @@ def binding(case, seed, table, time0):
 
     if case == "bind_left":
         # long lead, so a = CP/2 = 16: a curve peaking 8 positions before the opening is found and timed
-        # inside its CP from its own flanks, one 24 before the opening lies beyond O - a and is refused
-        for ctx, position, want in ((0, -8, dict(found=True, peak="left", clamp=True)),
+        # inside its CP from its own flanks, with its lags read at its own j >= -g (no clamp), and one 24
+        # before the opening lies beyond O - a and is refused
+        for ctx, position, want in ((0, -8, dict(found=True, peak="left", clamp=False, lags_differ=True)),
                                     (1, -24, dict(found=False, refused="region", peak="left"))):
             window = on_time(ctx, 8, 32, 128, 1000)
             scene = add(Scene(0, window, burst_index(window, position), offset=0.4 - ctx, want=want))
@@ -696,11 +747,59 @@ def binding(case, seed, table, time0):
         scene = add(Scene(0, window, burst_index(window, -14), offset=-2.5,
                           want=dict(found=True, left_near=4)))
         place_for_edge(scene, table, time0, 4)
+    elif case == "bind_cut_span":
+        # N = 1,024, CP = 128, SPAN = 64 with the edge fractions 0.25 and 0.15 of back-to-back scenes, so that
+        # no search finds an edge within its span: a peak inside the window is found with the midpoint on
+        # it. A peak on the opening (ip = span) has its left scan end at index 0 unclamped and is found, one
+        # position earlier the scan is clamped and the window refused. A peak on the window's last position
+        # has its right search reach ip + span = L - 1 and is found, one position later it is cut and refused.
+        n, cp, span = 1024, 128, 64
+        for ctx, peak, want in ((0, None, dict(found=True, at_limit=("left", "right"), mid_on_peak=True)),
+                                (1, span, dict(found=True, at_limit=("left", "right"), mid_on_peak=True)),
+                                (2, span - 1, dict(found=False, refused="edges", missing="left")),
+                                (3, span + 255, dict(found=True, at_limit=("left", "right"), mid_on_peak=True)),
+                                (4, span + 256, dict(found=False, refused="edges", missing="right", cut=True))):
+            window = on_time(ctx, 10, cp, 256, 1000, span=span, edge_x=0x4000, edge_y=0x2666)
+            position = 100 if peak is None else peak - span
+            scene = add(Scene(0, window, burst_index(window, position), offset=0.45 * ctx - 1.2, want=want))
+            if peak is not None:
+                place_for_peak(scene, table, time0, peak)
+                cursor = scene_stop(scene, table, time0)
+            if want["found"]:
+                truth(scene)
+                scene.want["inside"] = True
+    elif case == "bind_lag_record":
+        # The lag record starts g positions before the opening. N = 256, CP = 32 and a long lead (a = 16):
+        # with the default span (g = CP = 32) bursts decided at j = -1 and j = -32 read their lags there,
+        # without the clamp; with SPAN = 24 (g = 23) j = -23 reads its own entry, and j = -24 and -32 read
+        # entry -23 and set window_clamp. A back-off of 40 keeps those peaks clear of index 0.
+        for ctx, span, target, clamp in ((0, 0, -1, False), (1, 0, -32, False), (2, 24, -23, False),
+                                         (3, 24, -24, True), (4, 24, -32, True)):
+            backoff = RESET_BACKOFF if span == 0 else backoff_word(40, 8, 32)
+            window = on_time(ctx, 8, 32, 64, 1000, span=span, backoff=backoff)
+            allowance = 32 if span == 0 else 23
+            scene = Scene(0, window, burst_index(window, target + 16), offset=0.6 * ctx - 1.1,
+                          want=dict(found=True, clamp=clamp, lag_read=max(target, -allowance),
+                                    allowance=allowance, lags_differ=True))
+            add(scene, target)
+    elif case == "bind_pass_spread":
+        # K = 2 aligned windows whose burst has noise over pair 0 only: own terms exactly
+        # MCH_PASS_SPREAD = 3 bits apart are found, 4 bits apart refused
+        for ctx, spread in ((0, 3), (1, 4)):
+            window = on_time(ctx, 8, 32, 64, 300, pairs=2, spacing=2)
+            want = dict(found=True) if spread <= acq_ref.PASS_SPREAD else dict(found=False, refused="own")
+            scene = add(Scene(0, window, burst_index(window, 20), pairs=2, spacing=2, offset=0.8 - ctx,
+                              want=want, noise=40.0))
+            place_for_spread(scene, table, time0, spread)
+            cursor = scene_stop(scene, table, time0)
+            if spread <= acq_ref.PASS_SPREAD:
+                truth(scene)
     elif case in ("bind_far_span64", "bind_far_span16"):
         # N = 1,024, CP = 128, W = 256: noiseless bursts 300 and 600 positions before the opening of an
         # on-time window (lead 1,000) and of a late one, and 145 and 345 positions after the end of an
-        # on-time window. The span limit no longer stands in for a missing edge, so every one is refused;
-        # the ones that the fall-back edges bound outside their CP are marked
+        # on-time window. Each peak lies at an end of the peak region, where its search without an edge is
+        # clamped at index 0 or cut at the last position, so every one is refused. The ones that the older
+        # fall-back edges bound outside their CP are marked
         span = int(case[len("bind_far_span"):])
         n, cp = 1024, 128
         bound = FAR_BOUND[span]
@@ -775,7 +874,7 @@ def binding(case, seed, table, time0):
 
 
 BINDING_CASES = ("bind_left", "bind_right", "bind_lag_left", "bind_lag_right", "bind_small_lead", "bind_span",
-                 "bind_scan_zero", "bind_far_span64", "bind_far_span16", "bind_sweep_span16", "bind_sweep_span64",
+                 "bind_scan_zero", "bind_cut_span", "bind_lag_record", "bind_pass_spread", "bind_far_span64", "bind_far_span16", "bind_sweep_span16", "bind_sweep_span64",
                  "bind_sweep_span128", "bind_pairs_k2", "bind_pairs_k3",
                  "bind_pairs_k4", "bind_pairs_k5", "bind_pass0_masked")
 # bursts of the far cases that the span limit and index 0 standing in for missing edges bound outside their CP
@@ -794,6 +893,10 @@ def check_binding(case, results, time0):
                     allowance=decision["allowance"], searched=win, ip=ip,
                     first_term=decision.get("first_term"), last_term=decision.get("last_term"))
         problems = []
+        if want.get("inside"):
+            lo, hi = result["window"].truth
+            if not (decision["found"] and lo <= decision["timing"] <= hi):
+                problems.append("not found inside its CP")
         if want.get("bound_inside"):
             lo, hi = result["window"].truth
             if decision["found"] and not lo <= decision["timing"] <= hi:
@@ -807,7 +910,7 @@ def check_binding(case, results, time0):
             where = "left" if ip < span else ("right" if ip > span + win - 1 else "window")
             if where != want["peak"]:
                 problems.append(f"peak index {ip} lies in the {where} part, expected {want['peak']}")
-        if "clamp" in want and decision["found"] and bool(decision["flags"] >> 9 & 1) != want["clamp"]:
+        if "clamp" in want and (not decision["found"] or bool(decision["flags"] >> 9 & 1) != want["clamp"]):
             problems.append("window_clamp differs")
         refused = want.get("refused")
         if refused == "region" and (not decision.get("edges") or decision.get("in_region", True)):
@@ -817,12 +920,30 @@ def check_binding(case, results, time0):
             problems.append(f"not refused by the own-term check alone (lag {seen['lag']}, terms "
                             f"{seen['first_term']} and {seen['last_term']})")
         if refused == "edges" and decision.get("edges", True):
-            problems.append("both edges found")
+            problems.append("no edge search clamped at index 0 or cut at the last position")
         missing = want.get("missing")
-        if missing == "left" and (decision.get("left_found", True) or not decision.get("right_found")):
-            problems.append("not refused by a missing left edge alone")
-        if missing == "right" and (decision.get("right_found", True) or not decision.get("left_found")):
-            problems.append("not refused by a missing right edge alone")
+        if missing == "left" and (not decision.get("left_clamped") or decision.get("right_cut", True)):
+            problems.append("not refused by a left scan clamped at index 0 alone")
+        if missing == "right" and (not decision.get("right_cut") or decision.get("left_clamped", True)):
+            problems.append("not refused by a right search cut at the last position alone")
+        # a search without an edge at its span limit: (side, found at the limit)
+        for side in want.get("at_limit", ()):
+            limit = ip - span if side == "left" else ip + span
+            if decision.get(side + "_found", True) or decision.get(side) != limit:
+                problems.append(f"the {side} search does not end at its span limit {limit} without an edge")
+        if want.get("mid_on_peak") and decision.get("decided") is not None \
+                and (decision["left"] + decision["right"]) >> 1 != ip:
+            problems.append(f"midpoint {(decision['left'] + decision['right']) >> 1} is not the peak index {ip}")
+        if "ip" in want and ip != want["ip"]:
+            problems.append(f"peak index {ip}, expected {want['ip']}")
+        if "lag_read" in want and decision["found"] and decision["lag_read"] != want["lag_read"]:
+            problems.append(f"lags read at {decision['lag_read']}, expected {want['lag_read']}")
+        if want.get("lags_differ") and decision["found"] and decision["lags"] == decision["lags_at_open"]:
+            problems.append("the lags at the decided position equal those at the opening")
+        if "spread" in want and decision.get("first_term") is not None \
+                and abs(decision["first_term"] - decision["last_term"]) != want["spread"]:
+            problems.append(f"own terms {decision['first_term']} and {decision['last_term']}, "
+                            f"expected {want['spread']} bits apart")
         if want.get("cut") and not (ip is not None and ip + span > decision["length"] - 1):
             problems.append("the right search is not cut at the last position")
         if "left_near" in want and not (decision.get("left_found") and decision["left"] <= want["left_near"]):
@@ -838,8 +959,7 @@ def check_binding(case, results, time0):
             problems.append("the peak's pass-0 entry was delivered")
         if want.get("masked_before") and not (decision["base"] < first_time <= decision["base"] + (ip or 0)):
             problems.append("pass 0 has no masked position before a delivered peak")
-        if want.get("scan_zero") and not (ip is not None and ip < span and ip - span <= 0
-                                          and not decision["left_found"]):
+        if want.get("scan_zero") and not (ip is not None and ip < span and not decision["left_found"]):
             problems.append("the left scan does not run down to index 0 without an edge")
         if problems:
             raise SystemExit(f"{case} window {index}: " + "; ".join(problems))
@@ -997,8 +1117,11 @@ def main():
     if case == "floor_edge" and (above != [True, False] or any(found)):
         raise SystemExit(f"floor_edge: windows above the threshold {above} and found {found}, expected the first "
                          f"above it and neither found")
-    if case == "span_bound" and (found[0] or results[0]["decision"].get("edges", True)):
-        raise SystemExit("span_bound: the window must search both edges to the span limit and be refused")
+    if case == "span_bound":
+        decision = results[0]["decision"]
+        if not (found[0] and not decision["left_found"] and not decision["right_found"]
+                and decision["left"] + decision["right"] == 2 * decision["peak_index"]):
+            raise SystemExit("span_bound: the window must search both edges to the span limit and be found on its peak")
     if case == "late_extent" and (found != [False, True] or [r["late"] for r in results] != [1, 1]):
         raise SystemExit(f"late_extent: windows found {found}, expected a time-out and then a detection")
     if case == "odd_window" and not all(found):
@@ -1008,12 +1131,17 @@ def main():
     if case in BINDING_CASES:
         check_binding(case, results, time0)
     if case.startswith("bind_sweep_span"):
-        # SPAN = 128 binds the bursts in its window; 16 and 64 are shorter than the curve's flanks down to the
-        # reset edge fractions, so every burst is refused
+        # every span binds bursts in its window and refuses some far outside it because their search without an
+        # edge was clamped at index 0 or cut at the last position; SPAN = 16 is shorter than the curve's flanks
+        # down to the reset edge fractions, so it binds on the peak with both searches at their span limits
         refused_edges = sum(r["decision"]["above"] and not r["decision"].get("edges", True) for r in results)
-        if any(found) != (results[0]["decision"]["span"] >= 128) or not refused_edges:
-            raise SystemExit(f"{case}: {sum(found)} bursts bound and {refused_edges} refused for a missing edge")
-        print(f"{case}: {sum(found)} of {len(found)} bursts bound, {refused_edges} refused for a missing edge")
+        at_limit = sum(r["decision"]["found"] and not r["decision"]["left_found"] and not r["decision"]["right_found"]
+                       for r in results)
+        if not any(found) or not refused_edges or (results[0]["decision"]["span"] == 16 and not at_limit):
+            raise SystemExit(f"{case}: {sum(found)} bursts bound ({at_limit} at both span limits) and "
+                             f"{refused_edges} refused for a missing edge")
+        print(f"{case}: {sum(found)} of {len(found)} bursts bound ({at_limit} at both span limits), "
+              f"{refused_edges} refused for a missing edge")
 
     with open(os.path.join(out, "samples.hex"), "w") as handle:
         for index in range(length):
