@@ -6,6 +6,7 @@ bind mch_dcor mch_dcor_chk u_dcor_chk (
     .dcor_met_time(dcor_met_time),
     .dcor_met_first(dcor_met_first),
     .dcor_met_metric(dcor_met_metric),
+    .dcor_met_lags(dcor_met_lags),
     .dcor_arm_valid(dcor_arm_valid),
     .dcor_arm_ctx(dcor_arm_ctx),
     .dcor_arm_open(dcor_arm_open),

@@ -1,5 +1,5 @@
 // Bound checker of the double correlator: window life cycle, one hold and one decision per arm,
-// and every decision against a curve rebuilt from the metric beats at the unit's ports
+// and every decision against a curve and lag record rebuilt from the beats at the unit's ports
 module mch_dcor_chk (
     clk,
     rst_n,
@@ -7,6 +7,7 @@ module mch_dcor_chk (
     dcor_met_time,
     dcor_met_first,
     dcor_met_metric,
+    dcor_met_lags,
     dcor_arm_valid,
     dcor_arm_ctx,
     dcor_arm_open,
@@ -35,6 +36,7 @@ module mch_dcor_chk (
 
   localparam integer Entries = 1 << (MCH_ACQ_CURVE_AW + 1);
   localparam integer History = 1024;
+  localparam integer LagEntries = 4096;
 
   input wire clk;
   input wire rst_n;
@@ -42,6 +44,7 @@ module mch_dcor_chk (
   input wire [MCH_TIME_W-1:0] dcor_met_time;
   input wire dcor_met_first;
   input wire [MCH_MET_W-1:0] dcor_met_metric;
+  input wire [3*MCH_CPLX_W-1:0] dcor_met_lags;
   input wire dcor_arm_valid;
   input wire [MCH_CTX_W-1:0] dcor_arm_ctx;
   input wire [MCH_TIME_W-1:0] dcor_arm_open;
@@ -179,6 +182,8 @@ module mch_dcor_chk (
   longint curve[Entries];
   int curve_pass[Entries];
   int first_bits[Entries];
+  longint lag_sum[LagEntries][6];
+  int lag_pass[LagEntries];
 
   bit have_peak;
   longint peak;
@@ -187,6 +192,7 @@ module mch_dcor_chk (
   int peak_last_bits;
   bit right_found;
   int right_index;
+  int last_index;
   bit pass_ended;
   longint cycle;
   longint end_cycle;
@@ -205,6 +211,8 @@ module mch_dcor_chk (
     int cp_coef;
     longint start;
     int win;
+    int entry;
+    longint part;
     if (!rst_n) begin
       armed <= 1'b0;
       configured <= 1'b0;
@@ -221,11 +229,13 @@ module mch_dcor_chk (
         pass_ended <= 1'b0;
         have_peak <= 1'b0;
         right_found <= 1'b0;
+        last_index <= -1;
         ctx <= dcor_arm_ctx;
         opening <= longint'(dcor_arm_open);
         late <= dcor_arm_late;
         lead <= int'(dcor_arm_lead);
         for (int i = 0; i < Entries; i++) curve_pass[i] <= -1;
+        for (int i = 0; i < LagEntries; i++) lag_pass[i] <= -1;
       end else if (dcor_abort_valid && dcor_abort_ctx == ctx) begin
         armed <= 1'b0;
       end else if (dcor_dec_valid) begin
@@ -299,7 +309,19 @@ module mch_dcor_chk (
               if (pass == 0) first_bits[index] = bit_length(term);
               curve[index] = value;
               curve_pass[index] <= pass;
+
+              // lag record from the peak region's first index span - g to the window's last one
+              entry = index - (span - allowance);
+              if (entry >= 0 && index <= span + searched - 1) begin
+                for (int p = 0; p < 6; p++) begin
+                  part = longint'($signed(dcor_met_lags[16*p+:16]));
+                  lag_sum[entry][p] = pass > 0 && lag_pass[entry] == pass - 1 ? lag_sum[entry][p] + part : part;
+                end
+                lag_pass[entry] <= pass;
+              end
+
               if (pass == pairs - 1) begin
+                last_index <= index;
                 if (index >= span - allowance && index <= span + searched - 1 + allowance &&
                     (!have_peak || value > peak)) begin
                   have_peak <= 1'b1;
@@ -332,11 +354,17 @@ module mch_dcor_chk (
     int lag;
     int spread;
     int bound;
+    int read_entry;
     longint limit;
     longint value;
     longint peak_word;
+    longint expected_part;
     bit above;
     bit left_found;
+    bit left_usable;
+    bit right_usable;
+    bit clamp;
+    bit lags_match;
     bit found;
     if (!rst_n) begin
       decisions_checked <= 0;
@@ -348,6 +376,8 @@ module mch_dcor_chk (
       found = 1'b0;
       lag = 0;
       decided = 0;
+      left_usable = 1'b0;
+      right_usable = 1'b0;
       if (above) begin
         floor_index = peak_index - span > 0 ? peak_index - span : 0;
         left = floor_index;
@@ -365,9 +395,23 @@ module mch_dcor_chk (
         decided = ((left + right) >>> 1) - backoff;
         lag = decided - span;
         spread = peak_first_bits - peak_last_bits;
-        // an edge search that ends without an edge refuses the window
-        found = left_found && right_found && lag >= -(early + cp / 2) && lag <= searched - 1 &&
+        // A search without an edge stands at its span limit, unless the left scan was clamped at index 0
+        // or the last pass delivered nothing up to ip + span; either refuses the window.
+        left_usable = left_found || peak_index - span >= 0;
+        right_usable = right_found || last_index >= peak_index + span;
+        found = left_usable && right_usable && lag >= -(early + cp / 2) && lag <= searched - 1 &&
             (pairs == 1 || (spread <= MCH_PASS_SPREAD && -spread <= MCH_PASS_SPREAD));
+      end
+
+      // lags read at max(j, -g), record entry j + g; window_clamp below the record
+      clamp = found && lag < -allowance;
+      read_entry = (lag < -allowance ? -allowance : lag) + allowance;
+      lags_match = 1'b1;
+      if (found) begin
+        for (int p = 0; p < 6; p++) begin
+          expected_part = lag_pass[read_entry] >= 0 ? lag_sum[read_entry][p] : 0;
+          if (longint'($signed(dcor_dec_lags[MCH_LAGACC_W*p+:MCH_LAGACC_W])) != expected_part) lags_match = 1'b0;
+        end
       end
 
       a_decision_found :
@@ -379,8 +423,8 @@ module mch_dcor_chk (
             found,
             peak,
             peak_index,
-            left_found,
-            right_found,
+            left_usable,
+            right_usable,
             left,
             right,
             lag,
@@ -396,8 +440,12 @@ module mch_dcor_chk (
         );
 
       a_decision_flags :
-      assert (dcor_dec_flags[MCH_FLAG_WINDOW_CLAMP] == (found && lag < 0) && dcor_dec_flags[0] == late)
-      else $error("dcor: flags %0h, lag index %0d", dcor_dec_flags, lag);
+      assert (dcor_dec_flags[MCH_FLAG_WINDOW_CLAMP] == clamp && dcor_dec_flags[0] == late)
+      else $error("dcor: flags %0h, lag index %0d, peak allowance %0d", dcor_dec_flags, lag, allowance);
+
+      a_decision_lags :
+      assert (found != dcor_dec_found || lags_match)
+      else $error("dcor: lags %0h not those of record entry %0d (lag index %0d)", dcor_dec_lags, read_entry, lag);
 
       a_decision_peak :
       assert (longint'(dcor_dec_peak) == peak_word)
