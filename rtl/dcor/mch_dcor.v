@@ -3,9 +3,10 @@
 // last pass tracks the peak and the right edge as it streams; a backward scan of the stored
 // curve then finds the left edge, and the timing is the edge midpoint less the back-off.
 // Positions the stream never delivered are masked to zero instead of being written. A window
-// is found only when both edges cross their fractions, the decided lag index lies in the
-// binding region and, for K > 1, the first and last passes' own terms at the peak are of
-// similar size, which pass 0 leaves as a bit length beside every curve entry.
+// is found only when neither edge search was cut short of its span limit without an edge, the
+// decided lag index lies in the binding region and, for K > 1, the first and last passes' own
+// terms at the peak are of similar size, which pass 0 leaves as a bit length beside every curve
+// entry.
 module mch_dcor (
     clk,
     rst_n,
@@ -220,10 +221,10 @@ module mch_dcor (
   wire [MCH_ACQ_E0_W-1:0] peak_own_first;
   wire [MCH_ACQ_E0_W-1:0] peak_own_last;
   wire [IdxW-1:0] right_index;
-  wire right_crossed;
+  wire right_cut;
   wire left_found;
   wire [IdxW-1:0] left_index;
-  wire left_crossed;
+  wire left_cut;
 
   // decision
   reg [2:0] mid_step_q;
@@ -796,10 +797,10 @@ module mch_dcor (
       .edge_own_first(peak_own_first),
       .edge_own_last(peak_own_last),
       .edge_right(right_index),
-      .edge_right_crossed(right_crossed),
+      .edge_right_cut(right_cut),
       .edge_left_found(left_found),
       .edge_left(left_index),
-      .edge_left_crossed(left_crossed)
+      .edge_left_cut(left_cut)
   );
 
   // bit lengths of the first and last passes' own terms at the peak
@@ -838,7 +839,7 @@ module mch_dcor (
     region_ok_q <= (lag_pos_q >= lag_low_q) && (lag_pos_q < $signed({4'b0000, win_q}));
     spread_ok_q <= (pairs_q == 3'd1) || ((own_first_wide <= own_last_wide + PassSpread) &&
                                          (own_last_wide <= own_first_wide + PassSpread));
-    accept_q <= region_ok_q && spread_ok_q && left_crossed && right_crossed;
+    accept_q <= region_ok_q && spread_ok_q && !left_cut && !right_cut;
     // The carry out of the low word is bit 32 alone, so the offset's sign must not reach it.
     timing_low_q <= {1'b0, timing_base_q[31:0]} +
                     {1'b0, {(32 - IdxW - 2) {decided_q[IdxW+1]}}, decided_q};
@@ -942,7 +943,7 @@ module mch_dcor (
     end
   end
 
-  // A peak at or above the threshold is refused when an edge search ran out, the burst lies
+  // A peak at or above the threshold is refused when an edge search was cut, the burst lies
   // outside the binding region or one of the passes saw no pair of it. The checks settle in the
   // midpoint steps, long before the decision.
   assign dec_found = found_q && accept_q;

@@ -2,8 +2,9 @@
 // peak over the peak region, the right edge (restarted whenever the peak moves) and the first
 // threshold crossing for the hold, and keeps the first and last passes' own-term bit lengths
 // at the peak. After the pass a backward scan of the stored curve, one word of two positions
-// per cycle, finds the left edge. Each edge says whether the curve really crossed its fraction
-// or the search ran out at its limit.
+// per cycle, finds the left edge. An edge search that ends without a crossing takes its span
+// limit, and each edge says whether its search was cut short of that limit instead: the left
+// scan by index 0, the right search by the end of the last pass.
 module mch_dcor_edge (
     clk,
     rst_n,
@@ -40,10 +41,10 @@ module mch_dcor_edge (
     edge_own_first,
     edge_own_last,
     edge_right,
-    edge_right_crossed,
+    edge_right_cut,
     edge_left_found,
     edge_left,
-    edge_left_crossed
+    edge_left_cut
 );
 
   `include "mch_all.vh"
@@ -89,10 +90,10 @@ module mch_dcor_edge (
   output wire [OwnW-1:0] edge_own_first;
   output wire [OwnW-1:0] edge_own_last;
   output wire [IdxW-1:0] edge_right;
-  output wire edge_right_crossed;
+  output wire edge_right_cut;
   output wire edge_left_found;
   output wire [IdxW-1:0] edge_left;
-  output wire edge_left_crossed;
+  output wire edge_left_cut;
 
   // curve stream E0 .. E2
   reg e0_valid;
@@ -131,7 +132,7 @@ module mch_dcor_edge (
   reg [OwnW-1:0] peak_own_last_q;
   reg [MCH_ACQ_T_W-1:0] thr_right_q;
   reg right_found_q;
-  reg right_crossed_q;
+  reg right_cut_q;
   reg [IdxW-1:0] right_q;
   reg hold_sent_q;
   reg hold_valid_q;
@@ -142,6 +143,7 @@ module mch_dcor_edge (
   reg [MCH_ACQ_T_W-1:0] thr_left_q;
   reg [2:0] prep_count_q;
   reg [IdxW-1:0] scan_low_q;
+  reg scan_clamped_q;
   reg [MCH_ACQ_CURVE_AW-1:0] scan_addr_q;
   reg [MCH_ACQ_CURVE_AW-1:0] scan_stop_q;
   reg scan_issue_q;
@@ -228,7 +230,7 @@ module mch_dcor_edge (
       peak_own_last_q <= {OwnW{1'b0}};
       thr_right_q <= {MCH_ACQ_T_W{1'b0}};
       right_found_q <= 1'b0;
-      right_crossed_q <= 1'b0;
+      right_cut_q <= 1'b0;
       right_q <= {IdxW{1'b0}};
       hold_sent_q <= 1'b0;
       hold_valid_q <= 1'b0;
@@ -237,7 +239,7 @@ module mch_dcor_edge (
       have_peak_q <= 1'b0;
       peak_q <= {MCH_ACQ_T_W{1'b0}};
       right_found_q <= 1'b0;
-      right_crossed_q <= 1'b0;
+      right_cut_q <= 1'b0;
       hold_sent_q <= 1'b0;
       hold_valid_q <= 1'b0;
       pass_done <= 1'b0;
@@ -258,21 +260,26 @@ module mch_dcor_edge (
           peak_own_last_q <= ed_own_last[YDelay-1];
           thr_right_q <= yfrac_e2;
           right_found_q <= 1'b0;
-          right_crossed_q <= 1'b0;
-        end else if (have_peak_q && !right_found_q &&
-                     ((e2_value < thr_right_q) || (e2_index == peak_idx_span_q))) begin
-          right_found_q <= 1'b1;
-          right_crossed_q <= e2_value < thr_right_q;
-          right_q <= e2_index;
+          right_cut_q <= 1'b0;
+        end else if (have_peak_q && !right_found_q) begin
+          // span limit, also when a jump in the beat times skipped ip + span itself
+          if (e2_index >= peak_idx_span_q) begin
+            right_found_q <= 1'b1;
+            right_q <= peak_idx_span_q;
+          end else if (e2_value < thr_right_q) begin
+            right_found_q <= 1'b1;
+            right_q <= e2_index;
+          end
         end
       end
       if (e2_valid && !pass_done && (ed_past[YDelay-1] ||
                                      (ed_last[YDelay-1] && ed_end[YDelay-1]))) begin
         pass_done <= 1'b1;
       end
+      // the pass ended before ip + span, so the right search was cut
       if (pass_done && !right_found_q) begin
         right_found_q <= 1'b1;
-        right_crossed_q <= 1'b0;
+        right_cut_q <= 1'b1;
         right_q <= peak_idx_span_q;
       end
     end
@@ -292,6 +299,7 @@ module mch_dcor_edge (
       scan_addr_q <= {MCH_ACQ_CURVE_AW{1'b0}};
       scan_stop_q <= {MCH_ACQ_CURVE_AW{1'b0}};
       scan_low_q <= {IdxW{1'b0}};
+      scan_clamped_q <= 1'b0;
       scan_valid_q <= 1'b0;
       scan_req_addr_q <= {MCH_ACQ_CURVE_AW{1'b0}};
     end else begin
@@ -300,9 +308,10 @@ module mch_dcor_edge (
         if (prep_count_q != 3'd3) begin
           prep_count_q <= prep_count_q + 1'b1;
         end
-        scan_low_q   <= span_below(peak_idx_q);
-        scan_addr_q  <= peak_idx_sub_one(peak_idx_q);
-        scan_stop_q  <= scan_word(span_below(peak_idx_q));
+        scan_low_q <= span_below(peak_idx_q);
+        scan_clamped_q <= peak_idx_q < {2'b00, edge_span};
+        scan_addr_q <= peak_idx_sub_one(peak_idx_q);
+        scan_stop_q <= scan_word(span_below(peak_idx_q));
         scan_issue_q <= 1'b1;
       end else begin
         prep_count_q <= 3'd0;
@@ -434,9 +443,9 @@ module mch_dcor_edge (
   assign edge_own_first = peak_own_first_q;
   assign edge_own_last = peak_own_last_q;
   assign edge_right = right_q;
-  assign edge_right_crossed = right_crossed_q;
+  assign edge_right_cut = right_cut_q;
   assign edge_left_found = left_found_q;
   assign edge_left = left_q;
-  assign edge_left_crossed = left_crossed_q;
+  assign edge_left_cut = scan_clamped_q && !left_crossed_q;
 
 endmodule
