@@ -70,7 +70,7 @@ module mch_formal_dcor_bound_props #(
     input wire [IDX_W-1:0] pos_index_s4,
     input wire [2:0] pos_past_late,
     input wire [2:0] pos_inrange_late,
-    input wire [2:0] pos_window_late,
+    input wire [2:0] pos_record_late,
     input wire [2:0] pos_last_late,
     input wire [2:0] pos_end_late,
     input wire [3*IDX_W-1:0] pos_index_late,
@@ -174,10 +174,11 @@ module mch_formal_dcor_bound_props #(
       (state == StScan) || (state == StMid) || (state == StLag) || (state == StFinish);
   wire loaded = geometry_ready || (state == StSetup);
 
-  function automatic in_window;
+  // lag record: from the peak region's low end to the end of the window proper
+  function automatic in_record;
     input [IDX_W-1:0] index;
     begin
-      in_window = (index >= {2'b00, span}) && (index < win_end);
+      in_record = (index >= region_low) && (index < win_end);
     end
   endfunction
 
@@ -400,8 +401,8 @@ module mch_formal_dcor_bound_props #(
       // window flags along the stream
       if (geometry_ready) begin
         for (k = 0; k < 3; k = k + 1) begin
-          if (pos_valid[4+k] && pos_window_late[k]) begin
-            assert (in_window(pos_index_late[k*IDX_W+:IDX_W]));
+          if (pos_valid[4+k] && pos_record_late[k]) begin
+            assert (in_record(pos_index_late[k*IDX_W+:IDX_W]));
           end
         end
         for (k = 1; k < 3; k = k + 1) begin

@@ -66,7 +66,7 @@ bind mch_dcor mch_formal_dcor_bound_props #(
     .pos_index_s4(u_pos.index_s4),
     .pos_past_late({u_pos.past_delay_q, u_pos.past_s5}),
     .pos_inrange_late({u_pos.inrange_delay_q, u_pos.inrange_s5}),
-    .pos_window_late({u_pos.window_delay_q, u_pos.window_s5}),
+    .pos_record_late({u_pos.record_delay_q, u_pos.record_s5}),
     .pos_last_late({u_pos.last_delay_q, u_pos.last_s5}),
     .pos_end_late({u_pos.end_delay_q, u_pos.end_s5}),
     .pos_index_late({u_pos.index_delay_q[1], u_pos.index_delay_q[0], u_pos.index_s5}),

@@ -123,6 +123,7 @@ module mch_dcor (
   reg [MCH_SPAN_W-1:0] peak_margin_q;
   reg [IdxW-1:0] region_low_q;
   reg [IdxW-1:0] region_high_q;
+  reg [IdxW-1:0] lag_len_q;
   reg [MCH_CP_W-1:0] early_q;
   reg signed [IdxW+1:0] lag_low_q;
   reg [MCH_ACQ_KCP_W-1:0] kcp_q;
@@ -234,6 +235,7 @@ module mch_dcor (
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [IdxW+1:0] decided_q;
   reg signed [IdxW+1:0] lag_pos_q;
+  reg signed [IdxW+1:0] lag_rec_q;
   reg [MCH_ACQ_LAG_AW:0] lag_idx_q;
   reg clamp_q;
   reg region_ok_q;
@@ -518,6 +520,7 @@ module mch_dcor (
         3'd2: begin
           region_low_q <= {2'b00, span_q - peak_margin_q};
           region_high_q <= win_last_q + {2'b00, peak_margin_q};
+          lag_len_q <= {2'b00, win_q} + {2'b00, peak_margin_q};
           pass_base_q[0] <= {DposW{1'b0}};
           pass_base_q[1] <= delta_q;
           pass_base_q[2] <= {delta_q[DposW-2:0], 1'b0};
@@ -606,10 +609,11 @@ module mch_dcor (
       .pos_span(span_q),
       .pos_win_end(win_end_q),
       .pos_win_last(win_last_q),
+      .pos_lag_low(region_low_q),
       .pos_out_valid(pos_valid),
       .pos_out_past(pos_past),
       .pos_out_inrange(pos_inrange),
-      .pos_out_window(pos_window),
+      .pos_out_record(pos_window),
       .pos_out_last(pos_last),
       .pos_out_pass_zero(pos_pass_zero),
       .pos_out_end(pos_end),
@@ -714,7 +718,7 @@ module mch_dcor (
     end
   endfunction
 
-  // lag accumulation over the window proper
+  // lag accumulation over the record, from the peak region's low end to the window's end
   assign lag_req = curve_req && pos_window;
 
   mch_acq_pairram #(
@@ -827,15 +831,17 @@ module mch_dcor (
         {{(IdxW + 2 - MCH_ACQ_BO_W) {backoff_q[MCH_ACQ_BO_W-1]}}, backoff_q}
     );
     lag_pos_q <= decided_q - $signed({4'b0000, span_q});
-    // A lag index past the window refuses the window, and its read stays on the last entry.
-    if (lag_pos_q < 0) begin
+    lag_rec_q <= decided_q - $signed({2'b00, region_low_q});
+    // The record entry is j + g. One past the record refuses the window, and its read stays on
+    // the last entry.
+    if (lag_rec_q < 0) begin
       lag_idx_q <= {(MCH_ACQ_LAG_AW + 1) {1'b0}};
-    end else if (lag_pos_q >= $signed({4'b0000, win_q})) begin
-      lag_idx_q <= win_q[MCH_ACQ_LAG_AW:0] - 1'b1;
+    end else if (lag_rec_q >= $signed({2'b00, lag_len_q})) begin
+      lag_idx_q <= lag_len_q[MCH_ACQ_LAG_AW:0] - 1'b1;
     end else begin
-      lag_idx_q <= lag_pos_q[MCH_ACQ_LAG_AW:0];
+      lag_idx_q <= lag_rec_q[MCH_ACQ_LAG_AW:0];
     end
-    clamp_q <= lag_pos_q < 0;
+    clamp_q <= lag_rec_q < 0;
     region_ok_q <= (lag_pos_q >= lag_low_q) && (lag_pos_q < $signed({4'b0000, win_q}));
     spread_ok_q <= (pairs_q == 3'd1) || ((own_first_wide <= own_last_wide + PassSpread) &&
                                          (own_last_wide <= own_first_wide + PassSpread));
@@ -890,7 +896,7 @@ module mch_dcor (
     input [MCH_ACQ_LAG_AW:0] index;
     begin
       lag_written = (first_pass != pairs_q - 1'b1) ||
-                    ({2'b00, index} + {2'b00, span_q} >= first_index);
+                    ({2'b00, index} + region_low_q >= first_index);
     end
   endfunction
 

@@ -15,10 +15,11 @@ module mch_dcor_pos (
     pos_span,
     pos_win_end,
     pos_win_last,
+    pos_lag_low,
     pos_out_valid,
     pos_out_past,
     pos_out_inrange,
-    pos_out_window,
+    pos_out_record,
     pos_out_last,
     pos_out_pass_zero,
     pos_out_end,
@@ -55,10 +56,11 @@ module mch_dcor_pos (
   input wire [MCH_SPAN_W-1:0] pos_span;
   input wire [IdxW-1:0] pos_win_end;
   input wire [IdxW-1:0] pos_win_last;
+  input wire [IdxW-1:0] pos_lag_low;
   output wire pos_out_valid;
   output wire pos_out_past;
   output wire pos_out_inrange;
-  output wire pos_out_window;
+  output wire pos_out_record;
   output wire pos_out_last;
   output wire pos_out_pass_zero;
   output wire pos_out_end;
@@ -87,7 +89,7 @@ module mch_dcor_pos (
   reg [IdxW-1:0] index_s4;
   reg past_s5;
   reg inrange_s5;
-  reg window_s5;
+  reg record_s5;
   reg last_s5;
   reg pass_zero_s5;
   reg end_s5;
@@ -100,7 +102,7 @@ module mch_dcor_pos (
   reg [IdxW-1:0] lag_index_s5;
   reg [1:0] past_delay_q;
   reg [1:0] inrange_delay_q;
-  reg [1:0] window_delay_q;
+  reg [1:0] record_delay_q;
   reg [1:0] last_delay_q;
   reg [1:0] pass_zero_delay_q;
   reg [1:0] end_delay_q;
@@ -110,7 +112,7 @@ module mch_dcor_pos (
   reg [1:0] lag_last_delay_q;
   reg [IdxW-1:0] index_delay_q[0:1];
   reg [IdxW-1:0] index_span_delay_q[0:1];
-  // A window index is below 2^11.
+  // A lag record index is below 2^12.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [IdxW-1:0] lag_index_delay_q[0:1];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -119,8 +121,8 @@ module mch_dcor_pos (
   reg [PassW-1:0] first_pass_q;
   reg [IdxW-1:0] first_index_q;
   reg [PassW-1:0] last_pass_q;
-  reg have_window_q;
-  reg [PassW-1:0] last_window_pass_q;
+  reg have_record_q;
+  reg [PassW-1:0] last_record_pass_q;
 
   wire [Passes-1:0] hit_s3;
   wire [PassW-1:0] first_hit_s3;
@@ -207,11 +209,11 @@ module mch_dcor_pos (
       first_pass_q <= {PassW{1'b0}};
       first_index_q <= {IdxW{1'b0}};
       last_pass_q <= {PassW{1'b0}};
-      have_window_q <= 1'b0;
-      last_window_pass_q <= {PassW{1'b0}};
+      have_record_q <= 1'b0;
+      last_record_pass_q <= {PassW{1'b0}};
     end else if (pos_flush) begin
       have_first_q  <= 1'b0;
-      have_window_q <= 1'b0;
+      have_record_q <= 1'b0;
     end else if (valid_pipe[3] && inrange_s4) begin
       if (!have_first_q) begin
         have_first_q  <= 1'b1;
@@ -219,17 +221,18 @@ module mch_dcor_pos (
         first_index_q <= index_s4;
       end
       last_pass_q <= pass_s4;
-      if (in_window(index_s4)) begin
-        have_window_q <= 1'b1;
-        last_window_pass_q <= pass_s4;
+      if (in_record(index_s4)) begin
+        have_record_q <= 1'b1;
+        last_record_pass_q <= pass_s4;
       end
     end
   end
 
-  function in_window;
+  // The lag record runs from g positions before the opening to the end of the window proper.
+  function in_record;
     input [IdxW-1:0] index;
     begin
-      in_window = (index >= {2'b00, pos_span}) && (index < pos_win_end);
+      in_record = (index >= pos_lag_low) && (index < pos_win_end);
     end
   endfunction
 
@@ -237,25 +240,25 @@ module mch_dcor_pos (
   always @(posedge clk) begin
     past_s5 <= past_s4;
     inrange_s5 <= inrange_s4;
-    window_s5 <= inrange_s4 && in_window(index_s4);
+    record_s5 <= inrange_s4 && in_record(index_s4);
     last_s5 <= pass_s4 == pos_pairs - 1'b1;
     pass_zero_s5 <= pass_s4 == {PassW{1'b0}};
     end_s5 <= (pass_s4 == pos_pairs - 1'b1) && (index_s4 == pos_range - 1'b1);
     old_ok_s5 <= have_first_q && (pass_s4 > first_pass_q) &&
                  ((index_s4 >= first_index_q) || (pass_s4 >= first_pass_q + 3'd2));
     curve_start_s5 <= !have_first_q || (pass_s4 != last_pass_q);
-    lag_start_s5 <= !have_window_q || (pass_s4 != last_window_pass_q);
+    lag_start_s5 <= !have_record_q || (pass_s4 != last_record_pass_q);
     lag_last_s5 <= index_s4 == pos_win_last;
     index_s5 <= index_s4;
     index_span_s5 <= index_s4 + {2'b00, pos_span};
-    lag_index_s5 <= index_s4 - {2'b00, pos_span};
+    lag_index_s5 <= index_s4 - pos_lag_low;
   end
 
   // P6, P7: in step with S
   always @(posedge clk) begin
     past_delay_q <= {past_delay_q[0], past_s5};
     inrange_delay_q <= {inrange_delay_q[0], inrange_s5};
-    window_delay_q <= {window_delay_q[0], window_s5};
+    record_delay_q <= {record_delay_q[0], record_s5};
     last_delay_q <= {last_delay_q[0], last_s5};
     pass_zero_delay_q <= {pass_zero_delay_q[0], pass_zero_s5};
     end_delay_q <= {end_delay_q[0], end_s5};
@@ -274,7 +277,7 @@ module mch_dcor_pos (
   assign pos_out_valid = valid_pipe[6];
   assign pos_out_past = past_delay_q[1];
   assign pos_out_inrange = inrange_delay_q[1];
-  assign pos_out_window = window_delay_q[1];
+  assign pos_out_record = record_delay_q[1];
   assign pos_out_last = last_delay_q[1];
   assign pos_out_pass_zero = pass_zero_delay_q[1];
   assign pos_out_end = end_delay_q[1];
