@@ -9,9 +9,9 @@ curve over the K preamble pairs of the burst. On the last pass it finds the
 peak, a right edge while the curve streams past and a left edge by a short
 backward scan of the stored curve. The timing is the midpoint of the two
 edges less a back-off. A window is found only when the peak reaches the
-threshold, both edges are found, the decided position lies in the window's
-binding region and, for K > 1, the first and last passes both see a pair of
-the burst at the peak. This keeps bursts that lie before or after the window
+threshold, neither edge search is cut short of its span limit without an
+edge, the decided position lies in the window's binding region and, for
+K > 1, the first and last passes both see a pair of the burst at the peak. This keeps bursts that lie before or after the window
 from being timed on its flank. The method is the double Schmidl-Cox
 correlation with its fractional edge rule and the averaging over preambles
 of *Timing and frequency synchronization in ultra-high-speed OFDM links*
@@ -36,7 +36,7 @@ dcor_hold_valid     out     1           Pulse at the first threshold crossing of
 dcor_hold_ctx       out     MCH_CTX_W   Its context
 dcor_dec_valid      out     1           Decision pulse, once per armed window
 dcor_dec_ctx        out     MCH_CTX_W   Context of the window
-dcor_dec_found      out     1           Window found: threshold, both edges, burst bound
+dcor_dec_found      out     1           Window found: threshold, edges, burst bound
 dcor_dec_timing     out     64          Timing (see Decision), zero when not found
 dcor_dec_peak       out     16          Mean product at the peak, 12 fraction bits
 dcor_dec_lags       out     3 x 48      Accumulated lags, lag k at [48(k-1) +: 48] as {Q, I}
@@ -143,6 +143,11 @@ window proper is i = span .. span + W' - 1, and the lag index is
 j = i - span. L is at most 8,192 and W' at most 2,048. For K > 1
 the controller guarantees L <= Δ, so passes never overlap.
 
+The lags are recorded from g positions before the opening to the end of the
+window proper, that is i = span - g .. span + W' - 1 or j = -g .. W' - 1,
+where g = min(CP, span - 1) is the peak allowance (see Decision). Record
+entry j + g holds lag index j, and the record has W' + g <= 3,072 entries.
+
 For example, a window with start = 10,000 and W = 1,024 that opens late at
 O = 10,600 has W' = 424 and searches positions 10,600 to 11,023 in pass 0.
 
@@ -182,9 +187,11 @@ any other v is the number of bits up to its leading one, so e0 <= 30. Pass
 length of a position that pass 0 never delivered. The bit length has its
 own register stage ahead of the write-back.
 
-The lag RAM (``mch_ram_sp``, 1,024 words of 2 x 120 bits) accumulates the
-three normalised lags over the window positions in the same way. Each part
-is kept as a 20-bit signed sum, which cannot overflow for K <= 5.
+The lag RAM (``mch_ram_sp``, 2,048 words of 2 x 120 bits, ``MCH_ACQ_LAG_WORDS``)
+accumulates the three normalised lags over the lag record in the same way,
+with the same masking of positions never delivered. Each part is kept as a
+20-bit signed sum, which cannot overflow for K <= 5. On the ASAP7 macros the
+word is tiled from seven 2,048 x 39 macros in one row.
 
 Both RAMs take one read and one write per pair of positions, so the unit
 takes one beat per cycle. Positions come from the beat times. If the sample
@@ -194,9 +201,10 @@ RAMs held before. The controller flags such a burst with ``time_err``.
 A word is written back once its odd entry has passed, or after its even
 entry alone when that entry ends a run, and the odd entry then keeps what
 the word held. Every curve run ends on the odd index L - 1, but a lag run
-ends at j = W' - 1, which is even for an odd W'. The unit therefore marks the
-lag request of that position as the end of its run, so that a window of
-W' = 1, for example, has its one lag entry written in every pass.
+ends at record entry W' + g - 1, which is even when W' + g is odd. The unit
+therefore marks the lag request of j = W' - 1 as the end of its run, so that
+the last entry of a record of odd length (W' = 1 and g = 16, for example) is
+written in every pass.
 
 Last pass
 ---------
@@ -213,14 +221,16 @@ The last pass (k = K-1) sees T(i) = T_(K-1)(i) as it is written. With
   may lie up to g positions outside the window proper.
 * **Right edge.** The right edge R is the first i in ip+1 .. ip + span with
   T(i) < frac(y, T(ip)). The search runs as the curve streams, and restarts
-  whenever the peak moves. Positions after the last one delivered are not
-  searched. When no position qualifies, R = ip + span and the right edge is
-  not found.
+  whenever the peak moves. When no position qualifies, R = ip + span, its
+  span limit. Positions after the last one delivered are not searched, and
+  a search that runs out of them before reaching ip + span without an edge
+  is cut.
 * **Left edge.** After the pass, a backward scan reads the curve from ip-1
   down to max(ip - span, 0), two positions per cycle. The left edge Lf is
   the last i before the peak, that is the largest i in that range with
-  T(i) < frac(x, T(ip)). When no position qualifies, Lf = max(ip - span, 0)
-  and the left edge is not found.
+  T(i) < frac(x, T(ip)). When no position qualifies, Lf = ip - span, its
+  span limit. For ip < span the scan stops at index 0, and a scan that
+  finds no edge there is clamped.
 * **Own terms.** With the peak the unit registers e0(ip) and
   eL(ip) = bitlen(S(B + (K-1)Δ + ip)), the bit length of the last pass's own
   term there.
@@ -247,7 +257,8 @@ After the left scan the unit forms::
 The window is found when all of these hold:
 
 * T(ip) >= thr_det,
-* both the left and the right edge were found,
+* the left scan was not clamped and the right search was not cut (see Last
+  pass), so an edge that takes its span limit lies a full span from ip,
 * -(a + CP/2) <= j <= W' - 1,
 * K = 1, or e0(ip) and eL(ip) differ by at most ``MCH_PASS_SPREAD`` = 3.
 
@@ -267,8 +278,8 @@ With the reset registers z = 8, and a noiseless burst is decided 8 to 22
 positions before its own position d, since t - z = 10 to 24 at this size
 (see the table in `Back-off and CP lower bound over table sets`_). A burst
 at d = O - 8 is
-decided at j = -30 to -16 and is found, with ``window_clamp`` set and its
-lags read at index 0. A burst at d = O - 40 would be decided at j = -62 to
+decided at j = -30 to -16 and is found, with its lags read at its own j,
+which the record holds. A burst at d = O - 40 would be decided at j = -62 to
 -48 from its own edges, and the binding sweep (`Why the window has a
 reach`_) binds no burst at this size further before the opening than
 d = O - 15.
@@ -284,24 +295,31 @@ FFT window, which the burst buffer takes as the job start. A timing inside
 the CP means timing in [s, s + CP] for a short preamble whose CP starts at
 s.
 
-The lags are read at max(j, 0), and j < 0 sets the ``window_clamp`` flag.
-Each 20-bit part is sign-extended to 24 bits on ``dcor_dec_lags``.
+The lags are read at lag index max(j, -g), which is record entry
+max(j, -g) + g, and j < -g sets the ``window_clamp`` flag. A found window
+has j <= W' - 1, and it can only have j < -g when span - 1 < CP, since
+otherwise j >= -(a + CP/2) >= -CP = -g. For example, with a ``SPAN`` of 16
+at CP = 32 we get g = 15 and a = 16, and a burst decided at j = -20 is found
+with its lags read at j = -15 and ``window_clamp`` set. Each 20-bit part is
+sign-extended to 24 bits on ``dcor_dec_lags``.
 
 ``dcor_dec_peak`` is min(2^16 - 1, floor(T(ip) / (8 K CP))), the mean
 product M M at the peak per pass with 12 fraction bits. It is formed by a
 bit-serial divider.
 
 When the window is not found, the decision carries ``found`` = 0, the peak
-and the flags, and zero timing and lags. A window refused by an edge, the
-binding region or the own terms sends the same decision as one below the
+and the flags, and zero timing and lags. A window refused by a clamped or
+cut edge search, the binding region or the own terms sends the same decision as one below the
 threshold, with its own peak word, so its report is a TIMEOUT. When the peak
 region received no beat at all in the last pass the peak is zero.
 
-The unit registers g, a, the peak region's bounds and the lowest lag index
--(a + CP/2) in the setup cycles. The stream compares each index with the
-peak region one stage before it compares the value with T(ip). The range of
-j and the own terms are checked in registered steps alongside the midpoint,
-so the checks need no extra read or cycle.
+The unit registers g, a, the peak region's bounds, the record length
+W' + g and the lowest lag index -(a + CP/2) in the setup cycles. The stream
+compares each index with the peak region one stage before it compares the
+value with T(ip). The scan's clamp is registered with its start, and the
+right search's cut with the pass end. The range of j, the record entry and
+the own terms are checked in registered steps alongside the midpoint, so the
+checks need no extra read or cycle.
 
 The pass ends with the beat of index L-1 of the last pass, or with any beat
 past it, and ``pass_done`` follows 15 cycles after that beat reached the
@@ -382,11 +400,25 @@ rests on. We therefore search the peak over the peak region, g positions
 wider than the window proper on each side, and let the midpoint decide
 whether the window binds the burst.
 
-Both edges must be found. With a ``SPAN`` well below N/2 + CP the peak
-region reaches close to index 0, and an edge replaced by its search limit
-would keep the midpoint within span/2 of ip wherever the burst lies. A
-window could then bind a burst far before or after it, with its timing
-outside the CP.
+An edge search that ends at its span limit keeps the midpoint near the
+peak. That is right when the peak is the burst's own. With a ``SPAN`` well
+below N/2 + CP and low edge fractions (0.25 and 0.15, for example, with a
+span of 64) both searches of a burst inside the window end at their limits,
+and mid = ip times it inside its CP. It is wrong when the peak sits at an end
+of the peak region on the flank of another burst, which lies before or after
+the window. The curve there still rises towards the region's end, and a
+midpoint near ip would bind that burst with its timing outside the CP. The
+ends of the peak region lie less than a span from the ends of the range
+(g < span), so exactly there the left scan reaches index 0 before its limit
+or the right search reaches the range's end before its limit. A window is
+therefore refused when a search that found no edge was clamped or cut, and
+found with the limit as its edge otherwise. A peak at the first index of the
+peak region always has ip - span = -g < 0.
+
+The lag record reaches g positions before the opening for the same reason.
+A burst bound before the opening is decided at j < 0, and its lags must be
+read there, on its own plateau. Read at the opening they would lie past the
+end of its short preamble's plateau.
 
 For K > 1 the curve sums the passes. A burst one pair spacing Δ before or
 after its window meets the window's passes with all its pairs but one, so
