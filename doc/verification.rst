@@ -207,9 +207,10 @@ Edges of the binding region, noiseless 256-QAM              ``top_region_ontime_
                                                             arming refused), ``top_region_late_n4096_*``
                                                             (N = 4,096, CP = 96, flat curve, 3 positions
                                                             after a late opening)
-Burst one or more pair spacings outside its window          ``top_pair_k2_*`` to ``top_pair_k5_*`` (S = 2,
-                                                            3 and 4, every m from -(K - 1) to K - 1:
-                                                            TIMEOUT, and m = 0 received and decoded)
+Burst one or more pair spacings outside its window          ``top_pair_k2_k3_*``, ``top_pair_k4_k5_*``
+                                                            (K = 2 to 5, S = 2, 3 and 4, every m from
+                                                            -(K - 1) to K - 1: TIMEOUT, and m = 0
+                                                            received and decoded)
 Noisy burst right after a late opening, or after the        ``target_timing_4ch_open_rx``,
 start of a window armed just in time                        ``target_timing_1ch_k5_open_*``,
                                                             ``target_offset_1ch_open_*`` (measured like the
