@@ -211,6 +211,11 @@ Burst one or more pair spacings outside its window          ``top_pair_k2_k3_*``
                                                             (K = 2 to 5, S = 2, 3 and 4, every m from
                                                             -(K - 1) to K - 1: TIMEOUT, and m = 0
                                                             received and decoded)
+Burst one pair spacing outside its window, another          ``top_pair_neighbour_rx``,
+burst's preamble where its missing pair would be            ``top_pair_neighbour_sync`` (N = 256, K = 2,
+                                                            S = 3, a one-pair burst ending one CP before
+                                                            it or starting one CP after it: bound one
+                                                            spacing away, a known failure)
 Noisy burst right after a late opening, or after the        ``target_timing_4ch_open_rx``,
 start of a window armed just in time                        ``target_timing_1ch_k5_open_*``,
                                                             ``target_offset_1ch_open_*`` (measured like the
