@@ -178,7 +178,8 @@ Window opened late, burst past start + W - 1                ``top_late_window_ex
                                                             two bursts inside what is left, found)
 Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx``,
                                                             ``top_odd_window_sync`` (the decision on the
-                                                            last position and clamped to it)
+                                                            last position, W' - 1, of W = 33 and W = 5
+                                                            windows, lags read at the last entry)
 Burst before or after its window beyond the reach           ``top_reach_before_*`` and ``top_reach_after_*``
 (refused), and within it (received)                         (TIMEOUT), ``top_reach_before_inside_*`` and
                                                             ``top_reach_after_cp_*`` (received and decoded),
