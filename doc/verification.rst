@@ -218,12 +218,14 @@ burst's preamble where its missing pair would be            ``top_pair_neighbour
                                                             it or starting one CP after it: bound one
                                                             spacing away, a known failure)
 Noisy burst right after a late opening, or after the        ``target_timing_4ch_open_rx``,
-start of a window armed just in time                        ``target_timing_1ch_k5_open_*``,
-                                                            ``target_offset_1ch_open_*`` (measured like the
-                                                            targets), ``target_timing_1ch_n256_open_*``
-                                                            (N = 256, near the end of a window with a lead
-                                                            of 300 and after late openings, found and
-                                                            integer offset right)
+start of a window armed just in time                        ``target_timing_1ch_k5_open_rx``,
+                                                            ``target_offset_1ch_open_rx``,
+                                                            ``target_offset_1ch_open_sync`` (ten bursts
+                                                            each, measured like the targets),
+                                                            ``target_timing_1ch_n256_open_rx`` (N = 256,
+                                                            near the end of a window with a lead of 300
+                                                            and after late openings, found and integer
+                                                            offset right)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_hold_rx``,
