@@ -11,8 +11,9 @@ backward scan of the stored curve. The timing is the midpoint of the two
 edges less a back-off. A window is found only when the peak reaches the
 threshold, neither edge search is cut short of its span limit without an
 edge, the decided position lies in the window's binding region and, for
-K > 1, the first and last passes both see a pair of the burst at the peak. This keeps bursts that lie before or after the window
-from being timed on its flank. The method is the double Schmidl-Cox
+K > 1, the first and last passes both see a pair of the burst at the peak.
+This keeps bursts that lie before or after the window from being timed on
+its flank. The method is the double Schmidl-Cox
 correlation with its fractional edge rule and the averaging over preambles
 of *Timing and frequency synchronization in ultra-high-speed OFDM links*
 (chapter 2, sections 2.2 and 2.3).
@@ -309,8 +310,9 @@ bit-serial divider.
 
 When the window is not found, the decision carries ``found`` = 0, the peak
 and the flags, and zero timing and lags. A window refused by a clamped or
-cut edge search, the binding region or the own terms sends the same decision as one below the
-threshold, with its own peak word, so its report is a TIMEOUT. When the peak
+cut edge search, the binding region or the own terms sends the same
+decision as one below the threshold, with its own peak word, so its report
+is a TIMEOUT. When the peak
 region received no beat at all in the last pass the peak is zero.
 
 The unit registers g, a, the peak region's bounds, the record length
@@ -402,9 +404,9 @@ whether the window binds the burst.
 
 An edge search that ends at its span limit keeps the midpoint near the
 peak. That is right when the peak is the burst's own. With a ``SPAN`` well
-below N/2 + CP and low edge fractions (0.25 and 0.15, for example, with a
-span of 64) both searches of a burst inside the window end at their limits,
-and mid = ip times it inside its CP. It is wrong when the peak sits at an end
+below N/2 + CP and low edge fractions (a span of 64 with 0.25 and 0.15, for
+example) both searches of a burst inside the window can end at their
+limits, and the midpoint then lands on the burst's own peak. It is wrong when the peak sits at an end
 of the peak region on the flank of another burst, which lies before or after
 the window. The curve there still rises towards the region's end, and a
 midpoint near ip would bind that burst with its timing outside the CP. The
