@@ -415,7 +415,7 @@ ends of the peak region lie less than a span from the ends of the range
 or the right search reaches the range's end before its limit. A window is
 therefore refused when a search that found no edge was clamped or cut, and
 found with the limit as its edge otherwise. A peak at the first index of the
-peak region always has ip - span = -g < 0.
+peak region has ip - span = -g, which is negative for every span above 1.
 
 The lag record reaches g positions before the opening for the same reason.
 A burst bound before the opening is decided at j < 0, and its lags must be
