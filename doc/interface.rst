@@ -248,7 +248,7 @@ Bit  Flag                Meaning
 6    tvalid_err          Enabled chains disagreed on valid during the burst
 7    time_err            The sample-time input jumped during the burst
 8    fine_shift          The fine timing shifted the data windows
-9    window_clamp        The decided position was clamped into the window to read the lags
+9    window_clamp        The decided position lay before the lag record, so the lags were read at its start
 ===  ==================  ====================================================
 
 The statuses mean:
