@@ -29,8 +29,9 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
 - Input conditioning per chain: DC removal, IQ-imbalance correction, power
   meter and AGC loop with settle blanking and hold, specified to the cycle and
   modelled bit-true. The DC estimate that a burst is corrected with is frozen
-  from a snapshot slot ahead of its first sample, so it holds no sample of
-  that burst or of any earlier detected burst.
+  from a snapshot slot ahead of its first sample, or for a window armed late
+  or just in time from a checkpoint 512 to 1,023 samples older, so it holds
+  no sample of that burst or of any earlier detected burst.
 - A 16,384-sample burst buffer per chain, read back by a window sequencer
   that skips each CP, applies timing shifts, slips and stuffs at a fixed
   window k + D(N) after the symbol that asked for them, and tags any window
@@ -41,9 +42,10 @@ descriptors --> burst controller (registers, tables, contexts, reports, irq)    
   burst just before does not move the timing), with
   an energy floor below which no burst is declared, a second
   correlation with a fractional-edge rule, accumulation over up to five
-  preamble pairs, a back-off computed per burst from N and CP, a reach
-  that refuses a burst lying before or after its window instead of timing
-  it on the curve's flank, a three-lag
+  preamble pairs, a back-off computed per burst from N and CP, a binding
+  region that accepts a burst by the position its own edges decide, within
+  half a CP of its window, and refuses one whose first and last preamble
+  passes disagree, a three-lag
   fractional offset estimate and a differential PN search for the integer
   offset over ±34 subcarrier spacings.
 - One radix-2^2 delay-feedback FFT per chain for 256 to 4,096 points with
@@ -165,15 +167,13 @@ for each unit and the earlier failing attempts at `mch_chest` are in
 The block is not yet at version 1.0: what is missing is listed here, and each
 item is also described where it arises.
 
-- The smallest legal CP, L(N), is now 32, 32, 48, 64 and 96 for N = 256 to
-  4,096 (it was 16, 16, 24, 32 and 56). One to five preamble pairs at the
-  smallest spacing, and a louder burst one CP before, spread the decision
-  too far for the smaller CPs. A descriptor below L(N) gets an invalid
-  report. A noiseless burst up to 9 dB weaker than the burst one CP before
-  it is timed inside its CP. At 12 dB some bursts at N = 2,048 and 4,096
-  at the smallest CP are not (`doc/units/dcor.rst`, A louder burst before).
-  The AGC scene that was decided ahead of its CP at N = 4,096, CP = 56 is
-  now illegal, and at CP = 96 it is timed inside.
+- The smallest legal CP, L(N), is 32, 32, 48, 64 and 96 for N = 256 to
+  4,096. One to five preamble pairs at the smallest spacing, and a louder
+  burst one CP before, spread the decision too far for smaller CPs, and a
+  descriptor below L(N) gets an invalid report. A noiseless burst up to
+  9 dB weaker than the burst one CP before it is timed inside its CP. At
+  12 dB some bursts at N = 2,048 and 4,096 at the smallest CP are not
+  (`doc/units/dcor.rst`, A louder burst before).
 - The DC estimate learns only in samples outside every armed window's span
   and every bound burst (`doc/units/cond.rst`, DC estimate of a burst).
   Bursts closer together than about 2(N + CP) never update it, so an offset
@@ -185,18 +185,30 @@ item is also described where it arises.
   slot through any AGC step inside the burst. A burst that a window refuses
   is not held either, so the loop learns its samples after the window
   closes, as it does those of any burst that no window binds.
-- A noisy burst shortly after the opening of a late window, or of an
-  on-time window armed less than CP - 16 positions ahead of its start, can
-  be refused with a TIMEOUT report, because there the window's reach ends
-  16 positions before the opening so that no burst that began before the
-  DC snapshot is bound. At the target SNRs the review refused up to a
-  third of the bursts right at such an opening in the model, and few 32
-  positions after it (`doc/design_review.rst`, L1). Elsewhere the reach
-  extends a full CP beyond the window.
-- With K > 1, a burst one pair spacing before or after its window can be
-  bound through a neighbouring pair and is then timed that spacing away
-  (`doc/design_review.rst`, L3). A burst further outside its window than
-  the reach is refused.
+- Where CP/2 exceeds the lead plus 80 (CP above 160 in a late window), the
+  binding region starts less than CP/2 before the opening, so a noisy burst
+  right after the opening that noise decides early in its CP can be
+  refused with a TIMEOUT report. The review's model runs refused 5 of 150
+  one-pair bursts at -3 dB at N = 4,096, CP = 1,024, which would have been
+  timed inside the CP (`doc/design_review.rst`, M3). A larger allowance
+  would bind noiseless bursts that began long before the arming, whose
+  first samples the detector counts as zero, and time them past their CP.
+  At the target numerology (N = 1,024, CP = 128) the region starts CP/2
+  before every opening.
+- A window armed late or just in time can bind a burst that began before
+  its DC snapshot slot (up to 156 samples before the arm time in the
+  model's sweep). The samples of that burst up to the snapshot slot, at
+  most 188 and all within its first CP, are corrected with the live
+  estimate, which has taken in its earlier samples. Later samples get the
+  older estimate, which holds none of them (`doc/units/cond.rst`, DC
+  estimate of a burst).
+- With K > 1, a burst one or more pair spacings outside its window is
+  refused, unless another burst's preamble lies where its missing pair
+  would be: for example at N = 256, CP = 32, K = 2, S = 3, a one-pair burst
+  with one data symbol that ends one CP before it. The window then binds
+  the burst a spacing away from its own position under an OK report
+  (`doc/design_review.rst`, M2). `top_pair_neighbour_*` shows it and is
+  listed in `dv/known_failures.txt`.
 - A write that clears `DC_EN` during a burst takes effect in the next slot,
   not at the burst boundary (`doc/design_review.rst`, K6).
 - With the AGC and DC removal both on, the DC estimate of an offered preset
