@@ -178,7 +178,8 @@ Window opened late, burst past start + W - 1                ``top_late_window_ex
                                                             two bursts inside what is left, found)
 Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx``,
                                                             ``top_odd_window_sync`` (the decision on the
-                                                            last position and clamped to it)
+                                                            last position, W' - 1, of W = 33 and W = 5
+                                                            windows, lags read at the last entry)
 Burst before or after its window beyond the reach           ``top_reach_before_*`` and ``top_reach_after_*``
 (refused), and within it (received)                         (TIMEOUT), ``top_reach_before_inside_*`` and
                                                             ``top_reach_after_cp_*`` (received and decoded),
@@ -207,16 +208,24 @@ Edges of the binding region, noiseless 256-QAM              ``top_region_ontime_
                                                             arming refused), ``top_region_late_n4096_*``
                                                             (N = 4,096, CP = 96, flat curve, 3 positions
                                                             after a late opening)
-Burst one or more pair spacings outside its window          ``top_pair_k2_*`` to ``top_pair_k5_*`` (S = 2,
-                                                            3 and 4, every m from -(K - 1) to K - 1:
-                                                            TIMEOUT, and m = 0 received and decoded)
+Burst one or more pair spacings outside its window          ``top_pair_k2_k3_*``, ``top_pair_k4_k5_*``
+                                                            (K = 2 to 5, S = 2, 3 and 4, every m from
+                                                            -(K - 1) to K - 1: TIMEOUT, and m = 0
+                                                            received and decoded)
+Burst one pair spacing outside its window, another          ``top_pair_neighbour_rx``,
+burst's preamble where its missing pair would be            ``top_pair_neighbour_sync`` (N = 256, K = 2,
+                                                            S = 3, a one-pair burst ending one CP before
+                                                            it or starting one CP after it: bound one
+                                                            spacing away, a known failure)
 Noisy burst right after a late opening, or after the        ``target_timing_4ch_open_rx``,
-start of a window armed just in time                        ``target_timing_1ch_k5_open_*``,
-                                                            ``target_offset_1ch_open_*`` (measured like the
-                                                            targets), ``target_timing_1ch_n256_open_*``
-                                                            (N = 256, near the end of a window with a lead
-                                                            of 300 and after late openings, found and
-                                                            integer offset right)
+start of a window armed just in time                        ``target_timing_1ch_k5_open_rx``,
+                                                            ``target_offset_1ch_open_rx``,
+                                                            ``target_offset_1ch_open_sync`` (ten bursts
+                                                            each, measured like the targets),
+                                                            ``target_timing_1ch_n256_open_rx`` (N = 256,
+                                                            near the end of a window with a lead of 300
+                                                            and after late openings, found and integer
+                                                            offset right)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
 A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_hold_rx``,
