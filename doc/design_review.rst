@@ -1144,7 +1144,7 @@ from the case of L3.
      - medium
      - Mended by the own-term check (`Review of the binding region`_),
        except where another burst's preamble fills the empty pass (M2).
-     - ``top_pair_k2_*`` to ``top_pair_k5_*``, ``dcor_bind_pairs_k2`` to
+     - ``top_pair_k2_k3_*`` and ``top_pair_k4_k5_*``, ``dcor_bind_pairs_k2`` to
        ``_k5``
    * - L4
      - A TIMEOUT report can now carry a peak above the threshold, which the
