@@ -451,8 +451,9 @@ bursts in both builds (``targets.py run back_to_back``) and the rest of
 for bit, with its report in descriptor order. The core checker asserts that
 the FFT output never waits while every sink has been ready and prints the
 peak backlog it sees, which ``BUF_PEAK`` reads the same. The S3 case
-receives every burst with a peak backlog of 7,548 samples against a budget
-of 11,952, and the long-then-short pattern with 4,562. The 100 random
+receives every burst with a peak backlog of 7,548 samples, against the
+interface's budget of 9,648 for this case and the bench's limit of 11,952
+(the budget plus N/2 + 256), and the long-then-short pattern with 4,562. The 100 random
 bursts of ``make targets`` (seed 5001) are all received in both builds,
 timed inside their CPs, with at most six contexts in use, a peak backlog of
 7,544 samples and the FFT output never waiting, and the 19 tests of the

@@ -124,7 +124,7 @@ their versions, are described in `tools/README.rst`.
 | The window's reach, both builds: bursts 60 and 100 positions before a window's start and 20 to 128 past its end, a late window's burst 64 to 300 positions before its opening, a window armed during a burst's short preamble with `SPAN` = 64 | every such burst refused with a TIMEOUT report, bit-exact with the model; bursts within the reach (4 positions inside the start, 12 past the end, 16 after a late opening) received with every data bin decoded | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,562 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
-| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 96, one CP apart | 7,548 samples (budget 11,952), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
+| Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 96, one CP apart | 7,548 samples (the interface's budget for this case 9,648, the bench's limit 11,952), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,562 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
