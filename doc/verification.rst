@@ -400,7 +400,7 @@ DC snapshot, which the model can follow only where the DC loop stands
 still (reference model README, ``offer``).
 
 Every row below was measured with these commands on the RTL of commit
-d05ab4f, and every chunk matched the model beat for beat. The chunk sizes
+0075c1c, and every chunk matched the model beat for beat. The chunk sizes
 no longer matter for the run time, because the model's vector generation
 grows with the number of bursts (reference model README, Conditioner, hold
 and front end), but they are kept to repeat the published figures.
@@ -422,7 +422,10 @@ Target                                                                Result    
 Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                   ``make targets``
 The same at -3 dB, one chain, five preambles                          1,000 of 1,000                                   ``make targets``
 Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                   ``make targets``
-Fractional RMS error within 10 % of the floating-point model          0.0248 against 0.0248 spacings                   ``make targets``
+Fractional RMS error within 10 % of the floating-point model          0.0247 against 0.0248 spacings                   ``make targets``
+Timing, bursts at an opening, 0 dB, four chains                       1,000 of 1,000                                   ``make targets``
+Timing, bursts at an opening, -3 dB, one chain, five preambles        1,000 of 1,000                                   ``make targets``
+Integer offset, bursts at an opening, -3 dB, one chain                1,000 of 1,000                                   ``make targets``
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -18.78 against -18.78 dB (1,000 bursts)          ``make targets`` (EVM part)
                                                                       -19.00 against -19.03 dB (90 data symbols,       ``make targets`` (EVM part)
                                                                       20 bursts)

@@ -107,12 +107,15 @@ their versions, are described in `tools/README.rst`.
 | Timing inside the CP, 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 (1) | 99 % | `make targets` (`targets.py run timing_4ch --bursts 600 --chunk 100 --seed 3001`, then `--bursts 400 --chunk 25 --seed 3007`, summed by `targets.py sum timing_4ch`) |
 | Timing inside the CP, -3 dB, one chain, five preambles | 1,000 of 1,000 (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5 --bursts 1000 --chunk 25 --seed 3001`) |
 | Integer offset, -3 dB, one chain | 1,000 of 1,000 correct (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch --bursts 1000 --chunk 25 --seed 3001`) |
-| Fractional RMS error, same bursts | 0.0248 spacings, floating-point model 0.0248 (1) | within 10 % of the model | `make targets` (same run) |
+| Fractional RMS error, same bursts | 0.0247 spacings, floating-point model 0.0248 (1) | within 10 % of the model | `make targets` (same run) |
+| Timing inside the CP with the burst 3 positions after its window's opening (half the windows opened 200 positions late, half armed 4 to 100 positions ahead of their start), 0 dB, four chains, N = 1,024, CP = N/8 | 1,000 of 1,000 found and inside the CP (1) | 99 % | `make targets` (`targets.py run timing_4ch_open --bursts 1000 --chunk 25 --seed 3001`) |
+| The same at -3 dB, one chain, five preambles | 1,000 of 1,000 found and inside the CP (1) | 99 % of 1,000 | `make targets` (`targets.py run timing_1ch_k5_open --bursts 1000 --chunk 25 --seed 3001`) |
+| Integer offset, the same openings, -3 dB, one chain | 1,000 of 1,000 correct, and every burst inside the CP (1) | 999 of 1,000 | `make targets` (`targets.py run offset_1ch_open --bursts 1000 --chunk 25 --seed 3001`) |
 | EVM, 256-QAM, 30 dB, 3-tap channel, 20 ppm | RTL -18.78 dB, floating-point model -18.78 dB, 1,000 bursts (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm --bursts 1000 --chunk 20 --seed 3001`) |
 | Long-burst EVM, 90 data symbols, same conditions | RTL -19.00 dB, floating-point model -19.03 dB (20 bursts, reset registers) (2) | within 0.5 dB of the model | `make targets` (`targets.py run evm_long --bursts 20 --chunk 20`) |
 | Back-to-back, 100 random bursts one CP apart | every burst received bit-exact with a good report in order and timed inside its CP, peak backlog 7,544 samples, peak 6 contexts, FFT never waits, in both builds (3) | every burst received | `make targets` (`targets.py run back_to_back --bursts 100 --seed 5001`) |
 | Long continuous-reception runs (S3 case, long-then-short, 2,000-symbol N = 256 burst, stalls, overflows, long tracking bursts), both builds | 19 of 19 pass bit-exact with the model | every burst received | `make targets` (`dv/tb/continuous_long.suite`) |
-| Short target runs in CI (20 bursts each, reset registers) | timing inside the CP 20 of 20 in all three runs; integer offset 20 of 20 in all three; fractional RMS error in the offset run 0.0246 spacings against the floating-point model's 0.0247 (this release) | | `make test` (`target_*`) |
+| Short target runs in CI (reset registers) | the three target scenes, 20 bursts each: timing inside the CP and integer offset 20 of 20 in all three, fractional RMS error in the offset run 0.0246 spacings against the floating-point model's 0.0247; the three opening scenes, 10 bursts each (the offset scene in both builds), and 20 bursts at N = 256 near a window's end and after late openings: every burst found, inside the CP and with the integer offset right | | `make test` (`target_*`) |
 | Noiseless timing inside the CP, 300 table sets per size, offsets over ±34 | inside for CP from L(N) = 32, 32, 48, 64, 96 with max(4, N/256) samples of margin, over one to five pairs at the smallest spacing (1,500 bursts per size and CP); spread at N = 1,024, CP = 48 down from 62 to 29 samples against the earlier edges | every legal numerology | `mchmodel.timing_sweep --tables 300 --pairs 1,2,3,4,5` (`doc/units/dcor.rst`) |
 | Noiseless burst one CP after a louder burst of another size, every size at L(N), N/8 and N/4, 40 table sets | inside the CP at every step up to 9 dB; at 12 dB, 6 of 40 outside at N = 2,048, CP = 64 and 14 of 40 at N = 4,096, CP = 96 | noiseless bursts inside the CP (the interface document supports 9 dB) | `mchmodel.timing_sweep --tables 40 --steps 0,4.4,6,9,12` (`doc/units/dcor.rst`) |
 | The same in the RTL, every size at L(N) and N/4, ±34 and ±2 | every burst inside the CP, bit-exact; CP = L(N) - 8 refused | | `make test` (`est_noiseless_*`) |
@@ -121,16 +124,16 @@ their versions, are described in `tools/README.rst`.
 | Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
 | One AGC loop step in each quarter of the short preamble, N = 256 and 4,096 (CP = 128), on every chain and on one chain of four, an 8 dB step late in the preamble, and a step in almost every period at N = 4,096, CP = L(N) = 96 | timing inside the CP in all 24 tests of both builds, bit-exact with the model | timing inside the CP | `make test` (`top_agc_n256_*`, `top_agc_n4096_q*`, `top_agc_*_one_chain_*`, `top_agc_n4096_cp96_p32_*`) |
 | Receive-path corner cases, both builds: odd windows (W = 1 and 5 after W = 64), an abort in every cycle around the lag read, a late window's extent, a burst 4.4 to 9 dB weaker one CP after a louder one, two to five pairs at L(N), the DC estimate with several pairs, after earlier bursts' preambles and soon after reset, empty windows at a burst's end, the snapshot port's rate | bit-exact with the model; every noiseless burst timed inside its CP with noise variance at most 2 and every data bin decoded against the transmitted data | | `make test` (`top_odd_window_*`, `top_abort_lag_read*`, `top_late_window_extent_*`, `top_louder_before_*`, `top_pairs_cp_low_*`, `top_dc_*`, `top_empty_after_burst_*`, `top_snapshot_rate_*`) |
-| The window's reach, both builds: bursts 60 and 100 positions before a window's start and 20 to 128 past its end, a late window's burst 64 to 300 positions before its opening, a window armed during a burst's short preamble with `SPAN` = 64 | every such burst refused with a TIMEOUT report, bit-exact with the model; bursts within the reach (4 positions inside the start, 12 past the end, 16 after a late opening) received with every data bin decoded | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`) |
+| The binding region, both builds: noiseless bursts 60 and 100 positions before a window's start and 20 to 128 past its end, bursts 120 to 300 positions before a late window's opening, a window armed during a burst's short preamble with `SPAN` = 64, bursts of two to five pairs at spacings 2 to 4 one or more pair spacings outside their window, and bursts just inside a window's ends and after late openings at N = 256, 1,024 and 4,096 (DC removal on in the on-time windows) | every burst outside the region refused with a TIMEOUT report, bit-exact with the model; every burst inside it timed inside its CP with every data bin decoded, the DC estimate holding none of its samples but its first ones in a window armed late (Known issues) | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`, `top_pair_k2_k3_*`, `top_pair_k4_k5_*`, `top_region_*`, `top_dc_old_load_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,562 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 96, one CP apart | 7,548 samples (the interface's budget for this case 9,648, the bench's limit 11,952), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
 | Output stall just short of overflow, a short burst every 896 samples | all 90 bursts received, at most 44 contexts in use, peak backlog 12,562 | no burst lost before the buffer overflows | `make test` (`top_b2b_slots_stall_rx`) |
 | FFT latency | 4,144 cycles for every size, no bubble at a size change | constant | `make test` (`fft_sizes_each`, `fft_size_switch`) |
 | Channel pass (two sweeps) | N + 137 cycles at every size | inside the budget of `doc/interface.rst` | `make test` (`chest_*`) |
-| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,168,678 cells, +8 ps by the estimate, -369 ps on the netlist's own timing; sync-only build 1,117,276 cells, 0 ps by the estimate, -295 ps on the netlist; no array over 4,096 bits | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
-| Synthesis per unit | every unit meets by the estimate, the double correlator with 0 ps to spare; controller 134,955 cells with 56 contexts in the record store (RTL before this release's changes) | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
-| Layout, 450 MHz, WC and BC | all 14 units of the build list pass in one run: routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL, with the released reset timed into every data and reset pin; lowest WC setup +33 ps and BC hold +14 ps (`mch_chest`, on 56 fakeram7_256x256 macros), lowest recovery +442 ps and removal +26 ps (4) | every unit | `make pnr` (`pnr/README.rst`) |
+| Synthesis of both builds at the slow corner, 2,222 ps | full build 1,167,998 cells, +1 ps by the estimate, -357 ps on the netlist's own timing; sync-only build 1,119,366 cells, +29 ps by the estimate, -328 ps on the netlist (commit 0075c1c); no array over 4,096 bits | 450 MHz on the netlist | `make synth` (`syn/README.rst`) |
+| Synthesis per unit | every unit meets by the estimate; the conditioner (0 ps) and the double correlator (+14 ps) on the RTL of commit 0075c1c, the other units on earlier RTL and constraints, the controller's row (134,955 cells, +8 ps) before its last change, which its layout run synthesized to 136,779 cells | 450 MHz | `make synth UNIT=...` (`syn/README.rst`) |
+| Layout, 450 MHz, WC and BC | all 14 units of the build list pass, the conditioner, double correlator and controller in runs of their own on the final RTL: routed, no DRC, no negative setup or hold slack at WC and BC, port delays counted from the clock tree, equivalent to the RTL, with the released reset timed into every data and reset pin; lowest WC setup +33 ps and BC hold +14 ps (`mch_chest`, on 56 fakeram7_256x256 macros), lowest recovery +442 ps and removal +26 ps (4) | every unit | `make pnr` (`pnr/README.rst`) |
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Hold buffers added by layout, `mch_ctrl` and `mch_fft` | 6,389 and 17,950, against 65,914 and 96,446 before; hold uncertainty 20 ps (50 ps kept for setup), BC hold +21.8 and +16.5 ps after routing | | `make pnr UNIT=mch_ctrl`, `make pnr UNIT=mch_fft` (`pnr/README.rst`, Hold repair cost) |
 | Model vector generation, 100 random back-to-back bursts | 96 s, against 2,132 s before the model conditioned each scene once; the vectors of 126 scenario and build pairs byte-identical | grows with the burst count | `python3 -m mchmodel.vectors` (`dv/model/README.rst`) |
@@ -139,7 +142,7 @@ their versions, are described in `tools/README.rst`.
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on this release's RTL (commit
-d05ab4f), in chunks that each start from reset, with the commands given;
+0075c1c), in chunks that each start from reset, with the commands given;
 every chunk also matched the model beat for beat. The offset run's bursts
 (one chain, one preamble, -3 dB) are also timed inside the CP in 1,000 of
 1,000, which is not a target.
@@ -159,7 +162,9 @@ registers, lowers the absolute figure by about 1.5 dB more.
 timed inside the CP, and the core checker and `BUF_PEAK` gave the same peak
 backlog. The ten-burst version in `make test` (`top_b2b_random10_*`) passes
 too.
-(4) On commit d05ab4f, 72 minutes for the 14 units. The router's figures
+(4) On commit d05ab4f, 72 minutes for the 14 units, then `mch_cond` and
+`mch_ctrl` again on commit c946ced and `mch_dcor` on commit 0075c1c, whose
+RTL is that of this release for all three. The router's figures
 for each unit and the earlier failing attempts at `mch_chest` are in
 `pnr/README.rst`.
 ## Known issues
@@ -209,6 +214,11 @@ item is also described where it arises.
   the burst a spacing away from its own position under an OK report
   (`doc/design_review.rst`, M2). `top_pair_neighbour_*` shows it and is
   listed in `dv/known_failures.txt`.
+- In the opening scenes (`target_*_open_*`, `targets.py run *_open`) the
+  floating-point twin's fractional offset misses by about a spacing (RMS 1.01
+  to 1.24 spacings printed, against 0.008 to 0.047 for the RTL, which matches
+  the bit-true model), so the fractional error is not judged there. The
+  cause in the twin's handling of these windows is not yet traced.
 - A write that clears `DC_EN` during a burst takes effect in the next slot,
   not at the burst boundary (`doc/design_review.rst`, K6).
 - With the AGC and DC removal both on, the DC estimate of an offered preset
@@ -235,9 +245,8 @@ item is also described where it arises.
   clock. The macro placer puts each channel-store block's two macros on
   opposite edges of the die, so a group's request bits still cross it in
   one cycle.
-- Synthesis: the builds' netlist slack before layout repair is -369 ps (full
-  build, the conditioner's DC accumulator) and -295 ps (sync-only build, an
-  FFT twiddle product), in stages of nine or ten units (`syn/README.rst`).
+- Synthesis: the builds' netlist slack before layout repair is -357 ps (full
+  build) and -328 ps (sync-only build), both at an FFT twiddle product, in stages of nine or ten units (`syn/README.rst`).
   Both builds meet by the estimate, and each of these units meets the clock
   in its own layout.
 - Clock uncertainty on hold is 20 ps (setup keeps 50 ps), an estimate for a
