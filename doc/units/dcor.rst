@@ -59,7 +59,7 @@ Configuration
 Name       Source                 Meaning
 =========  =====================  ================================================
 N          descriptor [19:16]     FFT size 2^nlog2
-CP         descriptor [43:32]     Cyclic prefix, a multiple of 8 from 16 to N/4
+CP         descriptor [43:32]     Cyclic prefix, a multiple of 8 from L(N) to N/4
 W          descriptor [55:44]     Window length, 1 to 2,048
 K          descriptor [30:28]     Preamble pairs, 1 to 5 (0 counts as 1, above 5 as 5)
 S          descriptor [63:56]     Pair spacing in symbols

@@ -137,7 +137,7 @@ their versions, are described in `tools/README.rst`.
 | Gate-level runs from X, both synthesized builds | `top_noiseless` passes, and every control output is known after reset | | `make gatesim GATESIM_NETLIST_DIR=build/synth` (`pnr/README.rst`) |
 | Hold buffers added by layout, `mch_ctrl` and `mch_fft` | 6,389 and 17,950, against 65,914 and 96,446 before; hold uncertainty 20 ps (50 ps kept for setup), BC hold +21.8 and +16.5 ps after routing | | `make pnr UNIT=mch_ctrl`, `make pnr UNIT=mch_fft` (`pnr/README.rst`, Hold repair cost) |
 | Model vector generation, 100 random back-to-back bursts | 96 s, against 2,132 s before the model conditioned each scene once; the vectors of 126 scenario and build pairs byte-identical | grows with the burst count | `python3 -m mchmodel.vectors` (`dv/model/README.rst`) |
-| Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,274 of 3,290), 99.5 % of branch points (1,865 of 1,874), 37 of 37 cover points, no exclusions, 410 tests, all passing, in 481 s at -j 8 | 90 %, every cover point | `make coverage` |
+| Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,277 of 3,292), 99.6 % of branch points (1,888 of 1,896), 37 of 37 cover points, no exclusions, 441 tests, 439 passing and the 2 listed failures (`top_pair_neighbour_*`), in 440 s at -j 8 | 90 %, every cover point | `make coverage` |
 | Proofs | 48 tasks pass in 244 s at -j 4; every property unbounded (k-induction or pdr) at the sizes stated, but for the channel estimator's snapshot-port rate, which is proved to a depth of 20 cycles: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's arming guard, its first beat within 22 cycles of arming and its decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and every link from binding to DONE on its own ports (FFT 4,144 steps exactly, read start and read job, integer offset, channel pass N + 136 exactly, walk and estimate, reorder, tracking, equalizer), with the composed bound stated | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
