@@ -129,21 +129,44 @@ The window position d of a burst is the sample index at which the short
 preamble's last sample of pair 0 arrives, and the window covers positions
 ``start`` to ``start + win - 1``. A window that opens after its start
 (``late_open``) is searched only from its opening to ``start + win - 1``, and
-one that has no position left gives a LATE report. A burst is bound only
-when its curve peaks within the window's reach, which extends the searched
-positions by up to CP on each side (less with a ``SPAN`` below CP + 1). On
-the opening side of a late window,
-or of one that opens less than CP - 16 positions after its earliest opening
-(the arm time plus N + CP + 64), the reach ends 16 positions before that
-earliest opening instead. A burst further outside is refused and the window
-times out, so a noiseless burst that is bound begins after the DC
-estimate's snapshot and is timed inside its CP (double correlator document,
-Decision). The exception is a burst with K > 1 that lies one pair spacing
-before or after its window: it can be bound through a neighbouring pair and
-is then timed that spacing away. The carrier frequency
-applied before detection is ``dopp + ramp * 2^-24 * (t - start)`` in 2^-32
-cycles per sample at absolute sample index t. The residual offset to acquire
-after this pre-compensation is within ±34 subcarrier spacings.
+one that has no position left gives a LATE report. The window's earliest
+opening is its arm time plus N + CP + 64, and its lead λ is the number of
+positions from the earliest opening to its opening (zero for a late window).
+
+The decision places the burst's window position at d^ = p + CP/2, where p
+is the decided position of pair 0's short-preamble last sample, so the
+report's timing is p - (N - 1) + (K - 1) S (N + CP). A window binds the
+burst when the window's peak reaches the threshold and d^ lies in its
+binding region, from a positions before the opening to CP/2 positions
+after ``start + win - 1``, with
+
+    a = min(CP/2, λ + 80)
+
+With K > 1 it also needs the second-correlation sums of its first and last
+passes at the peak to agree: sums within a factor of 8 of each other always
+pass, and a factor of 16 or more is always refused (double correlator
+document, Decision). A burst one or more pair spacings off its window has a
+pair in only one of those passes, so it is refused, unless another burst's
+preamble lies where its missing pair would be (for example a one-pair burst
+that ends one CP before it, with S - 2 data symbols). A window that binds no
+burst closes with a TIMEOUT report.
+
+A burst timed inside its CP has d^ within CP/2 of d. Every such burst whose
+window position lies among the searched positions is therefore bound where
+a = CP/2, which holds for a CP of 160 or less and for a lead of at least
+CP/2 - 80. Where a is smaller, a burst just after the opening is bound when
+it is timed at least CP/2 - a samples after the start of its CP, as every
+noiseless burst is. A noiseless burst that is bound is timed inside its CP, and its
+samples after the DC snapshot (see `AGC interface`_) are corrected with a
+DC estimate formed before its first sample. A window armed late or just in
+time can bind a burst that began shortly before the snapshot. That burst's
+samples up to the snapshot, which all lie in its first CP, are corrected
+with the estimate as it learns.
+
+The carrier frequency applied before detection is
+``dopp + ramp * 2^-24 * (t - start)`` in 2^-32 cycles per sample at absolute
+sample index t. The residual offset to acquire after this pre-compensation
+is within ±34 subcarrier spacings.
 
 A descriptor is checked when it reaches the head of the queue. It is illegal,
 and gives an INVALID report in its turn and no window, when any field is out
@@ -225,15 +248,16 @@ Bit  Flag                Meaning
 6    tvalid_err          Enabled chains disagreed on valid during the burst
 7    time_err            The sample-time input jumped during the burst
 8    fine_shift          The fine timing shifted the data windows
-9    window_clamp        The decided position was clamped into the window to read the lags
+9    window_clamp        The decided position lay before the lag record, so the lags were read at its start
 ===  ==================  ====================================================
 
 The statuses mean:
 
 * OK: the burst was detected and every data symbol was delivered.
-* TIMEOUT: no peak above the threshold in the window, or a peak that a
-  burst outside the window's reach leaves on its flank (see Job
-  descriptors). The report's peak tells the two apart only by its value.
+* TIMEOUT: the window bound no burst, because its peak stayed below the
+  threshold, the decision placed the burst outside the window's binding
+  region, or the first and last passes disagreed (see Job descriptors). The
+  report's peak tells these apart only by its value.
 * INVALID: the descriptor broke a rule above.
 * LATE: the window had already passed when it could be armed.
 * ABORT: an abort ended the window or the burst (``nsym`` tells how many
@@ -294,16 +318,21 @@ closes without a detection. The holds
 of every burst in flight are ORed. The gain word's scale and the loop are in
 the conditioner document.
 
-DC removal has a hold of its own. Every armed window marks the sample
-open - 2(N + CP) - 32, where ``open`` is its first position, but no
-earlier than 32 samples after its arm time. From the next
-sample the DC estimates of all chains are frozen, until the window closes
-without a detection or, for a bound burst, until 1,024 samples after its
-end time, also when an abort or an overflow ended it earlier. So
-a burst is corrected with an estimate that holds none of its samples, and
-the samples of a detected burst never enter it. A preset window's
-``agc_hold`` from its arming does not freeze the estimate. The conditioner
-document (DC estimate of a burst) gives the exact slots.
+DC removal has a hold of its own. Every armed window marks the snapshot
+sample s = open - 2(N + CP) - 32, where ``open`` is its first position, but
+no earlier than 32 samples after its arm time. From the next sample the DC
+estimates of all chains are frozen, until the window closes without a
+detection or, for a bound burst, until 1,024 samples after its end time,
+also when an abort or an overflow ended it earlier. Where the arm time
+sets s, the estimate that is frozen is the one the conditioner had before
+sample 512 floor(s/512) - 512, 512 to 1,023 samples before s, so that it
+holds no sample of a burst that began shortly before the arming. A snapshot
+sample that an earlier bound burst's hold already freezes keeps that
+estimate. So a bound burst
+is corrected after s with an estimate that holds none of its samples, and
+the samples of a detected burst never enter the estimate kept after it. A
+preset window's ``agc_hold`` from its arming does not freeze the estimate.
+The conditioner document (DC estimate of a burst) gives the exact slots.
 
 Interrupt
 ---------
@@ -322,8 +351,11 @@ channel-store space or for a pilot snapshot, so the reader takes N cycles
 per window against the N + CP samples that each symbol brings, and every
 symbol read pays back CP samples of backlog.
 
-The budget assumes a CP of 16, which is below L(N) at every size. L(N) may
-rise with N, never above N/8, and a larger CP only relaxes the budget.
+Figures for one FFT size are worked at its smallest legal CP, L(N), with
+W = 2,048 and the default span. A larger CP brings a larger backlog but pays
+back more of it with every symbol, so the backlog drains in fewer symbols
+and those figures only relax. Bounds that mix sizes count 16 samples paid
+back per symbol, half the smallest L(N), so they hold at every legal CP.
 
 The figures in the table are design values. The last column names the test
 that checks each one, and the README's known issues say which of them do
@@ -355,9 +387,9 @@ in the cycle after the previous one ended. The budget allows the whole chain
 after the FFT, skid stages included, at most two idle cycles per data symbol
 in total, because idle cycles of different units at different points of a
 symbol add up. The bin pipeline therefore takes N + e cycles per data symbol
-with e <= 2 (e = 0 by design). This is below the smallest CP, so the output
-gains at least 14 cycles per symbol on the input even when it is the
-bottleneck.
+with e <= 2 (e = 0 by design). This is below the smallest legal CP of 32,
+so the output gains at least 30 cycles per symbol on the input even when it
+is the bottleneck.
 
 **Channel pass.** The channel estimator's pass takes two sweeps of its
 preamble store and ends with the snapshot-done pulse of symbols 0 and 1 at
@@ -402,8 +434,9 @@ written, at most 7,352 + 4,096 = 11,448 of its 12,288 bins, so the FFT
 never waits for space. At one size alone the margin is wider. At N = 4,096
 symbol j + 3 needs the blocks of symbol j, which are free in time when
 L(j) + e <= N, where L(j) is the time from symbol j's last beat at the FFT
-output to its first output read. With CP = 16 the largest backlog at this
-size is 9,448 samples, so L <= 1,760 + 2 x 591 = 2,942.
+output to its first output read. At CP = 96, the smallest legal CP at this
+size, the largest backlog is 9,648 samples, which the reader pays back in
+101 symbols, so L <= 1,760 + 2 x 101 = 1,962.
 
 **Channel store.** The channel store is 24 blocks of 512 bins per chain,
 and a burst holds max(1, N/512) consecutive blocks from its FULL window's
@@ -433,8 +466,8 @@ is late (see the burst buffer document). The record of symbol j leaves
 tracking three cycles after its estimate, so it is in time while the bin
 pipeline's lag behind the reader stays below about D N - 4,286 -
 3 ceil(N/Df) cycles: 738 at N = 256 (Df = 8), 1,154 at 512, 2,498 at 1,024,
-3,138 at 2,048 and 6,466 at 4,096. Within bursts of one size L stays below
-these limits (at N = 256 and CP = 16 it peaks at 320 + 2 x 171 = 662). The
+5,186 at 2,048 and 10,562 at 4,096. Within bursts of one size L stays below
+these limits (at N = 256 and CP = 32 it peaks at 320 + 2 x 87 = 494). The
 lag can pass the limit when short bursts follow a long one whose output is
 still queued. The reader then waits until the record arrives, at most the
 queued work less the limit (about 2,500 cycles at N = 256 after a burst at
@@ -453,8 +486,8 @@ The worked cases, with four chains and every sink ready:
 Case                                          Input per    FFT cycles   Peak backlog
                                               period       per period
 ============================================  ===========  ===========  ===============
-Ten-symbol bursts (one pair, eight data) at   41,664       40,960       9,568
-N = 4,096, CP = 64, W = 2,048, one CP apart
+Ten-symbol bursts (one pair, eight data) at   42,016       40,960       9,648
+N = 4,096, CP = 96, W = 2,048, one CP apart
 A (N = 4,096, CP = 512, W = 2,048, one pair,  16,128       13,824       10,688
 one data) then B1, B2 (N = 256, CP = 32,
 W = 16, one pair, one data), one CP apart,
@@ -463,16 +496,17 @@ One burst at N = 256, CP = 32, W = 2,048,     288 per      256 per      2,768
 2,000 data symbols                            symbol       symbol
 ============================================  ===========  ===========  ===============
 
-In the first case the backlog falls by 704 samples per burst until the
+In the first case the backlog falls by 1,056 samples per burst until the
 reader waits for each decision, L stays below 1,776, and two bursts hold 16
-channel-store blocks. In the second the FFT gains 2,304 cycles per group,
+channel-store blocks. ``top_b2b_s3_rx`` measures a peak backlog of 7,548
+samples in it. In the second the FFT gains 2,304 cycles per group,
 and B2's FULL window finds 15 free blocks while A's symbol is still in its
 output pass. A's blocks can still be held when the next A's FULL window
 arrives, about 294 cycles too early, and that window finds 14 free blocks.
 The B bursts need a short window: B2's window is armed only after B1's
 decision, so one CP apart it must satisfy W + 1.5 span + 662 <= 896. In the third the backlog drains at 32 samples per
-symbol for the first 87 symbols, L peaks below 662 cycles (three symbols of
-the 48 the store holds), and from then on each symbol leaves at least 14
+symbol for the first 87 symbols, L stays within 494 cycles (two symbols of
+the 48 the store holds), and from then on each symbol leaves at least 30
 cycles of slack. The peak backlogs are the detection backlogs of the
 descriptors.
 The top-level tests that measure these cases are ``top_b2b_s3``,

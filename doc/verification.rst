@@ -178,22 +178,63 @@ Window opened late, burst past start + W - 1                ``top_late_window_ex
                                                             two bursts inside what is left, found)
 Odd window length, W = 1 after W = 64, decided lag          ``top_odd_window_rx``,
                                                             ``top_odd_window_sync`` (the decision on the
-                                                            last position and clamped to it)
+                                                            last position, W' - 1, of W = 33 and W = 5
+                                                            windows, lags read at the last entry)
 Burst before or after its window beyond the reach           ``top_reach_before_*`` and ``top_reach_after_*``
 (refused), and within it (received)                         (TIMEOUT), ``top_reach_before_inside_*`` and
                                                             ``top_reach_after_cp_*`` (received and decoded),
-                                                            ``dcor_reach_before``, ``dcor_reach_after``,
-                                                            ``dcor_reach_edge`` (unit)
-Late window whose burst lies before its opening, a small    ``top_reach_late_k64_*``, ``_k150_*``, ``_k300_*``
+                                                            ``dcor_bind_left``, ``dcor_bind_right``,
+                                                            ``dcor_bind_lag_left``, ``dcor_bind_lag_right``
+                                                            (unit)
+Late window whose burst lies before its opening, a small    ``top_reach_late_k120_*``, ``_k150_*``, ``_k300_*``
 lead, a window armed during a burst, a small ``SPAN``       (TIMEOUT), ``top_reach_late_inside_*``
                                                             (received), ``top_reach_under_way_*``
-                                                            (``SPAN`` = 64, TIMEOUT), ``dcor_reach_late``,
-                                                            ``dcor_reach_small_lead``, ``dcor_reach_span``
+                                                            (``SPAN`` = 64, TIMEOUT),
+                                                            ``dcor_bind_small_lead``, ``dcor_bind_span``,
+                                                            ``dcor_bind_scan_zero``
                                                             (unit), ``ctrl_lead`` (the lead of every arming)
+Edge search that ends without an edge: a left scan to       ``dcor_bind_scan_zero``, ``dcor_bind_span``,
+index 0, a right search cut at the last position, bursts    ``dcor_bind_far_span64``,
+300 and 600 before and 145 and 345 after a window with      ``dcor_bind_far_span16`` (unit, TIMEOUT),
+``SPAN`` = 64 and 16, and bursts from 1,500 before to       ``dcor_span_bound`` (both scans to the span),
+1,445 after the window with ``SPAN`` = 16, 64 and 128       ``dcor_bind_sweep_span16``, ``_span64``,
+                                                            ``_span128`` (unit)
+Edges of the binding region, noiseless 256-QAM              ``top_region_ontime_n1024_*``,
+                                                            ``top_region_ontime_n256_*`` (DC removal on,
+                                                            2 to 3 positions inside and outside each
+                                                            end), ``top_region_late_cp256_*`` (N = 1,024,
+                                                            CP = 256, bursts at E + 3, E - 40 and E - 100
+                                                            received, one at E - 200 that began before the
+                                                            arming refused), ``top_region_late_n4096_*``
+                                                            (N = 4,096, CP = 96, flat curve, 3 positions
+                                                            after a late opening)
+Burst one or more pair spacings outside its window          ``top_pair_k2_k3_*``, ``top_pair_k4_k5_*``
+                                                            (K = 2 to 5, S = 2, 3 and 4, every m from
+                                                            -(K - 1) to K - 1: TIMEOUT, and m = 0
+                                                            received and decoded)
+Burst one pair spacing outside its window, another          ``top_pair_neighbour_rx``,
+burst's preamble where its missing pair would be            ``top_pair_neighbour_sync`` (N = 256, K = 2,
+                                                            S = 3, a one-pair burst ending one CP before
+                                                            it or starting one CP after it: bound one
+                                                            spacing away, a known failure)
+Noisy burst right after a late opening, or after the        ``target_timing_4ch_open_rx``,
+start of a window armed just in time                        ``target_timing_1ch_k5_open_rx``,
+                                                            ``target_offset_1ch_open_rx``,
+                                                            ``target_offset_1ch_open_sync`` (ten bursts
+                                                            each, measured like the targets),
+                                                            ``target_timing_1ch_n256_open_rx`` (N = 256,
+                                                            near the end of a window with a lead of 300
+                                                            and after late openings, found and integer
+                                                            offset right)
 Overflow found in mid-window, a lost short preamble         ``top_overflow_mid_window_rx``,
 behind another burst's channel pass                         ``top_overflow_mid_window_sync``
-A DC snapshot slot in the gap after an earlier burst       ``top_dc_snapshot_hold_rx``,
+A DC snapshot slot in the gap after an earlier burst        ``top_dc_snapshot_hold_rx``,
                                                             ``top_dc_snapshot_hold_sync``
+Burst with K = 2 to 5 pairs off its window by one or more   ``dcor_bind_pairs_k2`` to ``_k5`` (refused by
+pair spacings, peak on a pass-0 entry before the first      the own terms), ``dcor_bind_pass0_masked``
+beat
+DC snapshot taking the older estimate, checkpoints, a       ``cond_dc_old`` (unit), ``ctrl_dcsnap``,
+held snapshot slot that keeps its estimate                  ``top_dc_old_load_rx``, ``top_dc_old_load_sync``
 Shadow registers away from reset, changed per burst         ``top_registers_rx``, ``top_registers_sync``
 Enabled chain missing a slot inside and outside a burst     ``top_tvalid_drop_rx``, ``top_tvalid_drop_sync``
 TIMEOUT after a crossing (peak past the window proper)      ``top_timeout_held_rx``, ``top_timeout_held_sync``
@@ -337,12 +378,29 @@ Timing, -3 dB, five preambles           ``run timing_1ch_k5 --bursts 1000 --chun
 Integer offset and fractional error     ``run offset_1ch --bursts 1000 --chunk 25 --seed 3001``
 EVM, 256-QAM, 30 dB                     ``run evm --bursts 1000 --chunk 20 --seed 3001``
 Long-burst EVM                          ``run evm_long --bursts 20 --chunk 20 --seed 3001``
+Timing, bursts at an opening, 0 dB,     ``run timing_4ch_open --bursts 1000 --chunk 25 --seed 3001``
+four chains
+Timing, bursts at an opening, -3 dB,    ``run timing_1ch_k5_open --bursts 1000 --chunk 25 --seed 3001``
+five preambles
+Integer offset, bursts at an opening    ``run offset_1ch_open --bursts 1000 --chunk 25 --seed 3001``
 Back-to-back, 100 random bursts         ``run back_to_back --bursts 100 --seed 5001`` (both builds)
 Long continuous reception               ``dv/run_tests.py --suite dv/tb/continuous_long.suite``
 ======================================  ==============================================================
 
+The ``_open`` kinds repeat the timing and offset targets with each burst right
+after the opening of its window. Every other window opens late, 200
+positions after its start, with its burst 3 positions after the opening,
+and the rest are armed just in time, with the start 4 to 100 positions
+after the earliest opening T + N + CP + 64 (drawn per burst at the latest
+arm time that the model allows for the offer) and the burst 3 positions
+after the start. The scene has 9,000 samples of noise ahead of the first
+burst. DC removal is off in these scenes only, because the arm time of an
+offered window is known to the model only within 14 samples and so is its
+DC snapshot, which the model can follow only where the DC loop stands
+still (reference model README, ``offer``).
+
 Every row below was measured with these commands on the RTL of commit
-d05ab4f, and every chunk matched the model beat for beat. The chunk sizes
+0075c1c, and every chunk matched the model beat for beat. The chunk sizes
 no longer matter for the run time, because the model's vector generation
 grows with the number of bursts (reference model README, Conditioner, hold
 and front end), but they are kept to repeat the published figures.
@@ -364,7 +422,10 @@ Target                                                                Result    
 Timing inside the CP in 99 % of bursts, 0 dB, four chains, N = 1,024  1,000 of 1,000                                   ``make targets``
 The same at -3 dB, one chain, five preambles                          1,000 of 1,000                                   ``make targets``
 Integer offset correct in 999 of 1,000 bursts at -3 dB, one chain     1,000 of 1,000                                   ``make targets``
-Fractional RMS error within 10 % of the floating-point model          0.0248 against 0.0248 spacings                   ``make targets``
+Fractional RMS error within 10 % of the floating-point model          0.0247 against 0.0248 spacings                   ``make targets``
+Timing, bursts at an opening, 0 dB, four chains                       1,000 of 1,000                                   ``make targets``
+Timing, bursts at an opening, -3 dB, one chain, five preambles        1,000 of 1,000                                   ``make targets``
+Integer offset, bursts at an opening, -3 dB, one chain                1,000 of 1,000                                   ``make targets``
 EVM within 0.5 dB of the floating-point model, 30 dB, 256-QAM         -18.78 against -18.78 dB (1,000 bursts)          ``make targets`` (EVM part)
                                                                       -19.00 against -19.03 dB (90 data symbols,       ``make targets`` (EVM part)
                                                                       20 bursts)
@@ -393,8 +454,9 @@ bursts in both builds (``targets.py run back_to_back``) and the rest of
 for bit, with its report in descriptor order. The core checker asserts that
 the FFT output never waits while every sink has been ready and prints the
 peak backlog it sees, which ``BUF_PEAK`` reads the same. The S3 case
-receives every burst with a peak backlog of 7,548 samples against a budget
-of 11,952, and the long-then-short pattern with 4,562. The 100 random
+receives every burst with a peak backlog of 7,548 samples, against the
+interface's budget of 9,648 for this case and the bench's limit of 11,952
+(the budget plus N/2 + 256), and the long-then-short pattern with 4,562. The 100 random
 bursts of ``make targets`` (seed 5001) are all received in both builds,
 timed inside their CPs, with at most six contexts in use, a peak backlog of
 7,544 samples and the FFT output never waiting, and the 19 tests of the
