@@ -124,7 +124,7 @@ their versions, are described in `tools/README.rst`.
 | Reported noise variance per chain, four chains at different SNR, both builds | within 0.25 dB of the truth on every chain | within ±0.5 dB | `make test` (`est_noise_4ch_*`) |
 | One AGC loop step in each quarter of the short preamble, N = 256 and 4,096 (CP = 128), on every chain and on one chain of four, an 8 dB step late in the preamble, and a step in almost every period at N = 4,096, CP = L(N) = 96 | timing inside the CP in all 24 tests of both builds, bit-exact with the model | timing inside the CP | `make test` (`top_agc_n256_*`, `top_agc_n4096_q*`, `top_agc_*_one_chain_*`, `top_agc_n4096_cp96_p32_*`) |
 | Receive-path corner cases, both builds: odd windows (W = 1 and 5 after W = 64), an abort in every cycle around the lag read, a late window's extent, a burst 4.4 to 9 dB weaker one CP after a louder one, two to five pairs at L(N), the DC estimate with several pairs, after earlier bursts' preambles and soon after reset, empty windows at a burst's end, the snapshot port's rate | bit-exact with the model; every noiseless burst timed inside its CP with noise variance at most 2 and every data bin decoded against the transmitted data | | `make test` (`top_odd_window_*`, `top_abort_lag_read*`, `top_late_window_extent_*`, `top_louder_before_*`, `top_pairs_cp_low_*`, `top_dc_*`, `top_empty_after_burst_*`, `top_snapshot_rate_*`) |
-| The binding region, both builds: noiseless bursts 60 and 100 positions before a window's start and 20 to 128 past its end, bursts 120 to 300 positions before a late window's opening, a window armed during a burst's short preamble with `SPAN` = 64, bursts of two to five pairs at spacings 2 to 4 one or more pair spacings outside their window, and bursts just inside a window's ends and after late openings at N = 256, 1,024 and 4,096 (DC removal on in the on-time windows) | every burst outside the region refused with a TIMEOUT report, bit-exact with the model; every burst inside it timed inside its CP with every data bin decoded, the DC estimate holding none of its samples but its first ones in a window armed late (Known issues) | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`, `top_pair_k2_k3_*`, `top_pair_k4_k5_*`, `top_region_*`, `top_dc_old_load_*`) |
+| The binding region, both builds: noiseless bursts 60 and 100 positions before a window's start and 20 to 128 past its end, bursts 120 to 300 positions before a late window's opening, a window armed during a burst's short preamble with `SPAN` = 64, bursts of two to five pairs at spacings 2 to 4 one or more pair spacings outside their window, and bursts just inside a window's ends and after late openings at N = 256, 1,024 and 4,096 (DC removal on in the on-time windows) | every burst outside the region refused with a TIMEOUT report, bit-exact with the model, but for the neighbouring-preamble case of Known issues (`top_pair_neighbour_*`, a listed failure); every burst inside it timed inside its CP with every data bin decoded, the DC estimate holding none of its samples but its first ones in a window armed late (Known issues) | a noiseless burst that is bound is timed inside its CP | `make test` (`top_reach_*`, `top_pair_k2_k3_*`, `top_pair_k4_k5_*`, `top_region_*`, `top_dc_old_load_*`) |
 | Empty noiseless windows with the DC residual of an earlier burst, N = 256 and 1,024 | both close with TIMEOUT at the reset `DET_FLOOR`, in both builds, bit-exact with the model | a window without a burst closes with a timeout | `make test` (`top_timeout_dc_residual_*`) |
 | FFT output waits with every sink ready | 0 cycles in every top-level test, the long-then-short pattern included (peak backlog 4,562 samples there) | none | `make test` (core checker, `top_b2b_long_short_*`) |
 | Peak burst-buffer backlog, ten-symbol bursts at N = 4,096, CP = 96, one CP apart | 7,548 samples (the interface's budget for this case 9,648, the bench's limit 11,952), all eight bursts received | 16,384 less a 2,048 margin | `make test` (`top_b2b_s3_rx`, `BUF_PEAK` and core checker) |
@@ -138,7 +138,7 @@ their versions, are described in `tools/README.rst`.
 | Hold buffers added by layout, `mch_ctrl` and `mch_fft` | 6,389 and 17,950, against 65,914 and 96,446 before; hold uncertainty 20 ps (50 ps kept for setup), BC hold +21.8 and +16.5 ps after routing | | `make pnr UNIT=mch_ctrl`, `make pnr UNIT=mch_fft` (`pnr/README.rst`, Hold repair cost) |
 | Model vector generation, 100 random back-to-back bursts | 96 s, against 2,132 s before the model conditioned each scene once; the vectors of 126 scenario and build pairs byte-identical | grows with the burst count | `python3 -m mchmodel.vectors` (`dv/model/README.rst`) |
 | Line and branch coverage, with the plan's cover points | 99.5 % of line points (3,277 of 3,292), 99.6 % of branch points (1,888 of 1,896), 37 of 37 cover points, no exclusions, 441 tests, 439 passing and the 2 listed failures (`top_pair_neighbour_*`), in 440 s at -j 8 | 90 %, every cover point | `make coverage` |
-| Proofs | 48 tasks pass in 244 s at -j 4; every property unbounded (k-induction or pdr) at the sizes stated, but for the channel estimator's snapshot-port rate, which is proved to a depth of 20 cycles: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's arming guard, its first beat within 22 cycles of arming and its decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and every link from binding to DONE on its own ports (FFT 4,144 steps exactly, read start and read job, integer offset, channel pass N + 136 exactly, walk and estimate, reorder, tracking, equalizer), with the composed bound stated | | `make formal` (`dv/formal/README.rst`) |
+| Proofs | 48 tasks pass in 237 s at -j 4; every property unbounded (k-induction or pdr) at the sizes stated, but for the channel estimator's snapshot-port rate, which is proved to a depth of 20 cycles: the controller's report order, the record store's grant bound (9 cycles), the report bound after DONE (14 cycles), the double correlator's arming guard, its first beat within 22 cycles of arming and its decision between 51 and max(span/2 + 36, 51) cycles after its last pass, the spacing of decisions, and every link from binding to DONE on its own ports (FFT 4,144 steps exactly, read start and read job, integer offset, channel pass N + 136 exactly, walk and estimate, reorder, tracking, equalizer), with the composed bound stated | | `make formal` (`dv/formal/README.rst`) |
 | Planted faults | 30 rows: 25 killed, 3 proved equivalent (M32, M41, M42), 2 waived (M17, M30), no survivors | 30, at most two waived | `make mutants` (`dv/mutants/mutants.rst`) |
 
 (1) Measured with the reset registers on this release's RTL (commit
@@ -246,7 +246,8 @@ item is also described where it arises.
   opposite edges of the die, so a group's request bits still cross it in
   one cycle.
 - Synthesis: the builds' netlist slack before layout repair is -357 ps (full
-  build) and -328 ps (sync-only build), both at an FFT twiddle product, in stages of nine or ten units (`syn/README.rst`).
+  build) and -328 ps (sync-only build), both at an FFT twiddle product, in
+  stages of nine or ten units (`syn/README.rst`).
   Both builds meet by the estimate, and each of these units meets the clock
   in its own layout.
 - Clock uncertainty on hold is 20 ps (setup keeps 50 ps), an estimate for a
